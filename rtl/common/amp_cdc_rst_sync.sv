@@ -8,8 +8,9 @@ module amp_cdc_rst_sync #(
   input  logic rst_ni,
   output logic rst_no
 );
-  initial begin
-    if (STAGES < 2) $error("amp_cdc_rst_sync: STAGES must be at least 2");
+  // Parameter checks at elaboration
+  if (STAGES < 2) begin : g_param_check0
+    $error("amp_cdc_rst_sync: STAGES must be at least 2");
   end
 
   logic [STAGES-1:0] sync_q;

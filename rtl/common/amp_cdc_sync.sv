@@ -11,8 +11,9 @@ module amp_cdc_sync #(
   input  logic [WIDTH-1:0] d_i,
   output logic [WIDTH-1:0] q_o
 );
-  initial begin
-    if (STAGES < 2) $error("amp_cdc_sync: STAGES must be at least 2");
+  // Parameter checks at elaboration
+  if (STAGES < 2) begin : g_param_check0
+    $error("amp_cdc_sync: STAGES must be at least 2");
   end
 
   logic [WIDTH-1:0] sync_q[STAGES];

@@ -22,8 +22,9 @@ module amp_fifo_sync #(
 );
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  initial begin
-    if (DEPTH < 1) $error("amp_fifo_sync: DEPTH must be at least 1");
+  // Parameter checks at elaboration
+  if (DEPTH < 1) begin : g_param_check0
+    $error("amp_fifo_sync: DEPTH must be at least 1");
   end
 
   logic [  WIDTH-1:0] mem_q    [DEPTH];

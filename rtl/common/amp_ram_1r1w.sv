@@ -22,9 +22,12 @@ module amp_ram_1r1w #(
   input  logic              dbg_req_i,
   input  logic [ADDR_W-1:0] dbg_addr_i
 );
-  initial begin
-    if (DEPTH < 2) $error("amp_ram_1r1w: DEPTH must be at least 2");
-    if (WIDTH < 1) $error("amp_ram_1r1w: WIDTH must be at least 1");
+  // Parameter checks at elaboration
+  if (DEPTH < 2) begin : g_param_check0
+    $error("amp_ram_1r1w: DEPTH must be at least 2");
+  end
+  if (WIDTH < 1) begin : g_param_check1
+    $error("amp_ram_1r1w: WIDTH must be at least 1");
   end
 
   logic [ WIDTH-1:0] mem_q   [DEPTH];

@@ -14,8 +14,9 @@ module amp_rr_arb #(
   output logic [IDX_W-1:0] gnt_idx_o,
   output logic             gnt_valid_o
 );
-  initial begin
-    if (N < 1) $error("amp_rr_arb: N must be at least 1");
+  // Parameter checks at elaboration
+  if (N < 1) begin : g_param_check0
+    $error("amp_rr_arb: N must be at least 1");
   end
 
   logic [N-1:0] mask_q;  // requesters at or after the pointer

@@ -1,5 +1,5 @@
 // amp_job_if: job dispatch from the queue manager to a unit (valid/ready).
-// Carries the job tag (descriptor cache index), the queue and the descriptor as fetched.
+// Carries the job tag (descriptor cache index), the queue (qid) and the descriptor as fetched.
 interface amp_job_if
   import amp_pkg::*;
 (
@@ -8,10 +8,10 @@ interface amp_job_if
   logic              valid;
   logic              ready;
   logic  [TAG_W-1:0] tag;
-  logic  [QID_W-1:0] queue;
+  logic  [QID_W-1:0] qid;
   desc_t             desc;
 
-  modport src(output valid, input ready, output tag, output queue, output desc);
-  modport dst(input valid, output ready, input tag, input queue, input desc);
-  modport mon(input valid, input ready, input tag, input queue, input desc);
+  modport src(output valid, input ready, output tag, output qid, output desc);
+  modport dst(input valid, output ready, input tag, input qid, input desc);
+  modport mon(input valid, input ready, input tag, input qid, input desc);
 endinterface : amp_job_if

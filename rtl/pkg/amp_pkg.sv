@@ -201,7 +201,7 @@ package amp_pkg;
   typedef struct packed {
     logic       done;    // [31] always 1 in a written record
     logic [6:0] rsvd;    // [30:24]
-    logic [7:0] queue;   // [23:16]
+    logic [7:0] qid;     // [23:16]
     logic [7:0] err;     // [15:8]  err_e
     logic [7:0] status;  // [7:0]   status_e
   } cmpl_hdr_t;
