@@ -1,0 +1,68 @@
+# Amphora-CDE build targets. Every target fails when a tool is missing or reports a problem.
+#   make lint   Verilator -Wall and slang on both configurations, Verible format check
+#   make elab   Yosys (read_slang) elaboration of both configurations: no latch outside the
+#               clock-gate cell, no combinational loop, no undriven or multiply driven net
+#   make test   self-checking model, unit and top-level tests (pytest over cocotb/Verilator)
+#   make ci     lint, elab and test
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+TOP        := amp_top
+TOP_F      := rtl/top/amp_top.f
+BRINGUP_F  := rtl/top/amp_bringup.f
+BUILD      := build
+CONFIGS    := server bringup
+
+SV_SOURCES := $(shell find rtl dv/sva -name '*.sv' 2>/dev/null | sort)
+VLT_FILES  := $(sort $(wildcard lint/*.vlt))
+PYTEST_JOBS ?= $(shell nproc)
+
+export TMPDIR ?= /tmp
+
+.PHONY: all ci lint lint-verilator lint-slang lint-format elab test clean
+
+all: ci
+
+ci: lint elab test
+
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	@for cfg in $(CONFIGS); do \
+	  echo "== verilator lint ($$cfg)"; \
+	  verilator --lint-only -Wall --top-module $(TOP) $(VLT_FILES) -f $(TOP_F) \
+	    $$( [ $$cfg = bringup ] && echo "-f $(BRINGUP_F)" ); \
+	done
+
+lint-slang:
+	@for cfg in $(CONFIGS); do \
+	  echo "== slang ($$cfg)"; \
+	  slang --top $(TOP) -f $(TOP_F) $$( [ $$cfg = bringup ] && echo "-f $(BRINGUP_F)" ) \
+	    --error-limit 50; \
+	done
+
+lint-format:
+	@echo "== verible format check"
+	@fail=0; for f in $(SV_SOURCES); do \
+	  if ! verible-verilog-format --flagfile=lint/verible.flags --verify $$f >/dev/null 2>&1; \
+	  then echo "not formatted: $$f"; fail=1; fi; \
+	done; exit $$fail
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for cfg in $(CONFIGS); do \
+	  echo "== yosys elab ($$cfg)"; \
+	  yosys -q -l $(BUILD)/elab/$$cfg.log -p "read_slang --top $(TOP) -f $(TOP_F) \
+	    $$( [ $$cfg = bringup ] && echo "-f $(BRINGUP_F)" ); \
+	    hierarchy -check -top $(TOP); proc; \
+	    select -assert-none t:\$$dlatch t:\$$dlatchsr t:\$$adlatch %u %u amp_clkgate %d; \
+	    flatten; opt_clean; check -assert" \
+	  || { echo "elab failed ($$cfg): see $(BUILD)/elab/$$cfg.log"; exit 1; }; \
+	done
+
+test:
+	python3 -m pytest -n $(PYTEST_JOBS) --dist loadgroup -q -rfE dv
+
+clean:
+	rm -rf $(BUILD)

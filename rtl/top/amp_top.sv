@@ -1,0 +1,340 @@
+// amp_top: Amphora-CDE top level. Flat ports: clocks and resets, the AXI4 manager (DMA, core
+// clock), the AXI4-Lite subordinate (registers, register clock), the wired error interrupt and
+// the clock-gate test enable. Instantiates every unit with every lane of the configuration and
+// wires them through the interfaces of rtl/pkg.
+// Read DMA ports: 0 descriptor fetch, 1..NUM_CLANES compress feeders, then the inflate lanes.
+// Write DMA ports: 0 completion records, 1 MSI (both served ahead of data), then the encoders,
+// then the inflate lanes.
+// Resets are asserted asynchronously and released through amp_cdc_rst_sync in each domain.
+module amp_top #(
+  parameter int unsigned NUM_CLANES     = amp_pkg::SRV_NUM_CLANES,
+  parameter int unsigned CLANE_BYTES    = amp_pkg::SRV_CLANE_BYTES,
+  parameter int unsigned NUM_ILANES     = amp_pkg::SRV_NUM_ILANES,
+  parameter int unsigned NUM_QUEUES     = amp_pkg::SRV_NUM_QUEUES,
+  parameter int unsigned AXI_DATA_W     = amp_pkg::SRV_AXI_DATA_W,
+  parameter int unsigned HASH_BANKS     = amp_pkg::SRV_HASH_BANKS,
+  parameter int unsigned HASH_BUCKETS   = amp_pkg::SRV_HASH_BUCKETS,
+  parameter int unsigned CWIN_BYTES     = amp_pkg::SRV_CWIN_BYTES,
+  parameter int unsigned TOKBUF_DEPTH   = amp_pkg::SRV_TOKBUF_DEPTH,
+  parameter int unsigned RD_OUTSTANDING = amp_pkg::SRV_RD_OUTSTANDING,
+  parameter int unsigned WR_OUTSTANDING = amp_pkg::SRV_WR_OUTSTANDING,
+  parameter int unsigned NUM_COUNTERS   = amp_pkg::SRV_NUM_COUNTERS,
+  parameter int unsigned TRACE_DEPTH    = amp_pkg::SRV_TRACE_DEPTH
+) (
+  // Clocks, resets, test
+  input  logic                    core_clk_i,
+  input  logic                    core_rst_ni,
+  input  logic                    reg_clk_i,
+  input  logic                    reg_rst_ni,
+  input  logic                    test_en_i,
+  // AXI4 manager: write address
+  output logic [             5:0] m_axi_awid,
+  output logic [            47:0] m_axi_awaddr,
+  output logic [             7:0] m_axi_awlen,
+  output logic [             2:0] m_axi_awsize,
+  output logic [             1:0] m_axi_awburst,
+  output logic                    m_axi_awlock,
+  output logic [             3:0] m_axi_awcache,
+  output logic [             2:0] m_axi_awprot,
+  output logic [             3:0] m_axi_awqos,
+  output logic                    m_axi_awvalid,
+  input  logic                    m_axi_awready,
+  // AXI4 manager: write data
+  output logic [  AXI_DATA_W-1:0] m_axi_wdata,
+  output logic [AXI_DATA_W/8-1:0] m_axi_wstrb,
+  output logic                    m_axi_wlast,
+  output logic                    m_axi_wvalid,
+  input  logic                    m_axi_wready,
+  // AXI4 manager: write response
+  input  logic [             5:0] m_axi_bid,
+  input  logic [             1:0] m_axi_bresp,
+  input  logic                    m_axi_bvalid,
+  output logic                    m_axi_bready,
+  // AXI4 manager: read address
+  output logic [             5:0] m_axi_arid,
+  output logic [            47:0] m_axi_araddr,
+  output logic [             7:0] m_axi_arlen,
+  output logic [             2:0] m_axi_arsize,
+  output logic [             1:0] m_axi_arburst,
+  output logic                    m_axi_arlock,
+  output logic [             3:0] m_axi_arcache,
+  output logic [             2:0] m_axi_arprot,
+  output logic [             3:0] m_axi_arqos,
+  output logic                    m_axi_arvalid,
+  input  logic                    m_axi_arready,
+  // AXI4 manager: read data
+  input  logic [             5:0] m_axi_rid,
+  input  logic [  AXI_DATA_W-1:0] m_axi_rdata,
+  input  logic [             1:0] m_axi_rresp,
+  input  logic                    m_axi_rlast,
+  input  logic                    m_axi_rvalid,
+  output logic                    m_axi_rready,
+  // AXI4-Lite subordinate
+  input  logic [            15:0] s_axil_awaddr,
+  input  logic [             2:0] s_axil_awprot,
+  input  logic                    s_axil_awvalid,
+  output logic                    s_axil_awready,
+  input  logic [            31:0] s_axil_wdata,
+  input  logic [             3:0] s_axil_wstrb,
+  input  logic                    s_axil_wvalid,
+  output logic                    s_axil_wready,
+  output logic [             1:0] s_axil_bresp,
+  output logic                    s_axil_bvalid,
+  input  logic                    s_axil_bready,
+  input  logic [            15:0] s_axil_araddr,
+  input  logic [             2:0] s_axil_arprot,
+  input  logic                    s_axil_arvalid,
+  output logic                    s_axil_arready,
+  output logic [            31:0] s_axil_rdata,
+  output logic [             1:0] s_axil_rresp,
+  output logic                    s_axil_rvalid,
+  input  logic                    s_axil_rready,
+  // Wired interrupt: queue errors and counter overflow
+  output logic                    irq_o
+);
+  import amp_pkg::*;
+
+  localparam int unsigned DATA_BYTES = AXI_DATA_W / 8;
+
+  // Read DMA port map
+  localparam int unsigned RD_QM = 0;
+  localparam int unsigned RD_FEED0 = 1;
+  localparam int unsigned RD_ILANE0 = RD_FEED0 + NUM_CLANES;
+  localparam int unsigned NUM_RD = RD_ILANE0 + NUM_ILANES;
+
+  // Write DMA port map
+  localparam int unsigned WR_CMPL = 0;
+  localparam int unsigned WR_MSI = 1;
+  localparam int unsigned WR_ENC0 = 2;
+  localparam int unsigned WR_ILANE0 = WR_ENC0 + NUM_CLANES;
+  localparam int unsigned NUM_WR = WR_ILANE0 + NUM_ILANES;
+  localparam logic [NUM_WR-1:0] WR_PRIORITY = NUM_WR'((1 << WR_CMPL) | (1 << WR_MSI));
+
+  // Read-burst shares: the descriptor fetch gets a sixteenth (at least one burst); the lanes
+  // share the rest equally; the remainder goes to the descriptor fetch.
+  typedef int unsigned rd_share_t[NUM_RD];
+
+  function automatic rd_share_t rd_shares();
+    rd_share_t   shares;
+    int unsigned qm_share;
+    int unsigned lane_share;
+    qm_share   = (RD_OUTSTANDING / 16 > 0) ? RD_OUTSTANDING / 16 : 1;
+    lane_share = (RD_OUTSTANDING - qm_share) / (NUM_CLANES + NUM_ILANES);
+    for (int unsigned p = 0; p < NUM_RD; p++) begin
+      shares[p] = lane_share;
+    end
+    shares[RD_QM] = RD_OUTSTANDING - lane_share * (NUM_CLANES + NUM_ILANES);
+    return shares;
+  endfunction
+
+  localparam rd_share_t RD_BURSTS = rd_shares();
+
+  // Parameter checks at elaboration
+  if (AXI_DATA_W != 128 && AXI_DATA_W != 256) begin : g_check_axi_w
+    $error("amp_top: AXI_DATA_W must be 128 or 256");
+  end
+  if (NUM_CLANES < 1 || NUM_CLANES > 4) begin : g_check_clanes
+    $error("amp_top: NUM_CLANES must be 1 to 4");
+  end
+  if (CLANE_BYTES != 4 && CLANE_BYTES != 8) begin : g_check_clane_bytes
+    $error("amp_top: CLANE_BYTES must be 4 or 8");
+  end
+  if (NUM_ILANES < 1 || NUM_ILANES > 2) begin : g_check_ilanes
+    $error("amp_top: NUM_ILANES must be 1 or 2");
+  end
+  if (NUM_QUEUES < 1 || NUM_QUEUES > MAX_QUEUES) begin : g_check_queues
+    $error("amp_top: NUM_QUEUES must be 1 to 64");
+  end
+  if (RD_OUTSTANDING < 2 * NUM_RD || RD_OUTSTANDING > 64) begin : g_check_rd_out
+    $error("amp_top: RD_OUTSTANDING must cover two bursts per read port and be at most 64");
+  end
+  if (WR_OUTSTANDING < 2 || WR_OUTSTANDING > 32) begin : g_check_wr_out
+    $error("amp_top: WR_OUTSTANDING must be 2 to 32");
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // Resets
+  // -----------------------------------------------------------------------------------------
+  logic core_rst_n;
+  logic reg_rst_n;
+
+  amp_cdc_rst_sync u_core_rst_sync (
+    .clk_i (core_clk_i),
+    .rst_ni(core_rst_ni),
+    .rst_no(core_rst_n)
+  );
+
+  amp_cdc_rst_sync u_reg_rst_sync (
+    .clk_i (reg_clk_i),
+    .rst_ni(reg_rst_ni),
+    .rst_no(reg_rst_n)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // Unit interconnect
+  // -----------------------------------------------------------------------------------------
+  amp_csr_if qm_csr (.clk_i(core_clk_i));
+  amp_rd_if #(.DATA_BYTES(DATA_BYTES)) rd[NUM_RD] (.clk_i(core_clk_i));
+  amp_wr_if #(.DATA_BYTES(DATA_BYTES)) wr[NUM_WR] (.clk_i(core_clk_i));
+  amp_job_if cjob (.clk_i(core_clk_i));
+  amp_done_if cdone (.clk_i(core_clk_i));
+  amp_job_if ijob[NUM_ILANES] (.clk_i(core_clk_i));
+  amp_done_if idone[NUM_ILANES] (.clk_i(core_clk_i));
+
+  logic                  ctl_enable;
+  logic [   CYCLE_W-1:0] cycle;
+  logic                  qm_qerr_evt;
+  logic [MAX_QUEUES-1:0] qm_qerr;
+  logic                  qm_idle;
+  logic [     IRQ_W-1:0] irq_evt;
+
+  assign irq_evt = IRQ_W'(qm_qerr_evt) << IRQ_QUEUE_ERROR;
+
+  // -----------------------------------------------------------------------------------------
+  // Register path
+  // -----------------------------------------------------------------------------------------
+  amp_csr #(
+    .NUM_CLANES    (NUM_CLANES),
+    .CLANE_BYTES   (CLANE_BYTES),
+    .NUM_ILANES    (NUM_ILANES),
+    .NUM_QUEUES    (NUM_QUEUES),
+    .AXI_DATA_W    (AXI_DATA_W),
+    .HASH_BANKS    (HASH_BANKS),
+    .HASH_BUCKETS  (HASH_BUCKETS),
+    .CWIN_BYTES    (CWIN_BYTES),
+    .TOKBUF_DEPTH  (TOKBUF_DEPTH),
+    .RD_OUTSTANDING(RD_OUTSTANDING),
+    .WR_OUTSTANDING(WR_OUTSTANDING)
+  ) u_csr (
+    .reg_clk_i     (reg_clk_i),
+    .reg_rst_ni    (reg_rst_n),
+    .core_clk_i    (core_clk_i),
+    .core_rst_ni   (core_rst_n),
+    .s_axil_awaddr (s_axil_awaddr),
+    .s_axil_awprot (s_axil_awprot),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wdata  (s_axil_wdata),
+    .s_axil_wstrb  (s_axil_wstrb),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_araddr (s_axil_araddr),
+    .s_axil_arprot (s_axil_arprot),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rresp  (s_axil_rresp),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .qm_csr        (qm_csr),
+    .irq_evt_i     (irq_evt),
+    .qerr_i        (qm_qerr),
+    .idle_i        (qm_idle),
+    .enable_o      (ctl_enable),
+    .cycle_o       (cycle),
+    .irq_o         (irq_o)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // Queue manager
+  // -----------------------------------------------------------------------------------------
+  amp_qm #(
+    .NUM_QUEUES(NUM_QUEUES),
+    .NUM_ILANES(NUM_ILANES),
+    .DATA_BYTES(DATA_BYTES)
+  ) u_qm (
+    .clk_i     (core_clk_i),
+    .rst_ni    (core_rst_n),
+    .csr       (qm_csr),
+    .enable_i  (ctl_enable),
+    .cycle_i   (cycle),
+    .qerr_evt_o(qm_qerr_evt),
+    .qerr_o    (qm_qerr),
+    .idle_o    (qm_idle),
+    .desc_rd   (rd[RD_QM]),
+    .cmpl_wr   (wr[WR_CMPL]),
+    .msi_wr    (wr[WR_MSI]),
+    .cjob      (cjob),
+    .cdone     (cdone),
+    .ijob      (ijob),
+    .idone     (idone)
+  );
+
+  // -----------------------------------------------------------------------------------------
+  // DMA
+  // -----------------------------------------------------------------------------------------
+  logic [NUM_RD-1:0] rd_evt_burst;
+  logic [NUM_WR-1:0] wr_evt_burst;
+
+  amp_rdma #(
+    .NUM_PORTS  (NUM_RD),
+    .DATA_BYTES (DATA_BYTES),
+    .OUTSTANDING(RD_OUTSTANDING),
+    .PORT_BURSTS(RD_BURSTS)
+  ) u_rdma (
+    .clk_i        (core_clk_i),
+    .rst_ni       (core_rst_n),
+    .port         (rd),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_arlen  (m_axi_arlen),
+    .m_axi_arsize (m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_arlock (m_axi_arlock),
+    .m_axi_arcache(m_axi_arcache),
+    .m_axi_arprot (m_axi_arprot),
+    .m_axi_arqos  (m_axi_arqos),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rid    (m_axi_rid),
+    .m_axi_rdata  (m_axi_rdata),
+    .m_axi_rresp  (m_axi_rresp),
+    .m_axi_rlast  (m_axi_rlast),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready),
+    .evt_burst_o  (rd_evt_burst)
+  );
+
+  amp_wdma #(
+    .NUM_PORTS     (NUM_WR),
+    .DATA_BYTES    (DATA_BYTES),
+    .OUTSTANDING   (WR_OUTSTANDING),
+    .PRIORITY_PORTS(WR_PRIORITY)
+  ) u_wdma (
+    .clk_i        (core_clk_i),
+    .rst_ni       (core_rst_n),
+    .port         (wr),
+    .m_axi_awid   (m_axi_awid),
+    .m_axi_awaddr (m_axi_awaddr),
+    .m_axi_awlen  (m_axi_awlen),
+    .m_axi_awsize (m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_awlock (m_axi_awlock),
+    .m_axi_awcache(m_axi_awcache),
+    .m_axi_awprot (m_axi_awprot),
+    .m_axi_awqos  (m_axi_awqos),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_wdata  (m_axi_wdata),
+    .m_axi_wstrb  (m_axi_wstrb),
+    .m_axi_wlast  (m_axi_wlast),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .m_axi_bid    (m_axi_bid),
+    .m_axi_bresp  (m_axi_bresp),
+    .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_bready (m_axi_bready),
+    .evt_burst_o  (wr_evt_burst)
+  );
+
+  // COMPRESS_PATH
+
+  // INFLATE_PATH
+
+  // Event outputs feed the debug and performance unit, which is not built yet.
+  logic unused_evt;
+  assign unused_evt = ^{rd_evt_burst, wr_evt_burst, test_en_i};
+endmodule : amp_top
