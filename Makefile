@@ -1,7 +1,8 @@
 # Amphora-CDE build targets. Every target fails when a tool is missing or reports a problem.
 #   make lint   Verilator -Wall and slang on both configurations, Verible format check
-#   make elab   Yosys (read_slang) elaboration of both configurations: no latch outside the
-#               clock-gate cell, no combinational loop, no undriven or multiply driven net
+#   make elab   Yosys (read_slang) elaboration of both configurations: no latch but the
+#               clock-gate cell's (the only latch driving a net named en_latch), no
+#               combinational loop, no undriven or multiply driven net
 #   make test   self-checking model, unit and top-level tests (pytest over cocotb/Verilator)
 #   make ci     lint, elab and test
 
@@ -49,14 +50,21 @@ lint-format:
 	  then echo "not formatted: $$f"; fail=1; fi; \
 	done; exit $$fail
 
+# Yosys imports undriven variables as driven by 'x, so its check pass cannot see them: slang, the
+# front end Yosys uses, reports never-driven nets and never-assigned variables as errors first.
 elab:
 	@mkdir -p $(BUILD)/elab
 	@for cfg in $(CONFIGS); do \
+	  echo "== slang undriven check ($$cfg)"; \
+	  slang --top $(TOP) -f $(TOP_F) $$( [ $$cfg = bringup ] && echo "-f $(BRINGUP_F)" ) -q \
+	    -Wundriven-net -Wunassigned-variable -Werror=undriven-net \
+	    -Werror=unassigned-variable; \
 	  echo "== yosys elab ($$cfg)"; \
 	  yosys -q -l $(BUILD)/elab/$$cfg.log -p "read_slang --top $(TOP) -f $(TOP_F) \
 	    $$( [ $$cfg = bringup ] && echo "-f $(BRINGUP_F)" ); \
 	    hierarchy -check -top $(TOP); proc; \
-	    select -assert-none t:\$$dlatch t:\$$dlatchsr t:\$$adlatch %u %u amp_clkgate %d; \
+	    select -assert-none t:\$$dlatch t:\$$dlatchsr t:\$$adlatch %u %u \
+	      w:*.en_latch %ci1 t:\$$dlatch %i %d; \
 	    flatten; opt_clean; check -assert" \
 	  || { echo "elab failed ($$cfg): see $(BUILD)/elab/$$cfg.log"; exit 1; }; \
 	done

@@ -331,8 +331,56 @@ module amp_top #(
   );
 
   // COMPRESS_PATH
+  // Until the compress path is instantiated, compress jobs are not accepted.
+  assign cjob.ready = 1'b0;
+  assign cdone.valid = 1'b0;
+  assign cdone.tag = '0;
+  assign cdone.result = '0;
+  for (genvar l = 0; l < NUM_CLANES; l++) begin : g_clane_tie
+    assign rd[RD_FEED0+l].cmd_valid = 1'b0;
+    assign rd[RD_FEED0+l].cmd_addr = '0;
+    assign rd[RD_FEED0+l].cmd_len = '0;
+    assign rd[RD_FEED0+l].cmd_tag = '0;
+    assign rd[RD_FEED0+l].cmd_gather = 1'b0;
+    assign rd[RD_FEED0+l].cmd_gather_cnt = '0;
+    assign rd[RD_FEED0+l].rsp_ready = 1'b1;
+    assign rd[RD_FEED0+l].abort = 1'b0;
+    assign wr[WR_ENC0+l].open_valid = 1'b0;
+    assign wr[WR_ENC0+l].open_addr = '0;
+    assign wr[WR_ENC0+l].open_cap = '0;
+    assign wr[WR_ENC0+l].open_tag = '0;
+    assign wr[WR_ENC0+l].dat_valid = 1'b0;
+    assign wr[WR_ENC0+l].dat_data = '0;
+    assign wr[WR_ENC0+l].dat_nbytes = '0;
+    assign wr[WR_ENC0+l].dat_last = 1'b0;
+    assign wr[WR_ENC0+l].sts_ready = 1'b1;
+  end
 
   // INFLATE_PATH
+  // Until the inflate lanes are instantiated, decompress jobs are not accepted.
+  for (genvar l = 0; l < NUM_ILANES; l++) begin : g_ilane_tie
+    assign ijob[l].ready = 1'b0;
+    assign idone[l].valid = 1'b0;
+    assign idone[l].tag = '0;
+    assign idone[l].result = '0;
+    assign rd[RD_ILANE0+l].cmd_valid = 1'b0;
+    assign rd[RD_ILANE0+l].cmd_addr = '0;
+    assign rd[RD_ILANE0+l].cmd_len = '0;
+    assign rd[RD_ILANE0+l].cmd_tag = '0;
+    assign rd[RD_ILANE0+l].cmd_gather = 1'b0;
+    assign rd[RD_ILANE0+l].cmd_gather_cnt = '0;
+    assign rd[RD_ILANE0+l].rsp_ready = 1'b1;
+    assign rd[RD_ILANE0+l].abort = 1'b0;
+    assign wr[WR_ILANE0+l].open_valid = 1'b0;
+    assign wr[WR_ILANE0+l].open_addr = '0;
+    assign wr[WR_ILANE0+l].open_cap = '0;
+    assign wr[WR_ILANE0+l].open_tag = '0;
+    assign wr[WR_ILANE0+l].dat_valid = 1'b0;
+    assign wr[WR_ILANE0+l].dat_data = '0;
+    assign wr[WR_ILANE0+l].dat_nbytes = '0;
+    assign wr[WR_ILANE0+l].dat_last = 1'b0;
+    assign wr[WR_ILANE0+l].sts_ready = 1'b1;
+  end
 
   // Event outputs feed the debug and performance unit, which is not built yet.
   logic unused_evt;
