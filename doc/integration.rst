@@ -100,7 +100,10 @@ Bus ports
 
 - AXI4 manager ``m_axi_*`` (core clock): AMBA signal names, 6-bit IDs, 48-bit addresses,
   ``AXI_DATA_W`` data, INCR bursts of at most 8 beats of full width that never cross 4 KiB,
-  ``AxCACHE = 0011``, ``AxPROT = 000``, ``AxQOS = 0``, ``AxLOCK = 0``. Read and write IDs are
+  ``AxLOCK = 0``. Reads: ``ARCACHE = 0011`` (normal, non-cacheable, bufferable),
+  ``ARPROT = 000``, ``ARQOS = 0``. Writes: ``AWCACHE = 0010`` (normal, non-cacheable,
+  non-bufferable, so that a B response means the data reached memory), ``AWPROT = 010``,
+  ``AWQOS = F`` for completion records and MSI writes and 0 for data. Read and write IDs are
   independent. Reads may return out of order across IDs.
 - AXI4-Lite subordinate ``s_axil_*`` (register clock): 16-bit address, 32-bit data; see the
   register map for responses.
