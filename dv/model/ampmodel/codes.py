@@ -1,0 +1,111 @@
+"""Status, error and field codes of Amphora-CDE, as defined in the shared package (amp_pkg)."""
+
+from enum import IntEnum
+
+
+class Status(IntEnum):
+    """Completion status (amp_pkg::status_e)."""
+
+    OK = 0x00
+    INVALID_DESC = 0x01
+    UNSUPPORTED = 0x02
+    AXI_RD_ERR = 0x03
+    AXI_WR_ERR = 0x04
+    OUTPUT_OVERFLOW = 0x05
+    ABORTED = 0x06
+    DATA_ERR = 0x07
+
+
+class Err(IntEnum):
+    """Completion error code (amp_pkg::err_e)."""
+
+    NONE = 0x00
+    # Status.INVALID_DESC
+    BAD_OPCODE = 0x01
+    BAD_FORMAT = 0x02
+    BAD_LEVEL = 0x03
+    BAD_HUFF = 0x04
+    BAD_LANES = 0x05
+    BAD_PRIME = 0x06
+    RSVD_NONZERO = 0x07
+    BAD_ADDRESS = 0x08
+    BAD_GATHER = 0x09
+    # Status.UNSUPPORTED
+    UNSUP_HUFF = 0x10
+    UNSUP_DYN_BLOCK = 0x11
+    UNSUP_FDICT = 0x12
+    UNSUP_STATEFUL = 0x13
+    UNSUP_MULTILANE = 0x14
+    # Status.AXI_RD_ERR, Status.AXI_WR_ERR
+    AXI_SLVERR = 0x20
+    AXI_DECERR = 0x21
+    # Status.OUTPUT_OVERFLOW
+    OUTPUT_FULL = 0x28
+    # Status.DATA_ERR (inflate)
+    BAD_BLOCK_TYPE = 0x30
+    BAD_STORED_LEN = 0x31
+    BAD_LITLEN_SYM = 0x32
+    BAD_DIST_SYM = 0x33
+    DIST_TOO_FAR = 0x34
+    BAD_ZLIB_HDR = 0x35
+    BAD_GZIP_HDR = 0x36
+    CHECKSUM_MISMATCH = 0x37
+    ISIZE_MISMATCH = 0x38
+    TRUNCATED = 0x39
+    OVERSUBSCRIBED = 0x3A
+    INCOMPLETE_CODE = 0x3B
+    BAD_CODE_LENGTHS = 0x3C
+    GZIP_HCRC = 0x3D
+    # Status.ABORTED
+    ABORTED = 0x40
+
+
+class Opcode(IntEnum):
+    """Descriptor opcode (amp_pkg::opcode_e)."""
+
+    NOP = 0
+    COMPRESS = 1
+    DECOMPRESS = 2
+
+
+class Fmt(IntEnum):
+    """Stream format (amp_pkg::fmt_e)."""
+
+    RAW = 0
+    ZLIB = 1
+    GZIP = 2
+
+
+class Level(IntEnum):
+    """Compression level (amp_pkg::level_e)."""
+
+    FAST = 0
+    DEFAULT = 1
+
+
+class Huff(IntEnum):
+    """Huffman mode (amp_pkg::huff_e)."""
+
+    FIXED = 0
+    DYNAMIC = 1
+    AUTO = 2
+
+
+# Legal values of the descriptor lanes field (amp_pkg::LANES_*).
+LANES_AUTO = 0
+LANES_1 = 1
+LANES_2 = 2
+LANES_4 = 4
+LANES_LEGAL = (LANES_AUTO, LANES_1, LANES_2, LANES_4)
+
+# Fixed limits of amp_pkg.
+ADDR_BITS = 48
+PRIME_MAX = 32768
+MAX_DISTANCE = 32768
+MIN_MATCH = 3
+MAX_MATCH = 258
+STORED_MAX = 65535
+IHIST_BYTES = 32768
+DESC_BYTES = 64
+CMPL_BYTES = 64
+GATHER_ENTRY_BYTES = 16

@@ -1,0 +1,189 @@
+"""Tokenization of one compress segment, as the compression algorithm page defines it.
+
+The definition is sequential and bit-exact: positions are processed in windows of
+``W = clane_bytes``; per window each hash bank has one winner (the hashable position with the
+smallest offset in the window), whose bucket is read as it stands after all earlier windows'
+updates; positions of the window with the winner's bank and bucket index are served with the two
+slots read, the other positions of that bank are dropped (counted). Each winner's bucket then
+takes the winner in slot 0 and the old slot 0 in slot 1. Matches come from the usable candidate
+with the larger compare length over the first eight bytes (``L8``; slot 0 on a tie), extended to
+at most 258 bytes when ``L8 = 8``. Selection is greedy (level fast) or one-position lazy on
+``L8`` (level default).
+
+A token is ``('L', byte)`` or ``('M', length, distance)``.
+"""
+
+from dataclasses import dataclass, field
+from typing import List, Optional, Sequence, Tuple
+
+from .codes import MAX_MATCH, MIN_MATCH, Level
+from .config import Config
+
+Token = Tuple
+
+L8_BYTES = 8  # bytes stored with a candidate and compared first
+
+
+def hash3(b0: int, b1: int, b2: int, cfg: Config) -> int:
+    """Hash of the three bytes at a position (``h`` of the specification)."""
+    h12 = ((b0 << 4) ^ (b1 << 2) ^ b2 ^ (b0 >> 4)) & 0xFFF
+    return (h12 ^ (h12 >> cfg.hash_w)) & (cfg.hash_buckets - 1)
+
+
+def common_prefix(s: bytes, a: int, b: int, limit: int) -> int:
+    """Length of the common prefix of s[a:] and s[b:], at most ``limit`` (a, b may overlap)."""
+    n = 0
+    step = 32
+    while n + step <= limit and s[a + n:a + n + step] == s[b + n:b + n + step]:
+        n += step
+    while n < limit and s[a + n] == s[b + n]:
+        n += 1
+    return n
+
+
+@dataclass
+class SegmentTrace:
+    """Per-position detail of a tokenization (for debugging and directed checks)."""
+
+    served: List[int] = field(default_factory=list)
+    dropped: List[int] = field(default_factory=list)
+    winners: List[int] = field(default_factory=list)
+
+
+def tokenize(src: bytes, cfg: Config, level: int = Level.FAST, seg_start: int = 0,
+             seg_end: Optional[int] = None, prime_len: int = 0,
+             trace: Optional[SegmentTrace] = None) -> Tuple[List[Token], int]:
+    """Tokens and drop count of the segment ``[seg_start, seg_end)`` with ``prime_len`` bytes.
+
+    ``src`` is the job's source; the lane sees ``src[P0 .. seg_end-1]`` with
+    ``P0 = seg_start - prime_len``. Returns ``(tokens, drops)``.
+    """
+    src = bytes(src)
+    if seg_end is None:
+        seg_end = len(src)
+    if not 0 <= prime_len <= seg_start <= seg_end <= len(src):
+        raise ValueError("segment outside the source")
+    p0 = seg_start - prime_len
+    width = cfg.clane_bytes
+    nbanks = cfg.hash_banks
+    bank_mask = nbanks - 1
+    win = cfg.cwin_bytes
+    s = src[:seg_end]  # bytes at or past seg_end do not exist for the lane
+
+    # Hash of every hashable position (p + 3 <= seg_end).
+    last_hashable = seg_end - 3
+    hashes = {}
+    hashw = cfg.hash_w
+    hmask = cfg.hash_buckets - 1
+    for p in range(p0, last_hashable + 1):
+        b0 = s[p]
+        h12 = ((b0 << 4) ^ (s[p + 1] << 2) ^ s[p + 2] ^ (b0 >> 4)) & 0xFFF
+        hashes[p] = (h12 ^ (h12 >> hashw)) & hmask
+
+    slot0: List[Optional[int]] = [None] * cfg.hash_buckets
+    slot1: List[Optional[int]] = [None] * cfg.hash_buckets
+    drops = 0
+    # Match of each position of the segment: (L8, distance), or None.
+    best: dict = {}
+
+    for wstart in range(p0, seg_end, width):
+        wend = min(wstart + width, last_hashable + 1)
+        winners = {}  # bank -> (bucket, slot 0 read, slot 1 read, winner)
+        for p in range(wstart, wend):
+            h = hashes[p]
+            bank = h & bank_mask
+            w = winners.get(bank)
+            if w is None:
+                w = (h, slot0[h], slot1[h], p)
+                winners[bank] = w
+                if trace is not None:
+                    trace.winners.append(p)
+            if w[0] != h:
+                drops += 1
+                if trace is not None:
+                    trace.dropped.append(p)
+                continue
+            if trace is not None:
+                trace.served.append(p)
+            if p < seg_start:
+                continue  # prime positions produce no token
+            rem = seg_end - p
+            k = min(L8_BYTES, rem)
+            cur = s[p:p + k]
+            choice = None
+            for c in (w[1], w[2]):  # slot 0 first: it wins a tie
+                if c is None or not 1 <= p - c <= win:
+                    continue
+                if s[c:c + k] == cur:
+                    l8 = k
+                else:
+                    l8 = 0
+                    while s[c + l8] == cur[l8]:
+                        l8 += 1
+                if choice is None or l8 > choice[0]:
+                    choice = (l8, p - c)
+            if choice is not None and choice[0] >= MIN_MATCH:
+                best[p] = choice
+        # Update after every read of the window: one read-modify-write per bank.
+        for h, old0, _, wpos in winners.values():
+            slot1[h] = old0
+            slot0[h] = wpos
+
+    tokens: List[Token] = []
+    q = seg_start
+    lazy = level == Level.DEFAULT
+    while q < seg_end:
+        m = best.get(q)
+        if m is None:
+            tokens.append(("L", s[q]))
+            q += 1
+            continue
+        if lazy and q + 1 < seg_end:
+            m1 = best.get(q + 1)
+            if m1 is not None and m1[0] > m[0]:
+                tokens.append(("L", s[q]))
+                q += 1
+                continue
+        l8, dist = m
+        if l8 < L8_BYTES:
+            length = l8
+        else:
+            length = common_prefix(s, q, q - dist, min(MAX_MATCH, seg_end - q))
+        tokens.append(("M", length, dist))
+        q += length
+    return tokens, drops
+
+
+def token_word(tok: Token) -> int:
+    """The 24-bit amp_pkg::token_t of a token."""
+    if tok[0] == "L":
+        return tok[1] << 15
+    return (1 << 23) | ((tok[1] - MIN_MATCH) << 15) | (tok[2] - 1)
+
+
+def word_token(word: int) -> Token:
+    """A token from its 24-bit amp_pkg::token_t."""
+    if word >> 23 & 1:
+        return ("M", ((word >> 15) & 0xFF) + MIN_MATCH, (word & 0x7FFF) + 1)
+    return ("L", (word >> 15) & 0xFF)
+
+
+def expand(tokens: Sequence[Token], history: bytes = b"") -> bytes:
+    """Bytes a token list stands for (LZ77 decoding), after ``history``."""
+    out = bytearray(history)
+    for t in tokens:
+        if t[0] == "L":
+            out.append(t[1])
+        else:
+            _, length, dist = t
+            start = len(out) - dist
+            if start < 0:
+                raise ValueError("distance beyond the history")
+            for j in range(length):
+                out.append(out[start + j])
+    return bytes(out[len(history):])
+
+
+def token_bytes(tok: Token) -> int:
+    """Source bytes a token covers."""
+    return 1 if tok[0] == "L" else tok[1]

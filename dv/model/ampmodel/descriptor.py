@@ -1,0 +1,156 @@
+"""Job descriptor (amp_pkg::desc_t, 64 bytes, little-endian) and its validity rules.
+
+Validity (``Descriptor.validate``) returns ``(Status.OK, Err.NONE)`` or
+``(Status.INVALID_DESC, <code>)``. The checks run in this order and the first failing check
+gives the code:
+
+1. opcode: NOP, COMPRESS or DECOMPRESS, else BAD_OPCODE. A NOP is checked for its opcode only
+   and is otherwise always valid.
+2. reserved: ``rsvd_hi`` (word 0 bits 31:20), ``rsvd_lo`` (word 0 bits 15:13) and ``rsvd``
+   (bytes 54..63) zero, else RSVD_NONZERO.
+3. address: bits 63:48 zero in ``src_addr``, ``dst_addr``, ``cmpl_addr`` and ``ctx_addr``
+   (COMPRESS and DECOMPRESS alike, as the descriptor validation list of the formats page gives
+   it without an opcode condition), else BAD_ADDRESS.
+4. format: ``fmt <= 2`` (raw, zlib, gzip), else BAD_FORMAT.
+5. level (COMPRESS only): ``level <= 1``, else BAD_LEVEL.
+6. huff (COMPRESS only): ``huff <= 2``, else BAD_HUFF.
+7. lanes (COMPRESS only): 0, 1, 2 or 4, else BAD_LANES.
+8. prime (COMPRESS only): ``prime <= 32768``, else BAD_PRIME.
+9. gather: ``flag_gather`` set with ``gather_cnt == 0`` and ``src_len != 0``, else BAD_GATHER.
+
+Fields irrelevant to the opcode are ignored: level, huff, lanes and prime for DECOMPRESS; the
+first/last flags for COMPRESS; gather_cnt when flag_gather is clear. The
+configuration does not narrow these limits: a lanes or prime value above what the configuration
+has is accepted (the segment scheduler clamps it).
+"""
+
+from dataclasses import asdict, dataclass, fields
+from typing import Tuple
+
+from .bitfields import pack_fields, unpack_fields
+from .codes import (
+    ADDR_BITS,
+    DESC_BYTES,
+    LANES_LEGAL,
+    PRIME_MAX,
+    Err,
+    Fmt,
+    Huff,
+    Level,
+    Opcode,
+    Status,
+)
+
+# (name, lsb, width) of every field of desc_t, reserved ones included.
+DESC_LAYOUT = (
+    ("opcode", 0, 4),
+    ("fmt", 4, 2),
+    ("level", 6, 2),
+    ("huff", 8, 2),
+    ("lanes", 10, 3),
+    ("rsvd_lo", 13, 3),
+    ("flag_first", 16, 1),
+    ("flag_last", 17, 1),
+    ("flag_irq", 18, 1),
+    ("flag_gather", 19, 1),
+    ("rsvd_hi", 20, 12),
+    ("job_id", 32, 32),
+    ("src_addr", 64, 64),
+    ("dst_addr", 128, 64),
+    ("src_len", 192, 32),
+    ("dst_cap", 224, 32),
+    ("cmpl_addr", 256, 64),
+    ("ctx_addr", 320, 64),
+    ("prime", 384, 32),
+    ("gather_cnt", 416, 16),
+    ("rsvd", 432, 80),
+)
+
+
+@dataclass
+class Descriptor:
+    """One 64-byte job descriptor; every field of amp_pkg::desc_t."""
+
+    opcode: int = Opcode.NOP
+    fmt: int = Fmt.RAW
+    level: int = Level.FAST
+    huff: int = Huff.FIXED
+    lanes: int = 0
+    rsvd_lo: int = 0
+    flag_first: int = 0
+    flag_last: int = 0
+    flag_irq: int = 0
+    flag_gather: int = 0
+    rsvd_hi: int = 0
+    job_id: int = 0
+    src_addr: int = 0
+    dst_addr: int = 0
+    src_len: int = 0
+    dst_cap: int = 0
+    cmpl_addr: int = 0
+    ctx_addr: int = 0
+    prime: int = 0
+    gather_cnt: int = 0
+    rsvd: int = 0
+
+    def pack(self) -> bytes:
+        """The 64 bytes as the driver writes them to the ring."""
+        return pack_fields(DESC_LAYOUT, asdict(self), DESC_BYTES)
+
+    @classmethod
+    def unpack(cls, data: bytes) -> "Descriptor":
+        return cls(**unpack_fields(DESC_LAYOUT, data, DESC_BYTES))
+
+    def validate(self, cfg=None) -> Tuple[Status, Err]:
+        """Validity check; see the module docstring for the rules and their order.
+
+        ``cfg`` is accepted for interface stability; no rule depends on it in this release.
+        """
+        del cfg
+        invalid = Status.INVALID_DESC
+        if self.opcode not in (Opcode.NOP, Opcode.COMPRESS, Opcode.DECOMPRESS):
+            return invalid, Err.BAD_OPCODE
+        if self.opcode == Opcode.NOP:
+            return Status.OK, Err.NONE
+        if self.rsvd_hi or self.rsvd_lo or self.rsvd:
+            return invalid, Err.RSVD_NONZERO
+        if any(a >> ADDR_BITS for a in (self.src_addr, self.dst_addr, self.cmpl_addr,
+                                        self.ctx_addr)):
+            return invalid, Err.BAD_ADDRESS
+        if self.fmt > Fmt.GZIP:
+            return invalid, Err.BAD_FORMAT
+        if self.opcode == Opcode.COMPRESS:
+            if self.level > Level.DEFAULT:
+                return invalid, Err.BAD_LEVEL
+            if self.huff > Huff.AUTO:
+                return invalid, Err.BAD_HUFF
+            if self.lanes not in LANES_LEGAL:
+                return invalid, Err.BAD_LANES
+            if self.prime > PRIME_MAX:
+                return invalid, Err.BAD_PRIME
+        if self.flag_gather and self.gather_cnt == 0 and self.src_len != 0:
+            return invalid, Err.BAD_GATHER
+        return Status.OK, Err.NONE
+
+    def copy(self, **changes) -> "Descriptor":
+        values = {f.name: getattr(self, f.name) for f in fields(self)}
+        values.update(changes)
+        return Descriptor(**values)
+
+    @classmethod
+    def compress(cls, src_addr, src_len, dst_addr, dst_cap, cmpl_addr, fmt=Fmt.RAW,
+                 level=Level.FAST, huff=Huff.FIXED, job_id=0, **kw) -> "Descriptor":
+        return cls(opcode=Opcode.COMPRESS, fmt=fmt, level=level, huff=huff, job_id=job_id,
+                   src_addr=src_addr, src_len=src_len, dst_addr=dst_addr, dst_cap=dst_cap,
+                   cmpl_addr=cmpl_addr, **kw)
+
+    @classmethod
+    def decompress(cls, src_addr, src_len, dst_addr, dst_cap, cmpl_addr, fmt=Fmt.RAW,
+                   job_id=0, first=1, last=1, **kw) -> "Descriptor":
+        return cls(opcode=Opcode.DECOMPRESS, fmt=fmt, job_id=job_id, src_addr=src_addr,
+                   src_len=src_len, dst_addr=dst_addr, dst_cap=dst_cap, cmpl_addr=cmpl_addr,
+                   flag_first=first, flag_last=last, **kw)
+
+    @classmethod
+    def nop(cls, cmpl_addr, job_id=0, **kw) -> "Descriptor":
+        return cls(opcode=Opcode.NOP, cmpl_addr=cmpl_addr, job_id=job_id, **kw)
