@@ -1,0 +1,366 @@
+Match-search lane and selector (``amp_mlane``)
+==============================================
+
+The match-search lane turns the bytes of one segment into the segment's literal and match
+tokens, exactly as the compression algorithm page defines them (hash, bank winner, read, serve
+and drop, bucket update, candidate validity, compare length, extension, greedy and one-position
+lazy selection). It takes ``W = CLANE_BYTES`` bytes per cycle and gives up to ``W`` tokens per
+cycle. Stalls, bubbles and backpressure never change a token.
+
+This page is the unit's specification: the external behaviour (sections *Parameters* to
+*Timing*) binds the RTL and is what the unit testbench checks; the later sections describe the
+microarchitecture.
+
+Parameters
+----------
+
+================  =======  ============  =====================================================
+parameter         server   bring-up      legal values (checked at elaboration)
+================  =======  ============  =====================================================
+``CLANE_BYTES``   8        4             4 or 8 (``W``)
+``HASH_BANKS``    16       4             power of two, 2 .. 16 (``B``)
+``HASH_BUCKETS``  4096     512           power of two, ``4*B`` .. 4096 (``H``)
+``CWIN_BYTES``    32768    4096          power of two, 1024 .. 32768 (``WIN``)
+================  =======  ============  =====================================================
+
+Ports
+-----
+
+All signals are synchronous to ``clk_i``.
+
+==================  ======  ==================  ===============================================
+signal              dir     width / type        function
+==================  ======  ==================  ===============================================
+``clk_i``           in      1                   core clock
+``rst_ni``          in      1                   synchronous reset, active low
+``seg``             --      ``amp_seg_if.dst``  segment command (``level``, ``seg_len`` and
+                                                ``prime_len`` are used)
+``bytes_in``        --      ``amp_bs_if.dst``   ``CLANE_BYTES`` wide: the bytes of the
+                                                segment's lane positions
+``tok``             --      ``amp_tok_if.src``  ``N_TOK = CLANE_BYTES``: the segment's tokens
+``evt_drop_o``      out     8                   hashable positions dropped (``HASH_BANK_DROP``)
+``evt_lit_o``       out     8                   literal tokens in the ``tok`` beat taken this
+                                                cycle
+``evt_match_o``     out     8                   match tokens in the ``tok`` beat taken this
+                                                cycle
+==================  ======  ==================  ===============================================
+
+Behaviour
+---------
+
+Segment command
+~~~~~~~~~~~~~~~
+
+- One command per segment, before its bytes. The lane takes a command (``seg.ready`` high)
+  only when it is idle: the previous segment's last token beat has been taken and no clearing
+  pass is running (see *Invalidation*). ``seg.ready`` is low for about ``H/B`` cycles after
+  reset (clearing pass).
+- Lane positions are counted from ``P0 = seg_start - prime_len``; the lane sees
+  ``span = prime_len + seg_len`` bytes. It uses ``prime_len`` and ``seg_len`` only: tokens
+  carry distances, never positions. ``span`` must be below ``2^32``.
+- ``level = LVL_FAST`` selects greedy selection; any other value selects one-position lazy
+  evaluation (the queue manager passes only ``LVL_FAST`` and ``LVL_DEFAULT``).
+
+Byte stream
+~~~~~~~~~~~
+
+- Beat ``y`` carries the bytes of lane positions ``y*W .. y*W + W - 1`` in bytes ``0 ..
+  nbytes-1``. Every beat but the last is full (``nbytes = W``); the last beat has ``last`` set
+  and ``nbytes`` 1 .. ``W``. A segment with ``span = 0`` is one beat with ``nbytes = 0`` and
+  ``last``. The total of ``nbytes`` must equal ``span`` (checked by an assertion).
+- Data bytes above ``nbytes`` are ignored.
+
+Token stream
+~~~~~~~~~~~~
+
+- The tokens of ``[seg_start, seg_end)`` in order, as the compression algorithm page defines
+  them, in slots ``0 .. count-1`` of each beat, ``count`` 1 .. ``W``. Beats with ``count = 0``
+  are sent only as the last beat of a segment whose last window produced no token (always the
+  case for ``seg_len = 0``). ``last`` is set on the beat after which the segment has no more
+  tokens; ``eob`` is always 0.
+- Every match has length 3 .. 258 and distance 1 .. ``CWIN_BYTES``; ``token_t`` holds
+  ``length - 3`` and ``distance - 1``.
+
+Events
+~~~~~~
+
+- ``evt_drop_o``: one cycle after a window moves from the arbitration stage to the read stage,
+  the number of its hashable positions that are dropped (0 .. ``W``), else 0 (registered).
+- ``evt_lit_o`` / ``evt_match_o``: the number of literals / matches of the ``tok`` beat that is
+  taken (``valid && ready``) in this cycle, else 0.
+
+Timing
+------
+
+- Throughput: one window (``W`` bytes) per cycle while ``bytes_in`` has data and ``tok`` is
+  ready, with one exception for ``W = 8`` (see *One-cycle selector bubble*): a match of 8 or
+  more bytes that ends in the window after the one it starts in, followed in that window by
+  the start of another match of 8 or more bytes, costs one cycle.
+- Latency: window ``y`` needs the next ``LAW`` beats (``LAW = 1`` for ``W = 8``, ``2`` for
+  ``W = 4``) or the segment's last beat. Without stalls, when the later of those beats is
+  taken in cycle ``c``, the token beat of window ``y`` can be taken in cycle ``c + 18`` (or
+  one cycle after the previous window's beat, whichever is later).
+- After the last token beat of a segment the lane is idle in the next cycle. ``bytes_in.ready``
+  can rise in the fourth cycle after the one in which the command is taken; a clearing pass
+  (see *Invalidation*) adds ``H/B + 1`` cycles.
+
+Microarchitecture
+-----------------
+
+Notation: ``W`` bytes per cycle, ``B`` banks, ``NBKT = H/B`` buckets per bank, ``WIN`` window,
+``LAW = ceil(8/W)`` look-ahead windows. Positions are lane-local (0 at ``P0``) unless called
+global. "Window ``y``" is lane positions ``y*W .. y*W+W-1`` and ``P_y = y*W``.
+
+Pipeline
+~~~~~~~~
+
+Records move through the stages below, one window per record. The table gives the cycle in
+which each stage register holds window ``y``, without stalls, when the beat that completes
+window ``y``'s look-ahead is taken in cycle ``c``, and the work of the logic that feeds it.
+
+=========  ======  ========================================================================
+register   cycle   work
+=========  ======  ========================================================================
+``ASM``    c+1     look-ahead buffer of ``LAW + 2`` beats; the beat is written to the history
+                   RAM in cycle ``c``
+``HS``     c+2     per position the hash, bank and bucket index, hashability
+                   (``p + 3 <= seg_end``), from the record's ``W + 8`` bytes
+``AR``     c+3     bank arbitration: per bank the lowest hashable position of the bank
+                   (one-hot), its position and bucket index; per position the lowest usable
+                   candidate position
+``RA``     c+4     hash RAM read issued at the end of ``c+3`` from ``AR`` (address = winner's
+                   bucket index, copy = newest-copy bit); forwarding selects; served and
+                   dropped positions
+``RD``     c+5     RAM data, forwarding multiplexer: the bucket as the sequential definition
+                   sees it; the new bucket, written at the end of ``c+5``
+``CS``     c+6     per served position its bank's bucket
+``C1``     c+7     per candidate: usable (valid and ``c >= max(base, p - WIN)``), eight byte
+                   equalities, distance
+``C2``     c+8     per candidate ``L8`` (leading equal bytes limited to ``min(8, R)``); best
+                   candidate (larger ``L8``, slot 0 on a tie); has a match
+``PR``     c+9     waits for the next window's position-0 match (lazy evaluation of the last
+                   position), or for ``last``
+``T0``     c+10    per position: take, advance, open (taken, ``L8 = 8``, ``R > 8``), token
+                   word; fields of a match opening there and its history word index; the
+                   short-distance table of window ``y + 1``
+``T1``     c+11    chains from start offsets ``W/2 .. W-1``; history bank and first row
+``T2``     c+12    chains from start offsets ``0 .. W/2-1``; history second row
+``T3``     c+13    per start offset: exit and the fields of the match it opens
+``SEL``    c+14    input skid buffer; the selector works in this cycle (the loop)
+``P1``     c+15    output skid buffer: the window's token group (up to ``W + 1`` tokens)
+``P2``     c+16    slot of each token (prefix count)
+``CP``     c+17    compaction into slots ``0 .. W``
+``OUT``    c+18    merge with the one-token carry; the ``tok`` beat
+=========  ======  ========================================================================
+
+``ASM`` to ``C2`` move as one shift register under one enable, ``fe_en = !C2.valid || PR
+takes C2``; bubbles are not squeezed out, so the hash RAM read-modify-write always sees the
+same stage distance between windows (see *Forwarding*). ``PR`` to ``T3`` move under a second
+enable, ``!T3.valid || ready of the selector's input skid buffer``; ``P2`` to ``OUT`` under a
+third, from ``tok.ready``. Each enable is its stage group's own downstream condition, so a
+stage stalls only its upstream. The two skid buffers (``amp_skid_buffer``, registered ready)
+keep the selector's decision, which depends on history RAM data, off every other enable.
+
+Hashing and bank arbitration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``HS`` computes ``h12``, ``h``, ``bank`` and ``idx`` for the ``W`` positions from the record's
+``W + 8`` bytes (positions at or past ``seg_end`` read as zero). ``AR`` computes, per bank, the
+request vector ``hashable[i] && bank[i] == b`` and its lowest set bit: a one-hot grant (checked
+by an assertion) that selects the winner's bucket index and position with a ``W``:1
+multiplexer. This multiplexer is the only steering into the RAMs: each bank's address, copy
+select and write data come from its own winner, never from a per-position crossbar. ``RA``
+marks a hashable position served when its index equals its bank winner's index; the others are
+dropped and counted on ``evt_drop_o``. ``CS`` gives each served position its bank's bucket
+(``B``:1 multiplexer per position, after the RAM); a dropped or non-hashable position gets no
+candidate.
+
+Hash table RAMs
+~~~~~~~~~~~~~~~
+
+A slot is 97 bits: valid, a 32-bit global position, and the eight bytes that start there; a
+bucket is two slots, 194 bits (the architecture's 160-bit bucket assumed a 16-bit position,
+which cannot tell a candidate at distance ``d`` from one at ``d + 65536`` in a segment longer
+than 64 KiB, see *Invalidation*). Each logical bank is two single-port copies
+(``amp_ram_1p``, ``NBKT`` x 194, copy 0 and copy 1) and a flop array ``newest[NBKT]`` that
+names, per bucket, the copy holding its latest value. Server: 32 RAMs of 256 x 194 bits
+(1.59 Mbit) and 4,096 newest-copy flops per lane; bring-up: 8 RAMs of 128 x 194 bits and 512
+flops.
+
+Port use per cycle and bank (one enabled cycle of the front):
+
+- Read (window at ``AR``, when the bank has a winner): copy ``rc = newest[idx_r]``, address
+  ``idx_r``.
+- Write (window at ``RD``, when the bank had a winner): copy ``wc = !rc`` when the bank is read
+  in the same cycle, else copy 0; address ``idx_u``; data the new bucket. ``newest[idx_u]``
+  becomes ``wc``.
+
+So each physical copy has at most one access per cycle, and a read and a write of a bank in
+the same cycle always use different copies (both checked by assertions). The write can go to
+either copy because it writes the whole bucket; the copy it leaves holds an older value that
+``newest`` no longer names. Nothing runs at double speed. RAM accesses happen only in enabled
+cycles; a RAM's read data holds while the front is stalled.
+
+Forwarding
+~~~~~~~~~~
+
+The read of window ``y`` (issued at ``AR``) sees the writes issued in earlier enabled cycles:
+those of windows up to ``y - 3``. The write of ``y - 2`` is issued in the same cycle (the read
+copy returns the value before it), and ``y - 1`` writes one enabled cycle later. ``RD``
+therefore takes, per bank, the first match of:
+
+1. window ``y - 1``'s new bucket (in ``RD``) when it wrote the same bucket;
+2. window ``y - 2``'s new bucket (held one more cycle in a write-back register) when it wrote
+   the same bucket;
+3. the RAM data.
+
+The index compares are made at ``AR`` (``y`` against ``y - 1`` and ``y - 2``, both still in
+flight) and registered, so ``RD`` is a three-way multiplexer. A bubble in a stage has no
+winners and forwards nothing. With this, the bucket that window ``y``'s served positions see is
+the bucket "as it stands after all updates of earlier windows", as the algorithm page defines.
+Two updates of one bank between its read and its use (``y - 1`` and ``y - 2``) are both
+covered; in a window only the winner updates a bank.
+
+Invalidation
+~~~~~~~~~~~~
+
+Slots hold global positions: the lane counts positions across segments. A segment gets the
+base ``base = align_up(previous base + previous span, W)``; its lane position ``p`` has global
+position ``base + p`` (a multiple of ``W`` plus the offset in the window, so no adder). A
+candidate with global position ``c`` is usable when its slot is valid and
+``c >= max(base, base + p - WIN)``: ``c >= base`` means "written in this segment", and the
+distance ``base + p - c`` is exact. Candidates always come from earlier windows, so
+``c < base + p``.
+
+Why this never aliases: between two clearing passes the global position only grows, and every
+segment uses the range ``[base, base + span)`` above all earlier segments' ranges. A slot
+holds either valid = 0 (cleared) or a position written since the last clearing pass, which is
+in the current segment exactly when it is ``>= base``. Positions are 32 bits and the lane
+takes a segment only if ``base + span <= 2^32``; otherwise it runs a clearing pass first and
+uses ``base = 0``. A clearing pass writes valid = 0 to every bucket of both copies and clears
+``newest``, ``NBKT`` cycles (all banks and both copies in parallel). It runs after reset (the
+RAMs hold unknown values) and otherwise only before a segment whose positions would pass
+``2^32 - 1``: with segments of ``S`` bytes, once per about ``2^32 / S`` segments.
+
+History RAM and bypass
+~~~~~~~~~~~~~~~~~~~~~~
+
+The history holds the lane's recent bytes for match extension past the first eight bytes. It
+is written when a beat is taken (word ``y`` = beat ``y``, ``W`` bytes) and read by the
+selector. Organisation: four banks of ``amp_ram_1r1w``, each ``HROWS`` x ``8*W`` bits; word
+``a`` lives in bank ``a mod 4``, row ``(a div 4) mod HROWS``. ``HWORDS = 4*HROWS =
+WIN/W + KMAX`` with ``KMAX = 32`` windows of slack: server 4 x 1032 x 64 bits (33,024 bytes),
+bring-up 4 x 264 x 32 bits (4,224 bytes). The word index of a window is a counter that wraps
+at ``HWORDS``; no modulo is computed.
+
+A read takes ``2W`` bytes at any byte address ``A``: it needs words ``a, a+1, a+2``
+(``a = A div W``), so each bank reads one row (``row(a)`` or ``row(a) + 1``, by bank) and the
+selector picks the ``2W`` bytes from the three words with a byte shift by ``A mod W``. For
+``W = 8`` that is the 16-byte read at any offset.
+
+Slack: the lane takes a beat only while fewer than ``KMAX`` windows are taken but not yet
+consumed by the selector (a credit counter). A read issued for window ``y`` needs addresses
+``>= (y + 1) * W - WIN``; the newest word written is at most ``y + KMAX - 1``, and a word is
+overwritten only by the word ``HWORDS`` later, so a distance of exactly ``WIN`` with length 258
+is always still in the RAM. The lane holds at most 17 windows (``W = 8``: three beat buffers,
+twelve stage registers, two skid entries) or 18 (``W = 4``), so the credit never limits
+throughput.
+
+Bypass: a read issued when the selector is at window ``y`` serves windows ``y + 1`` and
+``y + 2``. For distances ``d >= W`` every byte it needs is at most in window ``y + 1``, which
+was taken (and written) before window ``y`` left the assembler, because it is ``y``'s
+look-ahead. For ``d < W`` (1 .. 7 server, 1 .. 3 bring-up) the bytes are in the windows being
+compared themselves, not yet written: these compares come from the record's own bytes, a table
+``eqd[dd][j] = (S[P+j] == S[P+j-dd])`` for ``dd = 1 .. W-1``, computed per window in ``T0`` and
+selected by the distance. Overlapping matches at distances 1 .. 15 are therefore served: below
+``W`` by the table, from ``W`` on by the RAM (all such bytes are written before the read).
+
+Selector
+~~~~~~~~
+
+The decisions at a position depend only on the matches of that position and the next one, so
+``T0`` .. ``T3`` compute, for every start offset ``s`` of the window, the chain of tokens the
+algorithm page's loop would produce from a cursor at ``s``: per position ``take`` (greedy: has
+a match; lazy: has a match and not "``q+1`` has a match with larger ``L8``"), advance (``L``
+for a taken match of known length, 1 for a literal), and from the last position down the
+chain mask and exit. A chain exits either with a start offset into the next window (for
+``W = 4`` it may skip a whole window) or with an *open* match: a taken match with ``L8 = 8``
+and ``R > 8``, whose length needs the history. The last window of a segment never exits with
+an open match. For ``W = 8`` the chain is resolved in two stages of four positions.
+
+The only loop-carried state is the selector state: either a start offset, or the open match
+(distance, bytes already covered, first offset of the window still to compare, the offset where
+the length limit ``min(258, R)`` ends it, and its history read position). In each cycle the
+selector:
+
+1. If a match is open: compares the window's bytes from the first uncompared offset against
+   the history bytes at distance ``d`` (or the ``eqd`` table for ``d < W``), finds the first
+   mismatch, limited by the length limit. If the match runs through the window, the state
+   stays open and no token is emitted. Otherwise it emits the match token (length = bytes
+   covered + end offset) and continues with the chain of the end offset.
+2. Otherwise picks the chain of the start offset (the segment's first token offset in the
+   window that holds ``seg_start``; prime windows emit nothing).
+3. Takes the chain's mask as the window's tokens and its exit as the next state.
+4. Issues the history read for the match open at the end of the window (address
+   ``P_{y+1} - d``, ``2W`` bytes): its first half serves window ``y + 1``, its second half
+   window ``y + 2``.
+
+History data timing: the second half of the read issued in window ``y`` is compared in the
+selector's next window with the look-ahead bytes of window ``y + 2`` and the result is
+registered, so the compare for any window after an open match's first extension window comes
+from a register. The first half is used directly from the RAM output only for the first
+extension window of a match that opened in the previous window, which exists only for
+``W = 8`` (for ``W = 4`` the first eight bytes already cover the next window). The read
+address and enable are always formed from registers: a continuing match's next address (row
+increment), or the precomputed address of the chain's open match, chosen from the registered
+compare. The selector has two
+copies of the end-of-match logic: one on the data actually compared (RAM data in a first
+extension window), which drives the state and the tokens, and one on the registered compare
+only, which drives the read; in a first extension window the read is the continuing match's
+(speculative, harmless when the match ends), so the two agree whenever the read depends on
+them.
+
+Critical path (estimate, not yet timed): for ``W = 8``, history RAM output, 4:1 word and 8:1
+byte select (both selects registered), 8-bit compares, first-mismatch priority, 8:1 chain
+select, next-state multiplexers; about 25 gate levels after the RAM's clock-to-output, ending
+in flops only.
+
+One-cycle selector bubble
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For ``W = 8`` only: when a match ends in its first extension window (its length is 8 ..
+``15 - offset``) and the chain from its end opens another match in that window, the new
+match's history read would depend on RAM data of the same cycle (RAM to RAM in one cycle, not
+allowed). The selector then spends one cycle issuing that read and takes the next window one
+cycle later. On typical text this is rare (a few per hundred windows); on data made of
+back-to-back repeated strings of 9 to 15 bytes it happens in up to every window, which halves
+the throughput in the worst case. It cannot be removed with eight stored
+bytes per candidate and one history read per cycle: every new match's first extension needs a
+read whose address depends on the previous match's end. Storing ``2W`` bytes per candidate
+would remove it (the first history compare of every match would come two windows after its
+start, as for ``W = 4``), at twice the hash table RAM.
+
+Token output and backpressure
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A window gives a group of up to ``W + 1`` tokens: the closed match (if any), then the chain
+tokens in position order. ``P2`` computes each token's slot (prefix count of the mask, plus
+one when a match closed), ``CP`` compacts them (one-hot select per slot) and ``OUT`` merges
+them with a one-token carry register: the beat takes the carry and then the group, at most
+``W`` tokens; a ``W + 1``-th token becomes the new carry. The carry never holds more than one
+token: the tokens of windows ``k+1 .. y`` start at distinct positions of those windows, except
+at most one match opened before, so carry plus group never exceeds ``W + 1`` (checked by an
+assertion).
+A carry with no group behind it leaves alone; the segment's ``last`` goes on the beat that
+empties both. A group with no token and no ``last`` gives no beat.
+
+``tok.ready`` low holds ``OUT``; ``P2`` and ``CP`` then stop, the output skid buffer fills and
+the selector stops (no window consumed, no history read issued: the RAM output holds until
+the next read). ``bytes_in.valid`` low empties the front into the skid buffers; the selector
+simply waits.
+
+Parameter checks and not built
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top checks the legal values above at elaboration. The RAM wrappers' debug read ports are
+tied off in this release (the debug unit's reads of the hash table and history are not wired).

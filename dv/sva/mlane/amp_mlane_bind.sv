@@ -1,0 +1,111 @@
+// amp_mlane_bind: binds the match-search lane's checkers. Ports, hash arbitration, hash table
+// and token output by module; the selector and history checker at amp_mlane, where it sees
+// both the assembler's writes and the selector's reads. Parameters and signals resolve in the
+// scope bound to.
+bind amp_mlane amp_mlane_chk #(
+  .W  (CLANE_BYTES),
+  .WIN(CWIN_BYTES)
+) u_amp_mlane_chk (
+  .clk_i    (clk_i),
+  .rst_ni   (rst_ni),
+  .seg_valid(seg.valid),
+  .seg_ready(seg.ready),
+  .seg_cmd  (seg.cmd),
+  .bs_valid (bytes_in.valid),
+  .bs_ready (bytes_in.ready),
+  .bs_data  (bytes_in.data),
+  .bs_nbytes(bytes_in.nbytes),
+  .bs_last  (bytes_in.last),
+  .tok_valid(tok.valid),
+  .tok_ready(tok.ready),
+  .tok_tok  (tok.tok),
+  .tok_count(tok.count),
+  .tok_eob  (tok.eob),
+  .tok_last (tok.last)
+);
+
+bind amp_mlane amp_mlane_sel_chk #(
+  .W  (CLANE_BYTES),
+  .WIN(CWIN_BYTES)
+) u_amp_mlane_sel_chk (
+  .clk_i      (clk_i),
+  .rst_ni     (rst_ni),
+  .start_i    (u_asm.start_i),
+  .accept     (u_asm.accept),
+  .last_seen_q(u_asm.last_seen_q),
+  .adv        (u_sel.adv),
+  .new_rd     (u_sel.new_rd),
+  .cont_rd    (u_sel.cont_rd),
+  .bub_set    (u_sel.bub_set),
+  .bubble_q   (u_sel.bubble_q),
+  .ex_d       (u_sel.ex.d),
+  .hr_re      (u_sel.hr_re_o),
+  .hr_abank   (u_sel.hr_abank_o),
+  .hr_row0    (u_sel.hr_row0_o),
+  .hr_row1    (u_sel.hr_row1_o),
+  .rec_last   (u_sel.rec.last),
+  .st_open_q  (u_sel.st_open_q),
+  .m_d_q      (u_sel.m_d_q),
+  .ends       (u_sel.ends),
+  .e          (u_sel.e),
+  .m_lws_q    (u_sel.m_lws_q)
+);
+
+bind amp_mlane_asm amp_mlane_asm_chk #(
+  .W  (W),
+  .WIN(WIN)
+) u_amp_mlane_asm_chk (
+  .clk_i      (clk_i),
+  .rst_ni     (rst_ni),
+  .start_i    (start_i),
+  .span_i     (span_i),
+  .accept     (accept),
+  .in_nbytes_i(in_nbytes_i),
+  .in_last_i  (in_last_i),
+  .inflight_q (inflight_q),
+  .wr_idx_q   (wr_idx_q)
+);
+
+bind amp_mlane_hash amp_mlane_hash_chk #(
+  .W(W),
+  .B(B)
+) u_amp_mlane_hash_chk (
+  .clk_i        (clk_i),
+  .rst_ni       (rst_ni),
+  .ar_valid_o   (ar_valid_o),
+  .ar_hashable_o(ar_hashable_o),
+  .ar_bank_o    (ar_bank_o),
+  .ar_win_v_o   (ar_win_v_o),
+  .ar_win_oh_o  (ar_win_oh_o)
+);
+
+bind amp_mlane_htab amp_mlane_htab_chk #(
+  .B(B)
+) u_amp_mlane_htab_chk (
+  .clk_i     (clk_i),
+  .rst_ni    (rst_ni),
+  .en_i      (en_i),
+  .clr_busy_q(clr_busy_q),
+  .rd_has    (rd_has),
+  .wr_has    (wr_has),
+  .rcopy     (rcopy),
+  .wcopy     (wcopy),
+  .ram_req   (ram_req),
+  .ram_we    (ram_we),
+  .ra_fwd1_q (ra_fwd1_q),
+  .ra_fwd2_q (ra_fwd2_q),
+  .ra_valid_q(ra_valid_q),
+  .ra_win_v_q(ra_win_v_q)
+);
+
+bind amp_mlane_tokout amp_mlane_tokout_chk #(
+  .W(W)
+) u_amp_mlane_tokout_chk (
+  .clk_i      (clk_i),
+  .rst_ni     (rst_ni),
+  .take_cp    (take_cp),
+  .total      (total),
+  .tok_valid_o(tok_valid_o),
+  .tok_last_o (tok_last_o),
+  .carry_v_q  (carry_v_q)
+);

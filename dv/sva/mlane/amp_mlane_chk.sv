@@ -1,0 +1,78 @@
+// amp_mlane_chk: bound checker of amp_mlane's ports (passive, no outputs).
+// Checks: the seg, bytes_in and tok handshakes hold valid with a stable payload until ready;
+// a token beat has 1 .. W tokens (0 only on the last beat) and eob low; every emitted match has
+// a distance of 1 .. CWIN_BYTES (its length 3 .. 258 is the token encoding's range, and the
+// selector checker checks the length before it is encoded). Reset disables every property.
+module amp_mlane_chk
+  import amp_pkg::*;
+#(
+  parameter  int unsigned W     = 8,
+  parameter  int unsigned WIN   = 32768,
+  localparam int unsigned CNT_W = $clog2(W + 1)
+) (
+  input logic                 clk_i,
+  input logic                 rst_ni,
+  // Segment command
+  input logic                 seg_valid,
+  input logic                 seg_ready,
+  input seg_cmd_t             seg_cmd,
+  // Byte stream
+  input logic                 bs_valid,
+  input logic                 bs_ready,
+  input logic     [  W*8-1:0] bs_data,
+  input logic     [CNT_W-1:0] bs_nbytes,
+  input logic                 bs_last,
+  // Token stream
+  input logic                 tok_valid,
+  input logic                 tok_ready,
+  input token_t   [    W-1:0] tok_tok,
+  input logic     [CNT_W-1:0] tok_count,
+  input logic                 tok_eob,
+  input logic                 tok_last
+);
+  a_seg_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seg_valid && !seg_ready |=> seg_valid && $stable(
+      seg_cmd
+  ));
+
+  a_bs_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bs_valid && !bs_ready |=> bs_valid && $stable(
+      bs_data
+  ) && $stable(
+      bs_nbytes
+  ) && $stable(
+      bs_last
+  ));
+
+  a_bs_nbytes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bs_valid |-> (bs_nbytes <= CNT_W'(W)) && (bs_last || (bs_nbytes == CNT_W'(W))));
+
+  a_tok_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tok_valid && !tok_ready |=> tok_valid && $stable(
+      tok_tok
+  ) && $stable(
+      tok_count
+  ) && $stable(
+      tok_last
+  ) && $stable(
+      tok_eob
+  ));
+
+  a_tok_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tok_valid |-> (tok_count <= CNT_W'(W)) && ((tok_count != '0) || tok_last));
+
+  a_tok_eob :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tok_valid |-> !tok_eob);
+
+  for (genvar k = 0; k < W; k++) begin : g_slot
+    a_match_dist :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tok_valid && (tok_count > CNT_W'(k)) && tok_tok[k].is_match
+      |-> 32'(tok_tok[k].dist_m1) < WIN);
+  end
+endmodule : amp_mlane_chk

@@ -1,0 +1,195 @@
+// amp_mlane_cmp: candidate compare stages of the match-search lane (CS, C1, C2).
+// CS: every served position takes its bank's bucket (B:1 multiplexer per position); others get
+// no candidate. C1: per candidate (2 per position) usable = valid and position >= the lowest
+// usable position, the 8 byte equalities against the stored bytes, the distance (16 bits).
+// C2: per candidate the compare length L8 (leading equal bytes, limited to min(8, R)), the
+// best candidate (larger L8, slot 0 on a tie), has-a-match (L8 >= 3), its L8 and distance.
+// All registers load on en_i (front enable). Latency 3 cycles.
+module amp_mlane_cmp #(
+  parameter  int unsigned W      = 8,
+  parameter  int unsigned B      = 16,
+  parameter  int unsigned WIN    = 32768,
+  localparam int unsigned LW     = $clog2(W),
+  localparam int unsigned LAW    = (8 + W - 1) / W,
+  localparam int unsigned RB     = W * (LAW + 1),
+  localparam int unsigned KMAX   = 32,
+  localparam int unsigned HWORDS = WIN / W + KMAX,
+  localparam int unsigned HWI_W  = $clog2(HWORDS),
+  localparam int unsigned REC_W  = RB * 8 + 9 + 3 + LW + 32 + HWI_W,
+  localparam int unsigned BANK_W = $clog2(B),
+  localparam int unsigned BKT_W  = 194
+) (
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+  input  logic                         en_i,         // front enable
+  // RD stage register
+  input  logic                         rd_valid_i,
+  input  logic [REC_W-1:0]             rd_rec_i,
+  input  logic [    W-1:0][BANK_W-1:0] rd_bank_i,
+  input  logic [    W-1:0][      31:0] rd_lo_i,
+  input  logic [    W-1:0]             rd_served_i,
+  input  logic [    B-1:0][ BKT_W-1:0] rd_bucket_i,
+  // C2 stage register
+  output logic                         c2_valid_o,
+  output logic [REC_W-1:0]             c2_rec_o,
+  output logic [    W-1:0]             c2_hm_o,      // has a match
+  output logic [    W-1:0][       3:0] c2_l8_o,      // compare length of the match (3..8)
+  output logic [    W-1:0][      15:0] c2_dist_o     // distance of the match
+);
+  typedef struct packed {
+    logic [RB-1:0][7:0] bytes;
+    logic [8:0]         rem;
+    logic               last;
+    logic               prime_all;
+    logic               has_start;
+    logic [LW-1:0]      start_off;
+    logic [31:0]        gpos;
+    logic [HWI_W-1:0]   wy;
+  } rec_t;
+
+  typedef struct packed {
+    logic            valid;
+    logic [31:0]     pos;
+    logic [7:0][7:0] data;
+  } slot_t;
+
+  typedef struct packed {
+    slot_t s1;
+    slot_t s0;
+  } bucket_t;
+
+  // CS stage
+  logic                            cs_valid_q;
+  logic    [REC_W-1:0]             cs_rec_q;
+  logic    [    W-1:0][31:0]       cs_lo_q;
+  bucket_t [    W-1:0]             cs_cand_q;
+  // C1 stage
+  logic                            c1_valid_q;
+  logic    [REC_W-1:0]             c1_rec_q;
+  logic    [    W-1:0][ 1:0]       c1_use_q;
+  logic    [    W-1:0][ 1:0][ 7:0] c1_eq_q;
+  logic    [    W-1:0][ 1:0][15:0] c1_dist_q;
+
+  bucket_t [    W-1:0]             cand;
+  logic    [    W-1:0][ 1:0]       use_c;
+  logic    [    W-1:0][ 1:0][ 7:0] eq_c;
+  logic    [    W-1:0][ 1:0][15:0] dist_c;
+  logic    [    W-1:0]             hm;
+  logic    [    W-1:0][ 3:0]       l8;
+  logic    [    W-1:0][15:0]       best_dist;
+  rec_t                            cs_rec;
+  rec_t                            c1_rec;
+
+  assign cs_rec = rec_t'(cs_rec_q);
+  assign c1_rec = rec_t'(c1_rec_q);
+
+  // -----------------------------------------------------------------------------------------
+  // CS: bank bucket per served position
+  // -----------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned i = 0; i < W; i++) begin
+      cand[i] = rd_served_i[i] ? bucket_t'(rd_bucket_i[rd_bank_i[i]]) : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cs_valid_q <= 1'b0;
+    end else if (en_i) begin
+      cs_valid_q <= rd_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      cs_rec_q  <= rd_rec_i;
+      cs_lo_q   <= rd_lo_i;
+      cs_cand_q <= cand;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // C1: usable, byte equalities, distance
+  // -----------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned i = 0; i < W; i++) begin
+      logic [15:0] gp;
+      gp = {cs_rec.gpos[15:LW], LW'(i)};
+      for (int unsigned k = 0; k < 2; k++) begin
+        slot_t sl;
+        sl = (k == 0) ? cs_cand_q[i].s0 : cs_cand_q[i].s1;
+        use_c[i][k] = sl.valid & (sl.pos >= cs_lo_q[i]);
+        dist_c[i][k] = gp - sl.pos[15:0];
+        for (int unsigned j = 0; j < 8; j++) begin
+          eq_c[i][k][j] = (sl.data[j] == cs_rec.bytes[i+j]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      c1_valid_q <= 1'b0;
+    end else if (en_i) begin
+      c1_valid_q <= cs_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      c1_rec_q  <= cs_rec_q;
+      c1_use_q  <= use_c;
+      c1_eq_q   <= eq_c;
+      c1_dist_q <= dist_c;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // C2: compare length, best candidate
+  // -----------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned i = 0; i < W; i++) begin
+      logic [1:0][3:0] len;
+      logic [7:0]      lim;
+      logic            pick1;
+      // Byte j may count only when j < R = rem - i (bytes left from the position).
+      for (int unsigned j = 0; j < 8; j++) begin
+        lim[j] = (c1_rec.rem > 9'(i + j));
+      end
+      // L8 = offset of the first byte that fails (or 8): one-hot of the first failure, encoded.
+      for (int unsigned k = 0; k < 2; k++) begin
+        logic [7:0] ok;
+        logic [8:0] run;  // run[j]: bytes 0 .. j-1 all equal
+        ok = c1_eq_q[i][k] & lim;
+        for (int unsigned j = 0; j <= 8; j++) begin
+          run[j] = ((ok | ~8'((9'h001 << j) - 9'h001)) == 8'hFF);
+        end
+        len[k] = run[8] ? 4'd8 : 4'd0;
+        for (int unsigned j = 0; j < 8; j++) begin
+          len[k] = len[k] | ((run[j] && !ok[j]) ? 4'(j) : 4'd0);
+        end
+      end
+      pick1 = c1_use_q[i][1] & (~c1_use_q[i][0] | (len[1] > len[0]));
+      l8[i] = pick1 ? len[1] : len[0];
+      best_dist[i] = pick1 ? c1_dist_q[i][1] : c1_dist_q[i][0];
+      hm[i] = (pick1 | c1_use_q[i][0]) & (l8[i] >= 4'd3);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      c2_valid_o <= 1'b0;
+    end else if (en_i) begin
+      c2_valid_o <= c1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      c2_rec_o  <= c1_rec_q;
+      c2_hm_o   <= hm;
+      c2_l8_o   <= l8;
+      c2_dist_o <= best_dist;
+    end
+  end
+endmodule : amp_mlane_cmp

@@ -1,0 +1,169 @@
+// amp_mlane_hash: hash and bank arbitration stages of the match-search lane (HS, AR).
+// HS: per position of the window the 12-bit hash of its three bytes, the folded hash, the bank
+// and the bucket index, and hashability (p + 3 <= seg_end).
+// AR: per bank the winner, the lowest hashable position of the bank (one-hot grant), its
+// position and bucket index; per position the lowest usable candidate position
+// max(base, p - WIN) in global positions.
+// Both registers load on en_i (front enable; bubbles are kept). Latency 2 cycles.
+module amp_mlane_hash #(
+  parameter  int unsigned W      = 8,
+  parameter  int unsigned B      = 16,
+  parameter  int unsigned H      = 4096,
+  parameter  int unsigned WIN    = 32768,
+  localparam int unsigned LW     = $clog2(W),
+  localparam int unsigned LAW    = (8 + W - 1) / W,
+  localparam int unsigned RB     = W * (LAW + 1),
+  localparam int unsigned KMAX   = 32,
+  localparam int unsigned HWORDS = WIN / W + KMAX,
+  localparam int unsigned HWI_W  = $clog2(HWORDS),
+  localparam int unsigned REC_W  = RB * 8 + 9 + 3 + LW + 32 + HWI_W,
+  localparam int unsigned BANK_W = $clog2(B),
+  localparam int unsigned HASH_W = $clog2(H),
+  localparam int unsigned IDX_W  = HASH_W - BANK_W
+) (
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
+  input  logic                         en_i,           // front enable
+  input  logic [     31:0]             gbase_i,        // global position of lane position 0
+  // Window record from the assembler
+  input  logic                         rec_valid_i,
+  input  logic [REC_W-1:0]             rec_i,
+  // AR stage register
+  output logic                         ar_valid_o,
+  output logic [REC_W-1:0]             ar_rec_o,
+  output logic [    W-1:0]             ar_hashable_o,  // per position
+  output logic [    W-1:0][BANK_W-1:0] ar_bank_o,
+  output logic [    W-1:0][ IDX_W-1:0] ar_idx_o,
+  output logic [    W-1:0][      31:0] ar_lo_o,        // lowest usable candidate position
+  output logic [    B-1:0]             ar_win_v_o,     // per bank: a winner exists
+  output logic [    B-1:0][     W-1:0] ar_win_oh_o,    // one-hot winner position
+  output logic [    B-1:0][    LW-1:0] ar_win_pos_o,
+  output logic [    B-1:0][ IDX_W-1:0] ar_win_idx_o
+);
+  typedef struct packed {
+    logic [RB-1:0][7:0] bytes;
+    logic [8:0]         rem;
+    logic               last;
+    logic               prime_all;
+    logic               has_start;
+    logic [LW-1:0]      start_off;
+    logic [31:0]        gpos;
+    logic [HWI_W-1:0]   wy;
+  } rec_t;
+
+  rec_t                         rec_in;
+  logic [    W-1:0]             hashable;
+  logic [    W-1:0][HASH_W-1:0] hval;
+  logic [    32:LW]             lbase;
+
+  logic                         hs_valid_q;
+  logic [REC_W-1:0]             hs_rec_q;
+  logic [    W-1:0]             hs_hashable_q;
+  logic [    W-1:0][HASH_W-1:0] hs_hval_q;
+  logic [    32:LW]             hs_lbase_q;
+
+  logic [    B-1:0][     W-1:0] win_oh;
+  logic [    B-1:0]             win_v;
+  logic [    B-1:0][    LW-1:0] win_pos;
+  logic [    B-1:0][ IDX_W-1:0] win_idx;
+  logic [    W-1:0][      31:0] lo;
+
+  assign rec_in = rec_t'(rec_i);
+
+  // -----------------------------------------------------------------------------------------
+  // HS: hash of every position (compression algorithm page, "Hash")
+  // -----------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned i = 0; i < W; i++) begin
+      logic [ 7:0] b0;
+      logic [ 7:0] b1;
+      logic [ 7:0] b2;
+      logic [11:0] h12;
+      b0 = rec_in.bytes[i];
+      b1 = rec_in.bytes[i+1];
+      b2 = rec_in.bytes[i+2];
+      h12 = {b0, 4'h0} ^ {2'b00, b1, 2'b00} ^ {4'h0, b2} ^ {8'h00, b0[7:4]};
+      hval[i] = h12[HASH_W-1:0] ^ HASH_W'({12'h000, h12} >> HASH_W);
+      hashable[i] = (rec_in.rem >= 9'(i + 3));
+    end
+  end
+
+  // Global position of the window start minus the window (negative: no lower bound but base).
+  assign lbase = {1'b0, rec_in.gpos[31:LW]} - (33 - LW)'(WIN / W);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      hs_valid_q <= 1'b0;
+    end else if (en_i) begin
+      hs_valid_q <= rec_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      hs_rec_q      <= rec_i;
+      hs_hashable_q <= hashable & {W{rec_valid_i}};
+      hs_hval_q     <= hval;
+      hs_lbase_q    <= lbase;
+    end
+  end
+
+  // -----------------------------------------------------------------------------------------
+  // AR: bank winner = lowest hashable position of the bank
+  // -----------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned b = 0; b < B; b++) begin
+      logic [W-1:0] req;
+      for (int unsigned i = 0; i < W; i++) begin
+        req[i] = hs_hashable_q[i] & (hs_hval_q[i][BANK_W-1:0] == BANK_W'(b));
+      end
+      win_oh[b] = req & (~req + 1'b1);
+      win_v[b]  = (req != '0);
+    end
+  end
+
+  // Winner position and bucket index through the one-hot grant.
+  always_comb begin
+    for (int unsigned b = 0; b < B; b++) begin
+      win_pos[b] = '0;
+      win_idx[b] = '0;
+      for (int unsigned i = 0; i < W; i++) begin
+        win_pos[b] = win_pos[b] | ({LW{win_oh[b][i]}} & LW'(i));
+        win_idx[b] = win_idx[b] | ({IDX_W{win_oh[b][i]}} & hs_hval_q[i][HASH_W-1:BANK_W]);
+      end
+    end
+  end
+
+  // Lowest usable candidate: max(base, p - WIN); the window start and WIN are multiples of W.
+  always_comb begin
+    for (int unsigned i = 0; i < W; i++) begin
+      logic [31:0] pw;
+      pw = {hs_lbase_q[31:LW], LW'(i)};
+      lo[i] = (hs_lbase_q[32] || (gbase_i > pw)) ? gbase_i : pw;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ar_valid_o <= 1'b0;
+    end else if (en_i) begin
+      ar_valid_o <= hs_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      ar_rec_o      <= hs_rec_q;
+      ar_hashable_o <= hs_hashable_q;
+      ar_lo_o       <= lo;
+      ar_win_v_o    <= win_v;
+      ar_win_oh_o   <= win_oh;
+      ar_win_pos_o  <= win_pos;
+      ar_win_idx_o  <= win_idx;
+      for (int unsigned i = 0; i < W; i++) begin
+        ar_bank_o[i] <= hs_hval_q[i][BANK_W-1:0];
+        ar_idx_o[i]  <= hs_hval_q[i][HASH_W-1:BANK_W];
+      end
+    end
+  end
+endmodule : amp_mlane_hash
