@@ -32,7 +32,11 @@ module amp_rr_arb #(
   assign gnt_unmasked = req_i & (~req_i + 1'b1);
   assign gnt_o = (req_masked != '0) ? gnt_masked : gnt_unmasked;
   assign gnt_valid_o = (req_i != '0);
-  assign gnt_shl = gnt_o << 1;
+  if (N > 1) begin : g_shl
+    assign gnt_shl = {gnt_o[N-2:0], 1'b0};
+  end else begin : g_shl_one
+    assign gnt_shl = 1'b0;
+  end
 
   always_comb begin
     gnt_idx_o = '0;

@@ -1,0 +1,121 @@
+// amp_rdma_idfree: AXI ID free list and per-port burst credits of the read DMA.
+// The free list is a bitmap of OUTSTANDING IDs (reset: all free). alloc_id_o is the lowest free
+// ID (combinational from the bitmap); alloc_i takes it for port alloc_port_i at the end of the
+// cycle. Each port frees at most one ID per cycle (free_valid_i/free_id_i); frees are registered
+// and take effect one cycle later, so a freed ID is offered again no earlier than two cycles
+// after its release (margin for the reorder-buffer read of its last beat).
+// Credits: in_use_o[p] counts the IDs held by port p; credit_ok_o[p] = in_use < PORT_BURSTS[p].
+// Since the shares sum to at most OUTSTANDING, a port with a credit always finds a free ID.
+module amp_rdma_idfree
+  import amp_pkg::*;
+#(
+  parameter  int unsigned NUM_PORTS              = 4,
+  parameter  int unsigned OUTSTANDING            = 64,
+  parameter  int unsigned PORT_BURSTS[NUM_PORTS] = '{default: OUTSTANDING / NUM_PORTS},
+  localparam int unsigned PORT_W                 = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
+  localparam int unsigned USE_W                  = $clog2(OUTSTANDING + 1)
+) (
+  input  logic                clk_i,
+  input  logic                rst_ni,
+  // Allocation
+  output logic                alloc_avail_o,
+  output logic [AXI_ID_W-1:0] alloc_id_o,
+  input  logic                alloc_i,
+  input  logic [  PORT_W-1:0] alloc_port_i,
+  // Release, one per port and cycle
+  input  logic                free_valid_i [NUM_PORTS],
+  input  logic [AXI_ID_W-1:0] free_id_i    [NUM_PORTS],
+  // Credits
+  output logic                credit_ok_o  [NUM_PORTS]
+);
+  initial begin
+    if (OUTSTANDING < 1 || OUTSTANDING > 64) $error("amp_rdma_idfree: OUTSTANDING 1..64");
+  end
+
+  localparam int unsigned IDX_W = (OUTSTANDING > 1) ? $clog2(OUTSTANDING) : 1;
+
+  logic [OUTSTANDING-1:0] free_map_q;
+  logic [OUTSTANDING-1:0] alloc_mask;
+  logic [OUTSTANDING-1:0] release_mask;
+  logic                   free_valid_q [NUM_PORTS];
+  logic [   AXI_ID_W-1:0] free_id_q    [NUM_PORTS];
+  logic [      USE_W-1:0] in_use_q     [NUM_PORTS];
+
+  // Lowest free ID
+  always_comb begin
+    alloc_id_o = '0;
+    for (int i = OUTSTANDING - 1; i >= 0; i--) begin
+      if (free_map_q[i]) begin
+        alloc_id_o = AXI_ID_W'(i);
+      end
+    end
+  end
+
+  assign alloc_avail_o = (free_map_q != '0);
+
+  always_comb begin
+    alloc_mask = '0;
+    if (alloc_i) begin
+      alloc_mask[IDX_W'(alloc_id_o)] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    release_mask = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (free_valid_q[p]) begin
+        release_mask[IDX_W'(free_id_q[p])] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      free_map_q <= '1;
+    end else begin
+      free_map_q <= (free_map_q & ~alloc_mask) | release_mask;
+    end
+  end
+
+  // Registered release
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        free_valid_q[p] <= 1'b0;
+      end
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        free_valid_q[p] <= free_valid_i[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (free_valid_i[p]) begin
+        free_id_q[p] <= free_id_i[p];
+      end
+    end
+  end
+
+  // Per-port credit counters
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        in_use_q[p] <= '0;
+      end
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        in_use_q[p] <= in_use_q[p] + USE_W'(alloc_i && (alloc_port_i == PORT_W'(p))) -
+            USE_W'(free_valid_q[p]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      credit_ok_o[p] = (in_use_q[p] < USE_W'(PORT_BURSTS[p]));
+    end
+  end
+
+endmodule : amp_rdma_idfree
