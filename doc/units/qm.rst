@@ -1,0 +1,549 @@
+Queue manager (``qm``)
+======================
+
+The queue manager runs the job queues. It holds the queue-block registers, fetches descriptors
+from the rings in host memory through a read DMA port, keeps them in the shared 16-entry
+descriptor cache, validates them, dispatches compress jobs to the segment scheduler and
+decompress jobs to free inflate lanes, and writes each job's completion record, then its MSI
+write, in ring order per queue. The register map and the queue behaviour are on the register
+map page, the descriptor and record formats (with the validation order) on the formats page;
+this page describes how the unit implements them.
+
+Parameters
+----------
+
+Module ``amp_qm``. Checked at elaboration (``$error`` when violated).
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - legal values
+     - meaning
+   * - ``NUM_QUEUES``
+     - 64
+     - 1 .. 64
+     - queues (bring-up 4)
+   * - ``NUM_ILANES``
+     - 2
+     - 1 .. 4
+     - inflate lanes, one dispatch and one done port each (bring-up 1)
+   * - ``DATA_BYTES``
+     - 32
+     - 16, 32 or 64
+     - bytes per beat of the read and write DMA ports (``AXI_DATA_W / 8``)
+
+The cache size is ``amp_pkg::DCACHE_ENTRIES`` (16, job tag ``TAG_W`` = 4 bits).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - port
+     - kind
+     - meaning
+   * - clock, reset
+     - ``clk_i``, ``rst_ni``
+     - in
+     - core clock; synchronous active-low reset (already synchronized)
+   * - registers
+     - ``csr``
+     - ``amp_csr_if.target``
+     - queue-block window forwarded by the register file
+   * - global control
+     - ``enable_i``
+     - in
+     - ``CONTROL.ENABLE``: descriptor fetch enabled
+   * -
+     - ``cycle_i[63:0]``
+     - in
+     - core cycle counter (time base of the record's cycle stamps)
+   * - status
+     - ``qerr_evt_o``
+     - out
+     - one-cycle pulse when any queue enters the error state (``IRQ_STATUS.QUEUE_ERROR``)
+   * -
+     - ``qerr_o[MAX_QUEUES-1:0]``
+     - out
+     - ``QSTATUS[q].ERROR`` per queue, 0 for ``q >= NUM_QUEUES`` (``QERR_LO/HI``)
+   * -
+     - ``idle_o``
+     - out
+     - ``STATUS.IDLE``: no job in the cache and no fetch outstanding (from a flop)
+   * - descriptor fetch
+     - ``desc_rd``
+     - ``amp_rd_if.req``
+     - read DMA requester port, ``DATA_BYTES`` wide
+   * - completion
+     - ``cmpl_wr``
+     - ``amp_wr_if.wr``
+     - write DMA port of the completion records
+   * -
+     - ``msi_wr``
+     - ``amp_wr_if.wr``
+     - write DMA port of the MSI writes
+   * - compress
+     - ``cjob``, ``cdone``
+     - ``amp_job_if.src``, ``amp_done_if.dst``
+     - segment scheduler: dispatch and done
+   * - decompress
+     - ``ijob[NUM_ILANES]``, ``idone[NUM_ILANES]``
+     - ``amp_job_if.src``, ``amp_done_if.dst``
+     - one dispatch and one done port per inflate lane; ``ijob[l].ready`` is high while
+       lane ``l`` is free
+
+Structure
+---------
+
+.. code-block:: text
+
+   csr --> amp_qm_regs ---- per-queue flops: size, tail, head, fetch pointer, control, error,
+            |   ^            outstanding fetches; ring-base RAM, MSI RAM
+            |   | eligible vector, snapshot, ring base
+            v   |
+          amp_qm_fetch --(amp_qm_fetch_arb)-- A: arbitrate, B: snapshot + RAM read,
+            |                                  C: size, address, issue --> command queue
+            |  desc_rd cmd / rsp                --> desc_rd; return queue; beat assembly
+            v  descriptor, queue, index, check code (amp_qm_desc_check)
+          amp_qm_dcache -- entry flops, order links, credits, done intake,
+            |      |        descriptor / meta / result RAMs
+            v      v
+   amp_qm_dispatch  amp_qm_cmpl -- record engine --> cmpl_wr
+   cjob, ijob[]                 -- MSI engine    --> msi_wr
+                                -- retire: free entry, advance QHEAD, queue errors
+
+Modules (one per file, all in ``rtl/qm``):
+
+- ``amp_qm``: unit top; parameter checks, interface flattening, connections, ``idle_o``.
+- ``amp_qm_regs``: register access, per-queue state, eligibility, configuration RAMs.
+- ``amp_qm_fetch_arb``: choice of the next queue to fetch from (round robin now).
+- ``amp_qm_fetch``: fetch pipeline, command and return queues, descriptor assembly.
+- ``amp_qm_desc_check``: descriptor validation (combinational).
+- ``amp_qm_dcache``: descriptor cache entries and RAMs, per-queue order, credits, done intake.
+- ``amp_qm_dispatch``: dispatch to the compress port and the inflate lanes.
+- ``amp_qm_cmpl``: completion records, MSI writes, retirement.
+
+Queue state storage
+-------------------
+
+What the eligibility test, the fetch pipeline or the retire step needs every cycle is in flops;
+the wide per-queue configuration that is read once per fetch or MSI is in RAM.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - storage
+     - per queue
+     - notes
+   * - ``RING_SIZE``
+     - flops
+     - 4 bits
+     - the ring mask ``2^size - 1`` is decoded from it
+   * - ``QTAIL``
+     - flops
+     - 16 bits
+     - as written; used modulo the ring size
+   * - ``QHEAD``
+     - flops
+     - 15 bits
+     - kept modulo the ring size
+   * - fetch pointer
+     - flops
+     - 15 bits
+     - next index to fetch, modulo the ring size
+   * - ``QCTRL.ENABLE``, ``MSI_ENABLE``
+     - flops
+     - 2 bits
+     -
+   * - ``ERROR``, ``CAUSE``
+     - flops
+     - 4 bits
+     -
+   * - outstanding fetches
+     - flops
+     - 5 bits
+     - commands issued whose return has not ended (0 .. 16)
+   * - fetch discard, record flush
+     - flops
+     - 2 bits
+     - error recovery, see Errors
+   * - ring base (``RING_BASE_HI/LO``)
+     - RAM ``NUM_QUEUES`` x 42 (``amp_ram_1r1w``)
+     - bits 47:6
+     - read by the fetch pipeline and register reads
+   * - MSI address and data
+     - RAM ``NUM_QUEUES`` x 78 (``amp_ram_1r1w``)
+     - address bits 47:2, data 32
+     - read by the MSI engine and register reads
+   * - RAM word written
+     - flops
+     - 2 bits
+     - a RAM word never written since reset reads as 0 (the registers' reset value), so the
+       RAMs need no clearing pass
+
+Per entry of the cache and per queue of the order lists, see Descriptor cache.
+
+Register access
+---------------
+
+``amp_qm_regs`` answers one ``amp_csr_if`` request at a time (``req_ready`` only in the idle
+state). States (``csr_state_e``):
+
+- ``CSR_IDLE``: takes a request into flops.
+- ``CSR_EXEC``: decodes queue ``addr[11:6]`` and word ``addr[5:2]``. Flop registers are read or
+  written in this cycle and the response is registered. RAM registers go on to the RAM states.
+  A ``RING_SIZE`` write waits here while the queue is in stage B or C of the fetch pipeline (at
+  most two cycles), so that a fetch never mixes an old and a new ring configuration.
+- ``CSR_RAM_RD``: issues the read of the queue's RAM word. The ring-base RAM is shared with
+  fetch stage B: while the register access waits for it, the fetch arbiter grants nothing, so
+  the port is free one cycle later. The MSI RAM is shared with the MSI engine, which waits for a
+  register access (register access has priority).
+- ``CSR_RAM_DATA``: a read returns its field; a write merges the field into the word read and
+  writes the word back (read-modify-write; only register writes write these RAMs).
+- The response (``rsp_valid`` pulse, ``rsp_rdata``, ``rsp_err``) comes from flops one cycle
+  after the access is performed: 2 cycles after ``req_valid`` for flop registers, 4 for RAM
+  registers.
+
+SLVERR (``rsp_err``, no effect, read data 0): an address outside the mapped queue words, a
+misaligned address, a write with a partial strobe and a write to ``QHEAD`` (the register file
+filters these already; the queue manager checks them again so that it never acts on them); a
+``RING_SIZE`` write of a value above 15 (the whole 32-bit value) or while the queue has jobs in
+flight (entries in the cache, outstanding fetches, or error recovery not finished). Reserved
+bits read 0 and ignore writes. ``QSTATUS.EMPTY`` compares ``QHEAD`` with ``QTAIL`` modulo the
+ring size; ``QSTATUS.BUSY`` is set while the queue has entries in the cache.
+
+Ring indices: a ring of ``2^size`` entries holds at most ``2^size - 1`` posted descriptors (a
+tail equal to the fetch pointer modulo the ring size means "nothing to fetch").
+
+Fetch arbitration
+-----------------
+
+A queue is *eligible* in a cycle when ``enable_i``, ``QCTRL.ENABLE``, ``RING_SIZE != 0``, not
+``ERROR``, neither error-recovery flag, and ``(QTAIL mod 2^size) != fetch pointer``. The vector
+of eligible queues comes from flops through a 16-bit compare per queue.
+
+``amp_qm_fetch_arb`` picks one queue per cycle among the eligible queues that are not already in
+fetch stage B or C. It is a round robin (``amp_rr_arb``) that advances past the queue it grants,
+so a queue with descriptors waits at most ``NUM_QUEUES - 1`` grants. The arbiter is its own
+module with a request vector in and a grant out; priority classes, weighted round robin, drain
+and abort change only its inside and the eligibility vector.
+
+No grant is made while the register access waits for the ring-base RAM, while the cache has no
+free credit, or while the command queue could not take the fetches in stages B and C.
+
+Fetch pipeline
+--------------
+
+Three stages, each registered:
+
+- **A** (arbitrate): grant queue ``g``.
+- **B** (snapshot): the ring mask, tail (masked) and fetch pointer of ``g`` are muxed from the
+  per-queue flops into registers; the ring-base RAM is read at ``g``.
+- **C** (size and issue): ``n = min(4, available, to_wrap, credits)`` with
+  ``available = (tail - fptr) mod 2^size``, ``to_wrap = 2^size - fptr`` and the cache's free
+  credits. The command address is ``ring_base + 64 * fptr`` (a 42-bit add on bits 47:6). The
+  fetch is issued when ``n != 0`` and ``g`` is still eligible in this cycle (an error or a
+  register write between A and C cancels it): ``n`` credits are reserved, the fetch pointer
+  advances by ``n`` modulo the ring size, the queue's outstanding-fetch count increments, and
+  ``{address, n, queue, first index}`` enters the command queue.
+
+So a fetch is at most four contiguous descriptors (one read of at most 256 bytes), never
+crosses the ring wrap, never takes more descriptors than there are free cache entries, and
+never includes an index at or past the tail. Because ``g`` is kept out of stage A while it is
+in B or C, a queue's per-queue state is read after its previous fetch's update; one queue can
+issue a fetch every third cycle, different queues every cycle.
+
+The command queue (``amp_fifo_sync``, 4 entries) drives ``desc_rd.cmd_*`` (``cmd_len = 64 n``,
+``cmd_tag`` 0, no gather). At the command handshake ``{queue, first index, n}`` enters the return
+queue (16 entries: every outstanding fetch holds at least one credit). ``desc_rd.abort`` is
+held low.
+
+Descriptor receive
+------------------
+
+The read DMA returns the commands of the port in order, realigned, ``DATA_BYTES`` per beat. A
+beat counter and a descriptor counter place each beat into a 512-bit assembly register
+(``64 / DATA_BYTES`` beats per descriptor; ``rsp_ready`` is always high). When the last beat of
+a descriptor has arrived, the next cycle (R1) presents the descriptor, its queue, its ring index
+(first index plus the descriptor count) and its check code to the cache. The last beat of the
+command (``rsp_last``) pops the return queue and decrements the queue's outstanding-fetch
+count.
+
+An error beat (``rsp_err``) ends the command: the descriptors received before it are kept, the
+partly received one is dropped, the credits of the ``n - received`` descriptors never received
+are released, and the error is reported to the queue state with the index of the first
+descriptor not received (see Errors).
+
+Descriptor validation
+---------------------
+
+``amp_qm_desc_check`` runs in R1 on the assembled descriptor. The first failing check gives the
+error code (order and rules of the formats page):
+
+1. ``opcode`` not 0, 1 or 2: ``BAD_OPCODE``. A NOP checks nothing else.
+2. Reserved fields (control bits 15:13 and 31:20, bytes 54..63) not zero: ``RSVD_NONZERO``.
+3. Address bits 63:48 not zero: ``BAD_ADDRESS``. COMPRESS checks ``src_addr``, ``dst_addr``
+   and ``cmpl_addr``; DECOMPRESS also ``ctx_addr``.
+4. ``fmt`` = 3: ``BAD_FORMAT``.
+5. COMPRESS, ``level`` above 1: ``BAD_LEVEL``.
+6. COMPRESS, ``huff`` = 3: ``BAD_HUFF``.
+7. COMPRESS, ``lanes`` not 0, 1, 2 or 4: ``BAD_LANES``.
+8. COMPRESS, ``prime`` above 32768: ``BAD_PRIME``.
+9. ``flag_gather`` with ``gather_cnt = 0`` and ``src_len != 0``: ``BAD_GATHER``.
+
+All nine checks are evaluated in parallel and a priority encoder picks the first. Fields an
+opcode does not use are not checked (DECOMPRESS: ``level``, ``huff``, ``lanes``, ``prime``;
+COMPRESS: ``ctx_addr``, ``flag_first``, ``flag_last``). A job with a check code completes
+with ``INVALID_DESC`` and that code without being dispatched; a NOP completes with ``OK``.
+Feature limits of this release (``UNSUPPORTED``) are reported by the units, not here.
+
+Descriptor cache
+----------------
+
+16 entries; the entry index is the job tag used by every unit.
+
+RAMs (``amp_ram_1r1w``, 16 words each, written in R1 or at done, each with one reader):
+
+- descriptor RAM, 512 bits: the descriptor as fetched; read by dispatch;
+- meta RAM, 144 bits: ``start_cycle`` (``cycle_i`` in R1, the cycle the descriptor enters the
+  cache), ``cmpl_addr[47:0]``, ``job_id``; read by the record engine;
+- result RAM, 176 bits: ``job_result_t`` from the done port; read by the record engine.
+
+Flops per entry: state (``ent_state_e``), queue, ring index, order link (predecessor tag and a
+valid bit), *passed* flag (see Dispatch), compress flag, stateful-continuation flag (DECOMPRESS
+without ``flag_first``), ``flag_irq``, local-completion flag with its check code, flush flag.
+
+States (``ent_state_e``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - meaning
+     - left by
+   * - ``ENT_FREE``
+     - unallocated
+     - allocation in R1
+   * - ``ENT_WAIT``
+     - valid, waiting for dispatch
+     - dispatch selection
+   * - ``ENT_DISP``
+     - selected, in the dispatch pipeline or the port register
+     - port handshake
+   * - ``ENT_RUN``
+     - accepted by a unit
+     - done
+   * - ``ENT_DONE``
+     - result written (NOP and invalid descriptors enter it in R1)
+     - record selection, or flush retirement
+   * - ``ENT_REC``
+     - record written, status pending
+     - record status
+   * - ``ENT_MSI``
+     - MSI pending or in flight
+     - MSI status
+
+**Per-queue order.** Each queue's entries form a list in ring order: an entry records the tag of
+its queue's previous entry (the queue's *tail tag* at allocation) and a valid bit; per queue,
+a tail tag and an entry count (0 .. 16) are kept in flops. An entry whose link is not valid is
+the *oldest outstanding job of its queue*. When an entry is freed, every entry that links to it
+clears its valid bit (16 four-bit compares), which makes exactly its successor the oldest. An
+allocation in the cycle that frees the queue's only entry starts a new list. The oldest-job test
+therefore costs one bit per entry, with no search.
+
+**Allocation** (R1): the lowest free entry (a 16-bit priority encoder over the state flops).
+A credit was reserved for the descriptor when its fetch was issued, so an entry is always free.
+When the queue is in fetch discard or record flush (see Errors) the descriptor is dropped and
+its credit released instead.
+
+**Credits**: ``credits = 16 - allocated - reserved``, one counter. Reserved in fetch stage C;
+released at allocation-time drops and error beats; returned when an entry is freed.
+
+**Done intake**: a round robin over ``cdone`` and ``idone[]`` (``ready`` = grant, so one done per
+cycle). The accepted done is registered; the next cycle writes the result RAM and moves the
+entry from ``ENT_RUN`` to ``ENT_DONE``. A unit sends done only after its data writes are durable.
+
+Dispatch
+--------
+
+An entry has *passed* when it and every earlier entry of its queue have been handed to their
+units (port handshake done) or need no unit (NOP, invalid descriptor). The flag is set one cycle
+after the entry's own handshake, or for a local completion one cycle after its predecessor has
+passed, so a run of NOPs passes one entry per cycle. An entry is *dispatchable* when it is
+``ENT_WAIT``, not flushed, its predecessor (if linked) has passed, and, for a stateful
+continuation, it has no predecessor (every earlier job of its queue has completed). So jobs of
+a queue are handed over in fetch order, also across a NOP or an invalid descriptor between
+them; NOP and invalid descriptors are never dispatched.
+
+Each port has an output register (``valid``, tag, queue, descriptor) that drives its
+``amp_job_if`` and is held until ``ready``. The compress port register is free when empty; an
+inflate lane register is free when empty and the lane's ``ready`` (lane free) is high.
+
+- **D0**: a round robin over the 16 entries picks one dispatchable entry whose port kind has a
+  free register (compress: the compress register; decompress: the lowest free lane). The entry
+  goes to ``ENT_DISP`` and the register is reserved.
+- **D1**: the descriptor RAM is read.
+- **D2**: the descriptor, tag and queue are loaded into the register; ``valid`` rises.
+- At the handshake the entry goes to ``ENT_RUN``.
+
+One dispatch per cycle; a port register waiting for ``ready`` blocks only its own port. A job
+whose predecessors have passed is offered on a free port 4 cycles after its allocation; the
+next job of the same queue follows at the earliest 4 cycles after the previous one's handshake.
+
+Completion engine
+-----------------
+
+A record is written only for the oldest outstanding job of its queue and only in ``ENT_DONE``.
+Since the successor becomes the oldest only when the entry is freed, a queue has at most one
+record or MSI in flight: its records are written strictly in ring order, each after the
+previous one's record and MSI are durable. Different queues' records overlap in flight.
+
+**Record engine** (``rec_state_e``):
+
+- ``REC_IDLE``: a round robin over the candidates (``ENT_DONE``, oldest of its queue, not
+  flushed) picks entry ``t``; the entry goes to ``ENT_REC``.
+- ``REC_READ``: the meta and result RAMs are read at ``t``.
+- ``REC_OPEN``: ``cmpl_wr`` opens a 64-byte stream at ``cmpl_addr[47:0]`` (capacity 64, tag
+  ``t``). At the open handshake the record is loaded into a 512-bit register with
+  ``end_cycle = cycle_i`` (the cycle the record write is issued) and ``t`` enters the record
+  status queue.
+- ``REC_DATA``: ``64 / DATA_BYTES`` full beats, the last with ``dat_last``.
+
+Record fields (``cmpl_t``): ``done = 1``; ``status`` and ``err`` from the result (local
+completions: ``OK`` / ``NONE`` for a NOP, ``INVALID_DESC`` and the check code otherwise);
+``queue``; ``job_id``, ``start_cycle`` from the meta RAM; ``bytes_consumed``,
+``bytes_produced``, ``checksum``, ``err_bit_offset`` from the result (0 for local completions);
+``desc_index`` = the entry's ring index; ``end_cycle``; reserved bytes 0. The address bits
+63:48 of ``cmpl_addr`` are not used (an invalid descriptor with bad ``cmpl_addr`` bits gets its
+record at the low 48 bits, as for any address).
+
+**Record status** (one per stream, in open order): the status queue's head ``t`` is taken. An
+error status sets the queue's error (``RECORD_WR``) and frees ``t`` without advancing
+``QHEAD``. Otherwise, if the queue's ``MSI_ENABLE`` (sampled now) and the entry's ``flag_irq``
+are set, ``t`` goes to ``ENT_MSI`` and into the MSI request queue; else ``t`` is retired.
+
+**MSI engine** (``msi_state_e``): ``MSI_IDLE`` reads the MSI RAM for the queue of the request
+queue's head (when the register access does not hold the RAM), ``MSI_CAPT`` captures address
+and data, ``MSI_OPEN`` opens a 4-byte stream at the MSI address, ``MSI_DATA`` sends the four
+bytes of ``MSI_DATA`` (little-endian, one beat with ``dat_last``); the tag enters the MSI status
+queue at the open. An MSI error status sets the queue's error (``MSI_WR``) and frees the entry
+without advancing ``QHEAD``; a good status retires it.
+
+**Retire** (one per cycle): the entry is freed (its successor becomes the oldest), its credit
+returns, the queue's entry count decrements and, for a normal retirement, ``QHEAD`` becomes the
+entry's ring index plus 1 modulo the ring size. Priority: MSI status, then record status (the
+record status port is not ready in a cycle with an MSI status), then flush retirement.
+
+The record and MSI engines issue one stream at a time (``4 + 64 / DATA_BYTES`` cycles per record
+with ready write ports, 4 per MSI); their statuses overlap with later streams. All status
+queues hold 16 tags, which no sequence can overflow.
+
+Ordering
+--------
+
+- Fetch: per queue, in ring order (the fetch pointer); the read DMA returns commands in order,
+  so allocation is in ring order per queue.
+- Dispatch: per queue in allocation order; across queues and ports none.
+- Completion: per queue strictly in ring order, one record or MSI in flight; across queues none.
+- Per job: done (data durable) before the record is opened; record durable before the MSI is
+  opened; MSI durable before ``QHEAD`` passes the job.
+
+Errors
+------
+
+**Fetch error** (SLVERR or DECERR beat): unless the queue is already discarding or flushing, it
+enters ``ERROR`` with cause ``FETCH_SLV`` or ``FETCH_DEC``, its fetch pointer is set back to
+the first descriptor not received, and its *fetch discard* flag is set. While the flag is set,
+the queue's later fetches that are still outstanding are discarded when they return (their
+credits are released) and the queue is not eligible; the flag clears once the queue has no
+outstanding fetch. Jobs fetched before the error run and complete normally. After software
+clears ``ERROR`` the queue fetches again from the failing descriptor.
+
+**Record or MSI write error**: the queue enters ``ERROR`` with cause ``RECORD_WR`` or
+``MSI_WR``; the failing job's entry is freed and ``QHEAD`` stays at it. Every other entry of the
+queue gets its flush flag, and the queue's *record flush* flag is set: descriptors of the queue
+that still return from outstanding fetches are dropped; a flushed entry that is waiting for
+dispatch is not dispatched; an entry already dispatched finishes in its unit. A flushed entry is
+freed without a record when it is the oldest of its queue and in ``ENT_WAIT`` or ``ENT_DONE``.
+The record flush flag clears once the queue has no entry and no outstanding fetch; until then
+the queue is not eligible and a ``RING_SIZE`` write is SLVERR. Clearing ``ERROR`` then lets the
+queue fetch from its fetch pointer (past the dropped jobs); software normally rewrites
+``RING_SIZE`` first.
+
+Entering ``ERROR`` pulses ``qerr_evt_o`` (registered, one cycle later). A queue already in
+``ERROR`` keeps its first cause. Other queues are not affected by any of these.
+
+Idle
+----
+
+``idle_o`` (registered) is high when all 16 credits are free (no entry allocated, no fetch
+reserved or outstanding), fetch stages B and C are empty and ``desc_rd.idle`` is high.
+
+Latency
+-------
+
+Clock edges from the first event (a handshake, or a beat) to the first edge at which the second
+is sampled high, with ready handshakes and no competing traffic. The first five rows were
+measured in simulation of the unit with all ready signals high (bring-up configuration); the
+last is by construction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - cycles
+   * - ``QTAIL`` write request handshake
+     - ``desc_rd.cmd_valid``
+     - 5 (register write, A, B, C, command queue)
+   * - last beat of a descriptor
+     - ``cjob`` / ``ijob`` ``valid``
+     - 5 (R1, D0, D1, D2)
+   * - last beat of a NOP or invalid descriptor
+     - ``cmpl_wr.open_valid``
+     - 4 (R1, select, RAM read)
+   * - done handshake
+     - ``cmpl_wr.open_valid``
+     - 4 (register, result write, select, RAM read)
+   * - record status (MSI needed)
+     - ``msi_wr.open_valid``
+     - 3 (request queue, RAM read, capture)
+   * - record or MSI status handshake
+     - ``QHEAD`` advanced, entry free
+     - 1
+
+Throughput and limits
+---------------------
+
+- Fetch: one command per cycle across queues, every third cycle for one queue, up to four
+  descriptors each; descriptors enter the cache at up to one per ``64 / DATA_BYTES`` cycles.
+- Dispatch: one job per cycle.
+- Completion: one record per ``4 + 64 / DATA_BYTES`` cycles across queues. Per queue, one job
+  completes per record round trip (record write latency, plus the MSI write latency when an MSI
+  is sent), because the next record of a queue waits for the previous job to be freed. A queue
+  of many short jobs is bounded by this; jobs of different queues complete in parallel.
+- Not built yet (they fit the structure: the arbiter module, the eligibility vector and the
+  dispatchable test): priority classes and weighted round robin, drain and abort.
+
+Assertions
+----------
+
+Bound checkers (``dv/sva/qm``): valid held with a stable payload until ready on ``desc_rd``
+commands, ``cmpl_wr`` and ``msi_wr`` open and data, ``cjob`` and ``ijob``, and on the inputs
+(``desc_rd`` returns, ``cdone``, ``idone``, the write statuses, ``amp_csr_if`` requests); one
+``amp_csr_if`` response per request; arbiter grants one-hot or zero; allocation only of a free
+entry and only with a credit; a done only for an ``ENT_RUN`` entry; a port handshake only for an
+``ENT_DISP`` entry; record selection, MSI wait and retirement only from their expected states;
+credits plus allocated entries never above 16; per-queue entry counts equal to the allocated
+entries of the queue, exactly one oldest entry per queue with entries and at most one in the
+record or MSI states; outstanding-fetch counts in 0 .. 16 without underflow; fetch pointer and
+``QHEAD`` below the ring size; an issued fetch of 1 to 4 descriptors within the credits, the
+available descriptors and the wrap; a record opened only for the oldest job of its queue, with
+its ring index equal to the queue's ``QHEAD``; record streams of full beats with ``dat_last``
+on the last, MSI streams of one 4-byte beat; no FIFO push when full or pop when empty;
+``rsp_last`` only on the last beat of a command's last descriptor.

@@ -1,0 +1,8 @@
+dv/sva/qm/amp_qm_chk.sv
+dv/sva/qm/amp_qm_dcache_chk.sv
+dv/sva/qm/amp_qm_fetch_chk.sv
+dv/sva/qm/amp_qm_fetch_arb_chk.sv
+dv/sva/qm/amp_qm_dispatch_chk.sv
+dv/sva/qm/amp_qm_cmpl_chk.sv
+dv/sva/qm/amp_qm_regs_chk.sv
+dv/sva/qm/amp_qm_bind.sv
