@@ -117,7 +117,8 @@ access:
 9. ``flag_gather`` with ``gather_cnt = 0`` and ``src_len != 0``: ``BAD_GATHER``.
 
 Fields that an opcode does not use are not checked. A record is written for an invalid
-descriptor at its ``cmpl_addr`` (which therefore must be a valid address).
+descriptor at its ``cmpl_addr`` (which therefore must be a valid address); when the failing
+check is ``BAD_ADDRESS`` on ``cmpl_addr`` itself, the record goes to its low 48 bits.
 
 Completion record (64 bytes)
 ----------------------------
