@@ -1,0 +1,83 @@
+// amp_seg_bind: binds the seg checkers by module name (feeder and lane control per lane, the
+// scheduler and the checksum engine). Bind directives only, at compilation-unit scope; compile
+// this file after the seg unit and the checkers.
+bind amp_seg_feeder amp_seg_feeder_chk #(
+  .CLANE_BYTES(CLANE_BYTES),
+  .DATA_BYTES (DATA_BYTES)
+) u_seg_feeder_chk (
+  .clk_i         (clk_i),
+  .rst_ni        (rst_ni),
+  .start_valid_i (start_valid_i),
+  .start_ready_o (start_ready_o),
+  .cmd_valid     (rd.cmd_valid),
+  .cmd_ready     (rd.cmd_ready),
+  .cmd_addr      (rd.cmd_addr),
+  .cmd_len       (rd.cmd_len),
+  .cmd_tag       (rd.cmd_tag),
+  .cmd_gather    (rd.cmd_gather),
+  .cmd_gather_cnt(rd.cmd_gather_cnt),
+  .rsp_valid     (rd.rsp_valid),
+  .rsp_nbytes    (rd.rsp_nbytes),
+  .bytes_valid   (bytes_o.valid),
+  .bytes_ready   (bytes_o.ready),
+  .bytes_data    (bytes_o.data),
+  .bytes_nbytes  (bytes_o.nbytes),
+  .bytes_last    (bytes_o.last)
+);
+
+bind amp_seg_lane amp_seg_lane_chk u_seg_lane_chk (
+  .clk_i       (clk_i),
+  .rst_ni      (rst_ni),
+  .idle_o      (idle_o),
+  .start_i     (start_i),
+  .mlane_valid (mlane_seg.valid),
+  .mlane_ready (mlane_seg.ready),
+  .mlane_cmd   (mlane_seg.cmd),
+  .tokbuf_valid(tokbuf_seg.valid),
+  .tokbuf_ready(tokbuf_seg.ready),
+  .tokbuf_cmd  (tokbuf_seg.cmd),
+  .enc_valid   (enc_seg.valid),
+  .enc_ready   (enc_seg.ready),
+  .enc_cmd     (enc_seg.cmd),
+  .feed_valid_o(feed_valid_o),
+  .feed_ready_i(feed_ready_i),
+  .cks_valid   (enc_cks.valid),
+  .cks_ready   (enc_cks.ready),
+  .cks_tag     (enc_cks.tag),
+  .cks_crc32   (enc_cks.crc32),
+  .cks_adler32 (enc_cks.adler32),
+  .cks_isize   (enc_cks.isize),
+  .done_valid  (enc_done.valid),
+  .done_ready  (enc_done.ready),
+  .done_tag    (enc_done.tag),
+  .res_valid_o (res_valid_o),
+  .res_ready_i (res_ready_i),
+  .res_tag_o   (res_tag_o),
+  .res_result_o(res_result_o)
+);
+
+bind amp_seg_sched amp_seg_sched_chk #(
+  .NUM_CLANES(NUM_CLANES)
+) u_seg_sched_chk (
+  .clk_i           (clk_i),
+  .rst_ni          (rst_ni),
+  .job_valid       (job.valid),
+  .job_ready       (job.ready),
+  .done_valid      (done.valid),
+  .done_ready      (done.ready),
+  .done_tag        (done.tag),
+  .done_result     (done.result),
+  .lane_idle_i     (lane_idle_i),
+  .lane_start_o    (lane_start_o),
+  .lane_res_valid_i(lane_res_valid_i),
+  .lane_res_ready_o(lane_res_ready_o)
+);
+
+bind amp_seg_cks amp_seg_cks_chk #(
+  .NUM_CLANES(NUM_CLANES)
+) u_seg_cks_chk (
+  .clk_i     (clk_i),
+  .rst_ni    (rst_ni),
+  .beat_req_i(beat_req_i),
+  .beat_gnt_o(beat_gnt_o)
+);
