@@ -92,8 +92,9 @@ Clocks and resets
 Each reset is released through ``amp_cdc_rst_sync`` in its domain; all logic resets
 synchronously from the synchronized reset. The only signals crossing between the domains are
 the register access request and response (``amp_cdc_handshake``, bundled data, toggle
-handshake). Assert both resets together for a full reset; a register access in flight when
-one side resets is dropped (the AXI4-Lite port answers it if its own side stays out of reset).
+handshake) and the levels of a reset handshake (``amp_cdc_sync``) that makes both halves of
+the register crossing reset together; an access cut by a reset, or made while the crossing is
+in reset, gets SLVERR. Assert both resets together for a full reset.
 
 Bus ports
 ---------
