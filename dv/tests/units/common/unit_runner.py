@@ -1,0 +1,121 @@
+"""Build and run helpers shared by the unit bench runners (cocotb_tools.runner, Verilator).
+
+Each configuration is built once into build/units/<unit>/<config>/ (a lock file serializes
+pytest-xdist workers; a stamp of sources and parameters skips an up-to-date build), and each
+test module runs in its own simulation so pytest reports every test and configuration.
+Assertions are on (--assert), the designers' bound checkers of the unit and the common ones
+are compiled in when present, and state starts random (+verilator+rand+reset+2).
+"""
+
+import fcntl
+import hashlib
+import os
+import sys
+from pathlib import Path
+
+from cocotb_tools.runner import get_results, get_runner
+
+UNITS_DIR = Path(__file__).resolve().parents[1]
+REPO = Path(__file__).resolve().parents[4]
+COMMON_DIR = UNITS_DIR / "common"
+
+
+def read_filelist(path):
+    out = []
+    for line in Path(path).read_text().splitlines():
+        line = line.split("//")[0].split("#")[0].strip()
+        if line:
+            out.append(REPO / line)
+    return out
+
+
+def checker_sources(unit):
+    """The designers' checkers of the common cells and of the unit: the folder's file list
+    (*.f) when there is one, else every .sv file, checker modules before bind files."""
+    out = []
+    for d in (REPO / "dv" / "sva" / "common", REPO / "dv" / "sva" / unit):
+        if not d.is_dir():
+            continue
+        lists = sorted(d.glob("*.f"))
+        if lists:
+            for fl in lists:
+                out += read_filelist(fl)
+            continue
+        files = sorted(d.glob("*.sv"))
+        out += [f for f in files if "bind" not in f.name] + [f for f in files if "bind" in f.name]
+    return out
+
+
+def sources(unit, wrapper):
+    src = read_filelist(REPO / "rtl" / "pkg" / "pkg.f")
+    src += read_filelist(REPO / "rtl" / "common" / "common.f")
+    flist = REPO / "rtl" / unit / f"{unit}.f"
+    if not flist.is_file():
+        raise FileNotFoundError(f"{flist.relative_to(REPO)} is missing: no RTL to test")
+    src += read_filelist(flist)
+    src += checker_sources(unit)
+    src.append(REPO / "dv" / "sva" / "axi" / "amp_axi4_mgr_chk.sv")
+    src.append(wrapper)
+    return src
+
+
+def build_dir(unit, cfg):
+    return REPO / "build" / "units" / unit / cfg
+
+
+def build(unit, cfg, toplevel, wrapper, params):
+    bdir = build_dir(unit, cfg)
+    bdir.mkdir(parents=True, exist_ok=True)
+    srcs = sources(unit, wrapper)
+    stamp = hashlib.sha256()
+    for f in srcs:
+        stamp.update(str(f).encode())
+        stamp.update(f.read_bytes())
+    stamp.update(repr(sorted(params.items())).encode())
+    digest = stamp.hexdigest()
+    with open(bdir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        stamp_file = bdir / "build.stamp"
+        if stamp_file.is_file() and stamp_file.read_text() == digest:
+            return bdir
+        runner = get_runner("verilator")
+        runner.build(
+            sources=srcs,
+            hdl_toplevel=toplevel,
+            parameters=params,
+            build_dir=bdir,
+            build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial",
+                        "unique", "-Wno-DECLFILENAME", "--build-jobs", "4",
+                        "-CFLAGS", "-O1"],
+            timescale=("1ns", "1ps"),
+            always=True,
+        )
+        stamp_file.write_text(digest)
+    return bdir
+
+
+def run(unit, cfg, toplevel, test_module, test_dir, params, extra_env, seed=1):
+    bdir = build_dir(unit, cfg)
+    tdir = bdir / "run" / test_module
+    tdir.mkdir(parents=True, exist_ok=True)
+    (tdir / "measurements.txt").unlink(missing_ok=True)
+    env = {"PYTHONPATH": os.pathsep.join([str(test_dir), str(COMMON_DIR)] +
+                                         sys.path)}
+    env.update({k: str(v) for k, v in extra_env.items()})
+    env["AMP_CFG"] = cfg
+    runner = get_runner("verilator")
+    xml = runner.test(
+        hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
+        test_module=test_module,
+        build_dir=bdir,
+        test_dir=tdir,
+        extra_env=env,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        results_xml=str(tdir / "results.xml"),
+        timescale=("1ns", "1ps"),
+    )
+    ntests, nfail = get_results(Path(xml))
+    assert ntests == 1, f"{test_module}: {ntests} tests ran, expected 1"
+    assert nfail == 0, f"{test_module}: failed"
+    return tdir
