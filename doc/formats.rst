@@ -107,8 +107,8 @@ access:
 
 1. ``opcode`` is 0, 1 or 2, else ``BAD_OPCODE``. A NOP checks nothing else.
 2. The reserved fields are zero, else ``RSVD_NONZERO``.
-3. Bits 63:48 of ``src_addr``, ``dst_addr``, ``cmpl_addr`` and ``ctx_addr`` are zero, else
-   ``BAD_ADDRESS``.
+3. Bits 63:48 of ``src_addr``, ``dst_addr`` and ``cmpl_addr`` (and of ``ctx_addr`` for
+   DECOMPRESS, the only opcode that uses it) are zero, else ``BAD_ADDRESS``.
 4. ``fmt`` is at most 2, else ``BAD_FORMAT``.
 5. COMPRESS: ``level`` at most 1, else ``BAD_LEVEL``.
 6. COMPRESS: ``huff`` at most 2, else ``BAD_HUFF``.

@@ -180,7 +180,7 @@ other access to the window is forwarded to the queue manager, which answers it.
    * - 0x18
      - QSTATUS
      - RO/W1C
-     - 0
+     - 0x200 (EMPTY)
      - [0] ERROR (W1C); [3:1] CAUSE (``qerr_e``, cleared with ERROR); [8] BUSY (jobs of the
        queue in the descriptor cache, RO); [9] EMPTY (QHEAD == QTAIL, RO)
    * - 0x1C

@@ -91,13 +91,15 @@ module amp_csr_axil
 
   assign unused_prot    = ^{s_axil_awprot, s_axil_arprot};
 
-  // Address and data channels: accepted while the holding register is empty.
-  assign s_axil_awready = ~aw_held_q;
-  assign s_axil_wready  = ~w_held_q;
-  assign s_axil_arready = ~ar_held_q;
-  assign aw_fire        = s_axil_awvalid & ~aw_held_q;
-  assign w_fire         = s_axil_wvalid & ~w_held_q;
-  assign ar_fire        = s_axil_arvalid & ~ar_held_q;
+  // Address and data channels: accepted while the holding register is empty and out of reset.
+  // rst_ni is the synchronized reset, so READY stays low until the port can answer: a manager
+  // may raise VALID at the first edge after its own reset is released.
+  assign s_axil_awready = rst_ni & ~aw_held_q;
+  assign s_axil_wready  = rst_ni & ~w_held_q;
+  assign s_axil_arready = rst_ni & ~ar_held_q;
+  assign aw_fire        = s_axil_awvalid & s_axil_awready;
+  assign w_fire         = s_axil_wvalid & s_axil_wready;
+  assign ar_fire        = s_axil_arvalid & s_axil_arready;
 
   // Selection: alternate between writes and reads when both wait.
   assign write_ready    = aw_held_q & w_held_q;

@@ -8,7 +8,8 @@ gives the code:
    and is otherwise always valid.
 2. reserved: ``rsvd_hi`` (word 0 bits 31:20), ``rsvd_lo`` (word 0 bits 15:13) and ``rsvd``
    (bytes 54..63) zero, else RSVD_NONZERO.
-3. address: bits 63:48 zero in ``src_addr``, ``dst_addr``, ``cmpl_addr`` and ``ctx_addr``
+3. address: bits 63:48 zero in ``src_addr``, ``dst_addr``, ``cmpl_addr``, and in ``ctx_addr``
+   for DECOMPRESS
    (COMPRESS and DECOMPRESS alike, as the descriptor validation list of the formats page gives
    it without an opcode condition), else BAD_ADDRESS.
 4. format: ``fmt <= 2`` (raw, zlib, gzip), else BAD_FORMAT.
@@ -114,8 +115,10 @@ class Descriptor:
             return Status.OK, Err.NONE
         if self.rsvd_hi or self.rsvd_lo or self.rsvd:
             return invalid, Err.RSVD_NONZERO
-        if any(a >> ADDR_BITS for a in (self.src_addr, self.dst_addr, self.cmpl_addr,
-                                        self.ctx_addr)):
+        addrs = [self.src_addr, self.dst_addr, self.cmpl_addr]
+        if self.opcode == Opcode.DECOMPRESS:
+            addrs.append(self.ctx_addr)  # the context record is a decompress field only
+        if any(a >> ADDR_BITS for a in addrs):
             return invalid, Err.BAD_ADDRESS
         if self.fmt > Fmt.GZIP:
             return invalid, Err.BAD_FORMAT

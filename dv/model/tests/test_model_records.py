@@ -164,7 +164,6 @@ def test_validate_single_faults(cfg):
         (c.copy(src_addr=1 << 48), Err.BAD_ADDRESS),
         (c.copy(dst_addr=1 << 63), Err.BAD_ADDRESS),
         (c.copy(cmpl_addr=0xFFFF << 48), Err.BAD_ADDRESS),
-        (c.copy(ctx_addr=1 << 48), Err.BAD_ADDRESS),
         (c.copy(fmt=3), Err.BAD_FORMAT),
         (c.copy(level=2), Err.BAD_LEVEL),
         (c.copy(level=3), Err.BAD_LEVEL),
@@ -183,6 +182,7 @@ def test_validate_single_faults(cfg):
               c.copy(huff=2), c.copy(level=1), c.copy(fmt=2),
               c.copy(src_addr=(1 << 48) - 1), c.copy(flag_gather=1, gather_cnt=0, src_len=0),
               c.copy(flag_gather=1, gather_cnt=1), c.copy(ctx_addr=(1 << 48) - 1),
+              c.copy(ctx_addr=1 << 48),  # ctx_addr is a decompress field
               c.copy(flag_first=1, flag_last=0), c.copy(gather_cnt=0xFFFF)):
         assert d.validate(cfg) == (Status.OK, Err.NONE), d
 
