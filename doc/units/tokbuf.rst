@@ -1,0 +1,248 @@
+Token buffer (``amp_tokbuf``)
+=============================
+
+The token buffer sits between a lane's match selector and its encoder. It cuts the segment's
+token sequence into blocks exactly as the compression algorithm page defines them ("Blocks")
+and marks the end of each block on the token stream. With ``huff = fixed`` the tokens pass
+through (cut-through), so that encoding overlaps the search; with ``huff = dynamic`` or
+``huff = auto`` each block is held in one half of a ping-pong token RAM until it is drained to
+the encoder, the path that the Huffman table builder and the histograms will use.
+
+This page is the unit's specification: the external behaviour (sections *Parameters* to
+*Timing*) binds the RTL; the later sections describe the microarchitecture.
+
+Only the cut-through path is exercised in this release: the segment scheduler answers
+``dynamic`` and ``auto`` jobs with ``UNSUPPORTED`` before they reach a lane. The buffered path
+is built, linted and elaborated, but no test in the repository exercises it.
+
+Parameters
+----------
+
+==========  =======  ========  =================================================================
+parameter   server   bring-up  legal values (checked at elaboration)
+==========  =======  ========  =================================================================
+``N_TOK``   8        4         4 or 8; tokens per beat, ``CLANE_BYTES``
+``DEPTH``   16384    4096      power of two, 256 .. 32768; tokens per half (``TB``,
+                               ``TOKBUF_DEPTH``)
+==========  =======  ========  =================================================================
+
+Ports
+-----
+
+All signals are synchronous to ``clk_i``.
+
+===============  ======  ==================  ====================================================
+signal           dir     width / type        function
+===============  ======  ==================  ====================================================
+``clk_i``        in      1                   core clock
+``rst_ni``       in      1                   synchronous reset, active low
+``seg``          --      ``amp_seg_if.dst``  segment command; only ``huff`` is used
+``tok_in``       --      ``amp_tok_if.dst``  ``N_TOK`` wide: the segment's tokens from the match
+                                             selector
+``tok_out``      --      ``amp_tok_if.src``  ``N_TOK`` wide: the same tokens, with block ends, to
+                                             the encoder
+===============  ======  ==================  ====================================================
+
+Behaviour
+---------
+
+Segment command
+~~~~~~~~~~~~~~~
+
+- One command per segment, before its tokens. ``seg.ready`` is high while no segment is open
+  at the input; the command opens one, and the input beat with ``last`` closes it. Tokens are
+  taken from ``tok_in`` only while a segment is open.
+- ``huff = HUFF_FIXED`` selects the cut-through path; any other value the buffered path.
+
+Input tokens
+~~~~~~~~~~~~
+
+- Tokens in slots ``0 .. count-1``, ``count`` 1 .. ``N_TOK``; ``last`` on the segment's final
+  beat, which may have ``count = 0`` (always so for a segment of zero bytes). ``eob`` is
+  ignored. A beat with ``count = 0`` and without ``last`` is dropped (the match lane does not
+  send one; a checker flags it). Token slots at or above ``count`` are ignored.
+
+Output tokens and block ends
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The same tokens in the same order, in slots ``0 .. count-1`` of each beat.
+- Blocks: the tokens are cut greedily as the compression algorithm page says: a block closes
+  before a token that would make it hold more than ``DEPTH`` tokens or cover more than 65535
+  source bytes (a literal covers one byte, a match its length).
+- ``eob`` is set on the beat whose last token is the last token of a block; such a beat holds
+  only tokens of that block. Every block therefore ends on a beat with ``eob``, and a beat that
+  contains a block boundary is split into two beats (the second starts the next block in
+  slot 0).
+- ``last`` is set on the segment's final beat, which also carries ``eob`` when the segment has
+  tokens (the last block closes there). A segment of zero bytes gives one beat with
+  ``count = 0``, ``last`` and no ``eob``; no other beat has ``count = 0``.
+- Input beats are not merged: an output beat holds the tokens of one input beat, or a part of
+  it at a block boundary. A final input beat with ``count = 0`` is merged into the beat before
+  it (that beat gets ``last`` and ``eob``).
+- The buffered path gives the same tokens, ``eob`` and ``last``, but regroups each block into
+  beats of ``N_TOK`` tokens (the block's last beat holds the rest).
+
+Timing
+------
+
+- Cut-through: one input beat per cycle, and one output beat per cycle, while ``tok_out`` is
+  ready; a beat that is split at a block boundary takes two cycles. A block closed by a cut
+  holds ``DEPTH`` tokens or more than ``65535 - 258`` bytes, so at least 254 tokens: the split
+  costs at most one cycle per 254 tokens, and far less on real data (a block of 65535 bytes
+  takes at least 8192 input cycles of a server lane).
+- Cut-through latency: a beat taken on ``tok_in`` in cycle ``c`` leaves on ``tok_out`` in
+  cycle ``max(c + 5, c' + 4)`` without stalls, where ``c'`` is the cycle the next beat of the
+  segment is taken (the end of a block is only known from the next token, see *Look-ahead*),
+  or ``c + 5`` for the segment's final beat.
+- Buffered: a block is drained after its last token has been written; one output beat of
+  ``N_TOK`` tokens per cycle. One half fills while the other drains, so input and output each
+  run at ``N_TOK`` tokens per cycle while the blocks alternate; the input stalls when both
+  halves hold blocks that have not been drained.
+- A segment's beats leave only after every beat of the previous segment has left, whatever the
+  two segments' paths.
+
+Microarchitecture
+-----------------
+
+Pipeline
+~~~~~~~~
+
+======  ==================================================================================
+stage   work (logic feeding the stage register)
+======  ==================================================================================
+``IN``  ``amp_skid_buffer`` on ``tok_in`` (registered ready); beats leave it only while a
+        segment is open, tagged with the segment's path (``buf``)
+``S1``  per slot the bytes the token covers: 1 for a literal, ``length`` for a match, 0 at or
+        above ``count`` (9 bits)
+``S2``  inclusive prefix sums ``P[i]`` and suffix sums ``Q[i]`` (bytes of slots ``i ..
+        count-1``) of the slot bytes, each a three-level (server) or two-level (bring-up)
+        parallel prefix of 12-bit adds
+``X``   block cut (the only loop, see below): the first slot ``k`` that starts a new block;
+        the beat, or its first part, with ``sob`` (its first token starts a block)
+``H``   look-ahead register: the beat that leaves next, its ``eob`` decided from ``X``
+======  ==================================================================================
+
+Stages ``S1`` to ``H`` are registers with a valid bit each; a stage loads when it is empty or
+its content moves on, so a stage stalls only its upstream. ``tok_out`` is driven from ``H`` (and
+``X`` for ``eob``), or from the drain queue, all registers.
+
+Block cut
+~~~~~~~~~
+
+The running state of the open block is kept as what it may still take: ``rem_bytes``
+(``65535 -`` bytes covered, 16 bits) and ``rem_tok`` (``DEPTH -`` tokens held). For the beat in
+``S2``, slot ``i < count`` starts a new block when ``P[i] > rem_bytes`` or ``rem_tok <= i``;
+``k`` is the lowest such slot. Next state: with a cut, ``rem_bytes = 65535 - Q[k]`` (the bitwise
+complement of ``Q[k]`` in 16 bits) and ``rem_tok = DEPTH - (count - k)``; without one,
+``rem_bytes - P[count-1]`` and ``rem_tok - count``; after a beat with ``last``, the initial
+values ``65535`` and ``DEPTH``. The loop is therefore a set of parallel 16-bit compares, a
+priority pick and a multiplexer, with the sums precomputed in ``S2``.
+
+A beat has at most one cut: after a cut the new block holds at most ``N_TOK - 1`` tokens of the
+beat, fewer than ``DEPTH``, covering at most ``7 * 258`` bytes. When ``k > 0`` the beat leaves
+``S2`` in two cycles: first slots ``0 .. k-1`` (``sob = 0``, no ``last``), then slots
+``k .. count-1`` moved down to slot 0 (``sob = 1``, ``last`` of the beat). The state is
+updated in the first of the two cycles. With ``k = 0`` the beat leaves whole with ``sob = 1``.
+
+Look-ahead
+~~~~~~~~~~
+
+A block closes before a token that does not fit, so the beat that ends a block is known only
+when the next token is seen (a block that reaches ``DEPTH`` tokens or 65535 bytes exactly is
+also closed only by the next token or the segment end). ``H`` therefore waits for the next beat
+of its segment in ``X`` before it leaves, except when ``H`` holds the segment's final beat:
+
+- ``H`` with ``last``: leaves alone, ``eob = (count > 0)``.
+- otherwise, when ``X`` holds a beat: ``eob = X.sob``; if ``X`` is the segment's final beat
+  with ``count = 0``, ``H`` leaves with ``eob`` and ``last`` and that beat is dropped.
+
+This costs one beat of latency on the cut-through path and nothing in throughput.
+
+Ping-pong token RAM (buffered path)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``N_TOK`` banks of ``amp_ram_1r1w``, each ``2 * DEPTH / N_TOK`` words of 24 bits (one
+``token_t``): server 8 x 4096 x 24, bring-up 4 x 2048 x 24, in all ``2 x DEPTH x 24`` bits.
+Address bit ``MSB`` selects the half, the rest the row. Token ``j`` of a block is at bank
+``j mod N_TOK``, row ``j div N_TOK`` of its half.
+
+- Fill (from ``H``): a beat of ``count`` tokens at block position ``wp`` writes token ``i`` to
+  bank ``(wp + i) mod N_TOK`` (a rotation of the beat by ``wp mod N_TOK``, bank-indexed:
+  each bank takes the one slot that maps to it), row ``wp div N_TOK`` or the next row for banks
+  below ``wp mod N_TOK``. So every bank has at most one write per cycle.
+- When the beat with ``eob`` or ``last`` has been written, the half is closed: its descriptor
+  (last row, tokens in the last row, ``eob``, ``last``, empty) is stored, the half is marked
+  full, and filling moves to the other half. A segment of zero bytes closes a half with no
+  token. The fill stalls (``H`` does not leave) while the half it would write is full.
+- Drain: the oldest full half is read one row per cycle (all banks, the same row), which gives
+  ``N_TOK`` tokens in slot order; the read data enter a three-entry queue (``amp_fifo_sync``)
+  whose head drives ``tok_out``. A read is issued only while the queue has room for it and for
+  the read in flight, so the queue never overflows and full rate needs no combinational path
+  from ``tok_out.ready`` to the RAM. The half is marked empty when its last read is issued.
+- Hazards: a bank's read and write in one cycle always address different halves (the fill
+  never writes a full half, the drain reads only a full one); a half freed by the drain is
+  written at the earliest one cycle after its last read was issued, and the RAM returns the old
+  data of an address read and written in the same cycle anyway. No RAM output feeds another
+  RAM in the same cycle.
+- Order: the drain follows the fill from half to half, so blocks leave in order. A cut-through
+  beat leaves only when both halves are empty and the drain queue and read are idle, so a
+  cut-through segment never overtakes a buffered one.
+
+Histograms (table builder)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The literal/length (286 bins) and distance (30 bins) histograms of the half being filled are
+not built in this release. Their place is the fill stage (``amp_tokbuf_pp``), where each
+written beat's tokens are available with their half; the drain of a half is gated by a
+table-ready condition (``tbl_ready``), tied high until the table builder exists. The encoder
+codes every block with the fixed code in this release.
+
+Reset
+~~~~~
+
+``rst_ni`` resets the valid bits of every stage, the segment and split flags, the block state,
+the ping-pong state (full flags, fill and drain halves, pointers) and the drain queue.
+Token registers, sums and RAM contents are not reset and are never read before written.
+
+Modules
+-------
+
+- ``amp_tokbuf``: top, parameter checks, input skid buffer, segment command, RAMs, output
+  multiplexer.
+- ``amp_tokbuf_cut``: ``S1`` to ``H``: byte counts, prefix and suffix sums, block cut, split and
+  look-ahead.
+- ``amp_tokbuf_pp``: ping-pong control: fill writes, half descriptors, drain reads and the
+  drain queue.
+
+Assertions (``dv/sva/tokbuf/``)
+-------------------------------
+
+``amp_tokbuf_chk`` (bound into every ``amp_tokbuf`` by ``amp_tokbuf_bind.sv``):
+
+- handshakes: ``seg``, ``tok_in`` and ``tok_out`` hold valid and payload until ready;
+- ``count <= N_TOK`` on both token ports; on ``tok_in``, ``count = 0`` only with ``last``; on
+  ``tok_out``, ``count = 0`` only with ``last`` and without ``eob``, and a final beat with
+  tokens has ``eob``;
+- the block rule on ``tok_out``, from the stream alone: every block holds at most ``DEPTH``
+  tokens and 65535 bytes, and a block that ends before the segment does was closed because its
+  next token would not fit (``DEPTH`` tokens held, or the next token's bytes pass 65535);
+- tokens conserved: each segment's token count on ``tok_out`` equals that on ``tok_in``;
+- RAM port use: each bank has one write and one read port, so one write and one read per cycle
+  by construction; the checker checks that writes go into the fill half only and never into a
+  full half, reads come from the full drain half only, and a bank's read and write in one cycle
+  are in different halves;
+- ping-pong state: fill and drain point at different halves exactly when one half is full (the
+  drain's), at the same half otherwise; drain queue level plus the read in flight at most
+  three, and the queue has room for every read.
+- covers: a block boundary inside a segment, a beat split at a block boundary, both halves
+  full, a final empty beat merged.
+
+Properties are disabled in reset and at time 0 (the simulator evaluates clocked properties once
+on the random initial values before any reset is applied).
+
+Limits
+------
+
+- The buffered path is not exercised by any test in the repository (see the introduction).
+- The histograms are not built (see *Histograms*).
+- The RAM wrappers' debug read ports are tied off in this release.

@@ -1,0 +1,2 @@
+dv/sva/enc/amp_enc_chk.sv
+dv/sva/enc/amp_enc_bind.sv

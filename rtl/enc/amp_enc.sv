@@ -1,0 +1,250 @@
+// amp_enc: encoder and bit packer of one compression lane.
+// Codes up to N_TOK tokens per cycle with the fixed Huffman code (RFC 1951, section 3.2.6),
+// concatenates them (merge tree: prefix sum of lengths, shift and OR, one level per stage),
+// inserts block headers and end-of-block codes, the segment end (empty stored block, or final
+// empty fixed block and zero padding), the zlib or gzip header on the first segment and the
+// trailer on the last, and writes the bytes to a write DMA port, full DATA_BYTES beats but the
+// last. Reports the segment done after the stream's write status.
+// Handshakes: valid/ready on seg, tok, cks, wr (open, data, status) and done; registered ready
+// on tok and registered valid on wr data (skid buffers).
+// Throughput: one token beat and one output beat per cycle. Latency: a token beat's bits are in
+// the accumulator 5 + log2(N_TOK) cycles after the beat is taken; a full output beat is on wr
+// the cycle after the accumulator holds it.
+module amp_enc
+  import amp_pkg::*;
+#(
+  parameter int unsigned N_TOK      = SRV_CLANE_BYTES,     // tokens per beat
+  parameter int unsigned DATA_BYTES = SRV_AXI_DATA_W / 8,  // write port bytes per beat
+  parameter int unsigned CWIN_BYTES = SRV_CWIN_BYTES       // compression window (zlib CINFO)
+) (
+  input logic           clk_i,
+  input logic           rst_ni,
+  // Segment command from the segment scheduler
+        amp_seg_if.dst  seg,
+  // Tokens with block ends from the token buffer
+        amp_tok_if.dst  tok,
+  // Checksums of the segment's bytes (trailer of the last segment)
+        amp_cks_if.dst  cks,
+  // Write DMA writer port
+        amp_wr_if.wr    wr,
+  // Segment done to the segment scheduler
+        amp_done_if.src done
+);
+  localparam int unsigned CNT_W = $clog2(N_TOK + 1);
+  localparam int unsigned OCNT_W = $clog2(DATA_BYTES + 1);
+  localparam int unsigned OUT_W = DATA_BYTES * 8;
+  localparam int unsigned TIN_W = N_TOK * TOKEN_W + CNT_W + 2;
+  localparam int unsigned TOUT_W = OUT_W + OCNT_W + 1;
+  localparam int unsigned CTL_W = 96;
+  localparam int unsigned CBITS_W = 7;
+  localparam int unsigned V_W = N_TOK * 35;
+  localparam int unsigned VLEN_W = $clog2(V_W + 8);
+
+  // ---------------------------------------------------------------------------------------------
+  // Parameter checks
+  // ---------------------------------------------------------------------------------------------
+  if ((N_TOK != 4) && (N_TOK != 8)) begin : g_check_ntok
+    $error("amp_enc: N_TOK must be 4 or 8");
+  end
+  if ((DATA_BYTES != 16) && (DATA_BYTES != 32)) begin : g_check_data_bytes
+    $error("amp_enc: DATA_BYTES must be 16 or 32");
+  end
+  if ((CWIN_BYTES < 256) || (CWIN_BYTES > MAX_DISTANCE) ||
+      ((CWIN_BYTES & (CWIN_BYTES - 1)) != 0)) begin : g_check_cwin
+    $error("amp_enc: CWIN_BYTES must be a power of two, 256 .. 32768");
+  end
+
+  // Token input
+  logic                   t_valid;
+  logic                   t_ready;
+  logic     [  TIN_W-1:0] t_data;
+  token_t   [  N_TOK-1:0] t_tok;
+  logic     [  CNT_W-1:0] t_count;
+  logic                   t_eob;
+  logic                   t_last;
+  // Sequencer and E1
+  seg_cmd_t               seg_cmd;
+  logic                   sq_room;
+  logic                   pipe_en;
+  logic                   e1_valid;
+  logic                   e1_ctl;
+  token_t   [  N_TOK-1:0] e1_tok;
+  logic     [  CNT_W-1:0] e1_count;
+  logic                   e1_hdr;
+  logic                   e1_eob;
+  logic                   e1_align;
+  logic                   e1_eos;
+  logic     [  CTL_W-1:0] e1_data;
+  logic     [CBITS_W-1:0] e1_bits;
+  // Merged beats
+  logic                   v_valid;
+  logic     [    V_W-1:0] v_val;
+  logic     [ VLEN_W-1:0] v_len;
+  logic                   v_align;
+  logic                   v_eos;
+  logic                   v_take;
+  // Output beats
+  logic                   o_valid;
+  logic                   o_ready;
+  logic     [  OUT_W-1:0] o_data;
+  logic     [ OCNT_W-1:0] o_nbytes;
+  logic                   o_last;
+  logic     [ TOUT_W-1:0] wd_data;
+  logic                   open_fire;
+  logic     [  TAG_W-1:0] cks_tag;
+  logic                   dat_full;
+
+  assign seg_cmd  = seg.cmd;
+  // The stream always runs to its end; the DMA drops bytes past the capacity.
+  assign dat_full = wr.dat_full;
+  // Checksums are taken in segment order; the tag serves the checker.
+  assign cks_tag  = cks.tag;
+
+  // ---------------------------------------------------------------------------------------------
+  // Token input skid buffer (registered ready towards the token buffer)
+  // ---------------------------------------------------------------------------------------------
+  amp_skid_buffer #(
+    .WIDTH(TIN_W)
+  ) u_tok_skid (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (tok.valid),
+    .in_ready_o (tok.ready),
+    .in_data_i  ({tok.last, tok.eob, tok.count, tok.tok}),
+    .out_valid_o(t_valid),
+    .out_ready_i(t_ready),
+    .out_data_o (t_data)
+  );
+
+  assign {t_last, t_eob, t_count, t_tok} = t_data;
+
+  // ---------------------------------------------------------------------------------------------
+  // Sequencer (E1)
+  // ---------------------------------------------------------------------------------------------
+  assign pipe_en = !v_valid || v_take;
+  assign open_fire = wr.open_valid && wr.open_ready;
+
+  amp_enc_ctrl #(
+    .N_TOK     (N_TOK),
+    .CWIN_BYTES(CWIN_BYTES)
+  ) u_ctrl (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .seg_valid_i  (seg.valid),
+    .seg_ready_o  (seg.ready),
+    .seg_cmd_i    (seg_cmd),
+    .t_valid_i    (t_valid),
+    .t_ready_o    (t_ready),
+    .t_tok_i      (t_tok),
+    .t_count_i    (t_count),
+    .t_eob_i      (t_eob),
+    .t_last_i     (t_last),
+    .cks_valid_i  (cks.valid),
+    .cks_ready_o  (cks.ready),
+    .cks_crc32_i  (cks.crc32),
+    .cks_adler32_i(cks.adler32),
+    .cks_isize_i  (cks.isize),
+    .open_valid_o (wr.open_valid),
+    .open_ready_i (wr.open_ready),
+    .open_addr_o  (wr.open_addr),
+    .open_cap_o   (wr.open_cap),
+    .open_tag_o   (wr.open_tag),
+    .sq_room_i    (sq_room),
+    .pipe_en_i    (pipe_en),
+    .e1_valid_o   (e1_valid),
+    .e1_ctl_o     (e1_ctl),
+    .e1_tok_o     (e1_tok),
+    .e1_count_o   (e1_count),
+    .e1_hdr_o     (e1_hdr),
+    .e1_eob_o     (e1_eob),
+    .e1_align_o   (e1_align),
+    .e1_eos_o     (e1_eos),
+    .e1_data_o    (e1_data),
+    .e1_bits_o    (e1_bits)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Code lookup and merge tree (E2 .. M)
+  // ---------------------------------------------------------------------------------------------
+  amp_enc_pack #(
+    .N_TOK(N_TOK)
+  ) u_pack (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .pipe_en_i  (pipe_en),
+    .e1_valid_i (e1_valid),
+    .e1_ctl_i   (e1_ctl),
+    .e1_tok_i   (e1_tok),
+    .e1_count_i (e1_count),
+    .e1_hdr_i   (e1_hdr),
+    .e1_eob_i   (e1_eob),
+    .e1_align_i (e1_align),
+    .e1_eos_i   (e1_eos),
+    .e1_data_i  (e1_data),
+    .e1_bits_i  (e1_bits),
+    .out_valid_o(v_valid),
+    .out_val_o  (v_val),
+    .out_len_o  (v_len),
+    .out_align_o(v_align),
+    .out_eos_o  (v_eos)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Bit accumulator and output skid buffer
+  // ---------------------------------------------------------------------------------------------
+  amp_enc_acc #(
+    .DATA_BYTES(DATA_BYTES),
+    .V_W       (V_W),
+    .VLEN_W    (VLEN_W)
+  ) u_acc (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .in_valid_i(v_valid),
+    .in_take_o (v_take),
+    .in_val_i  (v_val),
+    .in_len_i  (v_len),
+    .in_align_i(v_align),
+    .in_eos_i  (v_eos),
+    .o_valid_o (o_valid),
+    .o_ready_i (o_ready),
+    .o_data_o  (o_data),
+    .o_nbytes_o(o_nbytes),
+    .o_last_o  (o_last)
+  );
+
+  amp_skid_buffer #(
+    .WIDTH(TOUT_W)
+  ) u_out_skid (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (o_valid),
+    .in_ready_o (o_ready),
+    .in_data_i  ({o_last, o_nbytes, o_data}),
+    .out_valid_o(wr.dat_valid),
+    .out_ready_i(wr.dat_ready),
+    .out_data_o (wd_data)
+  );
+
+  assign {wr.dat_last, wr.dat_nbytes, wr.dat_data} = wd_data;
+
+  // ---------------------------------------------------------------------------------------------
+  // Write status and segment done
+  // ---------------------------------------------------------------------------------------------
+  amp_enc_sts u_sts (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .push_i        (open_fire),
+    .push_tag_i    (wr.open_tag),
+    .room_o        (sq_room),
+    .sts_valid_i   (wr.sts_valid),
+    .sts_ready_o   (wr.sts_ready),
+    .sts_bytes_i   (wr.sts_bytes),
+    .sts_overflow_i(wr.sts_overflow),
+    .sts_err_i     (wr.sts_err),
+    .sts_resp_i    (wr.sts_resp),
+    .done_valid_o  (done.valid),
+    .done_ready_i  (done.ready),
+    .done_tag_o    (done.tag),
+    .done_result_o (done.result)
+  );
+endmodule : amp_enc

@@ -1,0 +1,6 @@
+rtl/enc/amp_enc_code.sv
+rtl/enc/amp_enc_ctrl.sv
+rtl/enc/amp_enc_pack.sv
+rtl/enc/amp_enc_acc.sv
+rtl/enc/amp_enc_sts.sv
+rtl/enc/amp_enc.sv

@@ -1,0 +1,207 @@
+// amp_tokbuf: token buffer of one compression lane, N_TOK tokens per cycle in and out.
+// Cuts the segment's tokens into blocks (at most DEPTH tokens and 65535 source bytes each, cut
+// greedily before the token that would not fit) and sets eob on the beat that ends a block,
+// splitting a beat at a block boundary. huff = fixed: the beats pass through (cut-through).
+// Other modes: each block is written into one half of a ping-pong token RAM (N_TOK banks of
+// amp_ram_1r1w, 2 * DEPTH / N_TOK x 24 bits) and drained from there, one half filling while the
+// other drains (the table builder's histograms and table wait will sit at the fill and drain).
+// Handshakes: valid/ready on seg, tok_in and tok_out; a segment's tokens are taken only after
+// its command; a segment's beats leave only after every beat of the previous segment.
+// Latency (cut-through): a beat taken in cycle c leaves in cycle c + 5, or four cycles after the
+// next beat of its segment is taken, whichever is later.
+module amp_tokbuf
+  import amp_pkg::*;
+#(
+  parameter int unsigned N_TOK = SRV_CLANE_BYTES,  // tokens per beat (CLANE_BYTES)
+  parameter int unsigned DEPTH = SRV_TOKBUF_DEPTH  // tokens per ping-pong half (TOKBUF_DEPTH)
+) (
+  input logic    clk_i,
+  input logic    rst_ni,
+  // Segment command from the segment scheduler (huff is used)
+  amp_seg_if.dst seg,
+  // Tokens from the match selector
+  amp_tok_if.dst tok_in,
+  // Tokens with block ends to the encoder
+  amp_tok_if.src tok_out
+);
+  localparam int unsigned CNT_W = $clog2(N_TOK + 1);
+  localparam int unsigned ROWS = DEPTH / N_TOK;
+  localparam int unsigned RAM_AW = $clog2(ROWS) + 1;
+  localparam int unsigned IN_W = N_TOK * TOKEN_W + CNT_W + 1;
+
+  // ---------------------------------------------------------------------------------------------
+  // Parameter checks
+  // ---------------------------------------------------------------------------------------------
+  if ((N_TOK != 4) && (N_TOK != 8)) begin : g_check_ntok
+    $error("amp_tokbuf: N_TOK must be 4 or 8");
+  end
+  if ((DEPTH < 256) || (DEPTH > 32768) || ((DEPTH & (DEPTH - 1)) != 0)) begin : g_check_depth
+    $error("amp_tokbuf: DEPTH must be a power of two, 256 .. 32768");
+  end
+
+  // Segment command and input
+  logic                              seg_open_q;  // a segment is open at the input
+  logic                              seg_buf_q;  // its blocks take the buffered path
+  logic                              in_valid;
+  logic                              in_ready;
+  logic     [  IN_W-1:0]             in_data;
+  token_t   [ N_TOK-1:0]             in_tok;
+  logic     [ CNT_W-1:0]             in_count;
+  logic                              in_last;
+  logic                              cut_ready;
+  logic                              in_fire;
+  // Look-ahead register
+  logic                              h_valid;
+  logic                              h_ready;
+  token_t   [ N_TOK-1:0]             h_tok;
+  logic     [ CNT_W-1:0]             h_count;
+  logic                              h_eob;
+  logic                              h_last;
+  logic                              h_buf;
+  // Ping-pong path
+  logic                              f_ready;
+  logic     [ N_TOK-1:0]             ram_we;
+  logic     [ N_TOK-1:0][RAM_AW-1:0] ram_waddr;
+  token_t   [ N_TOK-1:0]             ram_wdata;
+  logic                              ram_re;
+  logic     [RAM_AW-1:0]             ram_raddr;
+  token_t   [ N_TOK-1:0]             ram_rdata;
+  logic                              dq_valid;
+  token_t   [ N_TOK-1:0]             dq_tok;
+  logic     [ CNT_W-1:0]             dq_count;
+  logic                              dq_eob;
+  logic                              dq_last;
+  logic                              pp_idle;
+  logic                              ct_valid;
+  seg_cmd_t                          seg_cmd;
+  logic                              in_eob;
+
+  // ---------------------------------------------------------------------------------------------
+  // Segment command: opens a segment at the input; the input beat with last closes it.
+  // ---------------------------------------------------------------------------------------------
+  assign seg_cmd   = seg.cmd;
+  assign seg.ready = !seg_open_q;
+  assign in_fire   = in_valid && in_ready;
+  assign in_ready  = seg_open_q && cut_ready;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      seg_open_q <= 1'b0;
+    end else if (seg.valid && !seg_open_q) begin
+      seg_open_q <= 1'b1;
+    end else if (in_fire && in_last) begin
+      seg_open_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (seg.valid && !seg_open_q) begin
+      seg_buf_q <= (seg_cmd.huff != HUFF_FIXED);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Input skid buffer (registered ready towards the match selector)
+  // ---------------------------------------------------------------------------------------------
+  amp_skid_buffer #(
+    .WIDTH(IN_W)
+  ) u_in_skid (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (tok_in.valid),
+    .in_ready_o (tok_in.ready),
+    .in_data_i  ({tok_in.last, tok_in.count, tok_in.tok}),
+    .out_valid_o(in_valid),
+    .out_ready_i(in_ready),
+    .out_data_o (in_data)
+  );
+
+  assign {in_last, in_count, in_tok} = in_data;
+  // The match selector never sets eob; block ends are decided here.
+  assign in_eob = tok_in.eob;
+
+  // ---------------------------------------------------------------------------------------------
+  // Block cut and look-ahead
+  // ---------------------------------------------------------------------------------------------
+  amp_tokbuf_cut #(
+    .N_TOK(N_TOK),
+    .DEPTH(DEPTH)
+  ) u_cut (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .in_valid_i(in_valid && seg_open_q),
+    .in_ready_o(cut_ready),
+    .in_tok_i  (in_tok),
+    .in_count_i(in_count),
+    .in_last_i (in_last),
+    .in_buf_i  (seg_buf_q),
+    .h_valid_o (h_valid),
+    .h_ready_i (h_ready),
+    .h_tok_o   (h_tok),
+    .h_count_o (h_count),
+    .h_eob_o   (h_eob),
+    .h_last_o  (h_last),
+    .h_buf_o   (h_buf)
+  );
+
+  // A cut-through beat leaves only when the buffered path holds nothing, so it never overtakes a
+  // block of an earlier segment.
+  assign ct_valid = h_valid && !h_buf && pp_idle;
+  assign h_ready  = h_buf ? f_ready : (tok_out.ready && pp_idle);
+
+  // ---------------------------------------------------------------------------------------------
+  // Ping-pong token RAMs
+  // ---------------------------------------------------------------------------------------------
+  amp_tokbuf_pp #(
+    .N_TOK(N_TOK),
+    .DEPTH(DEPTH)
+  ) u_pp (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .f_valid_i  (h_valid && h_buf),
+    .f_ready_o  (f_ready),
+    .f_tok_i    (h_tok),
+    .f_count_i  (h_count),
+    .f_eob_i    (h_eob),
+    .f_last_i   (h_last),
+    .ram_we_o   (ram_we),
+    .ram_waddr_o(ram_waddr),
+    .ram_wdata_o(ram_wdata),
+    .ram_re_o   (ram_re),
+    .ram_raddr_o(ram_raddr),
+    .ram_rdata_i(ram_rdata),
+    .dq_valid_o (dq_valid),
+    .dq_ready_i (tok_out.ready),
+    .dq_tok_o   (dq_tok),
+    .dq_count_o (dq_count),
+    .dq_eob_o   (dq_eob),
+    .dq_last_o  (dq_last),
+    .idle_o     (pp_idle)
+  );
+
+  for (genvar b = 0; b < N_TOK; b++) begin : g_bank
+    amp_ram_1r1w #(
+      .DEPTH(2 * ROWS),
+      .WIDTH(TOKEN_W)
+    ) u_ram (
+      .clk_i     (clk_i),
+      .we_i      (ram_we[b]),
+      .waddr_i   (ram_waddr[b]),
+      .wdata_i   (ram_wdata[b]),
+      .re_i      (ram_re),
+      .raddr_i   (ram_raddr),
+      .rdata_o   (ram_rdata[b]),
+      .dbg_req_i (1'b0),
+      .dbg_addr_i('0)
+    );
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Output: the drain queue or the cut-through beat (never both valid)
+  // ---------------------------------------------------------------------------------------------
+  assign tok_out.valid = dq_valid || ct_valid;
+  assign tok_out.tok   = dq_valid ? dq_tok : h_tok;
+  assign tok_out.count = dq_valid ? dq_count : h_count;
+  assign tok_out.eob   = dq_valid ? dq_eob : h_eob;
+  assign tok_out.last  = dq_valid ? dq_last : h_last;
+endmodule : amp_tokbuf

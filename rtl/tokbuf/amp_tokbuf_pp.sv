@@ -1,0 +1,225 @@
+// amp_tokbuf_pp: ping-pong control of the token RAMs (buffered path of the token buffer).
+// Fill: beats with block ends are written N_TOK tokens per cycle into the half being filled,
+// token j of a block at bank j mod N_TOK, row j div N_TOK; the beat with eob or last closes the
+// half (descriptor stored, half marked full) and filling moves to the other half. Drain: the
+// oldest full half is read one row per cycle (all banks), the data enter a three-entry queue
+// whose head is the output; a read is issued only when the queue has room for it and for the
+// read in flight. The fill never writes a full half and the drain reads only a full one, so a
+// bank's read and write in one cycle are in different halves.
+// Handshakes: f_valid_i/f_ready_o; dq_valid_o/dq_ready_i. RAM read latency one cycle.
+// Latency: first beat of a block two cycles after its half is closed.
+module amp_tokbuf_pp
+  import amp_pkg::*;
+#(
+  parameter int unsigned N_TOK = SRV_CLANE_BYTES,
+  parameter int unsigned DEPTH = SRV_TOKBUF_DEPTH,
+  localparam int unsigned CNT_W = $clog2(N_TOK + 1),
+  localparam int unsigned ROWS = DEPTH / N_TOK,  // rows per half
+  localparam int unsigned ROW_W = $clog2(ROWS),
+  localparam int unsigned RAM_AW = ROW_W + 1  // half, row
+) (
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  // Fill beats (from the look-ahead register of the cut stage)
+  input  logic                            f_valid_i,
+  output logic                            f_ready_o,
+  input  token_t [ N_TOK-1:0]             f_tok_i,
+  input  logic   [ CNT_W-1:0]             f_count_i,
+  input  logic                            f_eob_i,
+  input  logic                            f_last_i,
+  // RAM banks: write ports
+  output logic   [ N_TOK-1:0]             ram_we_o,
+  output logic   [ N_TOK-1:0][RAM_AW-1:0] ram_waddr_o,
+  output token_t [ N_TOK-1:0]             ram_wdata_o,
+  // RAM banks: read port (the same row of every bank)
+  output logic                            ram_re_o,
+  output logic   [RAM_AW-1:0]             ram_raddr_o,
+  input  token_t [ N_TOK-1:0]             ram_rdata_i,
+  // Drained beats
+  output logic                            dq_valid_o,
+  input  logic                            dq_ready_i,
+  output token_t [ N_TOK-1:0]             dq_tok_o,
+  output logic   [ CNT_W-1:0]             dq_count_o,
+  output logic                            dq_eob_o,
+  output logic                            dq_last_o,
+  // Nothing held: both halves empty, no read in flight, drain queue empty
+  output logic                            idle_o
+);
+  localparam int unsigned LN = $clog2(N_TOK);
+  localparam int unsigned WP_W = $clog2(DEPTH) + 1;  // token position in a half, 0 .. DEPTH
+  localparam int unsigned DQ_DEPTH = 3;
+  localparam int unsigned DQ_W = N_TOK * TOKEN_W + CNT_W + 2;
+  localparam int unsigned DQ_LVL_W = $clog2(DQ_DEPTH + 1);
+
+  // Ping-pong state
+  logic [         1:0] full_q;  // half holds a closed block not yet drained
+  logic                fill_half_q;
+  logic                drain_half_q;
+  logic [    WP_W-1:0] wp_q;  // tokens written into the fill half
+  // Half descriptors (written when the half is closed)
+  logic [   ROW_W-1:0] d_last_row_q                                         [2];
+  logic [   CNT_W-1:0] d_last_cnt_q                                         [2];
+  logic                d_eob_q                                              [2];
+  logic                d_last_q                                             [2];
+  logic                d_empty_q                                            [2];
+  // Fill
+  logic                f_fire;
+  logic                f_close;
+  logic [    WP_W-1:0] f_end;  // block position after the beat
+  logic [    WP_W-2:0] f_end_m1;  // last token's position
+  logic [      LN-1:0] wp_lo;
+  logic [   ROW_W-1:0] wp_row;
+  // Drain
+  logic                tbl_ready;
+  logic [   ROW_W-1:0] dr_row_q;
+  logic                dr_issue;
+  logic                dr_last_row;
+  logic [   CNT_W-1:0] dr_count;
+  logic                rd_valid_q;
+  logic [   CNT_W-1:0] rd_count_q;
+  logic                rd_eob_q;
+  logic                rd_last_q;
+  logic [    DQ_W-1:0] dq_push_data;
+  logic [    DQ_W-1:0] dq_pop_data;
+  logic [DQ_LVL_W-1:0] dq_level;
+  logic                dq_push_ready;
+
+  // Parameter checks
+  if ((N_TOK != 4) && (N_TOK != 8)) begin : g_check_ntok
+    $error("amp_tokbuf_pp: N_TOK must be 4 or 8");
+  end
+  if ((DEPTH < 256) || (DEPTH > 32768) || ((DEPTH & (DEPTH - 1)) != 0)) begin : g_check_depth
+    $error("amp_tokbuf_pp: DEPTH must be a power of two, 256 .. 32768");
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Fill. The literal/length and distance histograms of the half being filled belong here: the
+  // written tokens and fill_half_q are what the table builder's histograms take.
+  // ---------------------------------------------------------------------------------------------
+  assign f_ready_o = !full_q[fill_half_q];
+  assign f_fire = f_valid_i && f_ready_o;
+  assign f_close = f_fire && (f_eob_i || f_last_i);
+  assign f_end = wp_q + WP_W'(f_count_i);
+  assign f_end_m1 = (WP_W - 1)'(f_end - WP_W'(1));
+  assign wp_lo = wp_q[LN-1:0];
+  assign wp_row = wp_q[LN+:ROW_W];
+
+  // Bank-indexed rotation: bank b takes slot (b - wp) mod N_TOK, in the next row when b is below
+  // the first bank written.
+  always_comb begin
+    for (int unsigned b = 0; b < N_TOK; b++) begin
+      logic [LN-1:0] slot;
+      slot = LN'(b) - wp_lo;
+      ram_we_o[b] = f_fire && (CNT_W'(slot) < f_count_i);
+      ram_wdata_o[b] = f_tok_i[slot];
+      ram_waddr_o[b] = {fill_half_q, wp_row + ROW_W'(LN'(b) < wp_lo)};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wp_q <= '0;
+      fill_half_q <= 1'b0;
+    end else if (f_close) begin
+      wp_q <= '0;
+      fill_half_q <= !fill_half_q;
+    end else if (f_fire) begin
+      wp_q <= f_end;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (f_close) begin
+      d_last_row_q[fill_half_q] <= f_end_m1[LN+:ROW_W];
+      d_last_cnt_q[fill_half_q] <= CNT_W'(f_end_m1[LN-1:0]) + CNT_W'(1);
+      d_eob_q[fill_half_q] <= f_eob_i;
+      d_last_q[fill_half_q] <= f_last_i;
+      d_empty_q[fill_half_q] <= (f_end == '0);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Drain. The table builder will hold a half here until its code tables are written; until
+  // then a closed half drains at once.
+  // ---------------------------------------------------------------------------------------------
+  assign tbl_ready = 1'b1;
+  assign dr_issue = full_q[drain_half_q] && tbl_ready &&
+                    (32'(dq_level) + 32'(rd_valid_q) < DQ_DEPTH);
+  assign dr_last_row = d_empty_q[drain_half_q] || (dr_row_q == d_last_row_q[drain_half_q]);
+
+  always_comb begin
+    if (d_empty_q[drain_half_q]) begin
+      dr_count = '0;
+    end else if (dr_last_row) begin
+      dr_count = d_last_cnt_q[drain_half_q];
+    end else begin
+      dr_count = CNT_W'(N_TOK);
+    end
+  end
+
+  assign ram_re_o = dr_issue;
+  assign ram_raddr_o = {drain_half_q, dr_row_q};
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      drain_half_q <= 1'b0;
+      dr_row_q <= '0;
+      rd_valid_q <= 1'b0;
+    end else begin
+      rd_valid_q <= dr_issue;
+      if (dr_issue) begin
+        if (dr_last_row) begin
+          drain_half_q <= !drain_half_q;
+          dr_row_q <= '0;
+        end else begin
+          dr_row_q <= dr_row_q + ROW_W'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dr_issue) begin
+      rd_count_q <= dr_count;
+      rd_eob_q   <= dr_last_row && d_eob_q[drain_half_q];
+      rd_last_q  <= dr_last_row && d_last_q[drain_half_q];
+    end
+  end
+
+  // Full flags: set by the fill's close, cleared by the drain's last read. The two act on
+  // different halves in any one cycle (the fill's half is empty, the drain's is full).
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      full_q <= '0;
+    end else begin
+      for (int unsigned h = 0; h < 2; h++) begin
+        if (f_close && (fill_half_q == h[0])) begin
+          full_q[h] <= 1'b1;
+        end else if (dr_issue && dr_last_row && (drain_half_q == h[0])) begin
+          full_q[h] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Drain queue: RAM data one cycle after the read, with the row's count and flags.
+  assign dq_push_data = {rd_last_q, rd_eob_q, rd_count_q, ram_rdata_i};
+
+  amp_fifo_sync #(
+    .WIDTH(DQ_W),
+    .DEPTH(DQ_DEPTH)
+  ) u_dq (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(rd_valid_q),
+    .push_ready_o(dq_push_ready),
+    .push_data_i (dq_push_data),
+    .pop_valid_o (dq_valid_o),
+    .pop_ready_i (dq_ready_i),
+    .pop_data_o  (dq_pop_data),
+    .level_o     (dq_level)
+  );
+
+  assign {dq_last_o, dq_eob_o, dq_count_o, dq_tok_o} = dq_pop_data;
+  assign idle_o = (full_q == '0) && !rd_valid_q && (dq_level == '0);
+endmodule : amp_tokbuf_pp

@@ -1,0 +1,3 @@
+rtl/tokbuf/amp_tokbuf_cut.sv
+rtl/tokbuf/amp_tokbuf_pp.sv
+rtl/tokbuf/amp_tokbuf.sv
