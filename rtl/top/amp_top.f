@@ -4,4 +4,8 @@
 -f rtl/qm/qm.f
 -f rtl/rdma/rdma.f
 -f rtl/wdma/wdma.f
+-f rtl/seg/seg.f
+-f rtl/mlane/mlane.f
+-f rtl/tokbuf/tokbuf.f
+-f rtl/enc/enc.f
 rtl/top/amp_top.sv

@@ -330,30 +330,83 @@ module amp_top #(
     .evt_burst_o  (wr_evt_burst)
   );
 
-  // COMPRESS_PATH
-  // Until the compress path is instantiated, compress jobs are not accepted.
-  assign cjob.ready = 1'b0;
-  assign cdone.valid = 1'b0;
-  assign cdone.tag = '0;
-  assign cdone.result = '0;
-  for (genvar l = 0; l < NUM_CLANES; l++) begin : g_clane_tie
-    assign rd[RD_FEED0+l].cmd_valid = 1'b0;
-    assign rd[RD_FEED0+l].cmd_addr = '0;
-    assign rd[RD_FEED0+l].cmd_len = '0;
-    assign rd[RD_FEED0+l].cmd_tag = '0;
-    assign rd[RD_FEED0+l].cmd_gather = 1'b0;
-    assign rd[RD_FEED0+l].cmd_gather_cnt = '0;
-    assign rd[RD_FEED0+l].rsp_ready = 1'b1;
-    assign rd[RD_FEED0+l].abort = 1'b0;
-    assign wr[WR_ENC0+l].open_valid = 1'b0;
-    assign wr[WR_ENC0+l].open_addr = '0;
-    assign wr[WR_ENC0+l].open_cap = '0;
-    assign wr[WR_ENC0+l].open_tag = '0;
-    assign wr[WR_ENC0+l].dat_valid = 1'b0;
-    assign wr[WR_ENC0+l].dat_data = '0;
-    assign wr[WR_ENC0+l].dat_nbytes = '0;
-    assign wr[WR_ENC0+l].dat_last = 1'b0;
-    assign wr[WR_ENC0+l].sts_ready = 1'b1;
+  // -----------------------------------------------------------------------------------------
+  // Compress path: segment scheduler, feeders and checksum; per lane match search and
+  // selection, token buffer, encoder
+  // -----------------------------------------------------------------------------------------
+  amp_seg_if mlane_seg[NUM_CLANES] (.clk_i(core_clk_i));
+  amp_bs_if #(.DATA_BYTES(CLANE_BYTES)) mlane_bytes[NUM_CLANES] (.clk_i(core_clk_i));
+  amp_seg_if tokbuf_seg[NUM_CLANES] (.clk_i(core_clk_i));
+  amp_seg_if enc_seg[NUM_CLANES] (.clk_i(core_clk_i));
+  amp_cks_if enc_cks[NUM_CLANES] (.clk_i(core_clk_i));
+  amp_done_if enc_done[NUM_CLANES] (.clk_i(core_clk_i));
+  amp_tok_if #(.N_TOK(CLANE_BYTES)) sel_tok[NUM_CLANES] (.clk_i(core_clk_i));
+  amp_tok_if #(.N_TOK(CLANE_BYTES)) blk_tok[NUM_CLANES] (.clk_i(core_clk_i));
+
+  logic [NUM_CLANES-1:0][7:0] mlane_evt_drop;
+  logic [NUM_CLANES-1:0][7:0] mlane_evt_lit;
+  logic [NUM_CLANES-1:0][7:0] mlane_evt_match;
+
+  amp_seg #(
+    .NUM_CLANES (NUM_CLANES),
+    .CLANE_BYTES(CLANE_BYTES),
+    .DATA_BYTES (DATA_BYTES),
+    .CWIN_BYTES (CWIN_BYTES)
+  ) u_seg (
+    .clk_i      (core_clk_i),
+    .rst_ni     (core_rst_n),
+    .job        (cjob),
+    .done       (cdone),
+    .rd         (rd[RD_FEED0:RD_ILANE0-1]),
+    .mlane_seg  (mlane_seg),
+    .mlane_bytes(mlane_bytes),
+    .tokbuf_seg (tokbuf_seg),
+    .enc_seg    (enc_seg),
+    .enc_cks    (enc_cks),
+    .enc_done   (enc_done)
+  );
+
+  for (genvar l = 0; l < NUM_CLANES; l++) begin : g_clane
+    amp_mlane #(
+      .CLANE_BYTES (CLANE_BYTES),
+      .HASH_BANKS  (HASH_BANKS),
+      .HASH_BUCKETS(HASH_BUCKETS),
+      .CWIN_BYTES  (CWIN_BYTES)
+    ) u_mlane (
+      .clk_i      (core_clk_i),
+      .rst_ni     (core_rst_n),
+      .seg        (mlane_seg[l]),
+      .bytes_in   (mlane_bytes[l]),
+      .tok        (sel_tok[l]),
+      .evt_drop_o (mlane_evt_drop[l]),
+      .evt_lit_o  (mlane_evt_lit[l]),
+      .evt_match_o(mlane_evt_match[l])
+    );
+
+    amp_tokbuf #(
+      .N_TOK(CLANE_BYTES),
+      .DEPTH(TOKBUF_DEPTH)
+    ) u_tokbuf (
+      .clk_i  (core_clk_i),
+      .rst_ni (core_rst_n),
+      .seg    (tokbuf_seg[l]),
+      .tok_in (sel_tok[l]),
+      .tok_out(blk_tok[l])
+    );
+
+    amp_enc #(
+      .N_TOK     (CLANE_BYTES),
+      .DATA_BYTES(DATA_BYTES),
+      .CWIN_BYTES(CWIN_BYTES)
+    ) u_enc (
+      .clk_i (core_clk_i),
+      .rst_ni(core_rst_n),
+      .seg   (enc_seg[l]),
+      .tok   (blk_tok[l]),
+      .cks   (enc_cks[l]),
+      .wr    (wr[WR_ENC0+l]),
+      .done  (enc_done[l])
+    );
   end
 
   // INFLATE_PATH
@@ -384,5 +437,6 @@ module amp_top #(
 
   // Event outputs feed the debug and performance unit, which is not built yet.
   logic unused_evt;
-  assign unused_evt = ^{rd_evt_burst, wr_evt_burst, test_en_i};
+  assign unused_evt = ^{rd_evt_burst, wr_evt_burst, mlane_evt_drop, mlane_evt_lit, mlane_evt_match,
+                        test_en_i};
 endmodule : amp_top
