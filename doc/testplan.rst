@@ -1,0 +1,276 @@
+Test plan
+=========
+
+This page maps each feature of the block to the tests that check it and to the cover points
+that show the case was reached. The tests are written from the specification (this document
+set and the requirements), never from the RTL; expected values come from the reference model
+(``dv/model``) or from Python's ``zlib``.
+
+Environment
+-----------
+
+Top-level tests run on ``amp_top`` under Verilator with cocotb and pyuvm (``dv/env/ampenv``):
+
+- Host memory: a cocotbext-axi ``AxiRam`` (``AmpHostMem``) on ``m_axi_*`` whose read and write
+  halves are subclassed to keep many bursts in flight and answer each after a programmed latency
+  in core cycles (AR to the first R beat; last W beat to B), with per-burst jitter and optional
+  out-of-order return across IDs. Random pauses on every channel come from cocotbext-axi pause
+  generators (READY low on AW, W and AR; VALID gaps on R and B). An error map makes chosen
+  address ranges answer SLVERR or DECERR. An access policy fails any read outside the rings and
+  buffers a test opened, and any byte written outside its record, MSI and destination regions.
+- Registers: a cocotbext-axi AXI4-Lite manager on ``s_axil_*`` (``AmpRegAgent``), subclassed to
+  send single-word accesses with any address and any strobes, with random stalls.
+- Clocks (``AmpClocks``): core 500 MHz and register 200 MHz by default with a phase offset; any
+  other pair can be set, also within a test. Resets (``AmpResets``): power-on with a falling
+  edge before the first clock edge, and pulses of both resets in random order and phase.
+- Driver (``AmpDriver``): queue set-up, descriptors built with the model's ``Descriptor``,
+  several descriptors per doorbell, ring space from QHEAD reads (which are also checked: QHEAD
+  never passes a job whose record is not in memory).
+- Monitors and scoreboard (``AmpRecordMonitor``, ``AmpMsiMonitor``, ``AmpScoreboard``): each
+  record is captured when all 64 bytes are written and compared with
+  ``ampmodel.job.expected_result`` (status, err, bit offset, byte counts, checksum) and with the
+  descriptor (queue, job_id, desc_index), in per-queue order; each MSI must follow its record's
+  B handshake with the queue's data at the queue's address.
+- A cycle watchdog fails a test that passes its core-cycle budget; every test has a fixed seed.
+- Protocol checkers bound at ``amp_top`` (``dv/sva/axi``): ``amp_axi4_mgr_chk`` on the AXI4
+  manager port and ``amp_axil_sub_chk`` on the AXI4-Lite subordinate port, with assertions on.
+
+``dv/tests/top/test_top.py`` builds each configuration once (server; bring-up with
+``rtl/top/amp_bringup.f``) in ``build/top/<config>/`` and runs every ``dv/tests/top/tb_*.py``
+module as one pytest test per configuration (``make test``). The build uses ``--assert``,
+``--x-assign unique``, ``--x-initial unique`` and ``+verilator+rand+reset+2`` so that no test
+relies on initial values, and includes every checker list ``dv/sva/<dir>/<dir>.f``. Unit
+benches live in ``dv/tests/units/<unit>``.
+
+Status column: *exists* means the test file is in the repository; *planned* means it is not
+written yet (the feature is not built, or the test is still to come). Whether a test passes is
+recorded in the known-issues list, not here.
+
+Registers, clocks and resets
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 38 10
+
+   * - Feature
+     - Test
+     - Cover points
+     - Status
+   * - ID, VERSION, CONFIG0..2 per configuration
+     - ``tb_regs_basic``
+     - both configurations
+     - exists
+   * - Reset values, RW masks, reserved bits read 0, no aliasing between queue blocks
+     - ``tb_regs_basic``
+     - first, middle and last queue block
+     - exists
+   * - Response rules: RO write, RING_SIZE > 15, partial strobes (0x0 to 0xE), misaligned
+       addresses (SLVERR, reads 0); unmapped words, queue offsets 0x28..0x3C, blocks of
+       ``q >= NUM_QUEUES`` (DECERR before the other rules)
+     - ``tb_regs_basic``
+     - every strobe class; every unmapped class
+     - exists
+   * - Cycle counter and CYCLE_HI snapshot
+     - ``tb_regs_basic``, ``tb_regs_ratio``
+     - counter bracketed by request and response times
+     - exists
+   * - Register crossing at several clock ratios, back-to-back and stalled accesses
+     - ``tb_regs_ratio``
+     - 500/200, 250/333, 500/499.5, 500/50, 125/500 MHz; AXI4-Lite stalls on and off
+     - exists
+   * - Reset under register and job traffic; accesses right after the release; recovery
+     - ``tb_reset_traffic``
+     - a reset hit jobs in flight (asserted); five resets in random order and phase
+     - exists
+   * - AXI4-Lite protocol: response held until accepted, one response per request, response
+       time bound, no EXOKAY, reset values
+     - ``amp_axil_sub_chk`` (every top test)
+     - ``c_b_stall``, ``c_r_stall``, ``c_w_before_aw``, ``c_two_writes_pending``
+     - exists
+
+Queues, descriptors, records and interrupts
+-------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 38 10
+
+   * - Feature
+     - Test
+     - Cover points
+     - Status
+   * - NOP record fields, QHEAD, MSI address and data, MSI only with MSI_ENABLE and flag_irq,
+       cycle stamps between descriptor arrival and record AW
+     - ``tb_nop_single``
+     - ring wraps; ring crossing 4 KiB; first and last queue; MSI data changed
+     - exists
+   * - Several queues, per-queue order, several descriptors per doorbell, small rings
+     - ``tb_nop_multi``
+     - rings of 2, 4, 8 and 32 entries wrap (asserted); doorbells of 1 to 4 descriptors
+     - exists
+   * - No fetch past QTAIL; descriptor reads inside the ring
+     - ``tb_nop_single``, access policy in every test
+     - quiet periods after each job
+     - exists
+   * - Descriptor fetch SLVERR and DECERR: ERROR and CAUSE, QERR, IRQ_STATUS, irq_o with and
+       without IRQ_ENABLE, W1C, queue stopped, other queues unaffected, restart
+     - ``tb_fetch_error``
+     - error on the first, second and third descriptor of a doorbell
+     - exists
+   * - Record and MSI write errors (RECORD_WR, MSI_WR)
+     - ``tb_cmpl_write_error``
+     - error on a record, on an MSI, with later jobs of the queue in the cache
+     - planned
+   * - Descriptor validation, every rule and the rule order
+     - ``tb_invalid_desc``, ``tb_compress_invalid``
+     - each error code at least twice (asserted); two faults at once; NOP with garbage fields
+     - exists
+   * - NOP latency, doorbell to record visible, 100-cycle memory
+     - ``tb_nop_latency``
+     - printed per configuration (no target in the requirements)
+     - exists
+   * - Records and MSI through the DMAs under latency, jitter, reordering and backpressure;
+       records at unaligned addresses
+     - ``tb_dma_backpressure``
+     - pauses on all five channels; unaligned records (asserted)
+     - exists
+   * - Queue classes, weighted round robin, drain, abort
+     - ``tb_qos_*``, ``tb_abort_*``
+     - abort while reads return and IDs are reused
+     - planned (not built)
+   * - AXI4 manager protocol: VALID held, payload stable, INCR, at most 8 full-width beats, no
+       4 KiB crossing, WLAST on the AW length, outstanding limits, AxCACHE/AxPROT/AxQOS of the
+       integration guide (AWQOS F on records and MSI, checked by the scoreboard), reset values
+     - ``amp_axi4_mgr_chk`` (every top test)
+     - ``c_aw_full_burst``, ``c_w_before_aw``, ``c_r_multi_outstanding``, ``c_aw_page_end``,
+       ``c_ar_page_end``
+     - exists
+
+Compression (rows of the requirements' verification plan)
+---------------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 38 10
+
+   * - Feature
+     - Test
+     - Cover points
+     - Status
+   * - Output byte for byte equal to the model; every output inflated by zlib to its input
+     - ``tb_compress_basic``, ``tb_compress_random``, ``tb_compress_gather``
+     - every format and level; lengths 0 to 70000; unaligned buffers; gather lists
+     - exists
+   * - Match of length 258 at distance exactly the window; overlapping matches of period
+       1 to 15; several blocks; 65535-byte block limit
+     - ``tb_compress_corner``; unit ``tb_mlane_long``, ``tb_mlane_overlap``
+     - distance = CWIN_BYTES; periods 1..15
+     - exists
+   * - Match reaching back across a segment boundary into primed history
+     - unit ``tb_mlane_prime``; top ``tb_compress_multilane``
+     - 258 at 32768 across the segment start
+     - unit exists; top planned (one segment per job in this release)
+   * - Two hash updates to a bank in the cycle it is read; bank-conflict drops
+     - unit ``tb_mlane_bank``
+     - drop counts against the model
+     - exists
+   * - Lane throughput, stalls, reset
+     - unit ``tb_mlane_throughput``, ``tb_mlane_stall``, ``tb_mlane_reset``,
+       ``tb_mlane_random``, ``tb_mlane_directed``
+     - CLANE_BYTES per cycle
+     - exists
+   * - Output overflow, AXI read and write errors, unsupported Huffman modes
+     - ``tb_compress_overflow``, ``tb_compress_axi_err``, ``tb_compress_unsupported``
+     - capacity 0, 1, one short, exact
+     - exists
+   * - 4 KiB lanes=1 on 100-cycle memory within 1,200 cycles (fixed)
+     - ``tb_compress_latency``
+     - server figure checked against the target
+     - exists
+   * - 4 KiB within 2,400 cycles (dynamic); codes past 15 bits; single distance code
+     - ``tb_compress_dynamic``
+     - histogram forcing length limiting; one distance code
+     - planned (not built)
+   * - 27 input bytes per cycle on 512 KiB, 200-cycle memory; lanes=4 output within 3 % of
+       lanes=1
+     - ``tb_compress_throughput``, ``tb_compress_multilane``
+     - prime 8K and 32K
+     - planned (not built)
+
+Decompression (rows of the requirements' verification plan)
+-----------------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 38 10
+
+   * - Feature
+     - Test
+     - Cover points
+     - Status
+   * - zlib streams at levels 0 to 9 with the default, filtered, Huffman-only, RLE and fixed
+       strategies, in raw, zlib and gzip form, inflate correctly
+     - ``tb_inflate_zlib``
+     - every level x strategy x format; dynamic blocks UNSUPPORTED in this release
+     - exists
+   * - gzip optional fields, header CRC, fields cut off
+     - ``tb_inflate_gzip``
+     - every combination of FTEXT, FHCRC, FEXTRA, FNAME, FCOMMENT
+     - exists
+   * - Every data error with its bit offset; truncation; trailing bytes
+     - ``tb_inflate_errors``
+     - each error code of the decompression semantics page
+     - exists
+   * - Output overflow; stateful jobs UNSUPPORTED
+     - ``tb_inflate_capacity``
+     - capacities 0, 1, mid-stream, one short, exact
+     - exists
+   * - Overlapping copies at distances 1 to 15; distance 32768
+     - ``tb_inflate_overlap``
+     - each distance 1..15
+     - planned
+   * - Dynamic-Huffman blocks (table decode, two-level lookup)
+     - ``tb_inflate_dynamic``
+     - oversubscribed, incomplete, single distance code
+     - planned (not built)
+   * - 3 output bytes per cycle per lane with both lanes busy
+     - ``tb_inflate_throughput``
+     - level-6 streams
+     - planned
+
+DMA units (unit benches)
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 38 10
+
+   * - Feature
+     - Test
+     - Cover points
+     - Status
+   * - Read DMA: alignment, 4 KiB splits, gather, errors, abort, credit isolation,
+       outstanding limit, throughput, random
+     - ``dv/tests/units/rdma``: ``tb_rdma_align``, ``tb_rdma_gather``, ``tb_rdma_error``,
+       ``tb_rdma_abort``, ``tb_rdma_isolation``, ``tb_rdma_outstanding``,
+       ``tb_rdma_throughput``, ``tb_rdma_random``, ``tb_rdma_reset``
+     - every start alignment; abort with IDs outstanding
+     - exists
+   * - Write DMA: alignment, capacity cut, B errors, priority ports, outstanding limit,
+       throughput, random
+     - ``dv/tests/units/wdma``: ``tb_wdma_align``, ``tb_wdma_capacity``, ``tb_wdma_berr``,
+       ``tb_wdma_priority``, ``tb_wdma_outstanding``, ``tb_wdma_throughput``,
+       ``tb_wdma_random``, ``tb_wdma_reset``
+     - capacity 0 and exact; error mid-stream
+     - exists
+
+Not covered yet
+---------------
+
+- Debug and performance unit (counters, snapshot and freeze, trace ring, event trace, halt and
+  step, debug reads): ``tb_dbg_*``, planned, not built.
+- Counters and trace under 1 % throughput loss: planned with the debug unit.
+- The SVA cover points are counted only in a coverage build (``--coverage``), which the
+  coverage target is to add; the test-level cover points marked "asserted" fail their test when
+  not reached.

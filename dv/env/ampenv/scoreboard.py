@@ -1,0 +1,144 @@
+"""Scoreboard: completion records and MSI writes against the reference model."""
+
+import logging
+
+from ampmodel.job import expected_result
+from cocotb.utils import get_sim_time
+from pyuvm import uvm_component
+
+from .job_entry import AmpJobEntry
+
+
+class AmpScoreboard(uvm_component):
+    """Predicts each posted job with ``ampmodel.job.expected_result`` and checks the design.
+
+    Per record: it is the oldest pending job of its queue (per-queue order); ``queue``,
+    ``job_id``, ``desc_index``, ``done`` and the reserved fields; ``status``, ``err``,
+    ``err_bit_offset``, byte counts and ``checksum`` against the model (fields the model leaves
+    open are not compared); ``start_cycle <= end_cycle``, and ``end_cycle`` non-decreasing
+    within the queue; AWQOS F on the record's bursts. Per MSI: it belongs to the oldest
+    completed job of the queue whose descriptor has ``flag_irq`` with the queue's MSI enabled,
+    its AW (AWQOS F) follows the record's last B handshake, it stores exactly the 4 bytes of
+    ``MSI_DATA`` at ``MSI_ADDR``. At the end: no job without a record, no MSI missing, no error.
+    """
+
+    PRIORITY_QOS = 0xF  # AWQOS of record and MSI writes (integration guide)
+
+    def build_phase(self):
+        self.log = logging.getLogger("cocotb.amp.sb")
+        self.queues = {}
+        self.errors = []
+        self.mem = None
+        self.model_cfg = None
+        self.records = 0
+        self.msis = 0
+        self.lost_to_reset = 0
+        self.record_listeners = []
+
+    def bind(self, mem, model_cfg) -> None:
+        self.mem = mem
+        self.model_cfg = model_cfg
+
+    def error(self, msg: str) -> None:
+        t = int(get_sim_time("ns"))
+        self.log.error("%d ns: %s", t, msg)
+        self.errors.append(f"{t} ns: {msg}")
+
+    # Expectations -----------------------------------------------------------------------------
+    def add_queue(self, qs) -> None:
+        self.queues[qs.q] = qs
+
+    def expect(self, qs, desc, slot: int, monitor) -> AmpJobEntry:
+        exp = expected_result(desc, self.mem.read, self.model_cfg)
+        msi = bool(desc.flag_irq) and qs.msi_enable
+        e = AmpJobEntry(q=qs.q, slot=slot, desc=desc, expected=exp, msi_expected=msi,
+                        seq=qs.posted)
+        qs.pending.append(e)
+        monitor.watch(e)
+        return e
+
+    def pending_count(self, q=None) -> int:
+        qs = self.queues.values() if q is None else [self.queues[q]]
+        return sum(len(s.pending) + len(s.msi_due) for s in qs)
+
+    def reset(self) -> None:
+        """Jobs in flight at a reset are lost; forget them."""
+        for qs in self.queues.values():
+            self.lost_to_reset += len(qs.pending)
+        self.queues.clear()
+
+    # Observations -----------------------------------------------------------------------------
+    def record_captured(self, e: AmpJobEntry, rec, t_ps: int) -> None:
+        self.records += 1
+        qs = self.queues.get(e.q)
+        where = f"queue {e.q} slot {e.slot} job_id {e.desc.job_id:#x}"
+        if qs is None or e not in qs.pending:
+            self.error(f"record of {where} captured but the job is not pending")
+            return
+        if qs.pending[0] is not e:
+            head = qs.pending[0]
+            self.error(f"record of {where} written before the older job at slot {head.slot} "
+                       f"(per-queue order)")
+        qs.pending.remove(e)
+        e.record = rec
+        e.t_record_ps = t_ps
+        errs = e.expected.mismatches(rec)
+        if rec.queue != e.q:
+            errs.append(f"queue: expected {e.q}, got {rec.queue}")
+        if rec.job_id != e.desc.job_id:
+            errs.append(f"job_id: expected {e.desc.job_id:#x}, got {rec.job_id:#x}")
+        if rec.desc_index != e.slot:
+            errs.append(f"desc_index: expected {e.slot}, got {rec.desc_index}")
+        if not rec.reserved_zero():
+            errs.append(f"done/reserved: done={rec.done} rsvd_hdr={rec.rsvd_hdr:#x} "
+                        f"rsvd_22={rec.rsvd_22:#x} rsvd_hi={rec.rsvd_hi:#x}")
+        if any(b.qos != self.PRIORITY_QOS for b in e.record_bursts):
+            errs.append(f"AWQOS {[b.qos for b in e.record_bursts]} of the record bursts, "
+                        f"expected {self.PRIORITY_QOS:#x}")
+        if rec.start_cycle > rec.end_cycle:
+            errs.append(f"start_cycle {rec.start_cycle} after end_cycle {rec.end_cycle}")
+        if qs.done and qs.done[-1].record.end_cycle > rec.end_cycle:
+            errs.append(f"end_cycle {rec.end_cycle} before the previous record's "
+                        f"{qs.done[-1].record.end_cycle}")
+        for m in errs:
+            self.error(f"record of {where}: {m}")
+        qs.done.append(e)
+        if e.msi_expected:
+            qs.msi_due.append(e)
+        for f in self.record_listeners:
+            f(e)
+
+    def msi_seen(self, q: int, b, got: dict) -> None:
+        self.msis += 1
+        qs = self.queues.get(q)
+        if qs is None or not qs.msi_due:
+            self.error(f"MSI write to queue {q}'s MSI address with no MSI due")
+            return
+        e = qs.msi_due.popleft()
+        e.msi_burst = b
+        e.t_msi_ps = b.t_addr
+        where = f"MSI of queue {q} slot {e.slot} job_id {e.desc.job_id:#x}"
+        durable = e.record_durable_ps()
+        if durable is None or b.t_addr <= durable:
+            self.error(f"{where}: AW at {b.t_addr} ps is not after the record's B response "
+                       f"({durable} ps)")
+        if b.qos != self.PRIORITY_QOS:
+            self.error(f"{where}: AWQOS {b.qos:#x}, expected {self.PRIORITY_QOS:#x}")
+        want = qs.msi_data.to_bytes(4, "little")
+        have = bytes(got[i] for i in range(4)) if sorted(got) == [0, 1, 2, 3] else None
+        if have != want:
+            self.error(f"{where}: stored bytes {got} at {qs.msi_addr:#x}, expected {want.hex()}")
+
+    # End of test ------------------------------------------------------------------------------
+    def final_errors(self):
+        errs = list(self.errors)
+        for qs in self.queues.values():
+            for e in qs.pending:
+                errs.append(f"queue {qs.q} slot {e.slot} job_id {e.desc.job_id:#x}: no record")
+            for e in qs.msi_due:
+                errs.append(f"queue {qs.q} slot {e.slot} job_id {e.desc.job_id:#x}: no MSI")
+        return errs
+
+    def report_phase(self):
+        self.log.info("scoreboard: %d records, %d MSI writes, %d jobs lost to resets",
+                      self.records, self.msis, self.lost_to_reset)

@@ -1,0 +1,160 @@
+"""Top-level test runner: builds amp_top per configuration and runs every tb_*.py module.
+
+Each configuration (server: the parameter defaults; bringup: rtl/top/amp_bringup.f) is built
+once with Verilator, assertions on (--assert), random initial state (--x-assign unique,
+--x-initial unique, +verilator+rand+reset+2 at run time), the top file list rtl/top/amp_top.f,
+every lint/*.vlt control file, the bus checkers bound at amp_top (dv/sva/axi) and the bound
+checkers dv/sva/<unit>/ of every unit the top file list builds (their *.f lists, or all their
+*.sv files when they have no list). Every cocotb module dv/tests/top/tb_*.py is one pytest test per
+configuration; a module must hold exactly one cocotb test. Build directory:
+build/top/<config>/ (AMP_TOP_BUILD overrides the build/top part; AMP_TOP_F names another
+repo-relative top file list, for example a synthesized netlist's). The build is shared by
+pytest-xdist workers through a lock and a stamp of its inputs.
+"""
+
+import fcntl
+import hashlib
+import json
+import os
+import sys
+from pathlib import Path
+
+import pytest
+from cocotb_tools.runner import get_results, get_runner
+
+REPO = Path(__file__).resolve().parents[3]
+TOP = "amp_top"
+TOP_F = REPO / os.environ.get("AMP_TOP_F", "rtl/top/amp_top.f")
+CONFIGS = {
+    "server": [],
+    "bringup": [REPO / "rtl/top/amp_bringup.f"],
+}
+TB_DIR = Path(__file__).resolve().parent
+TBS = sorted(p.stem for p in TB_DIR.glob("tb_*.py"))
+SEED = 12345
+PY_PATHS = [REPO / "dv/env", REPO / "dv/model", TB_DIR]
+
+
+def build_root() -> Path:
+    root = os.environ.get("AMP_TOP_BUILD")
+    return Path(root).resolve() if root else REPO / "build/top"
+
+
+def expand_f(path: Path, sources: list, params: dict, seen: set, lists=None) -> None:
+    """Read a file list: repo-relative sources, nested -f lists, -G parameters.
+
+    ``lists`` collects every file list read, nested ones included.
+    """
+    if not path.is_file():
+        raise FileNotFoundError(f"file list {path.relative_to(REPO)} is missing")
+    if path in seen:
+        raise ValueError(f"file list {path} includes itself")
+    seen = seen | {path}
+    if lists is not None:
+        lists.append(path)
+    tokens = []
+    for line in path.read_text().splitlines():
+        line = line.split("//", 1)[0].split("#", 1)[0].strip()
+        tokens += line.split()
+    i = 0
+    while i < len(tokens):
+        t = tokens[i]
+        if t == "-f":
+            expand_f(REPO / tokens[i + 1], sources, params, seen, lists)
+            i += 2
+            continue
+        if t.startswith("-G"):
+            name, _, value = t[2:].partition("=")
+            if not name or not value:
+                raise ValueError(f"{path.relative_to(REPO)}: bad parameter option {t}")
+            params[name] = value
+        elif t.startswith("-") or t.startswith("+"):
+            raise ValueError(f"{path.relative_to(REPO)}: option {t} not handled by the runner")
+        else:
+            src = REPO / t
+            if not src.is_file():
+                raise FileNotFoundError(f"{path.relative_to(REPO)}: {t} is missing")
+            if src not in sources:
+                sources.append(src)
+        i += 1
+
+
+def checker_sources(units: set, sources: list, params: dict) -> None:
+    """Bound checkers of dv/sva/axi and of every unit the top file list builds.
+
+    A checker folder's *.f lists are read when it has any, else all its *.sv files.
+    """
+    axi = REPO / "dv/sva/axi/axi.f"
+    if not axi.is_file():
+        raise FileNotFoundError("dv/sva/axi/axi.f (the bus checkers) is missing")
+    for d in sorted(p for p in (REPO / "dv/sva").iterdir() if p.is_dir()):
+        if d.name != "axi" and d.name not in units:
+            continue
+        lists = sorted(d.glob("*.f"))
+        if lists:
+            for f in lists:
+                expand_f(f, sources, params, set())
+        else:
+            for src in sorted(d.glob("*.sv")):
+                if src not in sources:
+                    sources.append(src)
+
+
+def build_inputs(config: str):
+    sources, params, lists = [], {}, []
+    expand_f(TOP_F, sources, params, set(), lists)
+    for f in CONFIGS[config]:
+        expand_f(f, sources, params, set())
+    units = {f.parent.name for f in lists if f.parent.parent == REPO / "rtl"}
+    checker_sources(units, sources, params)
+    vlt = sorted((REPO / "lint").glob("*.vlt"))
+    return vlt + sources, params
+
+
+BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-DECLFILENAME"]
+
+
+def build(config: str) -> Path:
+    """Build (or reuse) the simulator of one configuration; returns its build directory."""
+    bdir = build_root() / config
+    bdir.mkdir(parents=True, exist_ok=True)
+    sources, params = build_inputs(config)
+    stamp = hashlib.sha256(json.dumps({
+        "sources": [[str(s), s.stat().st_mtime_ns] for s in sources],
+        "params": params, "args": BUILD_ARGS,
+    }).encode()).hexdigest()
+    with open(bdir / ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        stamp_file = bdir / ".stamp"
+        exe = bdir / TOP
+        if exe.is_file() and stamp_file.is_file() and stamp_file.read_text() == stamp:
+            return bdir
+        runner = get_runner("verilator")
+        runner.build(sources=sources, hdl_toplevel=TOP, parameters=params,
+                     build_args=BUILD_ARGS, build_dir=bdir, timescale=("1ns", "1ps"),
+                     log_file=bdir / "build.log")
+        stamp_file.write_text(stamp)
+    return bdir
+
+
+@pytest.mark.parametrize("config", list(CONFIGS))
+@pytest.mark.parametrize("tb", TBS)
+def test_top(config: str, tb: str) -> None:
+    bdir = build(config)
+    for p in PY_PATHS:
+        if str(p) not in sys.path:
+            sys.path.insert(0, str(p))
+    test_dir = bdir / tb
+    test_dir.mkdir(parents=True, exist_ok=True)
+    results = test_dir / "results.xml"
+    runner = get_runner("verilator")
+    runner.test(test_module=tb, hdl_toplevel=TOP, hdl_toplevel_lang="verilog",
+                build_dir=bdir, test_dir=test_dir,
+                results_xml=str(results), seed=SEED,
+                plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
+                extra_env={"AMP_CONFIG": config,
+                           "PYTHONWARNINGS": "ignore::DeprecationWarning"},
+                log_file=test_dir / "sim.log")
+    num_tests, num_failed = get_results(results)
+    assert num_tests == 1, f"{tb}: {num_tests} cocotb tests ran, expected exactly one"
+    assert num_failed == 0, f"{tb} ({config}) failed; log in {test_dir / 'sim.log'}"
