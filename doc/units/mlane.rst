@@ -93,13 +93,10 @@ Timing
 ------
 
 - Throughput: one window (``W`` bytes) per cycle while ``bytes_in`` has data and ``tok`` is
-  ready, with one exception for ``W = 8`` (see *One-cycle selector bubble*): a match of 8 or
-  more bytes that ends in the window after the one it starts in, followed in that window by
-  the start of another match of 8 or more bytes, costs one cycle.
-- Latency: window ``y`` needs the next ``LAW`` beats (``LAW = 1`` for ``W = 8``, ``2`` for
-  ``W = 4``) or the segment's last beat. Without stalls, when the later of those beats is
-  taken in cycle ``c``, the token beat of window ``y`` can be taken in cycle ``c + 18`` (or
-  one cycle after the previous window's beat, whichever is later).
+  ready, on any data (the selector never waits; see *Stored bytes and the selector loop*).
+- Latency: window ``y`` needs the next ``LAW = 2`` beats or the segment's last beat. Without stalls,
+  when the later of those beats is taken in cycle ``c``, the token beat of window ``y`` can be taken
+  in cycle ``c + 18`` (or one cycle after the previous window's beat, whichever is later).
 - After the last token beat of a segment the lane is idle in the next cycle. ``bytes_in.ready``
   can rise in the fourth cycle after the one in which the command is taken; a clearing pass
   (see *Invalidation*) adds ``H/B + 1`` cycles.
@@ -108,7 +105,8 @@ Microarchitecture
 -----------------
 
 Notation: ``W`` bytes per cycle, ``B`` banks, ``NBKT = H/B`` buckets per bank, ``WIN`` window,
-``LAW = ceil(8/W)`` look-ahead windows. Positions are lane-local (0 at ``P0``) unless called
+``SB = 2W`` bytes stored per candidate (16 server, 8 bring-up), ``LAW = SB/W = 2`` look-ahead
+windows. Positions are lane-local (0 at ``P0``) unless called
 global. "Window ``y``" is lane positions ``y*W .. y*W+W-1`` and ``P_y = y*W``.
 
 Pipeline
@@ -124,7 +122,7 @@ register   cycle   work
 ``ASM``    c+1     look-ahead buffer of ``LAW + 2`` beats; the beat is written to the history
                    RAM in cycle ``c``
 ``HS``     c+2     per position the hash, bank and bucket index, hashability
-                   (``p + 3 <= seg_end``), from the record's ``W + 8`` bytes
+                   (``p + 3 <= seg_end``), from the record's ``3W`` bytes
 ``AR``     c+3     bank arbitration: per bank the lowest hashable position of the bank
                    (one-hot), its position and bucket index; per position the lowest usable
                    candidate position
@@ -134,13 +132,14 @@ register   cycle   work
 ``RD``     c+5     RAM data, forwarding multiplexer: the bucket as the sequential definition
                    sees it; the new bucket, written at the end of ``c+5``
 ``CS``     c+6     per served position its bank's bucket
-``C1``     c+7     per candidate: usable (valid and ``c >= max(base, p - WIN)``), eight byte
+``C1``     c+7     per candidate: usable (valid and ``c >= max(base, p - WIN)``), ``SB`` byte
                    equalities, distance
-``C2``     c+8     per candidate ``L8`` (leading equal bytes limited to ``min(8, R)``); best
-                   candidate (larger ``L8``, slot 0 on a tie); has a match
+``C2``     c+8     per candidate ``LS`` (leading equal bytes limited to ``min(SB, R)``) and
+                   ``L8 = min(LS, 8)``; best candidate (larger ``L8``, slot 0 on a tie); has a
+                   match; the best candidate's ``L8``, ``LS`` and distance
 ``PR``     c+9     waits for the next window's position-0 match (lazy evaluation of the last
                    position), or for ``last``
-``T0``     c+10    per position: take, advance, open (taken, ``L8 = 8``, ``R > 8``), token
+``T0``     c+10    per position: take, advance, open (taken, ``LS = SB``, ``R > SB``), token
                    word; fields of a match opening there and its history word index; the
                    short-distance table of window ``y + 1``
 ``T1``     c+11    chains from start offsets ``W/2 .. W-1``; history bank and first row
@@ -165,7 +164,7 @@ Hashing and bank arbitration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``HS`` computes ``h12``, ``h``, ``bank`` and ``idx`` for the ``W`` positions from the record's
-``W + 8`` bytes (positions at or past ``seg_end`` read as zero). ``AR`` computes, per bank, the
+``3W`` bytes (positions at or past ``seg_end`` read as zero). ``AR`` computes, per bank, the
 request vector ``hashable[i] && bank[i] == b`` and its lowest set bit: a one-hot grant (checked
 by an assertion) that selects the winner's bucket index and position with a ``W``:1
 multiplexer. This multiplexer is the only steering into the RAMs: each bank's address, copy
@@ -178,14 +177,16 @@ candidate.
 Hash table RAMs
 ~~~~~~~~~~~~~~~
 
-A slot is 97 bits: valid, a 32-bit global position, and the eight bytes that start there; a
-bucket is two slots, 194 bits (the architecture's 160-bit bucket assumed a 16-bit position,
-which cannot tell a candidate at distance ``d`` from one at ``d + 65536`` in a segment longer
-than 64 KiB, see *Invalidation*). Each logical bank is two single-port copies
-(``amp_ram_1p``, ``NBKT`` x 194, copy 0 and copy 1) and a flop array ``newest[NBKT]`` that
-names, per bucket, the copy holding its latest value. Server: 32 RAMs of 256 x 194 bits
-(1.59 Mbit) and 4,096 newest-copy flops per lane; bring-up: 8 RAMs of 128 x 194 bits and 512
-flops.
+A slot is ``1 + 32 + 8*SB`` bits: valid, a 32-bit global position, and the ``SB = 2W`` bytes
+that start there (zero past ``seg_end``); a bucket is two slots: 322 bits server, 194 bits
+bring-up. The architecture's bucket has a 16-bit position and eight bytes; the 32-bit position
+tells a candidate at distance ``d`` from one at ``d + 65536`` in a segment longer than 64 KiB
+(see *Invalidation*), and the ``2W`` bytes keep the selector loop free of RAM data (see *Stored
+bytes and the selector loop*). Each logical bank is two single-port copies
+(``amp_ram_1p``, ``NBKT`` x bucket, copy 0 and copy 1) and a flop array ``newest[NBKT]`` that
+names, per bucket, the copy holding its latest value. Server: 32 RAMs of 256 x 322 bits
+(2.64 Mbit) and 4,096 newest-copy flops per lane; bring-up: 8 RAMs of 128 x 194 bits
+(0.20 Mbit) and 512 flops.
 
 Port use per cycle and bank (one enabled cycle of the front):
 
@@ -245,7 +246,7 @@ RAMs hold unknown values) and otherwise only before a segment whose positions wo
 History RAM and bypass
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The history holds the lane's recent bytes for match extension past the first eight bytes. It
+The history holds the lane's recent bytes for match extension past the ``SB`` stored bytes. It
 is written when a beat is taken (word ``y`` = beat ``y``, ``W`` bytes) and read by the
 selector. Organisation: four banks of ``amp_ram_1r1w``, each ``HROWS`` x ``8*W`` bits; word
 ``a`` lives in bank ``a mod 4``, row ``(a div 4) mod HROWS``. ``HWORDS = 4*HROWS =
@@ -262,83 +263,105 @@ Slack: the lane takes a beat only while fewer than ``KMAX`` windows are taken bu
 consumed by the selector (a credit counter). A read issued for window ``y`` needs addresses
 ``>= (y + 1) * W - WIN``; the newest word written is at most ``y + KMAX - 1``, and a word is
 overwritten only by the word ``HWORDS`` later, so a distance of exactly ``WIN`` with length 258
-is always still in the RAM. The lane holds at most 17 windows (``W = 8``: three beat buffers,
-twelve stage registers, two skid entries) or 18 (``W = 4``), so the credit never limits
-throughput.
+is always still in the RAM. The lane holds at most 18 windows (four beat buffers, twelve stage
+registers, two skid entries), so the credit never limits throughput.
 
-Bypass: a read issued when the selector is at window ``y`` serves windows ``y + 1`` and
-``y + 2``. For distances ``d >= W`` every byte it needs is at most in window ``y + 1``, which
-was taken (and written) before window ``y`` left the assembler, because it is ``y``'s
-look-ahead. For ``d < W`` (1 .. 7 server, 1 .. 3 bring-up) the bytes are in the windows being
-compared themselves, not yet written: these compares come from the record's own bytes, a table
+Bypass: a read issued when the selector is at window ``y`` serves window ``y + 2`` with its second
+half (its first half falls in window ``y + 1``, which a new match's stored bytes cover and a
+continuing match's previous read served). For distances ``d >= W`` every byte it needs is at most in
+window ``y + 1``, which was taken (and written) before window ``y`` left the assembler, because it
+is ``y``'s look-ahead. For ``d < W`` (1 .. 7 server, 1 .. 3 bring-up) the bytes are in the windows
+being compared themselves, not yet written: these compares come from the record's own bytes, a table
 ``eqd[dd][j] = (S[P+j] == S[P+j-dd])`` for ``dd = 1 .. W-1``, computed per window in ``T0`` and
-selected by the distance. Overlapping matches at distances 1 .. 15 are therefore served: below
-``W`` by the table, from ``W`` on by the RAM (all such bytes are written before the read).
+selected by the distance. Overlapping matches at distances 1 .. 15 are therefore served: below ``W``
+by the table, from ``W`` on by the RAM (all such bytes are written before the read).
 
 Selector
 ~~~~~~~~
 
-The decisions at a position depend only on the matches of that position and the next one, so
-``T0`` .. ``T3`` compute, for every start offset ``s`` of the window, the chain of tokens the
-algorithm page's loop would produce from a cursor at ``s``: per position ``take`` (greedy: has
-a match; lazy: has a match and not "``q+1`` has a match with larger ``L8``"), advance (``L``
-for a taken match of known length, 1 for a literal), and from the last position down the
-chain mask and exit. A chain exits either with a start offset into the next window (for
-``W = 4`` it may skip a whole window) or with an *open* match: a taken match with ``L8 = 8``
-and ``R > 8``, whose length needs the history. The last window of a segment never exits with
-an open match. For ``W = 8`` the chain is resolved in two stages of four positions.
+The decisions at a position depend only on the matches of that position and the next one, so ``T0``
+.. ``T3`` compute, for every start offset ``s`` of the window, the chain of tokens the algorithm
+page's loop would produce from a cursor at ``s``: per position ``take`` (greedy: has a match; lazy:
+has a match and not "``q+1`` has a match with larger ``L8``"), advance (``L`` for a taken match of
+known length, 1 for a literal), and from the last position down the chain mask and exit. A chain
+exits either with a start offset into the next window (it may skip a whole window, after a match of
+known length up to ``SB``) or with an *open* match: a taken match with ``LS = SB`` and ``R > SB``,
+whose length needs the history. A taken match with ``LS < SB``, or with ``R <= SB``, has the known
+length ``L = LS`` (``LS`` is the longest common prefix up to ``min(SB, R)``, and ``L8 = min(LS, 8)``
+is the algorithm page's compare length, which alone decides the candidate and the lazy rule). The
+last window of a segment never exits with an open match. For ``W = 8`` the chain is resolved in two
+stages of four positions.
 
 The only loop-carried state is the selector state: either a start offset, or the open match
 (distance, bytes already covered, first offset of the window still to compare, the offset where
 the length limit ``min(258, R)`` ends it, and its history read position). In each cycle the
 selector:
 
-1. If a match is open: compares the window's bytes from the first uncompared offset against
-   the history bytes at distance ``d`` (or the ``eqd`` table for ``d < W``), finds the first
-   mismatch, limited by the length limit. If the match runs through the window, the state
+1. If a match is open and the window is not covered by its stored bytes: takes the compare of
+   the window's bytes against the bytes at distance ``d`` (registered in the previous window,
+   see below) from the first uncompared offset, finds the first mismatch, limited by the
+   length limit. A window that the stored bytes cover (the window after the match's start)
+   only advances the match. If the match runs through the window, the state
    stays open and no token is emitted. Otherwise it emits the match token (length = bytes
    covered + end offset) and continues with the chain of the end offset.
 2. Otherwise picks the chain of the start offset (the segment's first token offset in the
    window that holds ``seg_start``; prime windows emit nothing).
 3. Takes the chain's mask as the window's tokens and its exit as the next state.
 4. Issues the history read for the match open at the end of the window (address
-   ``P_{y+1} - d``, ``2W`` bytes): its first half serves window ``y + 1``, its second half
-   window ``y + 2``.
+   ``P_{y+1} - d``, ``2W`` bytes; a continuing match reads the next ``W`` bytes on): its
+   second half serves window ``y + 2``.
 
-History data timing: the second half of the read issued in window ``y`` is compared in the
-selector's next window with the look-ahead bytes of window ``y + 2`` and the result is
-registered, so the compare for any window after an open match's first extension window comes
-from a register. The first half is used directly from the RAM output only for the first
-extension window of a match that opened in the previous window, which exists only for
-``W = 8`` (for ``W = 4`` the first eight bytes already cover the next window). The read
-address and enable are always formed from registers: a continuing match's next address (row
-increment), or the precomputed address of the chain's open match, chosen from the registered
-compare. The selector has two
-copies of the end-of-match logic: one on the data actually compared (RAM data in a first
-extension window), which drives the state and the tokens, and one on the registered compare
-only, which drives the read; in a first extension window the read is the continuing match's
-(speculative, harmless when the match ends), so the two agree whenever the read depends on
-them.
+History data timing: a match that opens in window ``y`` covers window ``y + 1`` with its
+stored bytes (``SB = 2W`` bytes from an offset ``x`` reach offset ``x - 1`` of window
+``y + 2``). The read issued in window ``y`` returns its data in the selector's next window
+(``y + 1``), where the second half is compared with the look-ahead bytes of window ``y + 2``
+and the result is registered; window ``y + 2`` (the first one with bytes to compare) then
+decides from that register, and so does every later window of the match. The ``eqd`` table
+for ``d < W`` is registered the same way. So no decision of the selector depends on RAM data
+of the same cycle, and the read address and enable are formed from registers only: a
+continuing match's next address (row increment), or the precomputed address of the chain's
+open match, chosen by the end offset from the registered compare. The selector takes a record
+in every cycle in which one is there and its output skid buffer is ready.
 
-Critical path (estimate, not yet timed): for ``W = 8``, history RAM output, 4:1 word and 8:1
-byte select (both selects registered), 8-bit compares, first-mismatch priority, 8:1 chain
-select, next-state multiplexers; about 25 gate levels after the RAM's clock-to-output, ending
-in flops only.
+Critical path (estimate, not yet timed): for ``W = 8``, two paths of about the same depth.
+The loop: registered compare, first-mismatch priority, 8:1 chain select, next-state and read
+address multiplexers into the history RAM address (registered) and the loop registers. The
+compare: history RAM output, 4:1 word and 8:1 byte select (both selects registered), 8-bit
+compares, the ``eqd`` select, into the compare register. Both end in flops; neither passes a
+RAM.
 
-One-cycle selector bubble
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Stored bytes and the selector loop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For ``W = 8`` only: when a match ends in its first extension window (its length is 8 ..
-``15 - offset``) and the chain from its end opens another match in that window, the new
-match's history read would depend on RAM data of the same cycle (RAM to RAM in one cycle, not
-allowed). The selector then spends one cycle issuing that read and takes the next window one
-cycle later. On typical text this is rare (a few per hundred windows); on data made of
-back-to-back repeated strings of 9 to 15 bytes it happens in up to every window, which halves
-the throughput in the worst case. It cannot be removed with eight stored
-bytes per candidate and one history read per cycle: every new match's first extension needs a
-read whose address depends on the previous match's end. Storing ``2W`` bytes per candidate
-would remove it (the first history compare of every match would come two windows after its
-start, as for ``W = 4``), at twice the hash table RAM.
+With ``W = 8`` and eight stored bytes per candidate, a match opening in window ``y`` needs the
+history for window ``y + 1`` already; that read can only be issued in window ``y``, so its data
+decides the match's end in window ``y + 1`` in the same cycle, and the chain from that end can
+open the next match, whose read address would then depend on RAM data of that cycle (RAM to
+RAM in one cycle, not allowed). Back-to-back matches of 9 to 15 bytes form a loop of match,
+read address, RAM data, end, next match, with at least two cycles per step for a step of
+less than two windows. Options weighed:
+
+- A second history read port (a second copy of the history RAM, 264 Kbit per lane for
+  ``W = 8``, or banking for two independent ``2W``-byte reads per cycle). It does not break the
+  loop: the next match is one of up to ``W`` chain exits, chosen by an end offset that is
+  known only from the RAM data of the same cycle, so two ports can cover two guesses, not every
+  case; a bubble stays on some data.
+- Speculative extension reads for every candidate start offset of the window (the first
+  extension compare of every position's match, made before the selector). It breaks the loop
+  but needs up to ``W`` independent reads per cycle: ``W`` copies of the history, 2.1 Mbit per
+  lane for ``W = 8``, and ``W`` more 8-byte compare units.
+- ``SB = 2W`` stored bytes per candidate (chosen). The front end computes the compare length up
+  to ``2W`` from the hash table data, as the loop-free part of the pipeline, and every match's
+  first history compare moves to the window after next, as it was for ``W = 4`` with eight
+  bytes. The loop has no RAM data in it and never waits, on any data.
+
+Cost of the choice for ``W = 8`` (bring-up, ``W = 4``, is unchanged: 8 bytes, 194-bit
+buckets): hash table buckets 322 bits instead of 194, 2.64 Mbit instead of 1.59 Mbit per lane
+(+1.05 Mbit, +66 %; the position and valid bits do not double); ``2W`` byte compares per
+candidate in ``C1`` (256 instead of 128 per window); the bucket registers of ``RD``, the
+write-back hold and ``CS`` 128 bits wider per bucket (about 7,200 flops); one more look-ahead
+beat (``LAW = 2``, records of ``3W`` bytes through ``ASM`` .. ``T3``, about 1,000 flops). The
+history RAM is unchanged (one read port); the first half of each read is no longer compared.
 
 Token output and backpressure
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

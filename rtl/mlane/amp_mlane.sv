@@ -2,8 +2,8 @@
 // Turns the bytes of a segment (W = CLANE_BYTES per beat) into its literal and match tokens as
 // the compression algorithm page defines them: hash of every position, banked two-copy hash
 // table (one read and one write per bank and cycle), two-slot buckets with forwarding, compare
-// on the eight stored bytes, match extension through the history RAM, greedy or one-position
-// lazy selection. One window per cycle; up to W tokens per beat.
+// on the 2W bytes stored with each candidate, match extension through the history RAM, greedy
+// or one-position lazy selection. One window per cycle on any data; up to W tokens per beat.
 // Pipeline (unstalled): the tokens of window y can be taken 18 cycles after the beat that
 // completes its look-ahead. Handshakes: valid/ready on seg, bytes_in and tok; a stage stalls
 // only its upstream; skid buffers around the selector. The unit page gives the stage timing.
@@ -33,7 +33,8 @@ module amp_mlane
   localparam int unsigned H = HASH_BUCKETS;
   localparam int unsigned WIN = CWIN_BYTES;
   localparam int unsigned LW = $clog2(W);
-  localparam int unsigned LAW = (8 + W - 1) / W;
+  localparam int unsigned SB = 2 * W;  // stored bytes per hash-table slot
+  localparam int unsigned LAW = (SB + W - 1) / W;
   localparam int unsigned RB = W * (LAW + 1);
   localparam int unsigned KMAX = 32;
   localparam int unsigned HWORDS = WIN / W + KMAX;
@@ -44,8 +45,8 @@ module amp_mlane
   localparam int unsigned BANK_W = $clog2(B);
   localparam int unsigned HASH_W = $clog2(H);
   localparam int unsigned IDX_W = HASH_W - BANK_W;
-  localparam int unsigned BKT_W = 194;
-  localparam int unsigned EX_W = W + 1 + (LW + 1) + 16 + 1 + 9 + 4 + 9 + 1 + 2 + 2 * ROW_W + LW;
+  localparam int unsigned BKT_W = 2 * (1 + 32 + 8 * SB);
+  localparam int unsigned EX_W = W + 1 + (LW + 1) + 16 + 1 + 9 + 4 + 9 + 2 + 2 * ROW_W + LW;
   localparam int unsigned SREC_W = RB * 8 + 3 + LW + W * TOKEN_W + (W - 1) * W + W * EX_W;
   localparam int unsigned GRP_W = 2 + TOKEN_W + W + W * TOKEN_W;
   localparam int unsigned CNT_W = $clog2(W + 1);
@@ -107,6 +108,7 @@ module amp_mlane
   logic [ REC_W-1:0]             c2_rec;
   logic [     W-1:0]             c2_hm;
   logic [     W-1:0][       3:0] c2_l8;
+  logic [     W-1:0][       4:0] c2_ls;
   logic [     W-1:0][      15:0] c2_dist;
   // Selector
   logic                          t3_valid;
@@ -238,6 +240,7 @@ module amp_mlane
     .c2_rec_o   (c2_rec),
     .c2_hm_o    (c2_hm),
     .c2_l8_o    (c2_l8),
+    .c2_ls_o    (c2_ls),
     .c2_dist_o  (c2_dist)
   );
 
@@ -252,6 +255,7 @@ module amp_mlane
     .c2_rec_i  (c2_rec),
     .c2_hm_i   (c2_hm),
     .c2_l8_i   (c2_l8),
+    .c2_ls_i   (c2_ls),
     .c2_dist_i (c2_dist),
     .fe_en_o   (fe_en),
     .t3_valid_o(t3_valid),

@@ -2,7 +2,7 @@
 // PR holds window y until window y+1's position-0 match is in C2 (or y is the last window),
 // so that the lazy rule of the last position can be evaluated. T0: per position take (greedy:
 // has a match; lazy: has a match and not "next position has a match with larger L8"), advance,
-// open (taken, L8 = 8 and R > 8: the length needs the history), the token word, the fields of
+// open (taken, LS = SB and R > SB: the length needs the history), the token word, the fields of
 // an open match and the first part of its history read address, and the short-distance
 // compare table of window y+1. T1/T2: for every start offset, from the last position down,
 // the chain mask (token positions) and the exit (next start offset, or the open match's
@@ -15,7 +15,8 @@ module amp_mlane_chain
   parameter  int unsigned W      = 8,
   parameter  int unsigned WIN    = 32768,
   localparam int unsigned LW     = $clog2(W),
-  localparam int unsigned LAW    = (8 + W - 1) / W,
+  localparam int unsigned SB     = 2 * W,
+  localparam int unsigned LAW    = (SB + W - 1) / W,
   localparam int unsigned RB     = W * (LAW + 1),
   localparam int unsigned KMAX   = 32,
   localparam int unsigned HWORDS = WIN / W + KMAX,
@@ -23,7 +24,7 @@ module amp_mlane_chain
   localparam int unsigned HROWS  = HWORDS / 4,
   localparam int unsigned ROW_W  = $clog2(HROWS),
   localparam int unsigned REC_W  = RB * 8 + 9 + 3 + LW + 32 + HWI_W,
-  localparam int unsigned EX_W   = W + 1 + (LW + 1) + 16 + 1 + 9 + 4 + 9 + 1 + 2 + 2 * ROW_W + LW,
+  localparam int unsigned EX_W   = W + 1 + (LW + 1) + 16 + 1 + 9 + 4 + 9 + 2 + 2 * ROW_W + LW,
   localparam int unsigned SREC_W = RB * 8 + 3 + LW + W * TOKEN_W + (W - 1) * W + W * EX_W
 ) (
   input  logic                    clk_i,
@@ -34,6 +35,7 @@ module amp_mlane_chain
   input  logic [ REC_W-1:0]       c2_rec_i,
   input  logic [     W-1:0]       c2_hm_i,
   input  logic [     W-1:0][ 3:0] c2_l8_i,
+  input  logic [     W-1:0][ 4:0] c2_ls_i,
   input  logic [     W-1:0][15:0] c2_dist_i,
   output logic                    fe_en_o,     // front enable (stages up to C2)
   // Selector record (T3 stage register)
@@ -62,7 +64,6 @@ module amp_mlane_chain
     logic [8:0]       lws;     // bytes of the match before the next window
     logic [3:0]       j0;      // first offset of the next window still to compare
     logic [8:0]       cap;     // offset in the next window where the length limit ends it
-    logic             first;   // the next window is the match's first compared window
     logic [1:0]       abank;   // history read: bank of the first word
     logic [ROW_W-1:0] row0;    // history read: row of banks >= abank
     logic [ROW_W-1:0] row1;    // history read: row of banks < abank
@@ -92,6 +93,7 @@ module amp_mlane_chain
   logic  [REC_W-1:0]          pr_rec_q;
   logic  [    W-1:0]          pr_hm_q;
   logic  [    W-1:0][    3:0] pr_l8_q;
+  logic  [    W-1:0][    4:0] pr_ls_q;
   logic  [    W-1:0][   15:0] pr_dist_q;
   rec_t                       pr_rec;
   logic                       pairable;
@@ -103,7 +105,7 @@ module amp_mlane_chain
   srec_t                      t0_srec_q;
   logic  [    W-1:0]          t0_vpos_q;  // position below seg_end
   logic  [    W-1:0]          t0_open_q;
-  logic  [    W-1:0][    3:0] t0_nxt_q;  // position after the token
+  logic  [    W-1:0][    4:0] t0_nxt_q;  // position after the token
   ex_t   [    W-1:0]          t0_oinfo_q;  // open-match fields per position (rows not yet)
   logic  [    W-1:0][T_W-1:0] t0_t_q;  // history word index of the read, before the wrap
   // ---- T1 ----
@@ -111,7 +113,7 @@ module amp_mlane_chain
   srec_t                      t1_srec_q;
   logic  [    W-1:0]          t1_vpos_q;
   logic  [    W-1:0]          t1_open_q;
-  logic  [    W-1:0][    3:0] t1_nxt_q;
+  logic  [    W-1:0][    4:0] t1_nxt_q;
   ex_t   [    W-1:0]          t1_oinfo_q;
   logic  [    W-1:0][  W-1:0] t1_cm_q;  // chain mask from each position (upper half valid)
   logic  [    W-1:0]          t1_co_q;  // chain exits open
@@ -155,6 +157,7 @@ module amp_mlane_chain
       pr_rec_q  <= c2_rec_i;
       pr_hm_q   <= c2_hm_i;
       pr_l8_q   <= c2_l8_i;
+      pr_ls_q   <= c2_ls_i;
       pr_dist_q <= c2_dist_i;
     end
   end
@@ -166,7 +169,7 @@ module amp_mlane_chain
   logic  [W-1:0]          vpos;
   logic  [W-1:0]          take;
   logic  [W-1:0]          open;
-  logic  [W-1:0][    3:0] nxt;
+  logic  [W-1:0][    4:0] nxt;
   ex_t   [W-1:0]          oinfo;
   logic  [W-1:0][T_W-1:0] tidx;
 
@@ -186,12 +189,12 @@ module amp_mlane_chain
         next_l8 = c2_l8_i[0];
       end
       take[x] = vpos[x] & pr_hm_q[x] & ~(lazy_i & next_hm & (next_l8 > pr_l8_q[x]));
-      open[x] = take[x] & (pr_l8_q[x] == 4'd8) & (rx > 9'd8);
-      nxt[x]  = 4'(x) + (take[x] ? pr_l8_q[x] : 4'd1);
+      open[x] = take[x] & (pr_ls_q[x] == 5'(SB)) & (rx > 9'(SB));
+      nxt[x]  = 5'(x) + (take[x] ? pr_ls_q[x] : 5'd1);
       // Token of the position: a known-length match, or a literal.
       if (take[x] && !open[x]) begin
         t0_srec.tok[x].is_match   = 1'b1;
-        t0_srec.tok[x].lit_or_len = 8'(pr_l8_q[x] - 4'd3);
+        t0_srec.tok[x].lit_or_len = 8'(pr_ls_q[x] - 5'd3);
         t0_srec.tok[x].dist_m1    = 15'(pr_dist_q[x] - 16'd1);
       end else begin
         t0_srec.tok[x].is_match   = 1'b0;
@@ -206,9 +209,8 @@ module amp_mlane_chain
       oinfo[x].d = pr_dist_q[x];
       oinfo[x].dsmall = (pr_dist_q[x] < 16'(W));
       oinfo[x].lws = 9'(W - x);
-      oinfo[x].j0 = 4'(x + 8 - W);
+      oinfo[x].j0 = 4'(x + SB - W);
       oinfo[x].cap = rcap - 9'(W - x);
-      oinfo[x].first = (x + 8 < 2 * W);
       oinfo[x].abank = '0;
       oinfo[x].row0 = '0;
       oinfo[x].row1 = '0;
@@ -256,7 +258,7 @@ module amp_mlane_chain
   // Chain step: the chain from position x, given the chains from every later position
   // -----------------------------------------------------------------------------------------
   function automatic void chain_step(
-      input logic [LW-1:0] x, input logic vp, input logic op, input logic [3:0] nx,
+      input logic [LW-1:0] x, input logic vp, input logic op, input logic [4:0] nx,
       input logic [W-1:0][W-1:0] cm, input logic [W-1:0] co, input logic [W-1:0][LW:0] coff,
       input logic [W-1:0][LW-1:0] cpos, output logic [W-1:0] m_o, output logic o_o,
       output logic [LW:0] off_o, output logic [LW-1:0] pos_o);
@@ -268,9 +270,9 @@ module amp_mlane_chain
       // Past seg_end: no token, nothing after.
     end else if (op) begin
       o_o = 1'b1;
-    end else if (nx >= 4'(W)) begin
+    end else if (nx >= 5'(W)) begin
       m_o[x] = 1'b1;
-      off_o  = (LW + 1)'(nx - 4'(W));
+      off_o  = (LW + 1)'(nx - 5'(W));
     end else begin
       m_o    = cm[nx[LW-1:0]];
       m_o[x] = 1'b1;

@@ -1,23 +1,25 @@
 // amp_mlane_cmp: candidate compare stages of the match-search lane (CS, C1, C2).
 // CS: every served position takes its bank's bucket (B:1 multiplexer per position); others get
 // no candidate. C1: per candidate (2 per position) usable = valid and position >= the lowest
-// usable position, the 8 byte equalities against the stored bytes, the distance (16 bits).
-// C2: per candidate the compare length L8 (leading equal bytes, limited to min(8, R)), the
-// best candidate (larger L8, slot 0 on a tie), has-a-match (L8 >= 3), its L8 and distance.
+// usable position, the SB = 2W byte equalities against the stored bytes, the distance.
+// C2: per candidate the stored-byte length LS (leading equal bytes, limited to min(SB, R)) and
+// L8 = min(LS, 8); the best candidate (larger L8, slot 0 on a tie), has-a-match (L8 >= 3), its
+// L8, LS and distance (LS is the match length when LS < SB, or when R <= SB).
 // All registers load on en_i (front enable). Latency 3 cycles.
 module amp_mlane_cmp #(
   parameter  int unsigned W      = 8,
   parameter  int unsigned B      = 16,
   parameter  int unsigned WIN    = 32768,
   localparam int unsigned LW     = $clog2(W),
-  localparam int unsigned LAW    = (8 + W - 1) / W,
+  localparam int unsigned SB     = 2 * W,
+  localparam int unsigned LAW    = (SB + W - 1) / W,
   localparam int unsigned RB     = W * (LAW + 1),
   localparam int unsigned KMAX   = 32,
   localparam int unsigned HWORDS = WIN / W + KMAX,
   localparam int unsigned HWI_W  = $clog2(HWORDS),
   localparam int unsigned REC_W  = RB * 8 + 9 + 3 + LW + 32 + HWI_W,
   localparam int unsigned BANK_W = $clog2(B),
-  localparam int unsigned BKT_W  = 194
+  localparam int unsigned BKT_W  = 2 * (1 + 32 + 8 * SB)
 ) (
   input  logic                         clk_i,
   input  logic                         rst_ni,
@@ -34,6 +36,7 @@ module amp_mlane_cmp #(
   output logic [REC_W-1:0]             c2_rec_o,
   output logic [    W-1:0]             c2_hm_o,      // has a match
   output logic [    W-1:0][       3:0] c2_l8_o,      // compare length of the match (3..8)
+  output logic [    W-1:0][       4:0] c2_ls_o,      // stored-byte length of the match (3..SB)
   output logic [    W-1:0][      15:0] c2_dist_o     // distance of the match
 );
   typedef struct packed {
@@ -48,9 +51,9 @@ module amp_mlane_cmp #(
   } rec_t;
 
   typedef struct packed {
-    logic            valid;
-    logic [31:0]     pos;
-    logic [7:0][7:0] data;
+    logic               valid;
+    logic [31:0]        pos;
+    logic [SB-1:0][7:0] data;
   } slot_t;
 
   typedef struct packed {
@@ -59,26 +62,27 @@ module amp_mlane_cmp #(
   } bucket_t;
 
   // CS stage
-  logic                            cs_valid_q;
-  logic    [REC_W-1:0]             cs_rec_q;
-  logic    [    W-1:0][31:0]       cs_lo_q;
-  bucket_t [    W-1:0]             cs_cand_q;
+  logic                              cs_valid_q;
+  logic    [REC_W-1:0]               cs_rec_q;
+  logic    [    W-1:0][31:0]         cs_lo_q;
+  bucket_t [    W-1:0]               cs_cand_q;
   // C1 stage
-  logic                            c1_valid_q;
-  logic    [REC_W-1:0]             c1_rec_q;
-  logic    [    W-1:0][ 1:0]       c1_use_q;
-  logic    [    W-1:0][ 1:0][ 7:0] c1_eq_q;
-  logic    [    W-1:0][ 1:0][15:0] c1_dist_q;
+  logic                              c1_valid_q;
+  logic    [REC_W-1:0]               c1_rec_q;
+  logic    [    W-1:0][ 1:0]         c1_use_q;
+  logic    [    W-1:0][ 1:0][SB-1:0] c1_eq_q;
+  logic    [    W-1:0][ 1:0][  15:0] c1_dist_q;
 
-  bucket_t [    W-1:0]             cand;
-  logic    [    W-1:0][ 1:0]       use_c;
-  logic    [    W-1:0][ 1:0][ 7:0] eq_c;
-  logic    [    W-1:0][ 1:0][15:0] dist_c;
-  logic    [    W-1:0]             hm;
-  logic    [    W-1:0][ 3:0]       l8;
-  logic    [    W-1:0][15:0]       best_dist;
-  rec_t                            cs_rec;
-  rec_t                            c1_rec;
+  bucket_t [    W-1:0]               cand;
+  logic    [    W-1:0][ 1:0]         use_c;
+  logic    [    W-1:0][ 1:0][SB-1:0] eq_c;
+  logic    [    W-1:0][ 1:0][  15:0] dist_c;
+  logic    [    W-1:0]               hm;
+  logic    [    W-1:0][ 3:0]         l8;
+  logic    [    W-1:0][ 4:0]         ls;
+  logic    [    W-1:0][15:0]         best_dist;
+  rec_t                              cs_rec;
+  rec_t                              c1_rec;
 
   assign cs_rec = rec_t'(cs_rec_q);
   assign c1_rec = rec_t'(c1_rec_q);
@@ -120,7 +124,7 @@ module amp_mlane_cmp #(
         sl = (k == 0) ? cs_cand_q[i].s0 : cs_cand_q[i].s1;
         use_c[i][k] = sl.valid & (sl.pos >= cs_lo_q[i]);
         dist_c[i][k] = gp - sl.pos[15:0];
-        for (int unsigned j = 0; j < 8; j++) begin
+        for (int unsigned j = 0; j < SB; j++) begin
           eq_c[i][k][j] = (sl.data[j] == cs_rec.bytes[i+j]);
         end
       end
@@ -149,28 +153,31 @@ module amp_mlane_cmp #(
   // -----------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned i = 0; i < W; i++) begin
-      logic [1:0][3:0] len;
-      logic [7:0]      lim;
-      logic            pick1;
+      logic [   1:0][4:0] len;
+      logic [   1:0][3:0] len8;
+      logic [SB-1:0]      lim;
+      logic               pick1;
       // Byte j may count only when j < R = rem - i (bytes left from the position).
-      for (int unsigned j = 0; j < 8; j++) begin
+      for (int unsigned j = 0; j < SB; j++) begin
         lim[j] = (c1_rec.rem > 9'(i + j));
       end
-      // L8 = offset of the first byte that fails (or 8): one-hot of the first failure, encoded.
+      // LS = offset of the first byte that fails (or SB): one-hot of the first failure, encoded.
       for (int unsigned k = 0; k < 2; k++) begin
-        logic [7:0] ok;
-        logic [8:0] run;  // run[j]: bytes 0 .. j-1 all equal
+        logic [SB-1:0] ok;
+        logic [  SB:0] run;  // run[j]: bytes 0 .. j-1 all equal
         ok = c1_eq_q[i][k] & lim;
-        for (int unsigned j = 0; j <= 8; j++) begin
-          run[j] = ((ok | ~8'((9'h001 << j) - 9'h001)) == 8'hFF);
+        for (int unsigned j = 0; j <= SB; j++) begin
+          run[j] = ((ok | ~SB'((33'h1 << j) - 33'h1)) == {SB{1'b1}});
         end
-        len[k] = run[8] ? 4'd8 : 4'd0;
-        for (int unsigned j = 0; j < 8; j++) begin
-          len[k] = len[k] | ((run[j] && !ok[j]) ? 4'(j) : 4'd0);
+        len[k] = run[SB] ? 5'(SB) : 5'd0;
+        for (int unsigned j = 0; j < SB; j++) begin
+          len[k] = len[k] | ((run[j] && !ok[j]) ? 5'(j) : 5'd0);
         end
+        len8[k] = (len[k] > 5'd8) ? 4'd8 : len[k][3:0];
       end
-      pick1 = c1_use_q[i][1] & (~c1_use_q[i][0] | (len[1] > len[0]));
-      l8[i] = pick1 ? len[1] : len[0];
+      pick1 = c1_use_q[i][1] & (~c1_use_q[i][0] | (len8[1] > len8[0]));
+      l8[i] = pick1 ? len8[1] : len8[0];
+      ls[i] = pick1 ? len[1] : len[0];
       best_dist[i] = pick1 ? c1_dist_q[i][1] : c1_dist_q[i][0];
       hm[i] = (pick1 | c1_use_q[i][0]) & (l8[i] >= 4'd3);
     end
@@ -189,6 +196,7 @@ module amp_mlane_cmp #(
       c2_rec_o  <= c1_rec_q;
       c2_hm_o   <= hm;
       c2_l8_o   <= l8;
+      c2_ls_o   <= ls;
       c2_dist_o <= best_dist;
     end
   end

@@ -1,5 +1,5 @@
 // amp_mlane_htab: hash table of the match-search lane (stages RA, RD and the write-back hold).
-// B logical banks; each is two single-port copies (amp_ram_1p, NBKT x 194) and a newest-copy
+// B logical banks; each is two single-port copies (amp_ram_1p, NBKT x BKT_W) and a newest-copy
 // bit per bucket in flops. Per enabled cycle and bank: the window in AR reads its winner's
 // bucket from the newest copy; the window in RD writes its new bucket to the other copy (copy 0
 // when the bank has no read) and names it newest. The read of window y misses the writes of
@@ -14,7 +14,8 @@ module amp_mlane_htab #(
   parameter  int unsigned H      = 4096,
   parameter  int unsigned WIN    = 32768,
   localparam int unsigned LW     = $clog2(W),
-  localparam int unsigned LAW    = (8 + W - 1) / W,
+  localparam int unsigned SB     = 2 * W,
+  localparam int unsigned LAW    = (SB + W - 1) / W,
   localparam int unsigned RB     = W * (LAW + 1),
   localparam int unsigned KMAX   = 32,
   localparam int unsigned HWORDS = WIN / W + KMAX,
@@ -24,7 +25,7 @@ module amp_mlane_htab #(
   localparam int unsigned HASH_W = $clog2(H),
   localparam int unsigned IDX_W  = HASH_W - BANK_W,
   localparam int unsigned NBKT   = H / B,
-  localparam int unsigned BKT_W  = 194
+  localparam int unsigned BKT_W  = 2 * (1 + 32 + 8 * SB)
 ) (
   input  logic                         clk_i,
   input  logic                         rst_ni,
@@ -65,9 +66,9 @@ module amp_mlane_htab #(
   } rec_t;
 
   typedef struct packed {
-    logic            valid;
-    logic [31:0]     pos;    // global position of the candidate
-    logic [7:0][7:0] data;   // data[j] = S[pos + j], zero past seg_end
+    logic               valid;
+    logic [31:0]        pos;    // global position of the candidate
+    logic [SB-1:0][7:0] data;   // data[j] = S[pos + j], zero past seg_end
   } slot_t;
 
   typedef struct packed {
@@ -273,10 +274,10 @@ module amp_mlane_htab #(
 
   always_comb begin
     for (int unsigned b = 0; b < B; b++) begin
-      logic [7:0][7:0] wdat;
+      logic [SB-1:0][7:0] wdat;
       wdat = '0;
       for (int unsigned i = 0; i < W; i++) begin
-        for (int unsigned j = 0; j < 8; j++) begin
+        for (int unsigned j = 0; j < SB; j++) begin
           wdat[j] = wdat[j] | ({8{ra_win_oh_q[b][i]}} & ra_rec.bytes[i+j]);
         end
       end

@@ -1,29 +1,29 @@
 // amp_mlane_sel: match selector of the match-search lane (stage SEL, the loop).
 // Loop state: a start offset into the next window, or the open match (distance, bytes covered
 // before the window, first offset still to compare, length-limit offset, history read rows).
-// Per window: an open match is compared with the history bytes at its distance (from the RAM
-// data of the read issued for this window, or from the compare registered in the previous
-// window, or from the short-distance table); it stays open or closes (its token is emitted)
-// and the chain of its end offset follows; else the chain of the start offset. The chain's
-// exit is the next state; a new open match issues its history read (2W bytes at P_{y+1} - d).
-// The read address always comes from registers. For W = 8 a match that closes in its first
-// compared window and whose chain opens a new match costs one cycle (the new read is issued
-// in the next cycle: RAM data never feeds a RAM address in the same cycle).
+// Per window: an open match is compared using the compare registered in the previous window
+// (history bytes at its distance, or the short-distance table); it stays open or closes (its
+// token is emitted) and the chain of its end offset follows; else the chain of the start
+// offset. The chain's exit is the next state; a new open match issues its history read (2W
+// bytes at P_{y+1} - d; the 2W stored bytes cover window y+1, so only the second half is
+// compared). The compare of window y+2 is made in window y+1 from the RAM data and registered:
+// RAM data never feeds a RAM address in the same cycle, and the loop never waits.
 // Handshakes: skid buffers on input (records) and output (token groups); the loop advances
-// when a record is there, no read is pending and the output skid buffer is ready.
+// when a record is there and the output skid buffer is ready.
 module amp_mlane_sel
   import amp_pkg::*;
 #(
   parameter  int unsigned W      = 8,
   parameter  int unsigned WIN    = 32768,
   localparam int unsigned LW     = $clog2(W),
-  localparam int unsigned LAW    = (8 + W - 1) / W,
+  localparam int unsigned SB     = 2 * W,
+  localparam int unsigned LAW    = (SB + W - 1) / W,
   localparam int unsigned RB     = W * (LAW + 1),
   localparam int unsigned KMAX   = 32,
   localparam int unsigned HWORDS = WIN / W + KMAX,
   localparam int unsigned HROWS  = HWORDS / 4,
   localparam int unsigned ROW_W  = $clog2(HROWS),
-  localparam int unsigned EX_W   = W + 1 + (LW + 1) + 16 + 1 + 9 + 4 + 9 + 1 + 2 + 2 * ROW_W + LW,
+  localparam int unsigned EX_W   = W + 1 + (LW + 1) + 16 + 1 + 9 + 4 + 9 + 2 + 2 * ROW_W + LW,
   localparam int unsigned SREC_W = RB * 8 + 3 + LW + W * TOKEN_W + (W - 1) * W + W * EX_W,
   localparam int unsigned GRP_W  = 2 + TOKEN_W + W + W * TOKEN_W
 ) (
@@ -55,7 +55,6 @@ module amp_mlane_sel
     logic [8:0]       lws;
     logic [3:0]       j0;
     logic [8:0]       cap;
-    logic             first;
     logic [1:0]       abank;
     logic [ROW_W-1:0] row0;
     logic [ROW_W-1:0] row1;
@@ -82,7 +81,7 @@ module amp_mlane_sel
     token_t [W-1:0] tok;
   } grp_t;
 
-  localparam int unsigned W3_W = $clog2(3 * W);
+  localparam int unsigned W2_W = $clog2(2 * W);
 
   initial begin
     if ($bits(srec_t) != SREC_W) $error("amp_mlane_sel: selector record width mismatch");
@@ -90,60 +89,45 @@ module amp_mlane_sel
   end
 
   // Input and output skid buffers
-  logic                      rec_valid;
-  logic                      rec_ready;
-  logic  [SREC_W-1:0]        rec_raw;
-  srec_t                     rec;
-  logic                      out_ready;
-  grp_t                      grp;
+  logic                    rec_valid;
+  logic                    rec_ready;
+  logic  [SREC_W-1:0]      rec_raw;
+  srec_t                   rec;
+  logic                    out_ready;
+  grp_t                    grp;
 
   // Loop state
-  logic                      st_open_q;
-  logic  [      LW:0]        st_off_q;
-  logic  [      15:0]        m_d_q;
-  logic                      m_dsmall_q;
-  logic  [       8:0]        m_lws_q;
-  logic  [       3:0]        m_j0_q;
-  logic  [       8:0]        m_cap_q;
-  logic                      m_first_q;
-  logic  [    LW-1:0]        m_o_q;
-  logic  [       1:0]        rd_abank_q;  // history read of the open match: issued or pending
-  logic  [ ROW_W-1:0]        rd_row0_q;
-  logic  [ ROW_W-1:0]        rd_row1_q;
-  logic                      bubble_q;  // a read is pending: issue it, do not advance
-  logic  [       1:0]        dec_abank_q;  // the read whose data is on the RAM output
-  logic  [    LW-1:0]        dec_o_q;
-  logic  [     W-1:0]        eq_next_q;  // compare of window y+1, made in window y
-  logic  [     W-2:0][W-1:0] eqd_cur_q;  // short-distance table of the current window
+  logic                    st_open_q;
+  logic  [      LW:0]      st_off_q;
+  logic  [      15:0]      m_d_q;
+  logic                    m_dsmall_q;
+  logic  [       8:0]      m_lws_q;
+  logic  [       3:0]      m_j0_q;
+  logic  [       8:0]      m_cap_q;
+  logic  [    LW-1:0]      m_o_q;
+  logic  [       1:0]      rd_abank_q;  // history read of the open match: last issued
+  logic  [ ROW_W-1:0]      rd_row0_q;
+  logic  [ ROW_W-1:0]      rd_row1_q;
+  logic  [       1:0]      dec_abank_q;  // the read whose data is on the RAM output
+  logic  [    LW-1:0]      dec_o_q;
+  logic  [     W-1:0]      eq_next_q;  // compare of window y+1, made in window y
 
-  logic                      adv;
-  logic  [   2*W-1:0][  7:0] hbytes;  // 2W history bytes of the last read
-  logic  [     W-1:0]        eq_comb;
-  logic  [     W-1:0]        eq_use;
-  logic  [     W-1:0]        eq_next;
-  logic                      covered;
-  logic  [      LW:0]        e;
-  logic  [      LW:0]        e_r;
-  logic                      ends;
-  logic                      ends_r;
-  logic                      use_chain;
-  logic                      use_chain_r;
-  logic  [    LW-1:0]        cidx;
-  logic  [    LW-1:0]        cidx_r;
-  ex_t                       ex;
-  logic                      exr_open;  // read fields of the chain from e_r
-  logic  [       1:0]        exr_abank;
-  logic  [ ROW_W-1:0]        exr_row0;
-  logic  [ ROW_W-1:0]        exr_row1;
-  logic  [    LW-1:0]        exr_o;
-  logic                      cont_rd;
-  logic                      new_rd;
-  logic                      bub_set;
-  logic                      st_open_d;
-  logic  [      LW:0]        st_off_d;
-  logic  [       1:0]        inc_abank;
-  logic  [ ROW_W-1:0]        inc_row0;
-  logic  [ ROW_W-1:0]        inc_row1;
+  logic                    adv;
+  logic  [     W-1:0][7:0] hbytes;  // second half (bytes W .. 2W-1) of the last read
+  logic  [     W-1:0]      eq_next;
+  logic                    covered;
+  logic  [      LW:0]      e;
+  logic                    ends;
+  logic                    use_chain;
+  logic  [    LW-1:0]      cidx;
+  ex_t                     ex;
+  logic                    cont_rd;
+  logic                    new_rd;
+  logic                    st_open_d;
+  logic  [      LW:0]      st_off_d;
+  logic  [       1:0]      inc_abank;
+  logic  [ ROW_W-1:0]      inc_row0;
+  logic  [ ROW_W-1:0]      inc_row1;
 
   amp_skid_buffer #(
     .WIDTH(SREC_W)
@@ -159,92 +143,68 @@ module amp_mlane_sel
   );
 
   assign rec       = srec_t'(rec_raw);
-  assign adv       = rec_valid & ~bubble_q & out_ready;
+  assign adv       = rec_valid & out_ready;
   assign rec_ready = adv;
   assign consume_o = adv;
 
   // -----------------------------------------------------------------------------------------
-  // History bytes of the last read: words a, a+1, a+2 shifted by the byte offset
+  // History bytes of the last read: its second half, from words a+1, a+2 shifted by the byte
+  // offset (the first half falls in a window that the stored bytes already cover)
   // -----------------------------------------------------------------------------------------
   always_comb begin
-    logic [3*W-1:0][7:0] w3;
-    for (int unsigned m = 0; m < 3; m++) begin
-      w3[m*W+:W] = hr_rdata_i[2'(dec_abank_q+2'(m))];
+    logic [2*W-1:0][7:0] w2;
+    for (int unsigned m = 0; m < 2; m++) begin
+      w2[m*W+:W] = hr_rdata_i[2'(dec_abank_q+2'(m+1))];
     end
-    for (int unsigned k = 0; k < 2 * W; k++) begin
-      hbytes[k] = w3[W3_W'(k)+W3_W'(dec_o_q)];
+    for (int unsigned k = 0; k < W; k++) begin
+      hbytes[k] = w2[W2_W'(k)+W2_W'(dec_o_q)];
     end
   end
 
   // -----------------------------------------------------------------------------------------
-  // Open match: compare, end offset
+  // Open match: compare of the next window (registered), end offset in this window
   // -----------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned j = 0; j < W; j++) begin
-      eq_comb[j] = m_dsmall_q ? eqd_cur_q[LW'(m_d_q[LW-1:0]-1'b1)][j] : (hbytes[j] == rec.bytes[j]);
-      eq_next[j] = m_dsmall_q ? rec.eqd[LW'(m_d_q[LW-1:0] - 1'b1)][j]
-                              : (hbytes[W+j] == rec.bytes[W+j]);
+      eq_next[j] = m_dsmall_q ? rec.eqd[LW'(m_d_q[LW-1:0]-1'b1)][j] : (hbytes[j] == rec.bytes[W+j]);
     end
   end
 
-  assign eq_use  = m_first_q ? eq_comb : eq_next_q;
   assign covered = (m_j0_q >= 4'(W));
 
   // End of the open match in this window: the first offset at or after j0 that mismatches or
   // reaches the length limit; e = W when none does.
-  function automatic logic [LW:0] end_offset(input logic [W-1:0] eq);
-    logic [LW:0] off;
-    off = (LW + 1)'(W);
+  always_comb begin
+    e = (LW + 1)'(W);
     for (int k = int'(W) - 1; k >= 0; k--) begin
-      if ((4'(k) >= m_j0_q) && (!eq[k] || (m_cap_q <= 9'(k)))) begin
-        off = (LW + 1)'(k);
+      if ((4'(k) >= m_j0_q) && (!eq_next_q[k] || (m_cap_q <= 9'(k)))) begin
+        e = (LW + 1)'(k);
       end
     end
-    return off;
-  endfunction
+  end
 
-  // Two copies of the end logic: e / ends follow the data actually compared (RAM data for the
-  // first compared window of a match), e_r / ends_r only the registered compare. The history
-  // read depends on e_r alone, so RAM data never reaches a RAM address in the same cycle.
-  assign e      = end_offset(eq_use);
-  assign e_r    = end_offset(eq_next_q);
-  assign ends   = st_open_q & ~covered & ((e < (LW + 1)'(W)) | (m_cap_q <= 9'(W)));
-  assign ends_r = st_open_q & ~covered & ((e_r < (LW + 1)'(W)) | (m_cap_q <= 9'(W)));
+  assign ends = st_open_q & ~covered & ((e < (LW + 1)'(W)) | (m_cap_q <= 9'(W)));
 
   // -----------------------------------------------------------------------------------------
   // Chain of the window
   // -----------------------------------------------------------------------------------------
   always_comb begin
-    use_chain   = 1'b0;
-    cidx        = '0;
-    use_chain_r = 1'b0;
-    cidx_r      = '0;
+    use_chain = 1'b0;
+    cidx      = '0;
     if (st_open_q) begin
-      use_chain   = ends & (e < (LW + 1)'(W));
-      cidx        = e[LW-1:0];
-      use_chain_r = ends_r & (e_r < (LW + 1)'(W));
-      cidx_r      = e_r[LW-1:0];
+      use_chain = ends & (e < (LW + 1)'(W));
+      cidx      = e[LW-1:0];
     end else if (!rec.prime_all && (st_off_q < (LW + 1)'(W))) begin
-      use_chain   = 1'b1;
-      cidx        = rec.has_start ? rec.start_off : st_off_q[LW-1:0];
-      use_chain_r = 1'b1;
-      cidx_r      = cidx;
+      use_chain = 1'b1;
+      cidx      = rec.has_start ? rec.start_off : st_off_q[LW-1:0];
     end
   end
 
-  assign ex        = rec.ex[cidx];
-  assign exr_open  = rec.ex[cidx_r].open;
-  assign exr_abank = rec.ex[cidx_r].abank;
-  assign exr_row0  = rec.ex[cidx_r].row0;
-  assign exr_row1  = rec.ex[cidx_r].row1;
-  assign exr_o     = rec.ex[cidx_r].o;
+  assign ex      = rec.ex[cidx];
 
-  // Reads: a continuing match reads the next 2W bytes (always, speculatively, when its data
-  // came straight from the RAM this cycle); a new match reads at its own address, one cycle
-  // later (bubble) when the decision depended on RAM data of this cycle.
-  assign cont_rd   = st_open_q & (m_first_q | ~ends_r);
-  assign new_rd    = use_chain_r & exr_open & ~(st_open_q & m_first_q);
-  assign bub_set   = use_chain & ex.open & st_open_q & m_first_q;
+  // Reads: a continuing match reads the next 2W bytes; a new match reads at its own address.
+  assign cont_rd = st_open_q & ~ends;
+  assign new_rd  = use_chain & ex.open;
 
   always_comb begin
     if (rd_abank_q == 2'd3) begin
@@ -263,16 +223,11 @@ module amp_mlane_sel
     hr_abank_o = inc_abank;
     hr_row0_o  = inc_row0;
     hr_row1_o  = inc_row1;
-    if (bubble_q) begin
+    if (adv && new_rd) begin
       hr_re_o    = 1'b1;
-      hr_abank_o = rd_abank_q;
-      hr_row0_o  = rd_row0_q;
-      hr_row1_o  = rd_row1_q;
-    end else if (adv && new_rd) begin
-      hr_re_o    = 1'b1;
-      hr_abank_o = exr_abank;
-      hr_row0_o  = exr_row0;
-      hr_row1_o  = exr_row1;
+      hr_abank_o = ex.abank;
+      hr_row0_o  = ex.row0;
+      hr_row1_o  = ex.row1;
     end else if (adv && cont_rd) begin
       hr_re_o = 1'b1;
     end
@@ -309,8 +264,8 @@ module amp_mlane_sel
   // -----------------------------------------------------------------------------------------
   // Loop state
   // -----------------------------------------------------------------------------------------
-  // Next loop state: the continuing match, the chain's exit, a skipped window (W = 4) or the
-  // start of a window after a prime window or a match that ended at the window end.
+  // Next loop state: the continuing match, the chain's exit, a skipped window or the start of
+  // a window after a prime window or a match that ended at the window end.
   always_comb begin
     st_open_d = 1'b0;
     st_off_d  = '0;
@@ -330,13 +285,9 @@ module amp_mlane_sel
     if (!rst_ni) begin
       st_open_q <= 1'b0;
       st_off_q  <= '0;
-      bubble_q  <= 1'b0;
-    end else if (bubble_q) begin
-      bubble_q <= 1'b0;
     end else if (adv) begin
       st_open_q <= st_open_d;
       st_off_q  <= st_off_d;
-      bubble_q  <= bub_set & ~rec.last;
     end
   end
 
@@ -344,17 +295,15 @@ module amp_mlane_sel
   always_ff @(posedge clk_i) begin
     if (adv) begin
       if (st_open_q && !ends) begin
-        m_lws_q   <= m_lws_q + 9'(W);
-        m_j0_q    <= covered ? m_j0_q - 4'(W) : '0;
-        m_cap_q   <= m_cap_q - 9'(W);
-        m_first_q <= 1'b0;
+        m_lws_q <= m_lws_q + 9'(W);
+        m_j0_q  <= covered ? m_j0_q - 4'(W) : '0;
+        m_cap_q <= m_cap_q - 9'(W);
       end else if (use_chain && ex.open) begin
         m_d_q      <= ex.d;
         m_dsmall_q <= ex.dsmall;
         m_lws_q    <= ex.lws;
         m_j0_q     <= ex.j0;
         m_cap_q    <= ex.cap;
-        m_first_q  <= ex.first;
         m_o_q      <= ex.o;
       end
     end
@@ -362,27 +311,17 @@ module amp_mlane_sel
 
   // History read rows of the open match and the decode of the RAM output.
   always_ff @(posedge clk_i) begin
-    if (bubble_q) begin
-      dec_abank_q <= rd_abank_q;
-      dec_o_q     <= m_o_q;
-    end else if (adv) begin
-      if (bub_set) begin
-        rd_abank_q <= ex.abank;
-        rd_row0_q  <= ex.row0;
-        rd_row1_q  <= ex.row1;
-      end else if (new_rd) begin
-        rd_abank_q <= exr_abank;
-        rd_row0_q  <= exr_row0;
-        rd_row1_q  <= exr_row1;
-      end else if (cont_rd) begin
-        rd_abank_q <= inc_abank;
-        rd_row0_q  <= inc_row0;
-        rd_row1_q  <= inc_row1;
-      end
+    if (adv) begin
       if (new_rd) begin
-        dec_abank_q <= exr_abank;
-        dec_o_q     <= exr_o;
+        rd_abank_q  <= ex.abank;
+        rd_row0_q   <= ex.row0;
+        rd_row1_q   <= ex.row1;
+        dec_abank_q <= ex.abank;
+        dec_o_q     <= ex.o;
       end else if (cont_rd) begin
+        rd_abank_q  <= inc_abank;
+        rd_row0_q   <= inc_row0;
+        rd_row1_q   <= inc_row1;
         dec_abank_q <= inc_abank;
         dec_o_q     <= m_o_q;
       end
@@ -392,7 +331,6 @@ module amp_mlane_sel
   always_ff @(posedge clk_i) begin
     if (adv) begin
       eq_next_q <= eq_next;
-      eqd_cur_q <= rec.eqd;
     end
   end
 endmodule : amp_mlane_sel

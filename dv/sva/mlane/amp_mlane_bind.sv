@@ -36,8 +36,6 @@ bind amp_mlane amp_mlane_sel_chk #(
   .adv        (u_sel.adv),
   .new_rd     (u_sel.new_rd),
   .cont_rd    (u_sel.cont_rd),
-  .bub_set    (u_sel.bub_set),
-  .bubble_q   (u_sel.bubble_q),
   .ex_d       (u_sel.ex.d),
   .hr_re      (u_sel.hr_re_o),
   .hr_abank   (u_sel.hr_abank_o),

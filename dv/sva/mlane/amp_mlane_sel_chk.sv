@@ -4,7 +4,7 @@
 // (continuing match), counted here in linear word numbers from the segment start; that word is
 // at least 0, not yet overwritten (fewer than HWORDS words written after it) and the words the
 // compare needs are written; an open match has a distance of 1 .. WIN and closes with a length
-// of 8 .. 258; the one-cycle bubble occurs only for W = 8. Reset disables every property.
+// of 2W .. 258 (the 2W stored bytes give every shorter length). Reset disables every property.
 module amp_mlane_sel_chk #(
   parameter  int unsigned W      = 8,
   parameter  int unsigned WIN    = 32768,
@@ -24,8 +24,6 @@ module amp_mlane_sel_chk #(
   input logic             adv,          // a window is consumed
   input logic             new_rd,
   input logic             cont_rd,
-  input logic             bub_set,
-  input logic             bubble_q,
   input logic [     15:0] ex_d,         // distance of the chain's open match
   input logic             hr_re,
   input logic [      1:0] hr_abank,
@@ -41,7 +39,6 @@ module amp_mlane_sel_chk #(
   logic [31:0] written_q;  // history words written in this segment
   logic [31:0] y_q;  // windows consumed in this segment
   logic [31:0] a_last_q;  // linear word of the last issued read
-  logic [31:0] a_pend_q;  // linear word of the pending (bubble) read
   logic [31:0] a_new;
   logic [31:0] a_issue;
   logic [15:0] dq;
@@ -51,9 +48,7 @@ module amp_mlane_sel_chk #(
 
   always_comb begin
     a_issue = a_last_q + 32'd1;
-    if (bubble_q) begin
-      a_issue = a_pend_q;
-    end else if (adv && new_rd) begin
+    if (adv && new_rd) begin
       a_issue = a_new;
     end
   end
@@ -70,7 +65,6 @@ module amp_mlane_sel_chk #(
 
   always_ff @(posedge clk_i) begin
     if (hr_re) a_last_q <= a_issue;
-    if (adv && bub_set) a_pend_q <= a_new;
   end
 
   a_rows :
@@ -83,8 +77,7 @@ module amp_mlane_sel_chk #(
     hr_re |-> ((32'(hr_row0) * 4 + 32'(hr_abank)) == (a_issue % HWORDS)));
 
   a_read_kinds :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    hr_re |-> bubble_q || (adv && (new_rd || cont_rd)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hr_re |-> adv && (new_rd || cont_rd));
 
   a_word_resident :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -100,10 +93,5 @@ module amp_mlane_sel_chk #(
 
   a_close_len :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    adv && ends |-> ((m_lws_q + 9'(e)) >= 9'd8) && ((m_lws_q + 9'(e)) <= 9'd258));
-
-  if (W != 8) begin : g_no_bubble
-    a_no_bubble :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !bub_set);
-  end
+    adv && ends |-> ((m_lws_q + 9'(e)) >= 9'(2 * W)) && ((m_lws_q + 9'(e)) <= 9'd258));
 endmodule : amp_mlane_sel_chk
