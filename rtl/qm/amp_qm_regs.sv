@@ -196,9 +196,14 @@ module amp_qm_regs
       elig_o[q] = enable_i & qen_q[q] & (size_q[q] != '0) & ~err_q[q] & ~fdisc_q[q] &
                   ~cflush_q[q] & ((tail_q[q][PTR_W-1:0] & mask[q]) != fptr_q[q]);
       in_flight[q] = q_busy_i[q] | (fout_q[q] != '0) | fdisc_q[q] | cflush_q[q];
-      msien_o[q] = msien_q[q];
-      err_vec[q] = err_q[q];
     end
+  end
+
+  // Kept apart from the block above: msien_o feeds the completion engine, whose retire
+  // decision reaches q_busy_i, so one block holding both would read as a combinational loop.
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_qflags
+    assign msien_o[q] = msien_q[q];
+    assign err_vec[q] = err_q[q];
   end
 
   assign qerr_o = MAX_QUEUES'(err_vec);
