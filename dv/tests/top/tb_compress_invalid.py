@@ -24,7 +24,6 @@ FAULTS = [
     {"rsvd": 1 << 40},
     {"src_addr_hi": 1},
     {"dst_addr_hi": 0x8000},
-    {"ctx_addr": 1 << 48},
     {"fmt": 3},
     {"level": 2},
     {"huff": 3},

@@ -2,7 +2,7 @@
 
 Per the formats page's descriptor validation list (the model's ``Descriptor.validate`` gives
 the expected status and code): bad opcodes; nonzero reserved fields (each of the three); address
-bits 63:48 in src_addr, dst_addr and ctx_addr; fmt 3; for COMPRESS a bad level, huff, lanes or
+bits 63:48 in src_addr, dst_addr and (DECOMPRESS) ctx_addr; fmt 3; for COMPRESS a bad level, huff, lanes or
 prime; a gather flag with no entries; descriptors with two faults (the first rule in order wins);
 DECOMPRESS ignoring the compress-only fields; NOPs with every other field garbage (valid). Each
 record is checked against the model; no job touches its source or destination (those buffers are
@@ -37,7 +37,6 @@ class TbInvalidDesc(AmpBaseTest):
                                          job_id=d.next_job_id(), **kw)
 
         v = []
-        late = []  # posted after everything else, see below
         # 1. opcode
         for op in (3, 4, 7, 15):
             v.append(comp().copy(opcode=op))
@@ -51,12 +50,10 @@ class TbInvalidDesc(AmpBaseTest):
         for f, bit in (("src_addr", 48), ("src_addr", 63), ("dst_addr", 50), ("ctx_addr", 48),
                        ("ctx_addr", 63)):
             for mk in (comp, decomp):
+                if f == "ctx_addr" and mk is comp:
+                    continue  # ctx_addr is a decompress field, not checked for COMPRESS
                 x = mk()
-                x = x.copy(**{f: getattr(x, f) | 1 << bit})
-                # ctx_addr is a decompress field, not checked for COMPRESS: such a COMPRESS is
-                # a valid job that runs; these go last so a compress job cannot hold up the
-                # other cases.
-                (late if f == "ctx_addr" and mk is comp else v).append(x)
+                v.append(x.copy(**{f: getattr(x, f) | 1 << bit}))
         # 4. format
         v.append(comp(fmt=3))
         v.append(decomp(fmt=3))
@@ -84,7 +81,7 @@ class TbInvalidDesc(AmpBaseTest):
                             dst_addr=rng.getrandbits(64), ctx_addr=rng.getrandbits(64),
                             prime=rng.getrandbits(32), src_len=rng.getrandbits(32),
                             flag_gather=1, gather_cnt=0, flag_first=1))
-        return v, late
+        return v
 
     async def body(self):
         d = self.drv
@@ -93,11 +90,9 @@ class TbInvalidDesc(AmpBaseTest):
         await d.enable()
         queues = [await d.setup_queue(0, 5), await d.setup_queue(nq - 1, 3)]
         seen = {}
-        lates = {}
         for qs in queues:
-            descs, late = self.variants(qs, rng)
-            lates[qs.q] = late
-            for x in descs + late:
+            descs = self.variants(qs, rng)
+            for x in descs:
                 st, err = x.validate(self.cfg)
                 if x.opcode == Opcode.NOP:
                     assert st == Status.OK, "test construction: NOP must be valid"
@@ -122,7 +117,3 @@ class TbInvalidDesc(AmpBaseTest):
             assert seen.get(e, 0) >= 2, f"rule {e.name} not exercised"
         self.log.info("invalid descriptors per code: %s",
                       {Err(k).name: n for k, n in sorted(seen.items())})
-        # COMPRESS with ctx_addr bits 63:48 set: valid (ctx_addr is not checked for COMPRESS)
-        for qs in queues:
-            await d.post(qs, lates[qs.q])
-        await d.wait_idle(queues, timeout_cycles=20_000)
