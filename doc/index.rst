@@ -20,5 +20,8 @@ gzip in both directions, compress lanes with match search and Huffman coding, in
    units/wdma
    units/seg
    units/mlane
+   units/tokbuf
+   units/enc
+   units/ilane
    testplan
    known_issues
