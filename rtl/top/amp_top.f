@@ -8,4 +8,5 @@
 -f rtl/mlane/mlane.f
 -f rtl/tokbuf/tokbuf.f
 -f rtl/enc/enc.f
+-f rtl/ilane/ilane.f
 rtl/top/amp_top.sv

@@ -409,34 +409,26 @@ module amp_top #(
     );
   end
 
-  // INFLATE_PATH
-  // Until the inflate lanes are instantiated, decompress jobs are not accepted.
-  for (genvar l = 0; l < NUM_ILANES; l++) begin : g_ilane_tie
-    assign ijob[l].ready = 1'b0;
-    assign idone[l].valid = 1'b0;
-    assign idone[l].tag = '0;
-    assign idone[l].result = '0;
-    assign rd[RD_ILANE0+l].cmd_valid = 1'b0;
-    assign rd[RD_ILANE0+l].cmd_addr = '0;
-    assign rd[RD_ILANE0+l].cmd_len = '0;
-    assign rd[RD_ILANE0+l].cmd_tag = '0;
-    assign rd[RD_ILANE0+l].cmd_gather = 1'b0;
-    assign rd[RD_ILANE0+l].cmd_gather_cnt = '0;
-    assign rd[RD_ILANE0+l].rsp_ready = 1'b1;
-    assign rd[RD_ILANE0+l].abort = 1'b0;
-    assign wr[WR_ILANE0+l].open_valid = 1'b0;
-    assign wr[WR_ILANE0+l].open_addr = '0;
-    assign wr[WR_ILANE0+l].open_cap = '0;
-    assign wr[WR_ILANE0+l].open_tag = '0;
-    assign wr[WR_ILANE0+l].dat_valid = 1'b0;
-    assign wr[WR_ILANE0+l].dat_data = '0;
-    assign wr[WR_ILANE0+l].dat_nbytes = '0;
-    assign wr[WR_ILANE0+l].dat_last = 1'b0;
-    assign wr[WR_ILANE0+l].sts_ready = 1'b1;
+  // Inflate path: one inflate lane (with its copy engine) per dispatch port of the queue manager.
+  logic [NUM_ILANES-1:0][7:0] ilane_evt_out;
+
+  for (genvar l = 0; l < NUM_ILANES; l++) begin : g_ilane
+    amp_ilane #(
+      .DATA_BYTES(DATA_BYTES)
+    ) u_ilane (
+      .clk_i          (core_clk_i),
+      .rst_ni         (core_rst_n),
+      .job            (ijob[l]),
+      .done           (idone[l]),
+      .rd             (rd[RD_ILANE0+l]),
+      .wr             (wr[WR_ILANE0+l]),
+      .evt_out_bytes_o(ilane_evt_out[l])
+    );
   end
 
   // Event outputs feed the debug and performance unit, which is not built yet.
   logic unused_evt;
   assign unused_evt = ^{rd_evt_burst, wr_evt_burst, mlane_evt_drop, mlane_evt_lit, mlane_evt_match,
+                        ilane_evt_out,
                         test_en_i};
 endmodule : amp_top

@@ -1,0 +1,405 @@
+// amp_ilane_dec: block decoder of the inflate lane. Runs the framing parser (amp_ilane_frame),
+// block headers, stored blocks (up to 16 payload bytes per cycle) and the Huffman symbol loop
+// of fixed blocks; pushes literal, copy and end commands to the copy engine in stream order.
+// Symbol loop: one code (literal/length or distance, with its extra bits) per cycle when its
+// table entry is at hand. The first-level tables are read every cycle at the current position
+// plus each candidate offset CAND_OFS (one RAM copy each, addresses from the registered window);
+// the next cycle uses the copy whose offset equals the bits consumed, so the RAM latency adds no
+// bubble; another consumption costs one cycle (the offset-0 read serves). Link entries take a
+// second-level read (two more cycles). A dynamic block ends the job with UNSUP_DYN_BLOCK.
+// Handshake: cmd_valid_o is a push, issued only while cmd_room_i (FIFO not full, registered).
+// end_rec_o holds the verdict from the END command on, until clr_i.
+module amp_ilane_dec
+  import amp_pkg::*;
+  import amp_ilane_pkg::*;
+(
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+  input  logic                                clr_i,
+  // Job
+  input  logic                                start_i,
+  input  logic     [       1:0]               fmt_i,
+  // Bit reader
+  input  logic     [  BB_W-1:0]               bb_i,
+  input  logic     [BCNT_W-1:0]               bcnt_i,
+  input  logic                                end_i,
+  input  logic                                err_i,
+  input  logic     [       1:0]               resp_i,
+  input  logic     [ POS_W-1:0]               pos_i,
+  output logic     [CONS_W-1:0]               cons_o,
+  output logic     [CONS_W-1:0]               cons_lb_o,
+  // Lookup tables
+  input  logic                                fix_valid_i,
+  output logic                                re_o,
+  output logic     [ NCAND-1:0][LL1_BITS-1:0] ll1_addr_o,
+  output logic     [ NCAND-1:0][ D1_BITS-1:0] d1_addr_o,
+  input  lut_ent_t [ NCAND-1:0]               ll1_ent_i,
+  input  lut_ent_t [ NCAND-1:0]               d1_ent_i,
+  output logic                                l2_re_o,
+  output logic     [ L2_AW-1:0]               ll2_addr_o,
+  output logic     [ L2_AW-1:0]               d2_addr_o,
+  input  lut_ent_t                            ll2_ent_i,
+  input  lut_ent_t                            d2_ent_i,
+  // Commands to the copy engine
+  input  logic                                cmd_room_i,
+  output logic                                cmd_valid_o,
+  output cmd_t                                cmd_o,
+  output dec_end_t                            end_rec_o,
+  // Position of the decoder (for the counts of an early end)
+  output logic     [ POS_W-1:0]               pos_o
+);
+  typedef enum logic [3:0] {
+    D_IDLE,
+    D_HDR,
+    D_BHDR,
+    D_SALIGN,
+    D_SLEN,
+    D_SCOPY,
+    D_FWAIT,
+    D_SYM,
+    D_L2,
+    D_L2W,
+    D_TRL,
+    D_END,
+    D_HALT
+  } dec_state_e;
+
+  dec_state_e                state_q;
+  dec_state_e                state_d;
+  logic                      bfinal_q;
+  logic                      want_dist_q;
+  logic                      want_dist_d;
+  logic         [       8:0] len_q;
+  logic         [       8:0] len_d;
+  logic                      len_we;
+  logic         [      15:0] srem_q;
+  logic         [      15:0] srem_d;
+  logic         [CAND_W-1:0] esel_q;
+  logic                      esel_valid_q;
+  logic         [ NCAND-1:0] cv_q;
+  logic         [ L2_AW-1:0] link_val_q;
+  logic         [       3:0] link_xb_q;
+  dec_end_t                  end_q;
+  dec_end_t                  err_rec;
+  logic                      err_set;
+  logic         [       7:0] err_st;
+  logic         [       7:0] err_code;
+  logic         [ POS_W-1:0] err_off;
+  // Framing parser
+  logic                      fr_hdr_start;
+  logic                      fr_trl_start;
+  logic                      fr_hdr_done;
+  logic         [       5:0] fr_cons;
+  logic                      fr_end;
+  dec_end_t                  fr_rec;
+  // Symbol step
+  lut_ent_t                  ent;
+  logic                      ent_ok;
+  logic                      bits_ok;
+  logic                      has_xb;
+  logic         [       4:0] need;
+  logic         [      12:0] xval;
+  logic                      trunc;
+  logic         [CONS_W-1:0] cons;
+  copy_fields_t              cf;
+  // Stored blocks
+  logic         [       4:0] s_nb;
+  logic         [      12:0] s_avail;
+
+  amp_ilane_frame u_frame (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clr_i      (clr_i),
+    .fmt_i      (fmt_i),
+    .hdr_start_i(fr_hdr_start),
+    .trl_start_i(fr_trl_start),
+    .hdr_done_o (fr_hdr_done),
+    .bits_i     (bb_i[31:0]),
+    .bcnt_i     (bcnt_i),
+    .end_i      (end_i),
+    .err_i      (err_i),
+    .resp_i     (resp_i),
+    .pos_i      (pos_i),
+    .cons_o     (fr_cons),
+    .end_o      (fr_end),
+    .end_rec_o  (fr_rec)
+  );
+
+  assign fr_hdr_start = start_i;
+
+  // -------------------------------------------------------------------------------------------
+  // Table reads: every cycle at the candidate offsets of the registered window
+  // -------------------------------------------------------------------------------------------
+  assign re_o = 1'b1;
+  always_comb begin
+    for (int unsigned k = 0; k < NCAND; k++) begin
+      ll1_addr_o[k] = bb_i[8'(CAND_OFS[k])+:LL1_BITS];
+      d1_addr_o[k]  = bb_i[8'(CAND_OFS[k])+:D1_BITS];
+    end
+  end
+  assign l2_re_o = (state_q == D_L2);
+  assign ll2_addr_o = link_val_q + L2_AW'((bb_i[LL1_BITS+:15] & ((15'd1 << link_xb_q) - 15'd1)));
+  assign d2_addr_o = link_val_q + L2_AW'((bb_i[D1_BITS+:15] & ((15'd1 << link_xb_q) - 15'd1)));
+
+  // -------------------------------------------------------------------------------------------
+  // Symbol step (the loop: entry -> consumption -> next entry select)
+  // -------------------------------------------------------------------------------------------
+  always_comb begin
+    if (state_q == D_L2W) begin
+      ent = want_dist_q ? d2_ent_i : ll2_ent_i;
+    end else begin
+      ent = want_dist_q ? d1_ent_i[esel_q] : ll1_ent_i[esel_q];
+    end
+  end
+
+  assign ent_ok = (state_q == D_L2W) | esel_valid_q;
+  assign bits_ok = end_i | (bcnt_i >= BCNT_W'(STEP_BITS));
+  assign has_xb = (ent.kind == ENT_LEN) | (ent.kind == ENT_DIST);
+  assign need = 5'(ent.cl) + (has_xb ? 5'(ent.xb) : 5'd0);
+  assign xval = 13'((bb_i[STEP_BITS-1:0] >> ent.cl) & ((28'd1 << ent.xb) - 28'd1));
+  assign trunc = (BCNT_W'(need) > bcnt_i);
+
+  // Copy command of a distance step
+  always_comb begin
+    cf          = '0;
+    cf.off      = pos_i;
+    cf.distance = 16'(ent.val) + 16'(xval);
+    cf.len      = len_q;
+  end
+
+  // Stored payload bytes this cycle: min(16, remaining, bytes in the buffer).
+  assign s_avail = 13'(bcnt_i >> 3);
+  always_comb begin
+    s_nb = 5'd16;
+    if (srem_q < 16'd16) begin
+      s_nb = 5'(srem_q);
+    end
+    if (s_avail < 13'(s_nb)) begin
+      s_nb = 5'(s_avail);
+    end
+  end
+
+  // -------------------------------------------------------------------------------------------
+  // Next state, consumption, commands and errors
+  // -------------------------------------------------------------------------------------------
+  always_comb begin
+    state_d      = state_q;
+    want_dist_d  = want_dist_q;
+    len_d        = len_q;
+    len_we       = 1'b0;
+    srem_d       = srem_q;
+    cons         = '0;
+    cons_lb_o    = '0;
+    cmd_valid_o  = 1'b0;
+    cmd_o        = '0;
+    cmd_o.kind   = CMD_LIT;
+    fr_trl_start = 1'b0;
+    err_set      = 1'b0;
+    err_st       = ST_DATA_ERR;
+    err_code     = ERR_TRUNCATED;
+    err_off      = pos_i + POS_W'(bcnt_i);
+    case (state_q)
+      D_HDR: begin
+        cons = CONS_W'(fr_cons);
+        if (fr_end) begin
+          state_d = D_END;
+        end else if (fr_hdr_done) begin
+          state_d = D_BHDR;
+        end
+      end
+      D_BHDR: begin
+        if (bcnt_i < BCNT_W'(3)) begin
+          err_set = end_i;
+        end else if (bb_i[2:1] == 2'b00) begin
+          cons    = CONS_W'(3);
+          state_d = D_SALIGN;
+        end else if (bb_i[2:1] == 2'b01) begin
+          cons        = CONS_W'(3);
+          want_dist_d = 1'b0;
+          state_d     = D_FWAIT;
+        end else begin
+          err_set  = 1'b1;
+          err_st   = (bb_i[2:1] == 2'b10) ? ST_UNSUPPORTED : ST_DATA_ERR;
+          err_code = (bb_i[2:1] == 2'b10) ? ERR_UNSUP_DYN_BLOCK : ERR_BAD_BLOCK_TYPE;
+          err_off  = pos_i;
+        end
+      end
+      D_SALIGN: begin
+        cons    = CONS_W'(3'd0 - pos_i[2:0]);
+        state_d = D_SLEN;
+      end
+      D_SLEN: begin
+        if (bcnt_i < BCNT_W'(32)) begin
+          err_set = end_i;
+        end else if (bb_i[31:16] != ~bb_i[15:0]) begin
+          err_set  = 1'b1;
+          err_code = ERR_BAD_STORED_LEN;
+          err_off  = pos_i;
+        end else begin
+          cons    = CONS_W'(32);
+          srem_d  = bb_i[15:0];
+          state_d = D_SCOPY;
+        end
+      end
+      D_SCOPY: begin
+        if (srem_q == '0) begin
+          state_d      = bfinal_q ? D_TRL : D_BHDR;
+          fr_trl_start = bfinal_q;
+        end else if (s_nb == '0) begin
+          err_set = end_i;
+        end else if (cmd_room_i) begin
+          cons        = CONS_W'({s_nb, 3'b000});
+          cons_lb_o   = CONS_W'({s_nb, 3'b000});
+          srem_d      = srem_q - 16'(s_nb);
+          cmd_valid_o = 1'b1;
+          cmd_o.kind  = CMD_LIT;
+          cmd_o.n     = s_nb;
+          cmd_o.data  = bb_i[LANE_W-1:0];
+        end
+      end
+      D_FWAIT: begin
+        if (fix_valid_i) begin
+          state_d = D_SYM;
+        end
+      end
+      D_SYM, D_L2W: begin
+        if (ent_ok && bits_ok) begin
+          if (ent.kind == ENT_LINK) begin
+            if (state_q == D_SYM) begin
+              state_d = D_L2;
+            end else begin
+              err_set  = 1'b1;
+              err_code = want_dist_q ? ERR_BAD_DIST_SYM : ERR_BAD_LITLEN_SYM;
+              err_off  = pos_i;
+            end
+          end else if (trunc) begin
+            err_set = 1'b1;
+          end else if (!want_dist_q && (ent.kind == ENT_LIT)) begin
+            if (cmd_room_i) begin
+              cons        = CONS_W'(ent.cl);
+              cmd_valid_o = 1'b1;
+              cmd_o.kind  = CMD_LIT;
+              cmd_o.n     = 5'd1;
+              cmd_o.data  = LANE_W'(ent.val[7:0]);
+              state_d     = D_SYM;
+            end
+          end else if (!want_dist_q && (ent.kind == ENT_LEN)) begin
+            cons        = CONS_W'(need);
+            len_we      = 1'b1;
+            len_d       = ent.val[8:0] + 9'(xval);
+            want_dist_d = 1'b1;
+            state_d     = D_SYM;
+          end else if (!want_dist_q && (ent.kind == ENT_EOB)) begin
+            cons         = CONS_W'(ent.cl);
+            state_d      = bfinal_q ? D_TRL : D_BHDR;
+            fr_trl_start = bfinal_q;
+          end else if (want_dist_q && (ent.kind == ENT_DIST)) begin
+            if (cmd_room_i) begin
+              cons        = CONS_W'(need);
+              want_dist_d = 1'b0;
+              cmd_valid_o = 1'b1;
+              cmd_o.kind  = CMD_COPY;
+              cmd_o.n     = '0;
+              cmd_o.data  = LANE_W'(cf);
+              state_d     = D_SYM;
+            end
+          end else begin
+            err_set  = 1'b1;
+            err_code = want_dist_q ? ERR_BAD_DIST_SYM : ERR_BAD_LITLEN_SYM;
+            err_off  = pos_i;
+          end
+        end
+      end
+      D_L2:    state_d = D_L2W;
+      D_TRL: begin
+        cons = CONS_W'(fr_cons);
+        if (fr_end) begin
+          state_d = D_END;
+        end
+      end
+      D_END: begin
+        if (cmd_room_i) begin
+          cmd_valid_o = 1'b1;
+          cmd_o.kind  = CMD_END;
+          state_d     = D_HALT;
+        end
+      end
+      default: ;
+    endcase
+    if (err_set) begin
+      cons    = '0;
+      state_d = D_END;
+      if ((err_code == ERR_TRUNCATED) && err_i) begin
+        err_st   = ST_AXI_RD_ERR;
+        err_code = (resp_i == AXI_RESP_DECERR) ? ERR_AXI_DECERR : ERR_AXI_SLVERR;
+        err_off  = '0;
+      end
+    end
+  end
+
+  always_comb begin
+    err_rec          = '0;
+    err_rec.status   = err_st;
+    err_rec.err      = err_code;
+    err_rec.off      = err_off;
+    err_rec.consumed = LEN_W'(err_off >> 3);
+  end
+
+  assign cons_o = cons;
+  assign end_rec_o = end_q;
+  assign pos_o = pos_i;
+
+  // -------------------------------------------------------------------------------------------
+  // Registers
+  // -------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clr_i) begin
+      state_q      <= D_IDLE;
+      want_dist_q  <= 1'b0;
+      esel_q       <= '0;
+      esel_valid_q <= 1'b0;
+    end else begin
+      state_q      <= start_i ? D_HDR : state_d;
+      want_dist_q  <= want_dist_d;
+      // Entry of the next position: the candidate copy read at the consumed offset, if its
+      // bits were present when it was read.
+      esel_valid_q <= 1'b0;
+      esel_q       <= '0;
+      for (int unsigned k = 0; k < NCAND; k++) begin
+        if ((cons == CONS_W'(CAND_OFS[k])) && cv_q[k]) begin
+          esel_valid_q <= 1'b1;
+          esel_q       <= CAND_W'(k);
+        end
+      end
+    end
+  end
+
+  // Candidate k's bits were all present at its read (or the source has ended: zero bits beyond
+  // it make any entry that needs them too long, which the truncation test catches).
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clr_i) begin
+      cv_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < NCAND; k++) begin
+        cv_q[k] <= end_i | (bcnt_i >= BCNT_W'(CAND_OFS[k]) + BCNT_W'(LL1_BITS));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (len_we) begin
+      len_q <= len_d;
+    end
+    srem_q <= srem_d;
+    if ((state_q == D_BHDR) && (bcnt_i >= BCNT_W'(3))) begin
+      bfinal_q <= bb_i[0];
+    end
+    if ((state_q == D_SYM) && (state_d == D_L2)) begin
+      link_val_q <= ent.val[L2_AW-1:0];
+      link_xb_q  <= ent.xb;
+    end
+    if ((state_q != D_END) && (state_d == D_END)) begin
+      end_q <= (state_q == D_HDR || state_q == D_TRL) && fr_end ? fr_rec : err_rec;
+    end
+  end
+endmodule : amp_ilane_dec

@@ -1,0 +1,341 @@
+// amp_ilane_frame: zlib / gzip header and trailer parser of the inflate lane, run by the block
+// decoder on the bit reader's window. hdr_start_i: parse the header of fmt_i (raw: done at
+// once); hdr_done_o pulses when the blocks may start. trl_start_i (after the final block): align
+// to a byte and read the trailer. A verdict (header error, truncation, read error, or the end of
+// the trailer with the values to compare) pulses end_o with end_rec_o. One byte (gzip header),
+// two bytes (zlib header, HCRC) or four bytes (trailer fields) per cycle; the gzip header CRC
+// runs 8 bits per cycle. cons_o is the consumption in bits in this cycle (registers only).
+module amp_ilane_frame
+  import amp_pkg::*;
+  import amp_ilane_pkg::*;
+(
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+  input  logic                  clr_i,
+  // Control from the block decoder
+  input  logic     [       1:0] fmt_i,
+  input  logic                  hdr_start_i,
+  input  logic                  trl_start_i,
+  output logic                  hdr_done_o,
+  // Bit reader window
+  input  logic     [      31:0] bits_i,
+  input  logic     [BCNT_W-1:0] bcnt_i,
+  input  logic                  end_i,
+  input  logic                  err_i,
+  input  logic     [       1:0] resp_i,
+  input  logic     [ POS_W-1:0] pos_i,
+  output logic     [       5:0] cons_o,
+  // Verdict
+  output logic                  end_o,
+  output dec_end_t              end_rec_o
+);
+  typedef enum logic [4:0] {
+    R_IDLE,
+    R_ZLIB,
+    R_GID1,
+    R_GID2,
+    R_GCM,
+    R_GFLG,
+    R_GSKIP,
+    R_GXLEN0,
+    R_GXLEN1,
+    R_GEXTRA,
+    R_GNAME,
+    R_GCOMM,
+    R_GHCRC,
+    R_HDONE,
+    R_TALIGN,
+    R_TZLIB,
+    R_TCRC,
+    R_TISIZE,
+    R_HALT
+  } fr_state_e;
+
+  localparam logic [7:0] GZ_FHCRC = 8'h02;
+  localparam logic [7:0] GZ_FEXTRA = 8'h04;
+  localparam logic [7:0] GZ_FNAME = 8'h08;
+  localparam logic [7:0] GZ_FCOMMENT = 8'h10;
+  localparam logic [7:0] GZ_FRSVD = 8'hE0;
+
+  fr_state_e              state_q;
+  fr_state_e              state_d;
+  logic      [       7:0] flg_q;
+  logic      [      15:0] cnt_q;
+  logic      [      15:0] cnt_d;
+  logic      [      31:0] hcrc_q;
+  logic      [      31:0] crc_exp_q;
+  logic      [ POS_W-1:0] crc_off_q;
+  logic      [       7:0] byte0;
+  logic      [BCNT_W-1:0] need;
+  logic                   starve;
+  logic                   wait_bits;
+  logic                   hcrc_upd;
+  logic                   fail;
+  logic      [       7:0] fail_st;
+  logic      [       7:0] fail_err;
+  logic      [ POS_W-1:0] fail_off;
+  logic                   fin;
+  dec_end_t               fin_rec;
+  logic      [       6:0] z_sum;
+  logic      [       5:0] z_fold;
+  logic                   z_bad_cm;
+  logic                   z_bad_fchk;
+
+  // CRC-32 (reflected) of one byte.
+  function automatic logic [31:0] crc32_byte(input logic [31:0] c, input logic [7:0] b);
+    logic [31:0] r;
+    r = c ^ {24'h0, b};
+    for (int unsigned i = 0; i < 8; i++) begin
+      r = (r >> 1) ^ (r[0] ? 32'hEDB8_8320 : 32'h0);
+    end
+    return r;
+  endfunction
+
+  assign byte0 = bits_i[7:0];
+
+  // zlib: CMF * 256 + FLG mod 31 by 5-bit digit sums (2^5 = 1 mod 31), no modulo operator.
+  assign z_sum = 7'(bits_i[4:0]) + 7'(bits_i[9:5]) + 7'(bits_i[14:10]) + 7'(bits_i[15]);
+  assign z_fold = 6'(z_sum[4:0]) + 6'(z_sum[6:5]);
+  assign z_bad_cm = (bits_i[3:0] != 4'd8) | (bits_i[7:4] > 4'd7);
+  assign z_bad_fchk = (z_fold != 6'd0) & (z_fold != 6'd31);
+
+  // Bits the current state needs.
+  always_comb begin
+    case (state_q)
+      R_ZLIB, R_GHCRC: need = BCNT_W'(16);
+      R_TZLIB, R_TCRC, R_TISIZE: need = BCNT_W'(32);
+      R_IDLE, R_HDONE, R_TALIGN, R_HALT: need = '0;
+      R_GEXTRA: need = (cnt_q == '0) ? '0 : BCNT_W'(8);
+      default: need = BCNT_W'(8);
+    endcase
+  end
+
+  assign starve = (bcnt_i < need);
+  assign wait_bits = starve & ~end_i;
+
+  // State transitions, consumption and failures.
+  always_comb begin
+    state_d  = state_q;
+    cnt_d    = cnt_q;
+    cons_o   = '0;
+    hcrc_upd = 1'b0;
+    fail     = 1'b0;
+    fail_st  = ST_DATA_ERR;
+    fail_err = ERR_TRUNCATED;
+    fail_off = pos_i + POS_W'(bcnt_i);
+    fin      = 1'b0;
+    if (starve && end_i && (state_q != R_ZLIB) && (state_q != R_TISIZE)) begin
+      fail = 1'b1;
+    end else if (!wait_bits) begin
+      case (state_q)
+        R_ZLIB: begin
+          if (starve) begin
+            fail = 1'b1;
+            if ((bcnt_i >= BCNT_W'(8)) && z_bad_cm) begin
+              fail_err = ERR_BAD_ZLIB_HDR;
+              fail_off = '0;
+            end
+          end else if (z_bad_cm || z_bad_fchk) begin
+            fail     = 1'b1;
+            fail_err = ERR_BAD_ZLIB_HDR;
+            fail_off = '0;
+          end else if (bits_i[13]) begin
+            fail     = 1'b1;
+            fail_st  = ST_UNSUPPORTED;
+            fail_err = ERR_UNSUP_FDICT;
+            fail_off = POS_W'(8);
+          end else begin
+            cons_o  = 6'd16;
+            state_d = R_HDONE;
+          end
+        end
+        R_GID1, R_GID2, R_GCM: begin
+          if (byte0 != ((state_q == R_GID1) ? 8'h1F : (state_q == R_GID2) ? 8'h8B : 8'h08)) begin
+            fail     = 1'b1;
+            fail_err = ERR_BAD_GZIP_HDR;
+            fail_off = pos_i;
+          end else begin
+            cons_o   = 6'd8;
+            hcrc_upd = 1'b1;
+            state_d  = (state_q == R_GID1) ? R_GID2 : (state_q == R_GID2) ? R_GCM : R_GFLG;
+          end
+        end
+        R_GFLG: begin
+          if ((byte0 & GZ_FRSVD) != 8'h00) begin
+            fail     = 1'b1;
+            fail_err = ERR_BAD_GZIP_HDR;
+            fail_off = pos_i;
+          end else begin
+            cons_o   = 6'd8;
+            hcrc_upd = 1'b1;
+            cnt_d    = 16'd5;
+            state_d  = R_GSKIP;
+          end
+        end
+        R_GSKIP: begin
+          cons_o   = 6'd8;
+          hcrc_upd = 1'b1;
+          cnt_d    = cnt_q - 1'b1;
+          if (cnt_q == '0) begin
+            state_d = ((flg_q & GZ_FEXTRA) != 0) ? R_GXLEN0 : ((flg_q & GZ_FNAME) != 0) ? R_GNAME :
+                ((flg_q & GZ_FCOMMENT) != 0) ? R_GCOMM : ((flg_q & GZ_FHCRC) != 0) ? R_GHCRC :
+                R_HDONE;
+          end
+        end
+        R_GXLEN0: begin
+          cons_o   = 6'd8;
+          hcrc_upd = 1'b1;
+          cnt_d    = {8'h00, byte0};
+          state_d  = R_GXLEN1;
+        end
+        R_GXLEN1: begin
+          cons_o   = 6'd8;
+          hcrc_upd = 1'b1;
+          cnt_d    = {byte0, cnt_q[7:0]};
+          state_d  = R_GEXTRA;
+        end
+        R_GEXTRA: begin
+          if (cnt_q == '0) begin
+            state_d = ((flg_q & GZ_FNAME) != 0) ? R_GNAME : ((flg_q & GZ_FCOMMENT) != 0) ? R_GCOMM :
+                ((flg_q & GZ_FHCRC) != 0) ? R_GHCRC : R_HDONE;
+          end else begin
+            cons_o   = 6'd8;
+            hcrc_upd = 1'b1;
+            cnt_d    = cnt_q - 1'b1;
+          end
+        end
+        R_GNAME, R_GCOMM: begin
+          cons_o   = 6'd8;
+          hcrc_upd = 1'b1;
+          if (byte0 == 8'h00) begin
+            if ((state_q == R_GNAME) && ((flg_q & GZ_FCOMMENT) != 0)) begin
+              state_d = R_GCOMM;
+            end else begin
+              state_d = ((flg_q & GZ_FHCRC) != 0) ? R_GHCRC : R_HDONE;
+            end
+          end
+        end
+        R_GHCRC: begin
+          if (bits_i[15:0] != ~hcrc_q[15:0]) begin
+            fail     = 1'b1;
+            fail_err = ERR_GZIP_HCRC;
+            fail_off = pos_i;
+          end else begin
+            cons_o  = 6'd16;
+            state_d = R_HDONE;
+          end
+        end
+        R_HDONE: state_d = R_HALT;
+        R_TALIGN: begin
+          cons_o  = 6'(3'd0 - pos_i[2:0]);
+          state_d = (fmt_i == FMT_ZLIB) ? R_TZLIB : (fmt_i == FMT_GZIP) ? R_TCRC : R_HALT;
+          fin     = (fmt_i != FMT_ZLIB) && (fmt_i != FMT_GZIP);
+        end
+        R_TZLIB: begin
+          cons_o  = 6'd32;
+          fin     = 1'b1;
+          state_d = R_HALT;
+        end
+        R_TCRC: begin
+          cons_o  = 6'd32;
+          state_d = R_TISIZE;
+        end
+        R_TISIZE: begin
+          cons_o  = starve ? 6'd0 : 6'd32;
+          fin     = 1'b1;
+          state_d = R_HALT;
+        end
+        default: ;
+      endcase
+    end
+    if (fail) begin
+      state_d = R_HALT;
+      cons_o  = '0;
+    end
+    if (fail && err_i && (fail_err == ERR_TRUNCATED)) begin
+      fail_st  = ST_AXI_RD_ERR;
+      fail_err = (resp_i == AXI_RESP_DECERR) ? ERR_AXI_DECERR : ERR_AXI_SLVERR;
+      fail_off = '0;
+    end
+  end
+
+  // Record of a completed trailer (or of a raw stream's end).
+  always_comb begin
+    fin_rec          = '0;
+    fin_rec.status   = ST_OK;
+    fin_rec.err      = ERR_NONE;
+    fin_rec.consumed = LEN_W'((pos_i + POS_W'(cons_o)) >> 3);
+    case (state_q)
+      R_TZLIB: begin
+        fin_rec.chk_cks = 1'b1;
+        fin_rec.cks_exp = {bits_i[7:0], bits_i[15:8], bits_i[23:16], bits_i[31:24]};
+        fin_rec.cks_off = pos_i;
+      end
+      R_TISIZE: begin
+        fin_rec.chk_cks = 1'b1;
+        fin_rec.cks_exp = crc_exp_q;
+        fin_rec.cks_off = crc_off_q;
+        if (starve) begin
+          fin_rec.status   = ST_DATA_ERR;
+          fin_rec.err      = ERR_TRUNCATED;
+          fin_rec.off      = pos_i + POS_W'(bcnt_i);
+          fin_rec.consumed = LEN_W'((pos_i + POS_W'(bcnt_i)) >> 3);
+          if (err_i) begin
+            fin_rec.status = ST_AXI_RD_ERR;
+            fin_rec.err    = (resp_i == AXI_RESP_DECERR) ? ERR_AXI_DECERR : ERR_AXI_SLVERR;
+            fin_rec.off    = '0;
+          end
+        end else begin
+          fin_rec.chk_isize = 1'b1;
+          fin_rec.isize_exp = bits_i;
+          fin_rec.isize_off = pos_i;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    end_o     = fail | fin;
+    end_rec_o = fin_rec;
+    if (fail) begin
+      end_rec_o          = '0;
+      end_rec_o.status   = fail_st;
+      end_rec_o.err      = fail_err;
+      end_rec_o.off      = fail_off;
+      end_rec_o.consumed = LEN_W'(fail_off >> 3);
+    end
+  end
+
+  assign hdr_done_o = (state_q == R_HDONE);
+
+  // Control registers
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clr_i) begin
+      state_q <= R_IDLE;
+    end else if (hdr_start_i) begin
+      state_q <= (fmt_i == FMT_ZLIB) ? R_ZLIB : (fmt_i == FMT_GZIP) ? R_GID1 : R_HDONE;
+    end else if (trl_start_i) begin
+      state_q <= R_TALIGN;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // Datapath registers
+  always_ff @(posedge clk_i) begin
+    if (hdr_start_i) begin
+      hcrc_q <= 32'hFFFF_FFFF;
+    end else if (hcrc_upd) begin
+      hcrc_q <= crc32_byte(hcrc_q, byte0);
+    end
+    if (state_q == R_GFLG) begin
+      flg_q <= byte0;
+    end
+    cnt_q <= cnt_d;
+    if (state_q == R_TCRC) begin
+      crc_exp_q <= bits_i;
+      crc_off_q <= pos_i;
+    end
+  end
+endmodule : amp_ilane_frame

@@ -1,0 +1,91 @@
+// amp_ilane_lut: lookup-table RAMs of the inflate lane. First level literal/length (2^LL1_BITS
+// entries) and distance (2^D1_BITS entries), NCAND copies each, read at the NCAND prefetch
+// candidates in every cycle; second level (L2_DEPTH entries) per table, one read port. One
+// write port: a first-level write goes to all copies of its table in the same cycle.
+// Latency: read data one cycle after re_i (held until the next read); a read of an entry written
+// in the same cycle returns the old entry. No handshake.
+module amp_ilane_lut
+  import amp_pkg::*;
+  import amp_ilane_pkg::*;
+(
+  input  logic                               clk_i,
+  // Fill writes
+  input  logic                               we_i,
+  input  tbl_e                               wtbl_i,
+  input  logic     [L2_AW-1:0]               waddr_i,
+  input  lut_ent_t                           wdata_i,
+  // First-level reads, one per candidate
+  input  logic                               re_i,
+  input  logic     [NCAND-1:0][LL1_BITS-1:0] ll1_addr_i,
+  input  logic     [NCAND-1:0][ D1_BITS-1:0] d1_addr_i,
+  output lut_ent_t [NCAND-1:0]               ll1_ent_o,
+  output lut_ent_t [NCAND-1:0]               d1_ent_o,
+  // Second-level reads
+  input  logic                               l2_re_i,
+  input  logic     [L2_AW-1:0]               ll2_addr_i,
+  input  logic     [L2_AW-1:0]               d2_addr_i,
+  output lut_ent_t                           ll2_ent_o,
+  output lut_ent_t                           d2_ent_o
+);
+  for (genvar c = 0; c < NCAND; c++) begin : g_cand
+    amp_ram_1r1w #(
+      .DEPTH(2 ** LL1_BITS),
+      .WIDTH(ENT_W)
+    ) u_ll1 (
+      .clk_i     (clk_i),
+      .we_i      (we_i && (wtbl_i == TBL_LL1)),
+      .waddr_i   (waddr_i[LL1_BITS-1:0]),
+      .wdata_i   (wdata_i),
+      .re_i      (re_i),
+      .raddr_i   (ll1_addr_i[c]),
+      .rdata_o   (ll1_ent_o[c]),
+      .dbg_req_i (1'b0),
+      .dbg_addr_i('0)
+    );
+
+    amp_ram_1r1w #(
+      .DEPTH(2 ** D1_BITS),
+      .WIDTH(ENT_W)
+    ) u_d1 (
+      .clk_i     (clk_i),
+      .we_i      (we_i && (wtbl_i == TBL_D1)),
+      .waddr_i   (waddr_i[D1_BITS-1:0]),
+      .wdata_i   (wdata_i),
+      .re_i      (re_i),
+      .raddr_i   (d1_addr_i[c]),
+      .rdata_o   (d1_ent_o[c]),
+      .dbg_req_i (1'b0),
+      .dbg_addr_i('0)
+    );
+  end
+
+  amp_ram_1r1w #(
+    .DEPTH(L2_DEPTH),
+    .WIDTH(ENT_W)
+  ) u_ll2 (
+    .clk_i     (clk_i),
+    .we_i      (we_i && (wtbl_i == TBL_LL2)),
+    .waddr_i   (waddr_i),
+    .wdata_i   (wdata_i),
+    .re_i      (l2_re_i),
+    .raddr_i   (ll2_addr_i),
+    .rdata_o   (ll2_ent_o),
+    .dbg_req_i (1'b0),
+    .dbg_addr_i('0)
+  );
+
+  amp_ram_1r1w #(
+    .DEPTH(L2_DEPTH),
+    .WIDTH(ENT_W)
+  ) u_d2 (
+    .clk_i     (clk_i),
+    .we_i      (we_i && (wtbl_i == TBL_D2)),
+    .waddr_i   (waddr_i),
+    .wdata_i   (wdata_i),
+    .re_i      (l2_re_i),
+    .raddr_i   (d2_addr_i),
+    .rdata_o   (d2_ent_o),
+    .dbg_req_i (1'b0),
+    .dbg_addr_i('0)
+  );
+endmodule : amp_ilane_lut

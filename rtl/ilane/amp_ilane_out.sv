@@ -1,0 +1,193 @@
+// amp_ilane_out: output stage of the inflate lane. Beats of the copy engine (up to 16 bytes)
+// go to the write DMA port unchanged until the capacity: the beat that passes it is cut at the
+// capacity, closes the stream and ends the job as an overflow; the end beat closes the stream
+// with no bytes. The same bytes enter a 64-byte packer that gives full 32-byte beats to the
+// checksum engine (amp_seg_cks, one context, a beat at most every second cycle: 16 B/cycle);
+// after the close the packer is flushed with a last beat. fin_o rises when the checksum result
+// is in (14 cycles after the last beat) and holds with the counts until clr_i.
+// Handshakes: beat valid/ready in (taken when the write port and the packer both take it),
+// write port data valid/ready out, checksum beats by request/grant.
+module amp_ilane_out
+  import amp_pkg::*;
+  import amp_ilane_pkg::*;
+#(
+  parameter  int unsigned DATA_BYTES = 32,
+  localparam int unsigned CNT_W      = $clog2(DATA_BYTES + 1)
+) (
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  input  logic                     clr_i,
+  // Job
+  input  logic                     start_i,
+  input  logic  [       LEN_W-1:0] cap_i,
+  input  logic                     open_done_i,
+  // Beats from the copy engine
+  input  logic                     beat_valid_i,
+  output logic                     beat_ready_o,
+  input  beat_t                    beat_i,
+  // Write port data
+  output logic                     dat_valid_o,
+  input  logic                     dat_ready_i,
+  output logic  [DATA_BYTES*8-1:0] dat_data_o,
+  output logic  [       CNT_W-1:0] dat_nbytes_o,
+  output logic                     dat_last_o,
+  output logic  [             7:0] evt_bytes_o,
+  // End of the output
+  output logic                     closed_o,
+  output logic                     fin_o,
+  output logic                     ovf_o,
+  output logic                     derr_o,
+  output logic  [       LEN_W-1:0] produced_o,
+  output logic  [            31:0] crc_o,
+  output logic  [            31:0] adler_o
+);
+  localparam int unsigned CKS_BYTES = 32;
+  localparam int unsigned PK_BYTES = 64;
+  localparam int unsigned PKL_W = 7;
+
+  typedef enum logic [1:0] {
+    O_RUN,
+    O_FLUSH,
+    O_CKS,
+    O_FIN
+  } out_state_e;
+
+  out_state_e                     state_q;
+  logic       [   LEN_W-1:0]      rem_q;
+  logic       [   LEN_W-1:0]      prod_q;
+  logic                           ovf_q;
+  logic                           derr_q;
+  logic                           cut;
+  logic       [    NB_W-1:0]      n_out;
+  logic                           take;
+  logic                           pk_room;
+  logic       [PK_BYTES-1:0][7:0] pk_q;
+  logic       [   PKL_W-1:0]      lvl_q;
+  logic       [   PKL_W-1:0]      out_n;
+  logic       [   PKL_W-1:0]      base;
+  logic       [    NB_W-1:0]      push_n;
+  logic                           cks_req;
+  logic                           cks_gnt;
+  logic                           cks_last;
+  logic       [         5:0]      cks_nbytes;
+  logic                           res_valid;
+  logic       [        31:0]      res_crc;
+  logic       [        31:0]      res_adler;
+  logic       [        31:0]      res_isize;
+  logic                           res_lane;
+  logic       [        31:0]      crc_q;
+  logic       [        31:0]      adler_q;
+
+  // -------------------------------------------------------------------------------------------
+  // Write port: capacity cut
+  // -------------------------------------------------------------------------------------------
+  assign cut = ~beat_i.is_end & (rem_q < LEN_W'(beat_i.n));
+  assign n_out = cut ? NB_W'(rem_q) : beat_i.n;
+  assign pk_room = (lvl_q <= PKL_W'(PK_BYTES - LANE_BYTES));
+  assign dat_valid_o = beat_valid_i & open_done_i & pk_room & (state_q == O_RUN);
+  assign take = dat_valid_o & dat_ready_i;
+  assign beat_ready_o = take | (beat_valid_i & (state_q != O_RUN));
+  assign dat_data_o = (DATA_BYTES * 8)'(beat_i.data);
+  assign dat_nbytes_o = CNT_W'(n_out);
+  assign dat_last_o = beat_i.is_end | cut;
+  assign evt_bytes_o = take ? 8'(n_out) : 8'h00;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clr_i) begin
+      state_q <= O_RUN;
+      ovf_q   <= 1'b0;
+      derr_q  <= 1'b0;
+    end else begin
+      case (state_q)
+        O_RUN: begin
+          if (take && dat_last_o) begin
+            state_q <= O_FLUSH;
+            ovf_q   <= cut;
+            derr_q  <= beat_i.dist_err;
+          end
+        end
+        O_FLUSH: begin
+          if (cks_gnt && cks_last) begin
+            state_q <= O_CKS;
+          end
+        end
+        O_CKS: begin
+          if (res_valid) begin
+            state_q <= O_FIN;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      rem_q  <= cap_i;
+      prod_q <= '0;
+    end else if (take) begin
+      rem_q  <= rem_q - LEN_W'(n_out);
+      prod_q <= prod_q + LEN_W'(n_out);
+    end
+    if (res_valid) begin
+      crc_q   <= res_crc;
+      adler_q <= res_adler;
+    end
+  end
+
+  // -------------------------------------------------------------------------------------------
+  // Packer for the checksum engine
+  // -------------------------------------------------------------------------------------------
+  assign cks_last = (state_q == O_FLUSH) & (lvl_q <= PKL_W'(CKS_BYTES));
+  assign cks_req = (state_q == O_FLUSH) | (lvl_q >= PKL_W'(CKS_BYTES));
+  assign cks_nbytes = cks_last ? 6'(lvl_q) : 6'(CKS_BYTES);
+  assign out_n = cks_gnt ? PKL_W'(cks_nbytes) : '0;
+  assign base = lvl_q - out_n;
+  assign push_n = take ? n_out : '0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clr_i) begin
+      lvl_q <= '0;
+    end else begin
+      lvl_q <= base + PKL_W'(push_n);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned j = 0; j < PK_BYTES; j++) begin
+      logic [PKL_W-1:0] idx;
+      idx = PKL_W'(j) - base;
+      if (PKL_W'(j) < base) begin
+        pk_q[j] <= (out_n != '0) ? pk_q[(j+CKS_BYTES)%PK_BYTES] : pk_q[j];
+      end else if (idx < PKL_W'(push_n)) begin
+        pk_q[j] <= beat_i.data[8*idx[3:0]+:8];
+      end
+    end
+  end
+
+  amp_seg_cks #(
+    .NUM_CLANES(1),
+    .DATA_BYTES(CKS_BYTES)
+  ) u_cks (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .beat_req_i   (cks_req),
+    .beat_gnt_o   (cks_gnt),
+    .beat_data_i  (pk_q[CKS_BYTES-1:0]),
+    .beat_nbytes_i(cks_nbytes),
+    .beat_last_i  (cks_last),
+    .res_valid_o  (res_valid),
+    .res_lane_o   (res_lane),
+    .res_crc32_o  (res_crc),
+    .res_adler32_o(res_adler),
+    .res_isize_o  (res_isize)
+  );
+
+  assign closed_o   = (state_q != O_RUN);
+  assign fin_o      = (state_q == O_FIN);
+  assign ovf_o      = ovf_q;
+  assign derr_o     = derr_q;
+  assign produced_o = prod_q;
+  assign crc_o      = crc_q;
+  assign adler_o    = adler_q;
+endmodule : amp_ilane_out

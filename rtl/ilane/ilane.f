@@ -1,0 +1,10 @@
+rtl/ilane/amp_ilane_pkg.sv
+rtl/ilane/amp_ilane_inbuf.sv
+rtl/ilane/amp_ilane_bitrd.sv
+rtl/ilane/amp_ilane_lut.sv
+rtl/ilane/amp_ilane_fill.sv
+rtl/ilane/amp_ilane_frame.sv
+rtl/ilane/amp_ilane_dec.sv
+rtl/ilane/amp_ilane_copy.sv
+rtl/ilane/amp_ilane_out.sv
+rtl/ilane/amp_ilane.sv
