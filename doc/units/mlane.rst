@@ -55,9 +55,10 @@ Segment command
   only when it is idle: the previous segment's last token beat has been taken and no clearing
   pass is running (see *Invalidation*). ``seg.ready`` is low for about ``H/B`` cycles after
   reset (clearing pass).
-- Lane positions are counted from ``P0 = seg_start - prime_len``; the lane sees
-  ``span = prime_len + seg_len`` bytes. It uses ``prime_len`` and ``seg_len`` only: tokens
-  carry distances, never positions. ``span`` must be below ``2^32``.
+- Lane positions are counted from ``P0 = seg_start - prime_len``; the lane sees at most
+  ``span = prime_len + seg_len`` bytes (fewer after an early end of the byte stream). It uses
+  ``prime_len`` and ``seg_len`` only: tokens carry distances, never positions. ``span`` must be
+  below ``2^32``.
 - ``level = LVL_FAST`` selects greedy selection; any other value selects one-position lazy
   evaluation (the queue manager passes only ``LVL_FAST`` and ``LVL_DEFAULT``).
 
@@ -66,18 +67,28 @@ Byte stream
 
 - Beat ``y`` carries the bytes of lane positions ``y*W .. y*W + W - 1`` in bytes ``0 ..
   nbytes-1``. Every beat but the last is full (``nbytes = W``); the last beat has ``last`` set
-  and ``nbytes`` 1 .. ``W``. A segment with ``span = 0`` is one beat with ``nbytes = 0`` and
-  ``last``. The total of ``nbytes`` must equal ``span`` (checked by an assertion).
+  and ``nbytes`` 0 .. ``W``. A segment with ``span = 0`` is one beat with ``nbytes = 0`` and
+  ``last``.
+- The stream has ``D`` bytes in all, ``D <= span``. ``D < span`` is an *early end* (the feeder
+  ends the stream after a failed source read; compression algorithm page, *Early end of a
+  segment*). The last beat may then come at any point, full, partial or with ``nbytes = 0``
+  (after full beats or alone, ``D = 0``); it may end the stream inside the prime. The lane
+  ends the segment at ``P0 + D``: tokens, hashability, compare lengths, match length
+  limits and drop counts are those of the same segment with ``seg_end = P0 + D``, the token
+  stream ends with ``last`` as for any segment, and the next segment starts with nothing of this
+  one left over (see *Early end*). Assertions check that no beat takes the total past
+  ``span`` and that a beat reaching ``span`` has ``last``.
 - Data bytes above ``nbytes`` are ignored.
 
 Token stream
 ~~~~~~~~~~~~
 
-- The tokens of ``[seg_start, seg_end)`` in order, as the compression algorithm page defines
-  them, in slots ``0 .. count-1`` of each beat, ``count`` 1 .. ``W``. Beats with ``count = 0``
-  are sent only as the last beat of a segment whose last window produced no token (always the
-  case for ``seg_len = 0``). ``last`` is set on the beat after which the segment has no more
-  tokens; ``eob`` is always 0.
+- The tokens of ``[seg_start, seg_end)`` in order (``seg_end = P0 + D`` after an early end;
+  none when ``P0 + D <= seg_start``), as the compression algorithm page defines them, in slots
+  ``0 .. count-1`` of each beat, ``count`` 1 .. ``W``. Beats with ``count = 0`` are sent only
+  as the last beat of a segment whose last window produced no token (always the case for
+  ``seg_len = 0``). ``last`` is set on the beat after which the segment has no more tokens;
+  ``eob`` is always 0.
 - Every match has length 3 .. 258 and distance 1 .. ``CWIN_BYTES``; ``token_t`` holds
   ``length - 3`` and ``distance - 1``.
 
@@ -226,8 +237,9 @@ Invalidation
 ~~~~~~~~~~~~
 
 Slots hold global positions: the lane counts positions across segments. A segment gets the
-base ``base = align_up(previous base + previous span, W)``; its lane position ``p`` has global
-position ``base + p`` (a multiple of ``W`` plus the offset in the window, so no adder). A
+base ``base = align_up(previous base + previous span, W)`` (the command's span, also after an
+early end: the positions between ``P0 + D`` and it are never used); its lane position ``p`` has
+global position ``base + p`` (a multiple of ``W`` plus the offset in the window, so no adder). A
 candidate with global position ``c`` is usable when its slot is valid and
 ``c >= max(base, base + p - WIN)``: ``c >= base`` means "written in this segment", and the
 distance ``base + p - c`` is exact. Candidates always come from earlier windows, so
@@ -381,6 +393,53 @@ empties both. A group with no token and no ``last`` gives no beat.
 the selector stops (no window consumed, no history read issued: the RAM output holds until
 the next read). ``bytes_in.valid`` low empties the front into the skid buffers; the selector
 simply waits.
+
+Early end
+~~~~~~~~~
+
+The assembler's record of window ``y`` carries ``rem``, the bytes from ``P_y`` to the segment's
+end (saturated at 511), and ``last``; every later use of ``seg_end`` comes from ``rem``. The
+register behind ``rem`` is loaded with ``span`` at the segment's start and drops by ``W`` per
+record. When the last beat is taken it is set to the exact count instead: the buffer then holds
+only full beats before the last one, so the count is the number of full beats left after the
+cycle's shift, times ``W``, plus the last beat's ``nbytes``. ``last`` is "last beat taken and
+``rem <= W``". For a stream of ``span`` bytes this gives the same values as before; after an
+early end it gives those of a segment with ``seg_end = P0 + D``.
+
+An empty last beat that follows other beats takes no buffer slot, no history word and no
+credit: it only marks the end, so the window of the beat before it is the last one
+(``rem = W``). Alone (``D = 0``) it takes a slot and is the segment's one empty window
+(``rem = 0``), as for ``span = 0``.
+
+Records formed before the last beat was taken: a record of window ``y`` is formed only when
+beats ``y .. y + LAW`` are in or the last beat is. Formed earlier, its beats ``y .. y + LAW``
+are full and none is the last, so ``D >= P_y + (LAW + 1) * W`` and both the ``span`` count and
+the exact count of ``rem`` are at least ``3W``. Every field the stages ``HS`` to ``T0`` derive
+from ``rem`` is then the same under both: hashability (needs ``W + 2``), the compare limits
+``min(SB, R)`` with ``R > SB``, the positions below ``seg_end``, the open test ``R > SB``. Only
+the length limit of a match that opens in such a window, ``min(258, R)``, can be too large.
+So the selector ends an open match at the first offset that mismatches, reaches that limit, or
+is not below ``seg_end`` (the per-position flags ``vpos`` of ``T0``, exact in the last window,
+carried in the selector record), and always in the segment's last window (at its end when the
+match runs through it). The last window is never one that the match's stored bytes cover: the
+match opened with ``R > SB`` bytes left, which places ``seg_end`` past the window after the
+match's start (checked by an assertion). The closed match then has the length limit
+``min(258, seg_end - p)`` of the shorter segment.
+
+An early end inside the prime leaves only prime windows, or a last window whose start offset
+``start_off`` is at or past ``rem``: no position of it is below ``seg_end``, so no token is
+emitted and the last token beat has ``count = 0``. The records of the segment already in the
+pipeline when the last beat comes drain as usual; the segment control waits for the last token
+beat, the credit counter is back at zero (one credit per buffer slot), the assembler, selector
+and token output are back in their start state, and hash slots and history words of the segment
+are never usable in the next one (their positions are below its base).
+
+Cost and timing: one more input to the ``rem`` register's multiplexer (a 3-bit count shifted by
+``log2(W)`` plus ``nbytes``), ``W`` more bits in the selector record, and one more term in each
+offset of the selector's end priority and in its end condition (a registered record bit); the
+end condition does not wait for anything. For a stream of ``span`` bytes none of it changes a
+value: the exact count equals the ``span`` count, and in the last window the length limit
+already ends an open match at or before ``rem``.
 
 Parameter checks and not built
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

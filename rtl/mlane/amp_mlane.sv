@@ -47,7 +47,7 @@ module amp_mlane
   localparam int unsigned IDX_W = HASH_W - BANK_W;
   localparam int unsigned BKT_W = 2 * (1 + 32 + 8 * SB);
   localparam int unsigned EX_W = W + 1 + (LW + 1) + 16 + 1 + 9 + 4 + 9 + 2 + 2 * ROW_W + LW;
-  localparam int unsigned SREC_W = RB * 8 + 3 + LW + W * TOKEN_W + (W - 1) * W + W * EX_W;
+  localparam int unsigned SREC_W = RB * 8 + 3 + LW + W + W * TOKEN_W + (W - 1) * W + W * EX_W;
   localparam int unsigned GRP_W = 2 + TOKEN_W + W + W * TOKEN_W;
   localparam int unsigned CNT_W = $clog2(W + 1);
 

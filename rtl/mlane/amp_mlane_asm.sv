@@ -2,6 +2,8 @@
 // Takes the segment's byte beats (W bytes each) into a look-ahead buffer of LAW+2 beats, writes
 // each beat into the history RAM as it is taken, and presents window records: window y with the
 // bytes of windows y .. y+LAW (zero past seg_end), once beat y+LAW or the last beat is in.
+// The segment ends at the last beat, at or before the span (early end): the last beat sets the
+// bytes left to the exact count; an empty last beat after other beats only ends the stream.
 // The record comes straight from registers (buffer and counters); it is taken on en_i.
 // Handshakes: bytes_in ready is registered (buffer not full, credit left, segment running).
 // Credit: at most KMAX windows taken and not yet consumed by the selector (history slack).
@@ -66,15 +68,20 @@ module amp_mlane_asm #(
   logic [ NSLOT-1:0][W-1:0][7:0] buf_q;
   logic [SLOT_W-1:0]             cnt_q;
   logic                          last_seen_q;
+  logic                          beat_seen_q;  // a beat of the segment has been taken
   logic [ FLT_W-1:0]             inflight_q;
-  logic [      31:0]             rem_q;
+  logic [      31:0]             rem_q;  // bytes from the next record's window to the end
   logic [      32:0]             prime_rem_q;  // prime_len - window start, two's complement
   logic [      31:0]             gpos_q;
   logic [ HWI_W-1:0]             rec_wy_q;
   logic [ HWI_W-1:0]             wr_idx_q;
 
   logic                          accept;
+  logic                          marker;
+  logic                          take_slot;
   logic                          emit;
+  logic [SLOT_W-1:0]             full_left;
+  logic [      31:0]             end_rem;
   logic [     W-1:0][  7:0]      beat_bytes;
   rec_t                          rec;
 
@@ -84,6 +91,11 @@ module amp_mlane_asm #(
   assign in_ready_o = run_i & ~last_seen_q & (cnt_q != SLOT_W'(NSLOT)) &
                       (inflight_q < FLT_W'(KMAX));
   assign accept = in_valid_i & in_ready_o;
+  // An empty last beat after other beats carries no byte and gives no window: the previous
+  // beat's window is the segment's last. Alone (no byte in the segment) it is the one empty
+  // window of the segment.
+  assign marker = in_last_i & (in_nbytes_i == '0) & beat_seen_q;
+  assign take_slot = accept & ~marker;
   assign rec_valid_o = (cnt_q != '0) & ((cnt_q >= SLOT_W'(LAW + 1)) | last_seen_q);
   assign emit = en_i & rec_valid_o;
 
@@ -101,18 +113,23 @@ module amp_mlane_asm #(
     if (!rst_ni) begin
       cnt_q       <= '0;
       last_seen_q <= 1'b0;
+      beat_seen_q <= 1'b0;
       inflight_q  <= '0;
     end else begin
       if (start_i) begin
         cnt_q       <= '0;
         last_seen_q <= 1'b0;
+        beat_seen_q <= 1'b0;
       end else begin
-        cnt_q <= cnt_q + SLOT_W'(accept) - SLOT_W'(emit);
+        cnt_q <= cnt_q + SLOT_W'(take_slot) - SLOT_W'(emit);
         if (accept && in_last_i) begin
           last_seen_q <= 1'b1;
         end
+        if (accept) begin
+          beat_seen_q <= 1'b1;
+        end
       end
-      inflight_q <= inflight_q + FLT_W'(accept) - FLT_W'(consume_i);
+      inflight_q <= inflight_q + FLT_W'(take_slot) - FLT_W'(consume_i);
     end
   end
 
@@ -122,9 +139,9 @@ module amp_mlane_asm #(
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       buf_q <= '0;
-    end else if (accept || emit) begin
+    end else if (take_slot || emit) begin
       for (int unsigned k = 0; k < NSLOT; k++) begin
-        if (accept && (SLOT_W'(k) == cnt_q - SLOT_W'(emit))) begin
+        if (take_slot && (SLOT_W'(k) == cnt_q - SLOT_W'(emit))) begin
           buf_q[k] <= beat_bytes;
         end else if (emit) begin
           buf_q[k] <= (k + 1 < NSLOT) ? buf_q[(k+1)%NSLOT] : '0;
@@ -133,15 +150,33 @@ module amp_mlane_asm #(
     end
   end
 
+  // Bytes from the next record's window to the end of the stream, when the last beat is taken:
+  // every beat before it is full, so the buffer then holds full_left full beats (after this
+  // cycle's emit) and the last beat's bytes.
+  assign full_left = cnt_q - SLOT_W'(emit);
+  assign end_rem   = (32'(full_left) << LW) + 32'(in_nbytes_i);
+
+  // Bytes left: from the span until the last beat is taken, then exact. A record formed before
+  // the last beat has LAW + 1 full beats that are not the last, so it has more than SB bytes
+  // left under either count, and only its length limit of an open match (258 or the end) can
+  // differ: the selector also ends an open match in the segment's last window.
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      rem_q <= span_i;
+    end else if (accept && in_last_i) begin
+      rem_q <= end_rem;
+    end else if (emit) begin
+      rem_q <= rem_q - 32'(W);
+    end
+  end
+
   // Window counters of the next record.
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      rem_q       <= span_i;
       prime_rem_q <= {1'b0, prime_i};
       gpos_q      <= gbase_i;
       rec_wy_q    <= '0;
     end else if (emit) begin
-      rem_q       <= rem_q - 32'(W);
       prime_rem_q <= prime_rem_q - 33'(W);
       gpos_q      <= gpos_q + 32'(W);
       rec_wy_q    <= (rec_wy_q == HWI_W'(HWORDS - 1)) ? '0 : rec_wy_q + 1'b1;
@@ -152,7 +187,7 @@ module amp_mlane_asm #(
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       wr_idx_q <= '0;
-    end else if (accept) begin
+    end else if (take_slot) begin
       wr_idx_q <= (wr_idx_q == HWI_W'(HWORDS - 1)) ? '0 : wr_idx_q + 1'b1;
     end
   end
@@ -169,7 +204,7 @@ module amp_mlane_asm #(
       rec.bytes[k*W+:W] = buf_q[k];
     end
     rec.rem       = (rem_q > 32'd511) ? 9'd511 : rem_q[8:0];
-    rec.last      = (rem_q <= 32'(W));
+    rec.last      = last_seen_q & (rem_q <= 32'(W));
     rec.prime_all = ~prime_rem_q[32] & (prime_rem_q[31:0] >= 32'(W));
     rec.has_start = ~prime_rem_q[32] & (prime_rem_q[31:0] < 32'(W));
     rec.start_off = prime_rem_q[LW-1:0];

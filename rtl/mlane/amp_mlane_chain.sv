@@ -25,7 +25,7 @@ module amp_mlane_chain
   localparam int unsigned ROW_W  = $clog2(HROWS),
   localparam int unsigned REC_W  = RB * 8 + 9 + 3 + LW + 32 + HWI_W,
   localparam int unsigned EX_W   = W + 1 + (LW + 1) + 16 + 1 + 9 + 4 + 9 + 2 + 2 * ROW_W + LW,
-  localparam int unsigned SREC_W = RB * 8 + 3 + LW + W * TOKEN_W + (W - 1) * W + W * EX_W
+  localparam int unsigned SREC_W = RB * 8 + 3 + LW + W + W * TOKEN_W + (W - 1) * W + W * EX_W
 ) (
   input  logic                    clk_i,
   input  logic                    rst_ni,
@@ -76,6 +76,7 @@ module amp_mlane_chain
     logic                prime_all;
     logic                has_start;
     logic [LW-1:0]       start_off;
+    logic [W-1:0]        vpos;       // position below seg_end (exact in the last window)
     token_t [W-1:0]      tok;        // token of each position (literal or known-length match)
     logic [W-2:0][W-1:0] eqd;        // eqd[dd-1][j]: S[P'+j] == S[P'+j-dd], P' = next window
     ex_t [W-1:0]         ex;         // per start offset
@@ -227,6 +228,7 @@ module amp_mlane_chain
     t0_srec.prime_all = pr_rec.prime_all;
     t0_srec.has_start = pr_rec.has_start;
     t0_srec.start_off = pr_rec.start_off;
+    t0_srec.vpos      = vpos;
     t0_srec.ex        = '0;
     for (int unsigned dd = 1; dd < W; dd++) begin
       for (int unsigned j = 0; j < W; j++) begin

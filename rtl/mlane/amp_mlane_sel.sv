@@ -24,7 +24,7 @@ module amp_mlane_sel
   localparam int unsigned HROWS  = HWORDS / 4,
   localparam int unsigned ROW_W  = $clog2(HROWS),
   localparam int unsigned EX_W   = W + 1 + (LW + 1) + 16 + 1 + 9 + 4 + 9 + 2 + 2 * ROW_W + LW,
-  localparam int unsigned SREC_W = RB * 8 + 3 + LW + W * TOKEN_W + (W - 1) * W + W * EX_W,
+  localparam int unsigned SREC_W = RB * 8 + 3 + LW + W + W * TOKEN_W + (W - 1) * W + W * EX_W,
   localparam int unsigned GRP_W  = 2 + TOKEN_W + W + W * TOKEN_W
 ) (
   input  logic                       clk_i,
@@ -67,6 +67,7 @@ module amp_mlane_sel
     logic                prime_all;
     logic                has_start;
     logic [LW-1:0]       start_off;
+    logic [W-1:0]        vpos;
     token_t [W-1:0]      tok;
     logic [W-2:0][W-1:0] eqd;
     ex_t [W-1:0]         ex;
@@ -172,18 +173,22 @@ module amp_mlane_sel
 
   assign covered = (m_j0_q >= 4'(W));
 
-  // End of the open match in this window: the first offset at or after j0 that mismatches or
-  // reaches the length limit; e = W when none does.
+  // End of the open match in this window: the first offset at or after j0 that mismatches,
+  // reaches the length limit or is at or past seg_end; e = W when none does. The limit m_cap_q
+  // comes from the bytes left when the match opened; when the byte stream ended early after
+  // that, seg_end is nearer, and only the last window's positions (vpos) know it. So the match
+  // also ends in the segment's last window, at the latest at its end (a covered window is never
+  // the last: the match opened with more than SB bytes left).
   always_comb begin
     e = (LW + 1)'(W);
     for (int k = int'(W) - 1; k >= 0; k--) begin
-      if ((4'(k) >= m_j0_q) && (!eq_next_q[k] || (m_cap_q <= 9'(k)))) begin
+      if ((4'(k) >= m_j0_q) && (!eq_next_q[k] || (m_cap_q <= 9'(k)) || !rec.vpos[k])) begin
         e = (LW + 1)'(k);
       end
     end
   end
 
-  assign ends = st_open_q & ~covered & ((e < (LW + 1)'(W)) | (m_cap_q <= 9'(W)));
+  assign ends = st_open_q & ~covered & ((e < (LW + 1)'(W)) | (m_cap_q <= 9'(W)) | rec.last);
 
   // -----------------------------------------------------------------------------------------
   // Chain of the window

@@ -1,7 +1,9 @@
 // amp_mlane_asm_chk: bound checker of the lane's window assembler (passive).
-// Checks: the bytes of a segment add up to its span (on the last beat); the credit counter
-// never passes KMAX windows in flight, which the history RAM's slack relies on; the history
-// write index of every taken beat is below HWORDS. Reset disables every property.
+// Checks: the bytes of a segment never pass its span, and a beat that reaches the span carries
+// last (the stream may end early, at or before the span, never later, and never without last
+// at the span); the credit counter never passes KMAX windows in flight, which the history RAM's
+// slack relies on; the history write index of every taken beat is below HWORDS. Reset disables
+// every property.
 module amp_mlane_asm_chk #(
   parameter  int unsigned W      = 8,
   parameter  int unsigned WIN    = 32768,
@@ -31,9 +33,13 @@ module amp_mlane_asm_chk #(
     end
   end
 
-  a_span :
+  a_span_long :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    accept && in_last_i |-> (taken_q + 33'(in_nbytes_i)) == {1'b0, span_i});
+    accept |-> (taken_q + 33'(in_nbytes_i)) <= {1'b0, span_i});
+
+  a_span_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    accept && !in_last_i |-> (taken_q + 33'(in_nbytes_i)) < {1'b0, span_i});
 
   a_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(inflight_q) <= KMAX);

@@ -31,7 +31,7 @@ bind amp_mlane amp_mlane_sel_chk #(
   .clk_i      (clk_i),
   .rst_ni     (rst_ni),
   .start_i    (u_asm.start_i),
-  .accept     (u_asm.accept),
+  .accept     (u_asm.take_slot),
   .last_seen_q(u_asm.last_seen_q),
   .adv        (u_sel.adv),
   .new_rd     (u_sel.new_rd),
@@ -44,6 +44,7 @@ bind amp_mlane amp_mlane_sel_chk #(
   .rec_last   (u_sel.rec.last),
   .st_open_q  (u_sel.st_open_q),
   .m_d_q      (u_sel.m_d_q),
+  .covered    (u_sel.covered),
   .ends       (u_sel.ends),
   .e          (u_sel.e),
   .m_lws_q    (u_sel.m_lws_q)

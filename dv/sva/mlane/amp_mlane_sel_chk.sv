@@ -4,7 +4,9 @@
 // (continuing match), counted here in linear word numbers from the segment start; that word is
 // at least 0, not yet overwritten (fewer than HWORDS words written after it) and the words the
 // compare needs are written; an open match has a distance of 1 .. WIN and closes with a length
-// of 2W .. 258 (the 2W stored bytes give every shorter length). Reset disables every property.
+// of 2W .. 258 (the 2W stored bytes give every shorter length); a match open in the segment's
+// last window is not in a window its stored bytes cover, so it closes there (also after an
+// early end of the byte stream). Reset disables every property.
 module amp_mlane_sel_chk #(
   parameter  int unsigned W      = 8,
   parameter  int unsigned WIN    = 32768,
@@ -18,7 +20,7 @@ module amp_mlane_sel_chk #(
   input logic             rst_ni,
   // Assembler
   input logic             start_i,      // segment start
-  input logic             accept,       // a beat is taken (one history word written)
+  input logic             accept,       // a beat takes a history word (not an empty last beat)
   input logic             last_seen_q,  // the segment's last beat is in
   // Selector
   input logic             adv,          // a window is consumed
@@ -32,6 +34,7 @@ module amp_mlane_sel_chk #(
   input logic             rec_last,
   input logic             st_open_q,
   input logic [     15:0] m_d_q,
+  input logic             covered,
   input logic             ends,
   input logic [     LW:0] e,
   input logic [      8:0] m_lws_q
@@ -90,6 +93,10 @@ module amp_mlane_sel_chk #(
   a_open_dist :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     st_open_q |-> (m_d_q >= 16'd1) && (32'(m_d_q) <= WIN));
+
+  a_last_closes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    adv && rec_last && st_open_q |-> !covered && ends);
 
   a_close_len :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
