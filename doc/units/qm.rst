@@ -544,6 +544,8 @@ entries of the queue, exactly one oldest entry per queue with entries and at mos
 record or MSI states; outstanding-fetch counts in 0 .. 16 without underflow; fetch pointer and
 ``QHEAD`` below the ring size; an issued fetch of 1 to 4 descriptors within the credits, the
 available descriptors and the wrap; a record opened only for the oldest job of its queue, with
-its ring index equal to the queue's ``QHEAD``; record streams of full beats with ``dat_last``
+its ring index equal to the queue's ``QHEAD`` unless the queue entered ``ERROR`` since its last
+accepted ``RING_SIZE`` write (after a resume by clearing ``ERROR`` alone the ring index is ahead
+of ``QHEAD``, see Errors); record streams of full beats with ``dat_last``
 on the last, MSI streams of one 4-byte beat; no FIFO push when full or pop when empty;
 ``rsp_last`` only on the last beat of a command's last descriptor.

@@ -15,6 +15,7 @@ bind amp_qm amp_qm_chk #(
   .req_wdata    (csr.req_wdata),
   .req_wstrb    (csr.req_wstrb),
   .rsp_valid    (csr.rsp_valid),
+  .rsp_err      (csr.rsp_err),
   .rd_cmd_valid (desc_rd.cmd_valid),
   .rd_cmd_ready (desc_rd.cmd_ready),
   .rd_cmd_addr  (desc_rd.cmd_addr),

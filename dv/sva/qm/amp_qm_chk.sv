@@ -3,8 +3,8 @@
 // stable payload until ready (desc_rd command and return, cmpl_wr and msi_wr open, data and
 // status, the job and done ports, amp_csr_if requests); one amp_csr_if response per accepted
 // request and never a second request while one is outstanding; a completion record is opened
-// only for the oldest job of its queue and with that job's ring index equal to the queue's
-// QHEAD; qerr_o is known and zero above NUM_QUEUES. Reset (rst_ni low) disables every property.
+// only for the oldest job of its queue and, unless the queue entered ERROR since its last
+// accepted RING_SIZE write, with that job's ring index equal to the queue's QHEAD; qerr_o is known and zero above NUM_QUEUES. Reset (rst_ni low) disables every property.
 module amp_qm_chk
   import amp_pkg::*;
 #(
@@ -28,6 +28,7 @@ module amp_qm_chk
   input logic [CSR_DATA_W-1:0]             req_wdata,
   input logic [CSR_STRB_W-1:0]             req_wstrb,
   input logic                              rsp_valid,
+  input logic                              rsp_err,
   // desc_rd
   input logic                              rd_cmd_valid,
   input logic                              rd_cmd_ready,
@@ -158,9 +159,54 @@ module amp_qm_chk
   a_rec_oldest :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    cw_open_valid |-> !ent_has_prev[cw_open_tag]);
+  // Ring index equal to QHEAD. After a record or MSI write error, software may clear ERROR
+  // alone: the queue then fetches past the jobs it dropped while QHEAD stays at the failing job,
+  // so its next record's ring index is ahead of QHEAD (queue manager page, Errors). The check
+  // is off for a queue from its entry into ERROR (any cause) until an accepted RING_SIZE write,
+  // which sets QHEAD and the fetch pointer to 0.
+  localparam int unsigned QSTRIDE_LOG2 = $clog2(QREG_STRIDE);
+  localparam int unsigned QREG_END = 32'(QREG_BASE) + NUM_QUEUES * 32'(QREG_STRIDE);
+
+  logic [NUM_QUEUES-1:0] qerr_d_q;
+  logic [NUM_QUEUES-1:0] ring_free_q;
+  logic                  req_ring_size_q;
+  logic [    QIDX_W-1:0] req_queue_q;
+  logic                  req_is_ring_size;
+  logic [    QIDX_W-1:0] req_queue;
+
+  assign req_is_ring_size = req_we && (req_addr >= QREG_BASE) && (32'(req_addr) < QREG_END) &&
+                            (req_addr[QSTRIDE_LOG2-1:0] == QREG_RING_SIZE[QSTRIDE_LOG2-1:0]);
+  assign req_queue = QIDX_W'((req_addr - QREG_BASE) >> QSTRIDE_LOG2);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      req_ring_size_q <= 1'b0;
+      req_queue_q     <= '0;
+    end else if (csr_req_fire) begin
+      req_ring_size_q <= req_is_ring_size;
+      req_queue_q     <= req_queue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      qerr_d_q    <= '0;
+      ring_free_q <= '1;
+    end else begin
+      qerr_d_q <= qerr[NUM_QUEUES-1:0];
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (qerr[q] && !qerr_d_q[q]) begin
+          ring_free_q[q] <= 1'b0;
+        end else if (rsp_valid && !rsp_err && req_ring_size_q && (req_queue_q == QIDX_W'(q))) begin
+          ring_free_q[q] <= 1'b1;
+        end
+      end
+    end
+  end
+
   a_rec_ring_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   cw_open_valid && cw_open_ready |->
+                   cw_open_valid && cw_open_ready && ring_free_q[ent_queue[cw_open_tag]] |->
                    ent_index[cw_open_tag] == qhead[ent_queue[cw_open_tag]]);
 
   a_qerr_known :
