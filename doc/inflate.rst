@@ -68,4 +68,7 @@ Completion record of a decompress job
   ``bytes_consumed = floor(err_bit_offset / 8)``; ``bytes_produced`` the bytes decoded before
   the offending field, all of them written; ``checksum`` of those bytes.
 - ``AXI_RD_ERR`` and ``AXI_WR_ERR``: error ``AXI_SLVERR`` or ``AXI_DECERR``, bit offset 0; byte
-  counts are those reached when the job stopped, which the model does not predict.
+  counts are those reached when the job stopped, which the model does not predict. A read
+  error on source bytes after the end of the stream is not reported: the lane stops reading at
+  the end of the stream and discards the source beats still to come, and the job completes as
+  if the error had not occurred.

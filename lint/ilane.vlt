@@ -13,3 +13,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ilane/amp_ilane_out.sv" -match "*'res_is
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ilane/amp_ilane.sv" -match "*'unused_*"
 // With 16-byte read beats every beat is one chunk and the half index stays zero.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ilane/amp_ilane_inbuf.sv" -match "*'half_q'*"
+// The checker decodes the whole copy command but checks only its length and distance; the bit
+// offset field is the copy engine's to report.
+lint_off -rule UNUSEDSIGNAL -file "*dv/sva/ilane/amp_ilane_chk.sv" -match "*'cf'*"

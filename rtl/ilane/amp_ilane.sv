@@ -9,8 +9,9 @@
 // WAIT (write status taken, read port idle, command FIFO empty) -> DONE (done.valid until taken).
 // The data path is held cleared outside RUN, so a job that ended on an error leaves nothing
 // behind. A job without both flag_first and flag_last completes at once with UNSUP_STATEFUL.
-// Rates: stored blocks 16 B/cycle; fixed blocks one literal per cycle, a match in two to three
-// decode cycles; history copies 16 B/cycle. Handshakes: valid/ready on every port.
+// Rates: stored blocks 16 B/cycle; fixed blocks one literal per cycle, a match (length with
+// its distance) in one decode step plus one re-read cycle; history copies 16 B/cycle.
+// Handshakes: valid/ready on every port.
 module amp_ilane
   import amp_pkg::*;
   import amp_ilane_pkg::*;
@@ -55,6 +56,7 @@ module amp_ilane
   logic                                       sts_err_q;
   logic        [           1:0]               sts_resp_q;
   logic                                       job_fire;
+  logic                                       rd_last_fire;
   logic                                       stateless;
   // Job parameters
   logic        [     TAG_W-1:0]               tag_q;
@@ -89,9 +91,9 @@ module amp_ilane
   logic                                       fix_valid;
   logic                                       lut_re;
   logic        [     NCAND-1:0][LL1_BITS-1:0] ll1_addr;
-  logic        [     NCAND-1:0][ D1_BITS-1:0] d1_addr;
+  logic        [    NDCAND-1:0][ D1_BITS-1:0] d1_addr;
   lut_ent_t    [     NCAND-1:0]               ll1_ent;
-  lut_ent_t    [     NCAND-1:0]               d1_ent;
+  lut_ent_t    [    NDCAND-1:0]               d1_ent;
   logic                                       l2_re;
   logic        [     L2_AW-1:0]               ll2_addr;
   logic        [     L2_AW-1:0]               d2_addr;
@@ -113,7 +115,6 @@ module amp_ilane
   logic                                       beat_ready;
   beat_t                                      beat;
   logic        [     POS_W-1:0]               dist_off;
-  logic                                       out_closed;
   logic                                       out_fin;
   logic                                       out_ovf;
   logic                                       out_derr;
@@ -140,6 +141,7 @@ module amp_ilane
   // -------------------------------------------------------------------------------------------
   assign job.ready = (state_q == J_IDLE);
   assign job_fire = job.valid & job.ready;
+  assign rd_last_fire = rd.rsp_valid & rd.rsp_ready & rd.rsp_last;
   assign stateless = job.desc.ctrl.flag_first & job.desc.ctrl.flag_last;
   assign clr = (state_q != J_RUN);
   assign unused_qid = job.qid;
@@ -168,8 +170,9 @@ module amp_ilane
           end
         end
         J_RUN: begin
+          // The read's last beat may be taken in the cycle the output ends: no abort then.
           if (out_fin) begin
-            state_q <= rd_last_q ? J_WAIT : J_ABORT;
+            state_q <= (rd_last_q || rd_last_fire) ? J_WAIT : J_ABORT;
           end
         end
         J_ABORT: state_q <= J_WAIT;
@@ -191,7 +194,7 @@ module amp_ilane
       if (wr.open_valid && wr.open_ready) begin
         open_done_q <= 1'b1;
       end
-      if (rd.rsp_valid && rd.rsp_ready && rd.rsp_last) begin
+      if (rd_last_fire) begin
         rd_last_q <= 1'b1;
       end
       if (wr.sts_valid && wr.sts_ready) begin
@@ -241,7 +244,10 @@ module amp_ilane
   assign wr.open_addr      = dst_addr_q;
   assign wr.open_cap       = dst_cap_q;
   assign wr.open_tag       = tag_q;
-  assign wr.sts_ready      = (state_q != J_IDLE) & (state_q != J_DONE) & ~sts_seen_q & out_closed;
+  // The stream's one status may come after the output stage has been cleared (WAIT): it is
+  // taken in any state of the job until it is seen. Statuses return in open order, and every
+  // earlier job took its own status before its done.
+  assign wr.sts_ready      = (state_q != J_IDLE) & (state_q != J_DONE) & ~sts_seen_q;
 
   // -------------------------------------------------------------------------------------------
   // Result: write error, overflow, distance too far, trailer compares, decoder verdict
@@ -447,7 +453,6 @@ module amp_ilane
     .dat_nbytes_o(wr.dat_nbytes),
     .dat_last_o  (wr.dat_last),
     .evt_bytes_o (evt_out_bytes_o),
-    .closed_o    (out_closed),
     .fin_o       (out_fin),
     .ovf_o       (out_ovf),
     .derr_o      (out_derr),

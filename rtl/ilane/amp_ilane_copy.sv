@@ -2,13 +2,16 @@
 // output beats of up to 16 bytes per cycle, keeping 32 KiB of history in 16 byte-wide banks.
 // S1 (beat register): a copy is split into beats of up to 16 bytes, its first beat straight
 // from the command; a distance beyond the bytes produced (count saturating at 32768) becomes an
-// end beat with dist_err_o and the bit offset in dist_off_o. S2: for a distance of 48 or more
-// the banks (read when the beat entered S2) give the bytes, rotated by the source address; for
-// a shorter one the recent-output register (last 48 bytes, updated as each beat leaves S2) does,
-// distances below 16 replicating the pattern. S3: output register; the beat is written to the
-// banks in its first cycle there. Hazard: beats B-1 and B-2 (32 bytes) may be unwritten when B
-// reads the banks, and every source byte of a distance >= 48 is older. No RAM-to-RAM path.
-// Handshakes: command valid/ready (pop), beat valid/ready; latency 3 cycles; one beat per cycle.
+// end beat with dist_err_o and the bit offset in dist_off_o. S1 -> S2: for a distance below 48
+// the recent-output index of every byte is formed from the registered distance (distances below
+// 16 through a constant replicate table of pattern phases) and registered. S2: for a distance
+// of 48 or more the banks (read when the beat entered S2) give the bytes, rotated by the source
+// address; for a shorter one the recent-output register (last 48 bytes, updated as each beat
+// leaves S2) does, which bypasses the history writes still in flight. S3: output register; the
+// beat is written to the banks in its first cycle there. Hazard: beats B-1 and B-2 (32 bytes)
+// may be unwritten when B reads the banks, and every source byte of a distance >= 48 is older.
+// No RAM-to-RAM path. Handshakes: command valid/ready (pop), beat valid/ready; latency 3
+// cycles; one beat per cycle.
 module amp_ilane_copy
   import amp_pkg::*;
   import amp_ilane_pkg::*;
@@ -35,6 +38,27 @@ module amp_ilane_copy
   localparam logic [15:0] RAM_MIN_DIST = 16'd48;
   localparam logic [15:0] HIST_MAX = 16'(IHIST_BYTES);
 
+  localparam int unsigned REP_DMAX = 16;  // distances below it replicate their pattern
+
+  // Replicate table: entry [d][i] is the pattern phase i mod d of byte i of a beat at distance
+  // d (1 .. 15; row 0 unused). Elaboration-time constant, built with a pattern pointer that
+  // wraps to 0 when it reaches d; no divider or modulo in hardware.
+  typedef logic [REP_DMAX-1:0][LANE_BYTES-1:0][3:0] rep_table_t;
+  function automatic rep_table_t rep_table();
+    rep_table_t t;
+    t = '0;
+    for (int unsigned d = 1; d < REP_DMAX; d++) begin
+      int unsigned ph;
+      ph = 0;
+      for (int unsigned i = 0; i < LANE_BYTES; i++) begin
+        t[d][i] = 4'(ph);
+        ph = (ph + 1 == d) ? 0 : ph + 1;
+      end
+    end
+    return t;
+  endfunction
+  localparam rep_table_t REP_PHASE = rep_table();
+
   typedef enum logic [1:0] {
     B_LIT,
     B_COPY,
@@ -55,7 +79,8 @@ module amp_ilane_copy
   bkind_e                         s2_kind_q;
   logic         [  NB_W-1:0]      s2_n_q;
   logic         [  HA_W-1:0]      s2_w_q;
-  logic         [      15:0]      s2_d_q;
+  logic         [ NBANK-1:0][5:0] s1_sel;
+  logic         [ NBANK-1:0][5:0] s2_sel_q;
   logic         [       3:0]      s2_rot_q;
   logic                           s2_ram_q;
   logic         [LANE_W-1:0]      s2_data_q;
@@ -200,13 +225,15 @@ module amp_ilane_copy
   // History banks: read on S1 -> S2, written from S3 in its first cycle
   // -------------------------------------------------------------------------------------------
   for (genvar b = 0; b < NBANK; b++) begin : g_bank
+    logic [      3:0] ridx;
     logic [ROW_W-1:0] rrow;
     logic [      3:0] widx;
     logic [ROW_W-1:0] wrow;
     logic             we;
 
     // Bank b holds the source byte at a0 + ((b - a0) mod 16); its row is that address / 16.
-    assign rrow = ROW_W'((s1_a0_q + HA_W'(4'(b) - s1_a0_q[3:0])) >> 4);
+    assign ridx = 4'(b) - s1_a0_q[3:0];
+    assign rrow = ROW_W'((s1_a0_q + HA_W'(ridx)) >> 4);
     assign widx = 4'(b) - s3_w_q[3:0];
     assign wrow = ROW_W'((s3_w_q + HA_W'(widx)) >> 4);
     assign we   = s3_valid_q & s3_fresh_q & (NB_W'(widx) < s3_n_q);
@@ -228,6 +255,20 @@ module amp_ilane_copy
   end
 
   // -------------------------------------------------------------------------------------------
+  // Recent-byte selection for distances below RAM_MIN_DIST, formed in S1 from the registered
+  // distance. Byte i of a beat at distance d is the recent byte d back from it: index
+  // RB - d + i for d >= 16. Below 16 the d-byte pattern repeats: index RB - d + (i mod d), the
+  // phase i mod d coming from a constant replicate table indexed by d.
+  // -------------------------------------------------------------------------------------------
+  always_comb begin
+    for (int unsigned i = 0; i < NBANK; i++) begin
+      logic [3:0] phase;
+      phase = (s1_d_q < 16'(REP_DMAX)) ? REP_PHASE[s1_d_q[3:0]][i] : 4'(i);
+      s1_sel[i] = 6'(RB) - 6'(s1_d_q[5:0]) + 6'(phase);
+    end
+  end
+
+  // -------------------------------------------------------------------------------------------
   // S2: assembly
   // -------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
@@ -243,31 +284,24 @@ module amp_ilane_copy
       s2_kind_q <= s1_kind_q;
       s2_n_q    <= s1_n_q;
       s2_w_q    <= s1_w_q;
-      s2_d_q    <= s1_d_q;
       s2_rot_q  <= s1_a0_q[3:0];
       s2_ram_q  <= (s1_d_q >= RAM_MIN_DIST);
+      s2_sel_q  <= s1_sel;
       s2_data_q <= s1_data_q;
       s2_derr_q <= s1_derr_q;
     end
   end
 
-  // Byte i of a copy: from bank (a0 + i) mod 16, or from the recent bytes at distance
-  // d - i (d >= 16) or d - (i mod d) (d < 16, the repeated pattern).
+  // Byte i of a copy: from bank (a0 + i) mod 16, or from the recent bytes at the index that S1
+  // selected (s2_sel_q).
   always_comb begin
     for (int unsigned i = 0; i < NBANK; i++) begin
-      logic [5:0] back;
-      back = 6'(s2_d_q) - 6'(i);
-      for (int unsigned dv = 1; dv < 16; dv++) begin
-        if (s2_d_q == 16'(dv)) begin
-          back = 6'(dv - (i % dv));
-        end
-      end
       if (s2_kind_q == B_LIT) begin
         s2_out[i] = s2_data_q[8*i+:8];
       end else if (s2_ram_q) begin
         s2_out[i] = bank_rd[4'(i)+s2_rot_q];
       end else begin
-        s2_out[i] = recent_q[6'(RB)-back];
+        s2_out[i] = recent_q[s2_sel_q[i]];
       end
     end
   end

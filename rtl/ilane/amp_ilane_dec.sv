@@ -1,12 +1,14 @@
 // amp_ilane_dec: block decoder of the inflate lane. Runs the framing parser (amp_ilane_frame),
 // block headers, stored blocks (up to 16 payload bytes per cycle) and the Huffman symbol loop
 // of fixed blocks; pushes literal, copy and end commands to the copy engine in stream order.
-// Symbol loop: one code (literal/length or distance, with its extra bits) per cycle when its
-// table entry is at hand. The first-level tables are read every cycle at the current position
-// plus each candidate offset CAND_OFS (one RAM copy each, addresses from the registered window);
-// the next cycle uses the copy whose offset equals the bits consumed, so the RAM latency adds no
-// bubble; another consumption costs one cycle (the offset-0 read serves). Link entries take a
-// second-level read (two more cycles). A dynamic block ends the job with UNSUP_DYN_BLOCK.
+// Symbol loop: one step per cycle when its table entry is at hand: a literal, a length with
+// its distance, a lone length or distance, or the end of block. The first-level tables are read
+// every cycle at the current position plus prefetch offsets (literal/length CAND_OFS, distance
+// 0 and 7 .. 22; one RAM copy each, addresses from the registered window); the next cycle uses
+// the copy whose offset equals the bits consumed, so the RAM latency adds no bubble, and a
+// length takes its distance from the copy read at the length's end in the same step. Another
+// consumption costs one cycle (the offset-0 read serves). Link entries take a second-level read
+// (two more cycles). A dynamic block ends the job with UNSUP_DYN_BLOCK.
 // Handshake: cmd_valid_o is a push, issued only while cmd_room_i (FIFO not full, registered).
 // end_rec_o holds the verdict from the END command on, until clr_i.
 module amp_ilane_dec
@@ -32,9 +34,9 @@ module amp_ilane_dec
   input  logic                                fix_valid_i,
   output logic                                re_o,
   output logic     [ NCAND-1:0][LL1_BITS-1:0] ll1_addr_o,
-  output logic     [ NCAND-1:0][ D1_BITS-1:0] d1_addr_o,
+  output logic     [NDCAND-1:0][ D1_BITS-1:0] d1_addr_o,
   input  lut_ent_t [ NCAND-1:0]               ll1_ent_i,
-  input  lut_ent_t [ NCAND-1:0]               d1_ent_i,
+  input  lut_ent_t [NDCAND-1:0]               d1_ent_i,
   output logic                                l2_re_o,
   output logic     [ L2_AW-1:0]               ll2_addr_o,
   output logic     [ L2_AW-1:0]               d2_addr_o,
@@ -64,47 +66,61 @@ module amp_ilane_dec
     D_HALT
   } dec_state_e;
 
-  dec_state_e                state_q;
-  dec_state_e                state_d;
-  logic                      bfinal_q;
-  logic                      want_dist_q;
-  logic                      want_dist_d;
-  logic         [       8:0] len_q;
-  logic         [       8:0] len_d;
-  logic                      len_we;
-  logic         [      15:0] srem_q;
-  logic         [      15:0] srem_d;
-  logic         [CAND_W-1:0] esel_q;
-  logic                      esel_valid_q;
-  logic         [ NCAND-1:0] cv_q;
-  logic         [ L2_AW-1:0] link_val_q;
-  logic         [       3:0] link_xb_q;
-  dec_end_t                  end_q;
-  dec_end_t                  err_rec;
-  logic                      err_set;
-  logic         [       7:0] err_st;
-  logic         [       7:0] err_code;
-  logic         [ POS_W-1:0] err_off;
+  dec_state_e                 state_q;
+  dec_state_e                 state_d;
+  logic                       bfinal_q;
+  logic                       want_dist_q;
+  logic                       want_dist_d;
+  logic         [        8:0] len_q;
+  logic         [        8:0] len_d;
+  logic                       len_we;
+  logic         [       15:0] srem_q;
+  logic         [       15:0] srem_d;
+  logic         [ CAND_W-1:0] esel_q;
+  logic                       esel_valid_q;
+  logic         [  NCAND-1:0] cv_q;
+  logic         [DCAND_W-1:0] dsel_q;
+  logic                       dsel_valid_q;
+  logic         [ NDCAND-1:0] dv_q;
+  logic         [  L2_AW-1:0] link_val_q;
+  logic         [        3:0] link_xb_q;
+  dec_end_t                   end_q;
+  dec_end_t                   err_rec;
+  logic                       err_set;
+  logic         [        7:0] err_st;
+  logic         [        7:0] err_code;
+  logic         [  POS_W-1:0] err_off;
   // Framing parser
-  logic                      fr_hdr_start;
-  logic                      fr_trl_start;
-  logic                      fr_hdr_done;
-  logic         [       5:0] fr_cons;
-  logic                      fr_end;
-  dec_end_t                  fr_rec;
+  logic                       fr_hdr_start;
+  logic                       fr_trl_start;
+  logic                       fr_hdr_done;
+  logic         [        5:0] fr_cons;
+  logic                       fr_end;
+  dec_end_t                   fr_rec;
   // Symbol step
-  lut_ent_t                  ent;
-  logic                      ent_ok;
-  logic                      bits_ok;
-  logic                      has_xb;
-  logic         [       4:0] need;
-  logic         [      12:0] xval;
-  logic                      trunc;
-  logic         [CONS_W-1:0] cons;
-  copy_fields_t              cf;
+  lut_ent_t                   ent;
+  logic                       ent_ok;
+  logic                       bits_ok;
+  logic                       has_xb;
+  logic         [        4:0] need;
+  logic         [       12:0] xval;
+  logic                       trunc;
+  logic         [ CONS_W-1:0] cons;
+  copy_fields_t               cf;
+  // Length with its distance in one step
+  logic         [        5:0] p_ofs;
+  logic         [        4:0] p_idx;
+  logic                       p_hit;
+  lut_ent_t                   p_ent;
+  logic         [        5:0] p_dofs;
+  logic         [        5:0] p_need;
+  logic         [       12:0] p_dx;
+  logic                       pair;
+  copy_fields_t               pf;
   // Stored blocks
-  logic         [       4:0] s_nb;
-  logic         [      12:0] s_avail;
+  logic         [        4:0] s_nb;
+  logic         [       12:0] s_avail;
+  logic         [        2:0] pad_bits;
 
   amp_ilane_frame u_frame (
     .clk_i      (clk_i),
@@ -127,6 +143,11 @@ module amp_ilane_dec
 
   assign fr_hdr_start = start_i;
 
+  // Read offset of distance copy k.
+  function automatic int unsigned dofs(input int unsigned k);
+    return (k == 0) ? 0 : k + DCAND_MIN - 1;
+  endfunction
+
   // -------------------------------------------------------------------------------------------
   // Table reads: every cycle at the candidate offsets of the registered window
   // -------------------------------------------------------------------------------------------
@@ -134,7 +155,9 @@ module amp_ilane_dec
   always_comb begin
     for (int unsigned k = 0; k < NCAND; k++) begin
       ll1_addr_o[k] = bb_i[8'(CAND_OFS[k])+:LL1_BITS];
-      d1_addr_o[k]  = bb_i[8'(CAND_OFS[k])+:D1_BITS];
+    end
+    for (int unsigned k = 0; k < NDCAND; k++) begin
+      d1_addr_o[k] = bb_i[8'(dofs(k))+:D1_BITS];
     end
   end
   assign l2_re_o = (state_q == D_L2);
@@ -148,11 +171,11 @@ module amp_ilane_dec
     if (state_q == D_L2W) begin
       ent = want_dist_q ? d2_ent_i : ll2_ent_i;
     end else begin
-      ent = want_dist_q ? d1_ent_i[esel_q] : ll1_ent_i[esel_q];
+      ent = want_dist_q ? d1_ent_i[dsel_q] : ll1_ent_i[esel_q];
     end
   end
 
-  assign ent_ok = (state_q == D_L2W) | esel_valid_q;
+  assign ent_ok = (state_q == D_L2W) | (want_dist_q ? dsel_valid_q : esel_valid_q);
   assign bits_ok = end_i | (bcnt_i >= BCNT_W'(STEP_BITS));
   assign has_xb = (ent.kind == ENT_LEN) | (ent.kind == ENT_DIST);
   assign need = 5'(ent.cl) + (has_xb ? 5'(ent.xb) : 5'd0);
@@ -167,8 +190,31 @@ module amp_ilane_dec
     cf.len      = len_q;
   end
 
+  // Length and distance in one step: the distance code starts at the length entry's read offset
+  // plus the length's code and extra bits; the distance copy read at that offset in the last
+  // cycle holds its entry when the offset is one of the copies and its bits were present. The
+  // step is taken only when the whole pair is in the window; otherwise the length goes alone.
+  assign p_ofs = 6'(CAND_OFS[esel_q]) + 6'(need);
+  assign p_idx = p_ofs[4:0] - 5'(DCAND_MIN - 1);  // used only when p_ofs <= 22
+  assign p_hit = (p_ofs >= 6'(DCAND_MIN)) & (p_ofs <= 6'(DCAND_MIN + NDCAND - 2)) & dv_q[p_idx];
+  assign p_ent = d1_ent_i[p_idx];
+  assign p_dofs = 6'(need) + 6'(p_ent.cl);
+  assign p_need = p_dofs + 6'(p_ent.xb);
+  assign p_dx = 13'((bb_i[PAIR_BITS-1:0] >> p_dofs) & ((32'd1 << p_ent.xb) - 32'd1));
+  assign pair = (state_q == D_SYM) & ~want_dist_q & (ent.kind == ENT_LEN) & p_hit &
+      (p_ent.kind == ENT_DIST) & (p_need <= 6'(PAIR_BITS - 1)) & (BCNT_W'(p_need) <= bcnt_i);
+
+  always_comb begin
+    pf          = '0;
+    pf.off      = pos_i + POS_W'(need);
+    pf.distance = 16'(p_ent.val) + 16'(p_dx);
+    pf.len      = ent.val[8:0] + 9'(xval);
+  end
+
   // Stored payload bytes this cycle: min(16, remaining, bytes in the buffer).
-  assign s_avail = 13'(bcnt_i >> 3);
+  assign s_avail  = 13'(bcnt_i >> 3);
+  // Bits to the next byte boundary, in three bits (the subtraction wraps at 8).
+  assign pad_bits = 3'd0 - pos_i[2:0];
   always_comb begin
     s_nb = 5'd16;
     if (srem_q < 16'd16) begin
@@ -225,7 +271,7 @@ module amp_ilane_dec
         end
       end
       D_SALIGN: begin
-        cons    = CONS_W'(3'd0 - pos_i[2:0]);
+        cons    = CONS_W'(pad_bits);
         state_d = D_SLEN;
       end
       D_SLEN: begin
@@ -281,6 +327,15 @@ module amp_ilane_dec
               cmd_o.kind  = CMD_LIT;
               cmd_o.n     = 5'd1;
               cmd_o.data  = LANE_W'(ent.val[7:0]);
+              state_d     = D_SYM;
+            end
+          end else if (pair) begin
+            if (cmd_room_i) begin
+              cons        = CONS_W'(p_need);
+              cmd_valid_o = 1'b1;
+              cmd_o.kind  = CMD_COPY;
+              cmd_o.n     = '0;
+              cmd_o.data  = LANE_W'(pf);
               state_d     = D_SYM;
             end
           end else if (!want_dist_q && (ent.kind == ENT_LEN)) begin
@@ -358,6 +413,8 @@ module amp_ilane_dec
       want_dist_q  <= 1'b0;
       esel_q       <= '0;
       esel_valid_q <= 1'b0;
+      dsel_q       <= '0;
+      dsel_valid_q <= 1'b0;
     end else begin
       state_q      <= start_i ? D_HDR : state_d;
       want_dist_q  <= want_dist_d;
@@ -371,6 +428,14 @@ module amp_ilane_dec
           esel_q       <= CAND_W'(k);
         end
       end
+      dsel_valid_q <= 1'b0;
+      dsel_q       <= '0;
+      for (int unsigned k = 0; k < NDCAND; k++) begin
+        if ((cons == CONS_W'(dofs(k))) && dv_q[k]) begin
+          dsel_valid_q <= 1'b1;
+          dsel_q       <= DCAND_W'(k);
+        end
+      end
     end
   end
 
@@ -379,9 +444,13 @@ module amp_ilane_dec
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clr_i) begin
       cv_q <= '0;
+      dv_q <= '0;
     end else begin
       for (int unsigned k = 0; k < NCAND; k++) begin
         cv_q[k] <= end_i | (bcnt_i >= BCNT_W'(CAND_OFS[k]) + BCNT_W'(LL1_BITS));
+      end
+      for (int unsigned k = 0; k < NDCAND; k++) begin
+        dv_q[k] <= end_i | (bcnt_i >= BCNT_W'(dofs(k)) + BCNT_W'(D1_BITS));
       end
     end
   end

@@ -76,6 +76,8 @@ module amp_ilane_frame
   logic      [ POS_W-1:0] fail_off;
   logic                   fin;
   dec_end_t               fin_rec;
+  logic      [       2:0] pad_bits;
+  logic      [      15:0] z_word;
   logic      [       6:0] z_sum;
   logic      [       5:0] z_fold;
   logic                   z_bad_cm;
@@ -92,9 +94,13 @@ module amp_ilane_frame
   endfunction
 
   assign byte0 = bits_i[7:0];
+  // Bits to the next byte boundary, in three bits (the subtraction wraps at 8).
+  assign pad_bits = 3'd0 - pos_i[2:0];
 
   // zlib: CMF * 256 + FLG mod 31 by 5-bit digit sums (2^5 = 1 mod 31), no modulo operator.
-  assign z_sum = 7'(bits_i[4:0]) + 7'(bits_i[9:5]) + 7'(bits_i[14:10]) + 7'(bits_i[15]);
+  // CMF is the first byte (bits 7:0 of the window), FLG the second.
+  assign z_word = {bits_i[7:0], bits_i[15:8]};
+  assign z_sum = 7'(z_word[4:0]) + 7'(z_word[9:5]) + 7'(z_word[14:10]) + 7'(z_word[15]);
   assign z_fold = 6'(z_sum[4:0]) + 6'(z_sum[6:5]);
   assign z_bad_cm = (bits_i[3:0] != 4'd8) | (bits_i[7:4] > 4'd7);
   assign z_bad_fchk = (z_fold != 6'd0) & (z_fold != 6'd31);
@@ -227,7 +233,7 @@ module amp_ilane_frame
         end
         R_HDONE: state_d = R_HALT;
         R_TALIGN: begin
-          cons_o  = 6'(3'd0 - pos_i[2:0]);
+          cons_o  = 6'(pad_bits);
           state_d = (fmt_i == FMT_ZLIB) ? R_TZLIB : (fmt_i == FMT_GZIP) ? R_TCRC : R_HALT;
           fin     = (fmt_i != FMT_ZLIB) && (fmt_i != FMT_GZIP);
         end
@@ -261,10 +267,12 @@ module amp_ilane_frame
 
   // Record of a completed trailer (or of a raw stream's end).
   always_comb begin
-    fin_rec          = '0;
-    fin_rec.status   = ST_OK;
-    fin_rec.err      = ERR_NONE;
-    fin_rec.consumed = LEN_W'((pos_i + POS_W'(cons_o)) >> 3);
+    fin_rec = '0;
+    fin_rec.status = ST_OK;
+    fin_rec.err = ERR_NONE;
+    // Bytes up to the end of the field that completes the stream (from registers only).
+    fin_rec.consumed = LEN_W'((pos_i + ((state_q == R_TALIGN) ? POS_W'(pad_bits) : POS_W'(32))) >>
+                              3);
     case (state_q)
       R_TZLIB: begin
         fin_rec.chk_cks = 1'b1;

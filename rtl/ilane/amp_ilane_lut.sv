@@ -1,6 +1,6 @@
 // amp_ilane_lut: lookup-table RAMs of the inflate lane. First level literal/length (2^LL1_BITS
-// entries) and distance (2^D1_BITS entries), NCAND copies each, read at the NCAND prefetch
-// candidates in every cycle; second level (L2_DEPTH entries) per table, one read port. One
+// entries, NCAND copies) and distance (2^D1_BITS entries, NDCAND copies), each copy read at its
+// prefetch offset in every cycle; second level (L2_DEPTH entries) per table, one read port. One
 // write port: a first-level write goes to all copies of its table in the same cycle.
 // Latency: read data one cycle after re_i (held until the next read); a read of an entry written
 // in the same cycle returns the old entry. No handshake.
@@ -8,24 +8,24 @@ module amp_ilane_lut
   import amp_pkg::*;
   import amp_ilane_pkg::*;
 (
-  input  logic                               clk_i,
+  input  logic                                clk_i,
   // Fill writes
-  input  logic                               we_i,
-  input  tbl_e                               wtbl_i,
-  input  logic     [L2_AW-1:0]               waddr_i,
-  input  lut_ent_t                           wdata_i,
+  input  logic                                we_i,
+  input  tbl_e                                wtbl_i,
+  input  logic     [ L2_AW-1:0]               waddr_i,
+  input  lut_ent_t                            wdata_i,
   // First-level reads, one per candidate
-  input  logic                               re_i,
-  input  logic     [NCAND-1:0][LL1_BITS-1:0] ll1_addr_i,
-  input  logic     [NCAND-1:0][ D1_BITS-1:0] d1_addr_i,
-  output lut_ent_t [NCAND-1:0]               ll1_ent_o,
-  output lut_ent_t [NCAND-1:0]               d1_ent_o,
+  input  logic                                re_i,
+  input  logic     [ NCAND-1:0][LL1_BITS-1:0] ll1_addr_i,
+  input  logic     [NDCAND-1:0][ D1_BITS-1:0] d1_addr_i,
+  output lut_ent_t [ NCAND-1:0]               ll1_ent_o,
+  output lut_ent_t [NDCAND-1:0]               d1_ent_o,
   // Second-level reads
-  input  logic                               l2_re_i,
-  input  logic     [L2_AW-1:0]               ll2_addr_i,
-  input  logic     [L2_AW-1:0]               d2_addr_i,
-  output lut_ent_t                           ll2_ent_o,
-  output lut_ent_t                           d2_ent_o
+  input  logic                                l2_re_i,
+  input  logic     [ L2_AW-1:0]               ll2_addr_i,
+  input  logic     [ L2_AW-1:0]               d2_addr_i,
+  output lut_ent_t                            ll2_ent_o,
+  output lut_ent_t                            d2_ent_o
 );
   for (genvar c = 0; c < NCAND; c++) begin : g_cand
     amp_ram_1r1w #(
@@ -43,6 +43,9 @@ module amp_ilane_lut
       .dbg_addr_i('0)
     );
 
+  end
+
+  for (genvar c = 0; c < NDCAND; c++) begin : g_dcand
     amp_ram_1r1w #(
       .DEPTH(2 ** D1_BITS),
       .WIDTH(ENT_W)

@@ -33,7 +33,6 @@ module amp_ilane_out
   output logic                     dat_last_o,
   output logic  [             7:0] evt_bytes_o,
   // End of the output
-  output logic                     closed_o,
   output logic                     fin_o,
   output logic                     ovf_o,
   output logic                     derr_o,
@@ -158,7 +157,8 @@ module amp_ilane_out
       logic [PKL_W-1:0] idx;
       idx = PKL_W'(j) - base;
       if (PKL_W'(j) < base) begin
-        pk_q[j] <= (out_n != '0) ? pk_q[(j+CKS_BYTES)%PK_BYTES] : pk_q[j];
+        // A kept byte below base after a 32-byte pop sits at j + 32 < PK_BYTES (base <= 32).
+        pk_q[j] <= (out_n != '0) ? pk_q[(j+CKS_BYTES<PK_BYTES)?j+CKS_BYTES : j] : pk_q[j];
       end else if (idx < PKL_W'(push_n)) begin
         pk_q[j] <= beat_i.data[8*idx[3:0]+:8];
       end
@@ -183,7 +183,6 @@ module amp_ilane_out
     .res_isize_o  (res_isize)
   );
 
-  assign closed_o   = (state_q != O_RUN);
   assign fin_o      = (state_q == O_FIN);
   assign ovf_o      = ovf_q;
   assign derr_o     = derr_q;

@@ -23,6 +23,14 @@ package amp_ilane_pkg;
   localparam int unsigned CAND_W = 2;
   // Prefetch candidate offsets in bits; entry 0 must be 0 (the read of the current position).
   localparam logic [NCAND-1:0][4:0] CAND_OFS = {5'd9, 5'd8, 5'd7, 5'd0};
+  // Distance first-level copies: offset 0 and DCAND_MIN .. DCAND_MIN + NDCAND - 2 (copy k >= 1
+  // at offset k + DCAND_MIN - 1). They cover a distance after a length decoded in the same
+  // cycle: literal/length candidate offset (0, 7, 8, 9) plus the length's code and extra bits
+  // (7 to 13 bits in fixed blocks) is 7 .. 22.
+  localparam int unsigned NDCAND = 17;
+  localparam int unsigned DCAND_W = 5;
+  localparam int unsigned DCAND_MIN = 7;
+  localparam int unsigned PAIR_BITS = 32;  // window of a length with its distance
 
   typedef enum logic [2:0] {
     ENT_LIT  = 3'd0,  // literal byte in val

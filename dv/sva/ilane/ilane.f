@@ -1,0 +1,2 @@
+dv/sva/ilane/amp_ilane_chk.sv
+dv/sva/ilane/amp_ilane_bind.sv
