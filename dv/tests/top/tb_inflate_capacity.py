@@ -15,6 +15,7 @@ import casegen  # noqa: E402
 from ampenv import AmpBaseTest  # noqa: E402
 from ampmodel.codes import Fmt  # noqa: E402
 from compress_jobs import WBITS, JobFactory  # noqa: E402
+from inflate_jobs import wait_cycles  # noqa: E402
 
 
 @pyuvm.test()
@@ -43,5 +44,5 @@ class TbInflateCapacity(AmpBaseTest):
                                          first=first, last=last))
         for k in range(0, len(cases), 12):
             await jobs.post(qs, cases[k:k + 12])
-            await d.wait_idle([qs], timeout_cycles=600_000)
+            await d.wait_idle([qs], timeout_cycles=wait_cycles(cases[k:k + 12]))
         jobs.check_all(cases)

@@ -17,6 +17,7 @@ import casegen  # noqa: E402
 from ampenv import AmpBaseTest  # noqa: E402
 from ampmodel.codes import Fmt, Status  # noqa: E402
 from compress_jobs import WBITS, JobFactory  # noqa: E402
+from inflate_jobs import wait_cycles  # noqa: E402
 
 STRATEGIES = (zlib.Z_DEFAULT_STRATEGY, zlib.Z_FILTERED, zlib.Z_HUFFMAN_ONLY, zlib.Z_RLE,
               zlib.Z_FIXED)
@@ -50,7 +51,7 @@ class TbInflateZlib(AmpBaseTest):
         for k in range(0, len(cases), 10):
             entries = await jobs.post(qs, cases[k:k + 10])
             ok += sum(1 for e in entries if e.expected.status == Status.OK)
-            await d.wait_idle([qs], timeout_cycles=1_000_000)
+            await d.wait_idle([qs], timeout_cycles=wait_cycles(cases[k:k + 10]))
         jobs.check_all(cases)
         self.log.info("%d of %d streams decoded in full (the others hold a dynamic block)", ok,
                       len(cases))

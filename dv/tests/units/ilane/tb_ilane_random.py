@@ -1,0 +1,41 @@
+"""Random streams (zlib levels 0 to 9 with the fixed code, all formats, every data kind,
+lengths 0 to 20000, random window sizes, sometimes a gather-list source) with heavy random
+backpressure and latency on every port."""
+
+import zlib
+
+import pyuvm
+
+import casegen
+import ilane_cases as C
+from ilane_base import IlaneBaseTest
+from ilane_env import Job, Timing
+
+
+@pyuvm.test()
+class IlaneRandomTest(IlaneBaseTest):
+    def timing(self):
+        return Timing.random(0.4, burst=6)
+
+    async def body(self):
+        rng = self.rng
+        jobs = []
+        total = 0
+        i = 0
+        while total < 150000:
+            kind = rng.choice(sorted(casegen.KINDS))
+            r = rng.random()
+            n = rng.randint(0, 40) if r < 0.3 else rng.randint(41, 3000) if r < 0.85 else \
+                rng.randint(3001, 20000)
+            data = casegen.KINDS[kind](rng.getrandbits(32), n)
+            fmt = rng.choice(("raw", "zlib", "gzip"))
+            level = rng.randint(0, 9)
+            strat = zlib.Z_FIXED if level else zlib.Z_DEFAULT_STRATEGY
+            s = C.zstream(data, level, strat, fmt, wbits_log2=rng.randint(9, 15))
+            gather = int(rng.random() < 0.2)
+            jobs.append(Job(s, fmt, plain=data, gather=gather,
+                            gather_cnt=rng.randint(1, 9) if gather else 0,
+                            name=f"rand{i}/{fmt}/l{level}/{kind}/n{n}"))
+            total += n
+            i += 1
+        await self.run_jobs(jobs, "random", factor=4)
