@@ -118,10 +118,33 @@ Queues, descriptors, records and interrupts
      - ``tb_fetch_error``
      - error on the first, second and third descriptor of a doorbell
      - exists
-   * - Record and MSI write errors (RECORD_WR, MSI_WR)
-     - ``tb_cmpl_write_error``
-     - error on a record, on an MSI, with later jobs of the queue in the cache
-     - planned
+   * - Record and MSI write errors (RECORD_WR, MSI_WR): QHEAD held, later records dropped,
+       irq_o, W1C, recovery by RING_SIZE rewrite or by clearing ERROR alone; a second error on
+       a queue in error; several queues in error
+     - ``tb_cmpl_write_error``, ``tb_cmpl_error_resume``, ``tb_qerr_multi``
+     - SLVERR and DECERR on a record and on an MSI; a dispatched job finishing during the flush
+     - exists
+   * - Queue and block enables, RING_SIZE SLVERR while busy, BUSY and IDLE, 63-descriptor
+       doorbells with wrap, QTAIL modulo the ring size, all queues at once
+     - ``tb_queue_control``
+     - ring of 2^15 entries; every queue of the configuration
+     - exists
+   * - Records in ring order while jobs finish out of order across lanes
+     - ``tb_queue_order``
+     - a short job done before an older long one (asserted)
+     - exists
+   * - Completion address bits 63:48 ignored
+     - ``tb_cmpl_addr_high``
+     - NOP and invalid descriptor
+     - exists
+   * - Reset of one clock domain alone under traffic, at two clock ratios
+     - ``tb_reset_one_domain``, ``tb_reset_ratio``
+     - register accesses during a held core reset (answered SLVERR)
+     - exists
+   * - Read throughput of one requester at the top, 200-cycle memory
+     - ``tb_rd_throughput``
+     - feeder and descriptor fetch rates printed; checked against 95 % of 32 B/cycle
+     - exists
    * - Descriptor validation, every rule and the rule order
      - ``tb_invalid_desc``, ``tb_compress_invalid``
      - each error code at least twice (asserted); two faults at once; NOP with garbage fields
@@ -159,8 +182,23 @@ Compression (rows of the requirements' verification plan)
      - Cover points
      - Status
    * - Output byte for byte equal to the model; every output inflated by zlib to its input
-     - ``tb_compress_basic``, ``tb_compress_random``, ``tb_compress_gather``
-     - every format and level; lengths 0 to 70000; unaligned buffers; gather lists
+     - ``tb_compress_basic``, ``tb_compress_random``, ``tb_compress_gather``,
+       ``tb_compress_large``, ``tb_compress_align``
+     - every format and level; lengths 0 to 1 MiB; every bus-word start and end offset;
+       gather lists
+     - exists
+   * - All lanes busy with different jobs; memory latency and backpressure do not change the
+       output
+     - ``tb_compress_lanes``, ``tb_compress_timing``
+     - source reads of every lane overlapping (asserted); five memory timings
+     - exists
+   * - Overlapping matches at every distance 1 to 15
+     - ``tb_compress_overlap``
+     - each distance in the model's tokens (asserted)
+     - exists
+   * - Early end of a segment after a source read error
+     - unit ``tb_mlane_truncate``; top ``tb_compress_axi_err``
+     - D from 0 to past the window; inside the prime; empty last beat
      - exists
    * - Match of length 258 at distance exactly the window; overlapping matches of period
        1 to 15; several blocks; 65535-byte block limit
@@ -188,6 +226,10 @@ Compression (rows of the requirements' verification plan)
      - ``tb_compress_latency``
      - server figure checked against the target
      - exists
+   * - One lane's sustained rate on 512 KiB (8 B/cycle server, 4 bring-up)
+     - ``tb_compress_rate``
+     - doorbell to record and first R to last W, printed and checked
+     - exists
    * - 4 KiB within 2,400 cycles (dynamic); codes past 15 bits; single distance code
      - ``tb_compress_dynamic``
      - histogram forcing length limiting; one distance code
@@ -211,8 +253,17 @@ Decompression (rows of the requirements' verification plan)
      - Status
    * - zlib streams at levels 0 to 9 with the default, filtered, Huffman-only, RLE and fixed
        strategies, in raw, zlib and gzip form, inflate correctly
-     - ``tb_inflate_zlib``
-     - every level x strategy x format; dynamic blocks UNSUPPORTED in this release
+     - ``tb_inflate_zlib``, ``tb_inflate_fixed``, ``tb_inflate_dynblock``
+     - every level x strategy x format; level 0 and fixed strategy up to 96 KiB; dynamic
+       blocks UNSUPPORTED in this release, at several bit offsets
+     - exists
+   * - Round trip: the engine's compress outputs decompressed by the engine
+     - ``tb_inflate_roundtrip``
+     - every format
+     - exists
+   * - Both lanes busy; memory timing does not change results; AXI errors on reads and writes
+     - ``tb_inflate_lanes``, ``tb_inflate_axi_err``
+     - two lanes writing at once (asserted, server)
      - exists
    * - gzip optional fields, header CRC, fields cut off
      - ``tb_inflate_gzip``
@@ -228,16 +279,16 @@ Decompression (rows of the requirements' verification plan)
      - exists
    * - Overlapping copies at distances 1 to 15; distance 32768
      - ``tb_inflate_overlap``
-     - each distance 1..15
-     - planned
+     - each distance 1..15 at every length class; 32768 after a 32 KiB stored block
+     - exists
    * - Dynamic-Huffman blocks (table decode, two-level lookup)
      - ``tb_inflate_dynamic``
      - oversubscribed, incomplete, single distance code
      - planned (not built)
    * - 3 output bytes per cycle per lane with both lanes busy
      - ``tb_inflate_throughput``
-     - level-6 streams
-     - planned
+     - printed on fixed-code streams; the target's level-6 (dynamic) streams are not supported
+     - exists (figure printed, target not checked)
 
 DMA units (unit benches)
 ------------------------
@@ -263,6 +314,26 @@ DMA units (unit benches)
        ``tb_wdma_priority``, ``tb_wdma_outstanding``, ``tb_wdma_throughput``,
        ``tb_wdma_random``, ``tb_wdma_reset``
      - capacity 0 and exact; error mid-stream
+     - exists
+
+Inflate lane (unit bench)
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 38 10
+
+   * - Feature
+     - Test
+     - Cover points
+     - Status
+   * - Inflate lane against the model on its own ports (read port with gaps, latency, errors
+       and abort drain; write port with capacity, status latency and errors): formats, levels,
+       gzip headers, copies, every data error, truncation, capacity, AXI errors, dynamic
+       blocks, back-to-back jobs, reset under traffic, stored and fixed-code rates
+     - ``dv/tests/units/ilane``: ``tb_ilane_*``
+     - all 32 gzip flag combinations; distances 1..15 and 32768; every prefix of short
+       streams
      - exists
 
 Not covered yet

@@ -1,0 +1,81 @@
+Known issues
+============
+
+This page lists, a line and a reason each, the features of the requirements that are not built
+yet, the targets that are not met or not measured, the tests that fail (they stay in the suite
+and are marked as expected failures through ``dv/known_failures.csv``), the checks of the
+requirements' sign-off that are not run, and weaknesses found by reasoning or by review. A
+release has none of the first three kinds.
+
+Features not built
+------------------
+
+- **Multi-lane segmenting and dictionary priming.** Each compress job runs whole on one lane;
+  ``lanes`` and ``prime`` are accepted and not used by the scheduler (the match lane itself
+  takes a prime length and is tested with one in its unit bench).
+- **Huffman table builder, dynamic Huffman and histograms.** ``huff=dynamic`` and ``huff=auto``
+  complete with ``UNSUPPORTED`` / ``UNSUP_HUFF`` (``tb_compress_unsupported``). The token
+  buffer's buffered (non-cut-through) path exists for them and is not exercised by any test.
+- **Dynamic-Huffman inflate.** A dynamic block ends a decompress job with ``UNSUPPORTED`` /
+  ``UNSUP_DYN_BLOCK`` at the block's header. Streams of the default, filtered, Huffman-only and
+  RLE strategies of zlib therefore do not inflate; only level 0 and the fixed strategy do.
+- **Stateful jobs** (context save and restore of history, bit position and checksum): a job
+  without both ``first`` and ``last`` completes with ``UNSUPPORTED`` / ``UNSUP_STATEFUL``. The
+  read DMA port for context restore and the write DMA port for context save are not
+  instantiated.
+- **Queue QoS**: two priority classes, weighted round robin, drain and abort. Arbitration is
+  plain round robin; no requester drives the read DMA's abort input (the queue manager and the
+  compress feeders hold it low).
+- **Debug and performance unit**: counters with event select, snapshot and freeze, trace
+  records, on-chip event trace, halt, step and debug reads. The units' event outputs end at the
+  top level unused; the counter-overflow interrupt source is never raised.
+- **Segment compaction** read and write DMA ports (they come with multi-lane segmenting).
+
+Targets not met or not measured
+-------------------------------
+
+- 27 input bytes per cycle on 512 KiB, level fast, huff dynamic, prime 8K: not measurable
+  (needs multi-lane segmenting and dynamic Huffman).
+- 4 KiB compress, lanes=1, huff=dynamic, 100-cycle memory, within 2,400 cycles: not measurable
+  (dynamic Huffman not built).
+- Inflate of zlib level-6 streams at 3 output bytes per cycle per lane: not measurable (level-6
+  streams use dynamic blocks).
+- Output size with lanes=4 and prime=32K within 3 % of lanes=1: not measurable (segmenting not
+  built).
+- Counters and trace under 1 % throughput loss: not measurable (debug unit not built).
+- 500 MHz on ASAP7: not measured; ``make synth`` and ``make pnr`` do not exist yet.
+
+Failing tests
+-------------
+
+(none listed)
+
+Sign-off checks not run
+-----------------------
+
+The requirements add coverage (90 % lines and branches and the test plan's cover points),
+formal (SymbiYosys proofs of small control blocks) and mutants (30 one-line faults) once every
+unit runs at the top level, and ``make pnr`` / ``make synth`` for a release. None of them is
+built or run. The cover points of the test plan are descriptions; no coverage data is
+collected.
+
+Weaknesses
+----------
+
+- The match lane's hash-table bucket holds two candidates with their eight data bytes and
+  positions, wider than the architecture's bucket; the RAM area is larger than planned.
+- The encoder does not use the write port's ``dat_full``: a job that overflows its capacity
+  still streams its whole output through the write DMA, which drops the bytes past the capacity.
+  The job's time is that of a complete job.
+- The queue manager keeps one record or MSI write in flight per queue; a queue whose jobs are
+  short is limited by the write-response latency (different queues overlap).
+- Read gather lists with many short entries run below the read DMA's full rate: the walker is
+  bound by the list latency, about four entries per read latency.
+- The bring-up configuration's bandwidth is bounded by its 8 reads and 4 writes outstanding: at
+  100-cycle memory latency the 4 KiB compress takes about twice the server's time.
+- ``make elab`` finds undriven nets through slang's diagnostics (Yosys imports an undriven
+  variable as driven by ``'x``).
+- Verilator does not check ``or``, ``within`` and ``[->N]`` in concurrent assertions; the
+  checkers avoid them, so some properties are written in a weaker, stepwise form.
+- The top-level test runner includes a unit's checker folder ``dv/sva/<unit>`` only when it
+  exists; a unit without one is built without bound checkers and without a warning.
