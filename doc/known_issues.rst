@@ -39,7 +39,15 @@ Targets not met or not measured
 - 4 KiB compress, lanes=1, huff=dynamic, 100-cycle memory, within 2,400 cycles: not measurable
   (dynamic Huffman not built).
 - Inflate of zlib level-6 streams at 3 output bytes per cycle per lane: not measurable (level-6
-  streams use dynamic blocks).
+  streams use dynamic blocks). On level-6 streams made with the fixed strategy the lanes give
+  1.91 output bytes per cycle each with both busy (``tb_inflate_throughput``, ``make test``):
+  literals decode one per cycle and each match costs one more cycle, so the target is likely
+  to be missed on dynamic streams too.
+- One requester at 95 % of 32 B/cycle at the top level (``tb_rd_throughput``, server): no
+  requester of this release consumes 32 B/cycle (see Failing tests); the read DMA alone gives
+  32.00 B/cycle in its unit bench (``tb_rdma_throughput``).
+- Bring-up compress lane at its 4 B/cycle on 512 KiB (``tb_compress_rate``, bring-up): 2.24 B
+  per cycle at 100-cycle memory (see Failing tests).
 - Output size with lanes=4 and prime=32K within 3 % of lanes=1: not measurable (segmenting not
   built).
 - Counters and trace under 1 % throughput loss: not measurable (debug unit not built).
@@ -48,7 +56,15 @@ Targets not met or not measured
 Failing tests
 -------------
 
-(none listed)
+Each is a row of ``dv/known_failures.csv``; it runs in ``make test`` and reports as an expected
+failure.
+
+- ``tb_rd_throughput`` (server): the best top-level requester reaches 8.14 B/cycle against
+  30.4; the compress feeder is bound by its 8 B/cycle lane and the descriptor fetch by the
+  16-entry descriptor cache.
+- ``tb_compress_rate`` (bring-up): 2.24 B/cycle against 4; with 8 reads outstanding shared by
+  four read ports, a feeder holds at most 2 bursts of 128 B in flight, 256 bytes per memory
+  latency.
 
 Sign-off checks not run
 -----------------------
@@ -73,9 +89,14 @@ Weaknesses
   bound by the list latency, about four entries per read latency.
 - The bring-up configuration's bandwidth is bounded by its 8 reads and 4 writes outstanding: at
   100-cycle memory latency the 4 KiB compress takes about twice the server's time.
+- Decompress top-level tests use streams of up to 96 KiB (the inflate lane's unit bench up to
+  256 KiB), not the issue's 1 MiB, to keep simulation time within the CI budget.
+- The inflate lane decodes a length and its distance in one step through 17 copies of the
+  64-entry distance table (about 28 Kbit of flops per lane); neither area nor timing of that
+  path has been measured.
+- The integration guide does not say what a core-domain reset does to AXI transfers in flight;
+  the tests' memory drops them.
 - ``make elab`` finds undriven nets through slang's diagnostics (Yosys imports an undriven
   variable as driven by ``'x``).
 - Verilator does not check ``or``, ``within`` and ``[->N]`` in concurrent assertions; the
   checkers avoid them, so some properties are written in a weaker, stepwise form.
-- The top-level test runner includes a unit's checker folder ``dv/sva/<unit>`` only when it
-  exists; a unit without one is built without bound checkers and without a warning.

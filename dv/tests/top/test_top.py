@@ -79,14 +79,23 @@ def expand_f(path: Path, sources: list, params: dict, seen: set, lists=None) -> 
         i += 1
 
 
+# Folders of rtl/ without bound checkers of their own: the package and interfaces (no logic) and
+# the top level (its bus checkers are dv/sva/axi).
+NO_CHECKERS = {"pkg", "top"}
+
+
 def checker_sources(units: set, sources: list, params: dict) -> None:
-    """Bound checkers of dv/sva/axi and of every unit the top file list builds.
+    """Bound checkers of dv/sva/axi and of every unit the top file list builds (a unit without
+    its checker folder is an error).
 
     A checker folder's *.f lists are read when it has any, else all its *.sv files.
     """
     axi = REPO / "dv/sva/axi/axi.f"
     if not axi.is_file():
         raise FileNotFoundError("dv/sva/axi/axi.f (the bus checkers) is missing")
+    for unit in sorted(units - NO_CHECKERS):
+        if not (REPO / "dv/sva" / unit).is_dir():
+            raise FileNotFoundError(f"dv/sva/{unit} (bound checkers of rtl/{unit}) is missing")
     for d in sorted(p for p in (REPO / "dv/sva").iterdir() if p.is_dir()):
         if d.name != "axi" and d.name not in units:
             continue

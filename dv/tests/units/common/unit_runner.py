@@ -1,10 +1,11 @@
 """Build and run helpers shared by the unit bench runners (cocotb_tools.runner, Verilator).
 
-Each configuration is built once into build/units/<unit>/<config>/ (a lock file serializes
-pytest-xdist workers; a stamp of sources and parameters skips an up-to-date build), and each
-test module runs in its own simulation so pytest reports every test and configuration.
-Assertions are on (--assert), the designers' bound checkers of the unit and the common ones
-are compiled in when present, and state starts random (+verilator+rand+reset+2).
+Each configuration is built once into build/units/<unit>/<config>/, or
+$AMP_<UNIT>_BUILD/<config>/ (a repository-relative path), a lock file serializing pytest-xdist
+workers and a stamp of sources and parameters skipping an up-to-date build; each test module
+runs in its own simulation so pytest reports every test and configuration. Assertions are on
+(--assert), the designers' bound checkers of the common cells and of the unit are compiled in
+(a missing checker folder is an error), and state starts random (+verilator+rand+reset+2).
 """
 
 import fcntl
@@ -35,7 +36,7 @@ def checker_sources(unit):
     out = []
     for d in (REPO / "dv" / "sva" / "common", REPO / "dv" / "sva" / unit):
         if not d.is_dir():
-            continue
+            raise FileNotFoundError(f"{d.relative_to(REPO)} (bound checkers) is missing")
         lists = sorted(d.glob("*.f"))
         if lists:
             for fl in lists:
@@ -46,9 +47,12 @@ def checker_sources(unit):
     return out
 
 
-def sources(unit, wrapper):
+def sources(unit, wrapper, extra=()):
+    """Package, common cells, ``extra`` (repository-relative files the unit uses from other
+    units), the unit's file list, the checkers and the bench wrapper."""
     src = read_filelist(REPO / "rtl" / "pkg" / "pkg.f")
     src += read_filelist(REPO / "rtl" / "common" / "common.f")
+    src += [REPO / f for f in extra]
     flist = REPO / "rtl" / unit / f"{unit}.f"
     if not flist.is_file():
         raise FileNotFoundError(f"{flist.relative_to(REPO)} is missing: no RTL to test")
@@ -60,13 +64,14 @@ def sources(unit, wrapper):
 
 
 def build_dir(unit, cfg):
-    return REPO / "build" / "units" / unit / cfg
+    root = os.environ.get(f"AMP_{unit.upper()}_BUILD", f"build/units/{unit}")
+    return REPO / root / cfg
 
 
-def build(unit, cfg, toplevel, wrapper, params):
+def build(unit, cfg, toplevel, wrapper, params, extra=()):
     bdir = build_dir(unit, cfg)
     bdir.mkdir(parents=True, exist_ok=True)
-    srcs = sources(unit, wrapper)
+    srcs = sources(unit, wrapper, extra)
     stamp = hashlib.sha256()
     for f in srcs:
         stamp.update(str(f).encode())
@@ -94,14 +99,17 @@ def build(unit, cfg, toplevel, wrapper, params):
     return bdir
 
 
-def run(unit, cfg, toplevel, test_module, test_dir, params, extra_env, seed=1):
+def run(unit, cfg, toplevel, test_module, test_dir, params, extra_env, seed=1, pypath=()):
+    """Run one cocotb module; ``test_dir`` and ``pypath`` join the simulator's Python path."""
     bdir = build_dir(unit, cfg)
     tdir = bdir / "run" / test_module
     tdir.mkdir(parents=True, exist_ok=True)
     (tdir / "measurements.txt").unlink(missing_ok=True)
-    env = {"PYTHONPATH": os.pathsep.join([str(test_dir), str(COMMON_DIR)] +
-                                         sys.path)}
-    env.update({k: str(v) for k, v in extra_env.items()})
+    # The cocotb runner passes sys.path to the simulator as PYTHONPATH, over extra_env's.
+    for p in reversed([test_dir, COMMON_DIR, *pypath]):
+        if str(p) not in sys.path:
+            sys.path.insert(0, str(p))
+    env = {k: str(v) for k, v in extra_env.items()}
     env["AMP_CFG"] = cfg
     runner = get_runner("verilator")
     xml = runner.test(
@@ -114,8 +122,9 @@ def run(unit, cfg, toplevel, test_module, test_dir, params, extra_env, seed=1):
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         results_xml=str(tdir / "results.xml"),
         timescale=("1ns", "1ps"),
+        log_file=tdir / "sim.log",
     )
     ntests, nfail = get_results(Path(xml))
     assert ntests == 1, f"{test_module}: {ntests} tests ran, expected 1"
-    assert nfail == 0, f"{test_module}: failed"
+    assert nfail == 0, f"{test_module} ({cfg}): failed; log in {tdir / 'sim.log'}"
     return tdir

@@ -46,8 +46,8 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, Python 3.11.
   both configurations: no latch but the clock-gate cell's, no combinational loop, no multiply
   driven net.
 - `make test`: pytest over the reference-model self-tests (`dv/model/tests`), the unit benches
-  (`dv/tests/units/{rdma,wdma,mlane}`) and the top-level tests (`dv/tests/top`), on fixed seeds,
-  with the bound assertion checkers of `dv/sva` compiled in. Tests in the known-issues list
+  (`dv/tests/units/{rdma,wdma,mlane,ilane}`) and the top-level tests (`dv/tests/top`), on fixed
+  seeds, with the bound assertion checkers of `dv/sva` compiled in. Tests in the known-issues list
   (`doc/known_issues.rst`, `dv/known_failures.csv`) run and report as expected failures.
 
 ## Features in this release
@@ -79,7 +79,24 @@ Not built yet, targets not met and tests that fail: `doc/known_issues.rst`.
 
 ## Measured results
 
-Figures below are printed by the tests named; each comes from `make test`.
+Each figure is printed by the test named, run by `make test` (simulation cycles of the core
+clock; fixed seeds).
+
+| figure | server | bring-up | target | test |
+|---|---|---|---|---|
+| 4 KiB compress, lanes=1, huff=fixed, 100-cycle memory, doorbell to record | 931-933 cycles | 2195-2257 cycles | 1,200 (server) | `tb_compress_latency` |
+| one lane on 512 KiB, huff=fixed, level fast, doorbell to record | 7.912 B/cycle (200-cycle memory) | 2.242 B/cycle (100-cycle memory) | lane 8 / 4 | `tb_compress_rate` |
+| match lane alone, sustained | 8.000 B/cycle | 4.000 B/cycle | 8 / 4 | unit `tb_mlane_throughput` |
+| inflate, fixed-code level-6 mix, both lanes busy, 200-cycle memory | 1.91 B/cycle per lane | 1.92 (one lane) | 3 on dynamic level-6 streams (not measurable) | `tb_inflate_throughput` |
+| inflate lane alone: stored / fixed text / literals only / runs | 15.98 / 3.404 / 1.000 / 12.80 B/cycle | same | - | unit `tb_ilane_rate_stored`, `tb_ilane_rate_fixed` |
+| read DMA, one requester, 200-cycle latency | 32.00 B/cycle | - | 95 % of 32 | unit `tb_rdma_throughput` |
+| write DMA, one port, 200-cycle B latency | 32.00 B/cycle | - | - | unit `tb_wdma_throughput` |
+| NOP, doorbell to record, 100-cycle memory | 142 cycles | 148 cycles | - | `tb_nop_latency` |
+
+The 27 B/cycle compression target, the dynamic-Huffman 4 KiB target, the lanes=4 output size
+and the 500 MHz clock are not measured yet; `doc/known_issues.rst` lists them with the two
+tests that miss their figure (`tb_rd_throughput` on server, `tb_compress_rate` on bring-up).
+A full `.ci/run` took about 15 minutes on an 8-core machine.
 
 ## Repository layout
 
