@@ -90,7 +90,7 @@ Weaknesses
 - The bring-up configuration's bandwidth is bounded by its 8 reads and 4 writes outstanding: at
   100-cycle memory latency the 4 KiB compress takes about twice the server's time.
 - Decompress top-level tests use streams of up to 96 KiB (the inflate lane's unit bench up to
-  256 KiB), not the issue's 1 MiB, to keep simulation time within the CI budget.
+  256 KiB), not 1 MiB, to keep simulation time within the CI budget.
 - The inflate lane decodes a length and its distance in one step through 17 copies of the
   64-entry distance table (about 28 Kbit of flops per lane); neither area nor timing of that
   path has been measured.
