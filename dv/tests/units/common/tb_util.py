@@ -44,6 +44,20 @@ async def reset(clk, rst_n, cycles=8):
     await RisingEdge(clk)
 
 
+RESULTS_FILE = "measurements.txt"
+
+
+def record_figure(test, text):
+    """A measured figure of ``test`` (a uvm_test): logged, printed and appended to the results
+    file of the test's run folder, tagged with the configuration."""
+    cfg = os.environ.get("AMP_CFG", "?")
+    line = f"[{cfg}] {type(test).__name__}: {text}"
+    test.logger.info(line)
+    print(line, flush=True)
+    with open(RESULTS_FILE, "a", encoding="utf-8") as f:
+        f.write(line + "\n")
+
+
 def seed_for(name):
     """Fixed seed of a test: from its name, unless AMP_SEED overrides it (for reproduction)."""
     env = os.environ.get("AMP_SEED")

@@ -8,10 +8,7 @@ from cocotb.triggers import RisingEdge
 from pyuvm import uvm_test
 
 from ilane_env import IlaneEnv, Job, Timing
-from tb_util import seed_for
-
-RESULTS_FILE = "measurements.txt"
-
+from tb_util import record_figure, seed_for
 
 class IlaneBaseTest(uvm_test):
     """Subclasses give timing() and body(); the base starts, drains and checks."""
@@ -24,12 +21,7 @@ class IlaneBaseTest(uvm_test):
 
     def record(self, text):
         """A measured figure: printed and appended to the configuration's results file."""
-        cfg = os.environ.get("AMP_CFG", "?")
-        line = f"[{cfg}] {type(self).__name__}: {text}"
-        self.logger.info(line)
-        print(line, flush=True)
-        with open(RESULTS_FILE, "a", encoding="utf-8") as f:
-            f.write(line + "\n")
+        record_figure(self, text)
 
     def job(self, src, fmt, **kw):
         return self.env.submit(Job(src, fmt, **kw))

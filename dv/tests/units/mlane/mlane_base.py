@@ -8,10 +8,7 @@ from pyuvm import uvm_test
 
 from ampmodel.codes import Level
 from mlane_env import MlaneEnv, Segment, Timing
-from tb_util import seed_for
-
-RESULTS_FILE = "measurements.txt"
-
+from tb_util import record_figure, seed_for
 
 class MlaneBaseTest(uvm_test):
     """Subclasses give timing() and body(); the base starts, drains and checks."""
@@ -24,12 +21,7 @@ class MlaneBaseTest(uvm_test):
 
     def record(self, text):
         """A measured figure: printed and appended to the configuration's results file."""
-        cfg = os.environ.get("AMP_CFG", "?")
-        line = f"[{cfg}] {type(self).__name__}: {text}"
-        self.logger.info(line)
-        print(line, flush=True)
-        with open(RESULTS_FILE, "a", encoding="utf-8") as f:
-            f.write(line + "\n")
+        record_figure(self, text)
 
     def segment(self, data, level=Level.FAST, **kw):
         return self.env.submit(Segment(data, level, **kw))

@@ -7,11 +7,8 @@ import cocotb
 from cocotb.triggers import ClockCycles
 from pyuvm import uvm_test
 
-from tb_util import seed_for
+from tb_util import record_figure, seed_for
 from rdma_env import RdmaEnv
-
-RESULTS_FILE = "measurements.txt"
-
 
 class RdmaBaseTest(uvm_test):
     """Subclasses give timing() and body(); the base starts, drains and checks."""
@@ -29,12 +26,7 @@ class RdmaBaseTest(uvm_test):
 
     def record(self, text):
         """A measured figure: printed and appended to the configuration's results file."""
-        cfg = os.environ.get("AMP_CFG", "?")
-        line = f"[{cfg}] {type(self).__name__}: {text}"
-        self.logger.info(line)
-        print(line, flush=True)
-        with open(RESULTS_FILE, "a", encoding="utf-8") as f:
-            f.write(line + "\n")
+        record_figure(self, text)
 
     async def run_phase(self):
         self.raise_objection()
