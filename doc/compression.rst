@@ -22,9 +22,43 @@ Segments
 A job runs as one or more segments. Segment ``k`` has the job offsets
 ``[seg_start, seg_end)`` with ``seg_end = seg_start + seg_len`` and a prime of ``prime_len``
 bytes; the lane's first position is ``P0 = seg_start - prime_len``. The lane sees only
-``S[P0 .. seg_end-1]``: bytes at or past ``seg_end`` do not exist for it. In the current release
-every job runs as one segment: ``seg_start = 0``, ``seg_len = N``, ``prime_len = 0``, first and
-last (the ``lanes`` and ``prime`` descriptor fields are accepted and do not change the output).
+``S[P0 .. seg_end-1]``: bytes at or past ``seg_end`` do not exist for it.
+
+Segment split
+~~~~~~~~~~~~~
+
+The split is a pure function of the descriptor (``src_len``, ``lanes``, ``prime``) and of the
+configuration (``NUM_CLANES``, ``WIN``); lane availability, timing and other jobs never change
+it. Constants: ``SEG_MIN = 32768`` (shortest segment a job is split for) and
+``STAGGER_SHIFT = 5``.
+
+1. Requested count: ``r = NUM_CLANES`` for ``lanes = 0`` (auto), else the ``lanes`` field
+   (1, 2 or 4). A count above ``NUM_CLANES`` is clamped to ``NUM_CLANES``.
+2. Segment count ``n``: the largest of 4, 2, 1 with ``n <= r`` and either ``n = 1`` or
+   ``N >= n * SEG_MIN``. Jobs shorter than ``2 * SEG_MIN`` therefore always run whole, and a
+   gather job splits like any other.
+3. Prime ``p = min(prime, WIN)`` when ``n > 1``, else 0. (Bring-up: ``WIN = 4096`` clamps the
+   prime to 4 KiB.) Every segment but the first has ``prime_len = p``; segment 0 has none.
+   Because ``seg_start >= SEG_MIN >= WIN`` for ``k >= 1``, ``min(prime, seg_start) = p``.
+4. Lengths (every operation is on integers; ``>>`` is a right shift, ``log2(n)`` is 0, 1 or 2):
+
+   .. code-block:: text
+
+      D     = N >> STAGGER_SHIFT                  stagger step in bytes
+      T     = N + (n - 1) * p - D * (n * (n - 1) / 2)
+      W     = T >> log2(n)                         work of segment 0 (prime + own bytes)
+      seg_len[0] = W
+      seg_len[k] = W + k * D - p                   for 1 <= k < n - 1
+      seg_len[n-1] = N - (seg_len[0] + ... + seg_len[n-2])
+      seg_start[0] = 0;  seg_start[k] = seg_start[k-1] + seg_len[k-1]
+
+   Segment ``k``'s work (its prime plus its own bytes) is ``W + k * D``: later segments take a
+   little longer, so that each segment's held output can drain while the next one still runs
+   (the segment unit page gives the analysis). With ``n = 1``: ``seg_len[0] = N``. Every
+   ``seg_len`` is positive for ``N >= n * SEG_MIN``.
+5. Segment 0 is the first (it carries the zlib or gzip header), segment ``n - 1`` the last (the
+   final block and the trailer). Segments are issued in order ``k = 0 .. n - 1``; any free lane
+   takes the next pending segment.
 
 The hash table of a lane is logically empty at the start of each segment.
 
@@ -115,16 +149,138 @@ Blocks
 The token sequence of a segment is cut into blocks greedily: a block takes tokens in order and
 closes before a token that would make it hold more than ``TB`` tokens or cover more than
 65535 source bytes (a literal covers 1 byte, a match ``L`` bytes). A segment of zero bytes has no
-block. With ``huff = fixed`` every block is a fixed-Huffman block.
+block. The cut does not depend on ``huff``. Because a block covers at most 65535 source bytes,
+a stored block never needs splitting: one Deflate block of any type codes one block of tokens.
+
+Block type
+~~~~~~~~~~
+
+- ``huff = fixed``: every block is a fixed-Huffman block (``BTYPE = 01``).
+- ``huff = dynamic``: every block is a dynamic-Huffman block (``BTYPE = 10``) with the codes
+  that "Huffman codes of a block" constructs.
+- ``huff = auto``: the block takes the type of smallest exact bit cost (below): stored when
+  ``cost_stored < min(cost_fixed, cost_dynamic)``, else fixed when
+  ``cost_fixed <= cost_dynamic``, else dynamic.
+
+Symbol frequencies
+~~~~~~~~~~~~~~~~~~
+
+For a block, ``f_ll[0..285]`` counts the literal/length symbols of its tokens (a literal ``b``
+is symbol ``b``; a match of length ``L`` is the length symbol of RFC 1951 section 3.2.5) plus
+one end-of-block (``f_ll[256] = 1``), and ``f_d[0..29]`` counts the distance symbols of its
+matches. Symbols 286, 287 (literal/length) and 30, 31 (distance) never occur.
+
+Huffman codes of a block
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The code lengths of an alphabet with frequencies ``f[0 .. n-1]`` and length limit ``LMAX``
+(15 for literal/length and distance, 7 for the code-length alphabet) are defined by these
+steps. They use only the frequencies, so the hardware and the model give identical lengths.
+
+1. **Sort.** ``U`` is the list of symbols with ``f > 0`` in ascending order of the key
+   ``(f[s], s)`` (frequency, then symbol index). ``m = |U|``.
+2. **Fewer than two symbols.** ``m = 0``: symbols 0 and 1 get length 1, all others 0.
+   ``m = 1`` with symbol ``s``: ``s`` and ``t = (s == 0 ? 1 : 0)`` get length 1, all others
+   0. (Every code is complete; a block with no match has two one-bit distance codes 0 and 1,
+   a block whose matches use one distance symbol has that symbol and one other. zlib accepts
+   both; see RFC 1951 section 3.2.7 on distance codes.) Steps 3 to 6 are skipped.
+3. **Huffman tree (two queues).** Queue ``A`` holds the leaves in the order of ``U``; queue
+   ``B`` (internal nodes, first in first out) is empty. Repeat ``m - 1`` times: take the
+   smaller of the heads of ``A`` and ``B`` twice, where on equal weight the head of ``A`` (a
+   leaf) is taken; the two form a new internal node, appended to ``B``, whose weight is the
+   sum. The last node made is the root, at depth 0. ``bl_count[d]`` is the number of leaves
+   at depth ``d``; ``DMAX`` is the largest leaf depth.
+4. **Length limit.** When ``DMAX > LMAX``, ``bl_count`` is adjusted (the procedure of the JPEG
+   standard, ITU-T T.81, Annex K, Figure K.3), which keeps the code complete:
+
+   .. code-block:: text
+
+      for i = DMAX down to LMAX + 1:
+          while bl_count[i] > 0:
+              j = i - 2
+              while bl_count[j] == 0: j = j - 1
+              bl_count[i]   -= 2
+              bl_count[i-1] += 1
+              bl_count[j+1] += 2
+              bl_count[j]   -= 1
+
+   ``j`` is the deepest level above ``i - 1`` that holds a leaf (a priority select over the
+   levels, not a loop over symbols).
+5. **Length assignment.** The symbols of ``U`` in order (least frequent first) take the
+   lengths from the longest down: the first ``bl_count[LMAX']`` symbols get the longest
+   length ``LMAX'`` in use, the next ``bl_count[LMAX'-1]`` the next, and so on. Symbols not
+   in ``U`` get length 0. (Only ``bl_count`` of the tree is used, not the depth of each leaf.)
+6. **Canonical codes.** RFC 1951 section 3.2.2: codes of each length are consecutive in
+   increasing symbol order, shorter codes numerically before longer ones.
+
+**Literal/length and distance code.** ``len_ll`` from ``f_ll`` and ``len_d`` from ``f_d``, both
+with ``LMAX = 15``. ``HLIT = max(257, 1 + highest s with len_ll[s] > 0)``,
+``HDIST = max(1, 1 + highest s with len_d[s] > 0)``.
+
+**Code-length sequence.** ``C = len_ll[0 .. HLIT-1]`` followed by ``len_d[0 .. HDIST-1]``
+(``HLIT + HDIST`` entries; runs cross from the one part into the other, which RFC 1951 section
+3.2.7 allows). It is run-length coded into symbols 0 to 18 greedily:
+
+.. code-block:: text
+
+   i = 0
+   while i < len(C):
+       v = C[i]; r = number of entries equal to v from i on (i included)
+       if v == 0:
+           if r >= 11:   emit 18, extra r' - 11 in 7 bits, r' = min(r, 138); i += r'
+           elif r >= 3:  emit 17, extra r - 3 in 3 bits;                    i += r
+           else:         emit 0;                                            i += 1
+       else:
+           emit v; i += 1; r -= 1
+           while r >= 3:
+               r' = min(r, 6); emit 16, extra r' - 3 in 2 bits; i += r'; r -= r'
+
+**Code-length code.** ``f_cl[0..18]`` counts the symbols emitted; ``len_cl`` is built from it
+with ``LMAX = 7``. ``HCLEN`` is the smallest count ``>= 4`` such that every symbol with
+``len_cl > 0`` lies within the first ``HCLEN`` entries of the order
+``16 17 18 0 8 7 9 6 10 5 11 4 12 3 13 2 14 1 15``.
+
+Block bit costs
+~~~~~~~~~~~~~~~
+
+For a block of ``Bs`` source bytes starting at bit ``pos`` (``0 .. 7``, the bit position
+within the byte of the segment's stream where the block's header starts), with ``xl(s)`` the
+extra bits of length symbol ``s``, ``xd(s)`` of distance symbol ``s`` and ``xc`` 2, 3, 7 for
+code-length symbols 16, 17, 18 (0 for the others):
+
+.. code-block:: text
+
+   cost_dynamic = 3 + 5 + 5 + 4 + 3 * HCLEN
+                  + sum over s in 0..18    of f_cl[s] * (len_cl[s] + xc(s))
+                  + sum over s in 0..285   of f_ll[s] * (len_ll[s] + xl(s))
+                  + sum over s in 0..29    of f_d[s]  * (len_d[s]  + xd(s))
+   cost_fixed   = 3 + sum f_ll[s] * (fixed length of s + xl(s)) + sum f_d[s] * (5 + xd(s))
+   cost_stored  = 3 + ((8 - ((pos + 3) mod 8)) mod 8) + 32 + 8 * Bs
+
+``pos`` is 0 for the first block of a segment (every segment starts on a byte boundary: after
+the zlib or gzip header, or at the destination's first byte) and is
+``(pos + cost of the emitted type) mod 8`` of the previous block otherwise. The costs of every
+block are computed under ``huff = dynamic`` too (they give ``pos``); under ``huff = fixed`` no
+cost is needed.
 
 Bit stream of a segment
 -----------------------
 
 Bits are packed from the least significant bit of each byte (RFC 1951, section 3.1.1): Huffman
 codes from their most significant bit, extra bits and header fields from their least
-significant bit. For each block: ``BFINAL = 0`` (1 bit), ``BTYPE = 01`` (2 bits), the tokens in
-the fixed code of RFC 1951 section 3.2.6 (literal/length code, length extra bits, 5-bit
-distance code, distance extra bits), then end-of-block (symbol 256). After the last block:
+significant bit. Each block starts with ``BFINAL = 0`` (1 bit) and its ``BTYPE`` (2 bits):
+
+- **fixed** (``01``): the tokens in the fixed code of RFC 1951 section 3.2.6 (literal/length
+  code, length extra bits, 5-bit distance code, distance extra bits), then end-of-block
+  (symbol 256).
+- **dynamic** (``10``): ``HLIT - 257`` (5 bits), ``HDIST - 1`` (5 bits), ``HCLEN - 4``
+  (4 bits), ``len_cl`` of the first ``HCLEN`` symbols of the permuted order (3 bits each), the
+  run-length coded sequence (each symbol in the code-length code, then its extra bits), then
+  the tokens in ``len_ll`` / ``len_d`` codes with their extra bits, then end-of-block.
+- **stored** (``00``): zero bits to the next byte boundary, ``LEN = Bs`` and ``NLEN = ~Bs``
+  (16 bits each, least significant byte first), then the block's ``Bs`` source bytes.
+
+After the last block:
 
 - a segment that is not the job's last: ``BFINAL = 0``, ``BTYPE = 00``, zero bits to the next
   byte boundary, then the bytes ``00 00 FF FF`` (an empty stored block), so that segment
@@ -153,10 +309,14 @@ Completion of a compress job
 
 - ``bytes_consumed = N``; ``bytes_produced`` = bytes written to the destination.
 - ``checksum``: Adler-32 of ``S`` for zlib, CRC-32 of ``S`` for raw and gzip.
-- Output longer than ``dst_cap``: exactly ``dst_cap`` bytes are written, nothing beyond;
-  status ``OUTPUT_OVERFLOW`` with error ``OUTPUT_FULL`` and ``bytes_produced = dst_cap``.
 - An AXI error on a source read or destination write ends the job with ``AXI_RD_ERR`` or
   ``AXI_WR_ERR`` and error ``AXI_SLVERR`` or ``AXI_DECERR``; ``bytes_produced`` is then the
   count written before the job stopped, which the model does not predict.
-- ``huff = dynamic`` and ``huff = auto`` complete with ``UNSUPPORTED`` / ``UNSUP_HUFF`` in the
-  current release, without reading the source or writing the destination.
+- ``checksum`` and the trailer of a split job are those of the whole of ``S``: the per-segment
+  values are combined in segment order (CRC-32 by the GF(2) shift operator for the segment
+  length, Adler-32 by the combine identity modulo 65521).
+- Output longer than ``dst_cap`` (the whole job's stream, all segments together): the job stops
+  early once the overflow is certain (its lanes stop and its reads drain); nothing is written
+  at or past ``dst + dst_cap``; status ``OUTPUT_OVERFLOW`` with error ``OUTPUT_FULL`` and
+  ``bytes_produced = dst_cap``. A job of one segment writes exactly the first ``dst_cap``
+  bytes of its stream; for a split job the content below ``dst + dst_cap`` is not defined.

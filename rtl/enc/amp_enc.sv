@@ -25,6 +25,10 @@ module amp_enc
         amp_tok_if.dst  tok,
   // Checksums of the segment's bytes (trailer of the last segment)
         amp_cks_if.dst  cks,
+  // Table builder results (block type, code table, header) of this lane
+        amp_htb_if.enc  htb,
+  // Source re-read of stored blocks (read DMA requester port)
+        amp_rd_if.req   src_rd,
   // Write DMA writer port
         amp_wr_if.wr    wr,
   // Segment done to the segment scheduler
@@ -247,4 +251,17 @@ module amp_enc
     .done_tag_o    (done.tag),
     .done_result_o (done.result)
   );
+  // Interim: the dynamic and stored paths are not built; their ports are idle.
+  assign htb.res_ready         = 1'b0;
+  assign htb.tbl_ready         = 1'b0;
+  assign htb.hdr_ready         = 1'b0;
+  assign src_rd.cmd_valid      = 1'b0;
+  assign src_rd.cmd_addr       = '0;
+  assign src_rd.cmd_len        = '0;
+  assign src_rd.cmd_tag        = '0;
+  assign src_rd.cmd_gather     = 1'b0;
+  assign src_rd.cmd_gather_cnt = '0;
+  assign src_rd.cmd_skip       = '0;
+  assign src_rd.rsp_ready      = 1'b1;
+  assign src_rd.abort          = 1'b0;
 endmodule : amp_enc

@@ -28,6 +28,9 @@ module amp_ilane
          amp_rd_if.req         rd,
   // Output stream (write DMA writer port)
          amp_wr_if.wr          wr,
+  // Context record restore (read DMA requester port) and save (write DMA writer port)
+         amp_rd_if.req         ctx_rd,
+         amp_wr_if.wr          ctx_wr,
   // Events
   output logic           [7:0] evt_out_bytes_o  // output bytes accepted in this cycle
 );
@@ -239,6 +242,7 @@ module amp_ilane
   assign rd.cmd_tag        = tag_q;
   assign rd.cmd_gather     = gather_q;
   assign rd.cmd_gather_cnt = gather_cnt_q;
+  assign rd.cmd_skip       = '0;
   assign rd.abort          = (state_q == J_ABORT);
   assign wr.open_valid     = (state_q == J_RUN) & ~open_done_q;
   assign wr.open_addr      = dst_addr_q;
@@ -460,4 +464,23 @@ module amp_ilane
     .crc_o       (out_crc),
     .adler_o     (out_adler)
   );
+  // Interim: stateful jobs are not built; the context ports are idle.
+  assign ctx_rd.cmd_valid      = 1'b0;
+  assign ctx_rd.cmd_addr       = '0;
+  assign ctx_rd.cmd_len        = '0;
+  assign ctx_rd.cmd_tag        = '0;
+  assign ctx_rd.cmd_gather     = 1'b0;
+  assign ctx_rd.cmd_gather_cnt = '0;
+  assign ctx_rd.cmd_skip       = '0;
+  assign ctx_rd.rsp_ready      = 1'b1;
+  assign ctx_rd.abort          = 1'b0;
+  assign ctx_wr.open_valid     = 1'b0;
+  assign ctx_wr.open_addr      = '0;
+  assign ctx_wr.open_cap       = '0;
+  assign ctx_wr.open_tag       = '0;
+  assign ctx_wr.dat_valid      = 1'b0;
+  assign ctx_wr.dat_data       = '0;
+  assign ctx_wr.dat_nbytes     = '0;
+  assign ctx_wr.dat_last       = 1'b0;
+  assign ctx_wr.sts_ready      = 1'b1;
 endmodule : amp_ilane

@@ -241,6 +241,31 @@ package amp_pkg;
   } token_t;
 
   // ---------------------------------------------------------------------------------------------
+  // Huffman coding: block types, alphabets, table builder interface widths
+  // ---------------------------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    BT_STORED  = 2'b00,  // BTYPE values of RFC 1951, section 3.2.3
+    BT_FIXED   = 2'b01,
+    BT_DYNAMIC = 2'b10
+  } btype_e;
+
+  localparam int unsigned LITLEN_SYMS = 286;  // literal/length symbols that occur (0..285)
+  localparam int unsigned DIST_SYMS = 30;  // distance symbols that occur (0..29)
+  localparam int unsigned CL_SYMS = 19;  // code-length alphabet
+  localparam int unsigned HTB_SYMS = LITLEN_SYMS + DIST_SYMS;  // histogram and table index range
+  localparam int unsigned HTB_IDX_W = 9;
+  localparam int unsigned MAX_CODE_LEN = 15;  // literal/length and distance code length limit
+  localparam int unsigned MAX_CL_LEN = 7;  // code-length code length limit
+  localparam int unsigned HIST_W = 15;  // histogram counter: up to 16384 tokens + end-of-block
+  localparam int unsigned HIST_RD_N = 8;  // counters per histogram read
+  localparam int unsigned HTB_SRC_W = 17;  // block source bytes
+  localparam int unsigned HTB_HDR_W = 32;  // header bits per beat
+
+  // Segment split of a compress job (compression algorithm page, Segment split)
+  localparam int unsigned SEG_MIN = 32768;
+  localparam int unsigned SEG_STAGGER_SHIFT = 5;
+
+  // ---------------------------------------------------------------------------------------------
   // Segment command (segment scheduler -> feeder, match lane, token buffer, encoder of a lane)
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {

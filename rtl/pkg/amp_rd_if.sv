@@ -1,6 +1,7 @@
 // amp_rd_if: read requester port of the read DMA.
-// Command: valid/ready; addr, byte length, job tag, gather flag with entry count. Commands of one
-// port are served in order. Return: valid/ready byte stream realigned so the first byte of the
+// Command: valid/ready; addr, byte length, job tag, gather flag with entry count, and a skip: the
+// returned bytes start cmd_skip bytes into the source (plain: at cmd_addr + cmd_skip; gather: that
+// far into the concatenation of the list's entries). Commands of one port are served in order. Return: valid/ready byte stream realigned so the first byte of the
 // command is in byte 0; every beat but the last of a command is full (DATA_BYTES); the last beat
 // has rsp_last. A zero-length command returns one beat with rsp_nbytes 0 and rsp_last.
 // An AXI error ends the command with one beat of rsp_err, rsp_resp and rsp_last; its data is not
@@ -23,6 +24,7 @@ interface amp_rd_if
   logic [       TAG_W-1:0] cmd_tag;
   logic                    cmd_gather;  // cmd_addr points to a gather list
   logic [            15:0] cmd_gather_cnt;  // gather list entries
+  logic [       LEN_W-1:0] cmd_skip;  // source bytes skipped before the first returned byte
   // In-order return
   logic                    rsp_valid;
   logic                    rsp_ready;
@@ -43,6 +45,7 @@ interface amp_rd_if
       output cmd_tag,
       output cmd_gather,
       output cmd_gather_cnt,
+      output cmd_skip,
       input rsp_valid,
       output rsp_ready,
       input rsp_data,
@@ -62,6 +65,7 @@ interface amp_rd_if
       input cmd_tag,
       input cmd_gather,
       input cmd_gather_cnt,
+      input cmd_skip,
       output rsp_valid,
       input rsp_ready,
       output rsp_data,
@@ -81,6 +85,7 @@ interface amp_rd_if
       input cmd_tag,
       input cmd_gather,
       input cmd_gather_cnt,
+      input cmd_skip,
       input rsp_valid,
       input rsp_ready,
       input rsp_data,

@@ -7,5 +7,6 @@ rtl/pkg/amp_bs_if.sv
 rtl/pkg/amp_tok_if.sv
 rtl/pkg/amp_seg_if.sv
 rtl/pkg/amp_cks_if.sv
+rtl/pkg/amp_htb_if.sv
 rtl/pkg/amp_csr_if.sv
 rtl/pkg/amp_evt_if.sv

@@ -250,6 +250,7 @@ module amp_qm_fetch
   assign desc_rd.cmd_tag = '0;
   assign desc_rd.cmd_gather = 1'b0;
   assign desc_rd.cmd_gather_cnt = '0;
+  assign desc_rd.cmd_skip = '0;
   assign desc_rd.abort = 1'b0;
   assign cmd_fire = desc_rd.cmd_valid & desc_rd.cmd_ready;
 

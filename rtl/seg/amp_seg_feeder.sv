@@ -171,6 +171,7 @@ module amp_seg_feeder
   assign rd.cmd_tag = cmd_tag_q;
   assign rd.cmd_gather = cmd_gather_q;
   assign rd.cmd_gather_cnt = cmd_gather_cnt_q;
+  assign rd.cmd_skip = '0;
   assign rd.abort = 1'b0;
 
   // -------------------------------------------------------------------------------------------

@@ -22,7 +22,9 @@ module amp_tokbuf
   // Tokens from the match selector
   amp_tok_if.dst tok_in,
   // Tokens with block ends to the encoder
-  amp_tok_if.src tok_out
+  amp_tok_if.src tok_out,
+  // Block requests and histogram reads of the table builder
+  amp_htb_if.tb  htb
 );
   localparam int unsigned CNT_W = $clog2(N_TOK + 1);
   localparam int unsigned ROWS = DEPTH / N_TOK;
@@ -199,9 +201,15 @@ module amp_tokbuf
   // ---------------------------------------------------------------------------------------------
   // Output: the drain queue or the cut-through beat (never both valid)
   // ---------------------------------------------------------------------------------------------
-  assign tok_out.valid = dq_valid || ct_valid;
-  assign tok_out.tok   = dq_valid ? dq_tok : h_tok;
-  assign tok_out.count = dq_valid ? dq_count : h_count;
-  assign tok_out.eob   = dq_valid ? dq_eob : h_eob;
-  assign tok_out.last  = dq_valid ? dq_last : h_last;
+  assign tok_out.valid     = dq_valid || ct_valid;
+  assign tok_out.tok       = dq_valid ? dq_tok : h_tok;
+  assign tok_out.count     = dq_valid ? dq_count : h_count;
+  assign tok_out.eob       = dq_valid ? dq_eob : h_eob;
+  assign tok_out.last      = dq_valid ? dq_last : h_last;
+  // Interim: histograms are not built; the request port is idle.
+  assign htb.req_valid     = 1'b0;
+  assign htb.req_huff      = '0;
+  assign htb.req_first     = 1'b0;
+  assign htb.req_src_bytes = '0;
+  assign htb.hist_rd_data  = '0;
 endmodule : amp_tokbuf

@@ -2,9 +2,10 @@
 // clock), the AXI4-Lite subordinate (registers, register clock), the wired error interrupt and
 // the clock-gate test enable. Instantiates every unit with every lane of the configuration and
 // wires them through the interfaces of rtl/pkg.
-// Read DMA ports: 0 descriptor fetch, 1..NUM_CLANES compress feeders, then the inflate lanes.
-// Write DMA ports: 0 completion records, 1 MSI (both served ahead of data), then the encoders,
-// then the inflate lanes.
+// Read DMA ports: 0 descriptor fetch, 1..NUM_CLANES compress feeders, the inflate lanes, the
+// encoders' stored-block re-reads, the inflate lanes' context restores.
+// Write DMA ports: 0 completion records, 1 MSI (both served ahead of data), the encoders, the
+// inflate lanes, the inflate lanes' context saves.
 // Resets are asserted asynchronously and released through amp_cdc_rst_sync in each domain.
 module amp_top #(
   parameter int unsigned NUM_CLANES     = amp_pkg::SRV_NUM_CLANES,
@@ -100,14 +101,17 @@ module amp_top #(
   localparam int unsigned RD_QM = 0;
   localparam int unsigned RD_FEED0 = 1;
   localparam int unsigned RD_ILANE0 = RD_FEED0 + NUM_CLANES;
-  localparam int unsigned NUM_RD = RD_ILANE0 + NUM_ILANES;
+  localparam int unsigned RD_ENC0 = RD_ILANE0 + NUM_ILANES;
+  localparam int unsigned RD_CTX0 = RD_ENC0 + NUM_CLANES;
+  localparam int unsigned NUM_RD = RD_CTX0 + NUM_ILANES;
 
   // Write DMA port map
   localparam int unsigned WR_CMPL = 0;
   localparam int unsigned WR_MSI = 1;
   localparam int unsigned WR_ENC0 = 2;
   localparam int unsigned WR_ILANE0 = WR_ENC0 + NUM_CLANES;
-  localparam int unsigned NUM_WR = WR_ILANE0 + NUM_ILANES;
+  localparam int unsigned WR_CTX0 = WR_ILANE0 + NUM_ILANES;
+  localparam int unsigned NUM_WR = WR_CTX0 + NUM_ILANES;
   localparam logic [NUM_WR-1:0] WR_PRIORITY = NUM_WR'((1 << WR_CMPL) | (1 << WR_MSI));
 
   // Read-burst shares: the descriptor fetch gets a sixteenth (at least one burst); the lanes
@@ -119,11 +123,11 @@ module amp_top #(
     int unsigned qm_share;
     int unsigned lane_share;
     qm_share   = (RD_OUTSTANDING / 16 > 0) ? RD_OUTSTANDING / 16 : 1;
-    lane_share = (RD_OUTSTANDING - qm_share) / (NUM_CLANES + NUM_ILANES);
+    lane_share = (RD_OUTSTANDING - qm_share) / (NUM_RD - 1);
     for (int unsigned p = 0; p < NUM_RD; p++) begin
       shares[p] = lane_share;
     end
-    shares[RD_QM] = RD_OUTSTANDING - lane_share * (NUM_CLANES + NUM_ILANES);
+    shares[RD_QM] = RD_OUTSTANDING - lane_share * (NUM_RD - 1);
     return shares;
   endfunction
 
@@ -145,8 +149,8 @@ module amp_top #(
   if (NUM_QUEUES < 1 || NUM_QUEUES > MAX_QUEUES) begin : g_check_queues
     $error("amp_top: NUM_QUEUES must be 1 to 64");
   end
-  if (RD_OUTSTANDING < 2 * NUM_RD || RD_OUTSTANDING > 64) begin : g_check_rd_out
-    $error("amp_top: RD_OUTSTANDING must cover two bursts per read port and be at most 64");
+  if (RD_OUTSTANDING < NUM_RD || RD_OUTSTANDING > 64) begin : g_check_rd_out
+    $error("amp_top: RD_OUTSTANDING must cover one burst per read port and be at most 64");
   end
   if (WR_OUTSTANDING < 2 || WR_OUTSTANDING > 32) begin : g_check_wr_out
     $error("amp_top: WR_OUTSTANDING must be 2 to 32");
@@ -342,6 +346,7 @@ module amp_top #(
   amp_done_if enc_done[NUM_CLANES] (.clk_i(core_clk_i));
   amp_tok_if #(.N_TOK(CLANE_BYTES)) sel_tok[NUM_CLANES] (.clk_i(core_clk_i));
   amp_tok_if #(.N_TOK(CLANE_BYTES)) blk_tok[NUM_CLANES] (.clk_i(core_clk_i));
+  amp_htb_if htb_lane[NUM_CLANES] (.clk_i(core_clk_i));
 
   logic [NUM_CLANES-1:0][7:0] mlane_evt_drop;
   logic [NUM_CLANES-1:0][7:0] mlane_evt_lit;
@@ -391,7 +396,8 @@ module amp_top #(
       .rst_ni (core_rst_n),
       .seg    (tokbuf_seg[l]),
       .tok_in (sel_tok[l]),
-      .tok_out(blk_tok[l])
+      .tok_out(blk_tok[l]),
+      .htb    (htb_lane[l])
     );
 
     amp_enc #(
@@ -404,6 +410,8 @@ module amp_top #(
       .seg   (enc_seg[l]),
       .tok   (blk_tok[l]),
       .cks   (enc_cks[l]),
+      .htb   (htb_lane[l]),
+      .src_rd(rd[RD_ENC0+l]),
       .wr    (wr[WR_ENC0+l]),
       .done  (enc_done[l])
     );
@@ -422,6 +430,8 @@ module amp_top #(
       .done           (idone[l]),
       .rd             (rd[RD_ILANE0+l]),
       .wr             (wr[WR_ILANE0+l]),
+      .ctx_rd         (rd[RD_CTX0+l]),
+      .ctx_wr         (wr[WR_CTX0+l]),
       .evt_out_bytes_o(ilane_evt_out[l])
     );
   end

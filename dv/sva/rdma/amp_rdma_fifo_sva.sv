@@ -18,8 +18,11 @@ module amp_rdma_fifo_sva #(
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) push_valid_i |-> push_ready_o);
   a_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) pop_i |-> head_valid_o);
-  a_count_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_o <= COUNT_W'(DEPTH + 1));
+  // The range check exists only where the count's width can exceed the capacity.
+  if ((DEPTH + 1) < ((1 << COUNT_W) - 1)) begin : g_count_range
+    a_count_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) count_o <= COUNT_W'(DEPTH + 1));
+  end
   c_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) !push_ready_o);
 endmodule : amp_rdma_fifo_sva

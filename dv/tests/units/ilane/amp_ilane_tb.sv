@@ -79,6 +79,26 @@ module amp_ilane_tb
   amp_done_if done_if (.clk_i(clk_i));
   amp_rd_if #(.DATA_BYTES(DATA_BYTES)) rd_if (.clk_i(clk_i));
   amp_wr_if #(.DATA_BYTES(DATA_BYTES)) wr_if (.clk_i(clk_i));
+  amp_rd_if #(.DATA_BYTES(DATA_BYTES)) ctx_rd_if (.clk_i(clk_i));
+  amp_wr_if #(.DATA_BYTES(DATA_BYTES)) ctx_wr_if (.clk_i(clk_i));
+
+  // Interim: the context ports are not served by this bench yet.
+  assign ctx_rd_if.cmd_ready = 1'b0;
+  assign ctx_rd_if.rsp_valid = 1'b0;
+  assign ctx_rd_if.rsp_data = '0;
+  assign ctx_rd_if.rsp_nbytes = '0;
+  assign ctx_rd_if.rsp_last = 1'b0;
+  assign ctx_rd_if.rsp_err = 1'b0;
+  assign ctx_rd_if.rsp_resp = '0;
+  assign ctx_rd_if.idle = 1'b1;
+  assign ctx_wr_if.open_ready = 1'b0;
+  assign ctx_wr_if.dat_ready = 1'b0;
+  assign ctx_wr_if.dat_full = 1'b0;
+  assign ctx_wr_if.sts_valid = 1'b0;
+  assign ctx_wr_if.sts_bytes = '0;
+  assign ctx_wr_if.sts_overflow = 1'b0;
+  assign ctx_wr_if.sts_err = 1'b0;
+  assign ctx_wr_if.sts_resp = '0;
 
   assign job_if.valid = job_valid_i;
   assign job_if.tag = job_tag_i;
@@ -135,6 +155,8 @@ module amp_ilane_tb
     .done           (done_if),
     .rd             (rd_if),
     .wr             (wr_if),
+    .ctx_rd         (ctx_rd_if),
+    .ctx_wr         (ctx_wr_if),
     .evt_out_bytes_o(evt_out_bytes_o)
   );
 

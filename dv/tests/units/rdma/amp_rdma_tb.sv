@@ -82,6 +82,7 @@ module amp_rdma_tb
     assign rd_port[p].cmd_tag = cmd_tag_i[p*TAG_W+:TAG_W];
     assign rd_port[p].cmd_gather = cmd_gather_i[p];
     assign rd_port[p].cmd_gather_cnt = cmd_gather_cnt_i[p*16+:16];
+    assign rd_port[p].cmd_skip = '0;
     assign rsp_valid_o[p] = rd_port[p].rsp_valid;
     assign rd_port[p].rsp_ready = rsp_ready_i[p];
     assign rsp_data_o[p*DATA_W+:DATA_W] = rd_port[p].rsp_data;
