@@ -255,3 +255,202 @@ Error codes
    * - 0x40
      - ``ABORTED``
      - queue abort
+
+Context record
+--------------
+
+The context record carries a decompress stream from one job to the next (stateful jobs, see the
+decompression semantics page). Software allocates 33,280 bytes at ``ctx_addr`` (any byte
+alignment) for each stream and never interprets them; the inflate lane writes the record at
+the end of every job without ``flag_last`` that completes with ``OK`` and reads it at the
+start of every job without ``flag_first``. The record is a function of the stream and of the
+job boundaries only: the same stream cut at the same bytes gives the same record bytes.
+
+A job stops before the first field whose bits are not all in the stream so far (the fields are
+listed on the decompression semantics page); the record describes that point. *Stream bits*
+count from the first bit of the stream's first job; ``in_total`` is the stream's bytes before
+the next job, so the next job's first source bit is stream bit ``8 * in_total``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 20 58
+
+   * - bytes
+     - size
+     - field
+     - meaning
+   * - 0x000
+     - 4
+     - ``magic``
+     - ``0x58544341`` (the bytes ``A``, ``C``, ``T``, ``X``)
+   * - 0x004
+     - 1
+     - ``version``
+     - 1
+   * - 0x005
+     - 1
+     - ``fmt``
+     - the stream's format, as the descriptor's ``fmt``
+   * - 0x006
+     - 1
+     - ``phase``
+     - the field the stream continues with, below
+   * - 0x007
+     - 1
+     - ``flags``
+     - bit 0 ``BFINAL`` of the current block; bit 1 the current Huffman block is dynamic (its
+       codes are rebuilt from ``code_len``); bit 2 a length is decoded and its distance code is
+       next (``pend_len``); bits 7:3 zero
+   * - 0x008
+     - 8
+     - ``in_total``
+     - stream source bytes before the next job (the sum of the jobs' ``src_len``)
+   * - 0x010
+     - 8
+     - ``out_total``
+     - stream output bytes so far
+   * - 0x018
+     - 4
+     - ``crc32``
+     - CRC-32 of the stream's output so far (0 for none)
+   * - 0x01C
+     - 4
+     - ``adler32``
+     - Adler-32 of the stream's output so far (1 for none)
+   * - 0x020
+     - 8
+     - ``residue``
+     - the stream bits after the last complete field, bit 0 the first of them; bits at and
+       above ``residue_cnt`` zero
+   * - 0x028
+     - 1
+     - ``residue_cnt``
+     - number of residue bits, 0 .. 31
+   * - 0x029
+     - 1
+     - ``hdr_state``
+     - zlib / gzip header or trailer field that comes next (phases ``STREAM_HDR`` and
+       ``TRAILER``), below; else 0
+   * - 0x02A
+     - 2
+     - ``stored_rem``
+     - phase ``STORED_DATA``: payload bytes of the stored block still to come (1 .. 65535)
+   * - 0x02C
+     - 2
+     - ``pend_len``
+     - ``flags`` bit 2: the decoded match length, 3 .. 258
+   * - 0x02E
+     - 2
+     - ``hlit``
+     - dynamic block: number of literal/length code lengths, ``HLIT + 257``
+   * - 0x030
+     - 1
+     - ``hdist``
+     - dynamic block: number of distance code lengths, ``HDIST + 1``
+   * - 0x031
+     - 1
+     - ``hclen``
+     - dynamic block: number of code-length code lengths, ``HCLEN + 4``
+   * - 0x032
+     - 2
+     - ``n_read``
+     - phase ``DYN_CLCODE``: code-length code lengths read (0 .. ``hclen - 1``); phase
+       ``DYN_LENS``: code lengths read (0 .. ``hlit + hdist - 1``); else 0
+   * - 0x034
+     - 1
+     - ``prev_len``
+     - phase ``DYN_LENS`` with ``n_read > 0``: the last code length written; else 0
+   * - 0x035
+     - 1
+     - ``gz_flg``
+     - gzip: the header's ``FLG`` once read; else 0
+   * - 0x036
+     - 2
+     - ``hdr_cnt``
+     - ``hdr_state`` 4: bytes of ``MTIME``, ``XFL``, ``OS`` still to come (1 .. 6); 6: the
+       low byte of ``XLEN``; 7: bytes of the extra field still to come; else 0
+   * - 0x038
+     - 4
+     - ``hdr_crc``
+     - gzip header not finished: CRC-32 of the header bytes read so far; else 0
+   * - 0x03C
+     - 36
+     - reserved
+     - zero
+   * - 0x060
+     - 19
+     - ``cl_len``
+     - phases ``DYN_CLCODE`` and ``DYN_LENS``: byte ``i`` the length (0 .. 7) of code-length
+       symbol ``i`` (symbol order, not the order of the stream), 0 for those not read yet;
+       else zero
+   * - 0x073
+     - 13
+     - reserved
+     - zero
+   * - 0x080
+     - 316
+     - ``code_len``
+     - phases ``DYN_LENS`` and ``HUFF`` with a dynamic block: byte ``k`` the ``k``-th code length
+       of the header (``k < hlit``: literal/length symbol ``k``; else distance symbol
+       ``k - hlit``), 0 for those not read yet and for ``k >= hlit + hdist``; else zero
+   * - 0x1BC
+     - 68
+     - reserved
+     - zero
+   * - 0x200
+     - ``h``
+     - ``history``
+     - the last ``h = min(out_total, 32768)`` output bytes of the stream, oldest first; the
+       lane writes and reads only these ``h`` bytes
+
+``phase``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - value
+     - name
+     - the stream continues with
+   * - 0
+     - ``STREAM_HDR``
+     - the zlib or gzip header field ``hdr_state`` (a raw stream never saves this phase)
+   * - 1
+     - ``BLOCK_HDR``
+     - a block header
+   * - 2
+     - ``STORED_LEN``
+     - ``LEN`` and ``NLEN`` of a stored block (the bits to the byte boundary are consumed)
+   * - 3
+     - ``STORED_DATA``
+     - ``stored_rem`` payload bytes of a stored block
+   * - 4
+     - ``DYN_COUNTS``
+     - the ``HLIT``, ``HDIST``, ``HCLEN`` field of a dynamic block
+   * - 5
+     - ``DYN_CLCODE``
+     - the code-length code length number ``n_read`` (in the order of the stream)
+   * - 6
+     - ``DYN_LENS``
+     - the code-length symbol for code length number ``n_read``
+   * - 7
+     - ``HUFF``
+     - a literal/length symbol, or the distance symbol when ``flags`` bit 2 is set, of a
+       fixed (``flags`` bit 1 clear) or dynamic block
+   * - 8
+     - ``TRAILER``
+     - the zlib or gzip trailer field ``hdr_state`` (the bits to the byte boundary are
+       consumed)
+   * - 9
+     - ``END``
+     - nothing: the stream has ended
+
+``hdr_state``: 0 the zlib header's two bytes or the gzip ``ID1``; 1 ``ID2``; 2 ``CM``;
+3 ``FLG``; 4 ``MTIME``, ``XFL``, ``OS``; 5 the low byte of ``XLEN``; 6 its high byte; 7 the
+extra field; 8 the file name; 9 the comment; 10 ``HCRC``; 16 the zlib Adler-32; 17 the gzip
+CRC-32; 18 the gzip ``ISIZE``.
+
+Restore checks: ``magic``, ``version`` and ``fmt`` (against the job's ``fmt``) must match and
+``phase`` must be at most 9, else the job completes with ``UNSUPPORTED`` / ``UNSUP_STATEFUL``.
+The lane keeps 48 bits of ``in_total`` and ``out_total`` (it writes bits 63:48 as zero and
+ignores them on restore). Reserved bytes are written as zero and not checked.
