@@ -1,0 +1,243 @@
+Huffman table builder (``amp_htb``)
+===================================
+
+The table builder is one unit shared by all compression lanes. For every block that a lane's
+token buffer closes under ``huff = dynamic`` or ``huff = auto`` it reads the block's symbol
+histograms, builds the length-limited canonical codes of the literal/length and distance
+alphabets, run-length codes the code lengths, builds the code-length code, computes the exact
+stored, fixed and dynamic bit costs, picks the block type and delivers to the lane's encoder
+the type, the code table and the header bits of a dynamic block. Everything it produces is
+defined bit for bit on the compression algorithm page (sections "Block type", "Symbol
+frequencies", "Huffman codes of a block", "Block bit costs" and "Bit stream of a segment"); the
+reference model implements the same definitions independently.
+
+This page is the unit's specification: the external behaviour (sections *Parameters* to
+*Behaviour*) binds the RTL; the later sections describe the microarchitecture.
+
+Parameters
+----------
+
+===============  =======  ========  ===========================================================
+parameter        server   bring-up  legal values (checked at elaboration)
+===============  =======  ========  ===========================================================
+``NUM_CLANES``   4        2         1 .. 4; compression lanes, one ``lane`` port each
+===============  =======  ========  ===========================================================
+
+Ports
+-----
+
+All signals are synchronous to ``clk_i``.
+
+==================  ======  ======================  ==============================================
+signal              dir     width / type            function
+==================  ======  ======================  ==============================================
+``clk_i``           in      1                       core clock
+``rst_ni``          in      1                       synchronous reset, active low
+``lane[l]``         --      ``amp_htb_if.htb``      ``NUM_CLANES`` ports: lane ``l``'s requests and
+                                                    histogram reads (token buffer) and results
+                                                    (encoder)
+``evt_block_o``     out     1                       event: a pulse for every result (``res``
+                                                    beat) delivered, any lane and block type
+==================  ======  ======================  ==============================================
+
+Behaviour
+---------
+
+The port contract is the header comment of ``amp_htb_if`` (rtl/pkg); this section states the
+builder's side of it.
+
+Requests and arbitration
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+- A request is taken (``req_ready``) from one lane at a time, chosen round robin among the
+  lanes with ``req_valid`` high (``amp_rr_arb``): a lane that keeps requesting waits for at
+  most ``NUM_CLANES - 1`` requests of other lanes. ``req_ready`` is high only for the chosen
+  lane and only while the builder can take a request (see *Pipeline*); it may depend on
+  ``req_valid``.
+- ``req_huff`` is ``HUFF_DYNAMIC`` or ``HUFF_AUTO``; any other value is treated as
+  ``HUFF_DYNAMIC``. ``req_first`` marks a segment's first block, ``req_src_bytes`` the block's
+  source bytes ``Bs`` (1 .. 65535; only used for the stored cost).
+- Results leave in the order the requests were taken, over all lanes; so per lane in request
+  order.
+
+Histogram read
+~~~~~~~~~~~~~~
+
+- After taking a request the builder reads that lane's histogram once, in ascending order:
+  ``hist_rd_en`` with ``hist_rd_idx`` = 0, 8, .., 312 (40 reads), at most one read per cycle,
+  only on the lane whose request was taken. The data of a read is taken from ``hist_rd_data``
+  in the next cycle. Index ``s < 286`` is ``f_ll[s]``, ``286 + d`` is ``f_d[d]``; indices 316 to
+  319 are ignored.
+- ``hist_done`` is pulsed once per request, on that lane, in the cycle after the data of the
+  last read was taken; after it the builder does not read that histogram again.
+- The counters may take any ``HIST_W``-bit value: internal weights are 24 bits wide, enough
+  for the sum of 316 counters of 15 bits, so no histogram overflows the builder, including
+  those of full 16K-token blocks. ``f_ll[256]`` is 0 only for a histogram that no token buffer
+  sends; the builder then still gives a valid code (two one-bit codes).
+
+Codes, header and costs
+~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``len_ll``, ``len_d`` (limit 15), ``HLIT``, ``HDIST``, the run-length coded sequence,
+  ``f_cl``, ``len_cl`` (limit 7), ``HCLEN``, the canonical codes and the three costs exactly as
+  the compression algorithm page defines them, degenerate cases included: an alphabet with no
+  used symbol (``m = 0``: symbols 0 and 1 get one-bit codes) or one used symbol ``s``
+  (``s`` and ``s == 0 ? 1 : 0``), histograms whose Huffman tree is deeper than 15 (or 7), a
+  single distance symbol, no distance symbol, a single literal.
+- Bit position: per lane a register ``pos`` (0 .. 7) is the bit position of the next block's
+  header. A request with ``req_first`` uses ``pos = 0``; every request sets ``pos`` to
+  ``(pos + cost of the chosen type) mod 8``, under both modes.
+- Block type: ``HUFF_DYNAMIC``: ``BT_DYNAMIC``; ``HUFF_AUTO``: ``BT_STORED`` when
+  ``cost_stored < min(cost_fixed, cost_dynamic)``, else ``BT_FIXED`` when
+  ``cost_fixed <= cost_dynamic``, else ``BT_DYNAMIC``.
+
+Results
+~~~~~~~
+
+For each request, on the requesting lane's port, one channel at a time, each beat held until
+taken:
+
+1. One ``res`` beat, ``res_btype`` the block type.
+2. Only for ``BT_DYNAMIC``: 316 ``tbl`` beats, ``tbl_sym`` = 0 .. 315 in order (literal/length
+   symbols 0 .. 285, then distance symbols 0 .. 29 at 286 .. 315), ``tbl_len`` the code length
+   (0 for an unused symbol) and ``tbl_code`` the canonical code, most significant code bit in
+   bit ``tbl_len - 1``, zero above it (and zero for an unused symbol).
+3. Only for ``BT_DYNAMIC``: the header after ``BTYPE`` on ``hdr``: ``HLIT - 257`` (5 bits),
+   ``HDIST - 1`` (5), ``HCLEN - 4`` (4), ``len_cl`` of the first ``HCLEN`` symbols of the
+   permuted order (3 bits each), then each run-length symbol's code (from its most significant
+   bit, as on the stream) and its extra bits (least significant bit first). Bit ``k`` of
+   ``hdr_bits`` is the ``k``-th bit on the stream of that beat; ``hdr_nbits`` (1 .. 32) bits are
+   valid, the bits above them are zero. Every beat but the last carries 32 bits; ``hdr_last``
+   marks the last beat.
+
+The ``tbl`` channel is valid only after the ``res`` beat has been taken, and ``hdr`` only after
+the last ``tbl`` beat. While a lane does not take its result, the results of the requests taken
+after it wait (one result port is served at a time): an encoder must take a result whenever it
+has a free table buffer, and the token buffer requests a block's table only when the encoder
+can hold it (the encoder's double-buffered tables and the token buffer's two halves guarantee
+that).
+
+Timing
+------
+
+Figures measured in simulation are in *Measured latency and rate*. The structure:
+
+- Request to first histogram read: 1 cycle. Histogram: one counter enters the sorter per cycle
+  (only non-zero counters), a read whose 8 counters are all zero costs one cycle.
+- The builder holds two requests at once: the front end (histogram, sort, tree, length limit)
+  works on one while the back end (code lengths, run-length coding, code-length code, costs,
+  results) works on the previous one. A request is taken while the front end is idle and one
+  of its two result buffers is free.
+
+Microarchitecture
+-----------------
+
+Modules
+~~~~~~~
+
+=====================  ========================================================================
+module                 function
+=====================  ========================================================================
+``amp_htb``            lane arbiter, request capture, histogram-read and result multiplexers,
+                       per-lane ``pos``, front-to-back buffer hand-off
+``amp_htb_front``      histogram read, frequency RAM, compaction of non-zero counters into the
+                       sorter, tree of the literal/length then the distance alphabet, length
+                       counts
+``amp_htb_pq``         insertion sorter and Huffman tree in one array of cells (below)
+``amp_htb_rank``       rank of every used symbol from the sorter's leaf order, into the rank RAM
+``amp_htb_blc``        leaves per depth from the tree, length limit, canonical first codes
+``amp_htb_back``       symbol scan (length of every symbol, canonical codes, costs, ``tbl``
+                       beats), code-length code, block type, ``res`` beat
+``amp_htb_rle``        run-length coder of the code-length sequence into the header RAM
+``amp_htb_hdr``        header bit packer into 32-bit ``hdr`` beats
+=====================  ========================================================================
+
+Sort and tree: one array of cells
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``amp_htb_pq`` is a linear array of ``N`` cells (316 for the literal/length and distance
+alphabets, 19 for the code-length alphabet), kept sorted in ascending order of the key
+``{alphabet, weight}``; a cell holds a valid bit, the key, an internal-node flag and a symbol.
+
+- **Insert (sort).** One leaf per cycle: every cell compares its key with the new one in
+  parallel; cells with a larger key (or empty) move up by one, the first of them takes the new
+  leaf. Leaves enter in ascending symbol order and a new element goes after every element with
+  an equal key, so the order is the key ``(f[s], s)`` of the specification without comparing
+  symbols. Both alphabets are sorted in the same pass: the alphabet bit puts every distance
+  leaf after every literal/length leaf.
+- **Tree (two queues in one array).** The two-queue construction of the specification takes
+  the two smallest of the heads of the leaf queue and the internal-node queue, a leaf first on
+  equal weight. The array is both queues: the newest internal node waits in a register ``P``;
+  every earlier internal node has been inserted into the array, after every element of equal
+  weight. Per cycle one merge: of the cells 0 and 1 and ``P``, the two smallest (``P`` only
+  when strictly smaller) form the new node; if ``P`` was not taken it is inserted into the
+  array in the same cycle (every cell compares with ``P``, which is a register). Internal nodes
+  are made in non-decreasing weight order, so inserting a node after its equals keeps them
+  first in first out, and a leaf of equal weight stays ahead of it: the array gives exactly the
+  specification's tree. A merge costs one cycle; the sum and the compare with ``P`` are the
+  only arithmetic (a 24-bit add after a 25-bit compare).
+- The merge writes, per internal node in creation order, the number of internal children
+  (0 .. 2) to a small RAM; each leaf taken leaves the array in sort order, which gives its
+  rank.
+
+Leaves per depth (``amp_htb_blc``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Internal nodes of a two-queue tree are consumed first in first out, so their parents are in
+non-decreasing creation order and their depths are non-increasing: the nodes of one depth are
+a contiguous range of creation indices. One pass from the root down over the internal-children
+counts gives every depth's node count and ``bl_count[d+1] += 2 - c`` per node, one node per
+cycle (no per-node depth, no tree walk). Then the length limit of the specification, one step
+per cycle (the level ``j`` is a priority select over the non-empty levels below ``i - 1``), then
+a loop over the 15 (7) lengths computing ``cnt_gt[L]`` (leaves longer than ``L``) and the
+canonical first code of each length.
+
+Length of a symbol
+~~~~~~~~~~~~~~~~~~
+
+With the leaves in sort order taking the lengths from the longest down, the symbol of rank
+``r`` has length ``1 + #{L in 1 .. LMAX-1 : r < cnt_gt[L]}``: 14 parallel 9-bit compares in the
+scan, so lengths are never written per symbol in sort order. Ranks come from ``amp_htb_rank``:
+the tree can take two leaves in one cycle, so the leaves go to two banks (even and odd leaf
+index) and are moved one per cycle into the rank RAM, indexed by symbol; this runs during the
+tree build and ends within two cycles of its last leaf.
+
+Back end
+~~~~~~~~
+
+- ``huff = dynamic``: the ``res`` beat first; then one scan over the 316 symbols that sends the
+  ``tbl`` beats (length from the rank, code from the first code of its length, incremented per
+  symbol), feeds ``len_ll[0 .. HLIT-1]`` and ``len_d[0 .. HDIST-1]`` to the run-length coder and
+  accumulates ``f * (len + extra)`` and the fixed cost; then the code-length code (a 19-cell
+  ``amp_htb_pq`` and ``amp_htb_blc``), the costs and ``pos``; then the header.
+- ``huff = auto``: the scan without ``tbl`` beats first, the code-length code and the costs,
+  the type; then ``res``; for a dynamic block a second scan for the ``tbl`` beats and the
+  header.
+- The run-length coder emits greedily as the specification's loop does, from the runs of the
+  sequence: a run of a non-zero value sends the value first and a ``16`` at every 6 repeats, a
+  run of zeros an ``18`` at every 138; at the end of a run the rest gives one ``16``, ``17`` or
+  ``18`` or up to two literal lengths. Items (symbol and extra value) go two to a word into the
+  header RAM and are counted into ``f_cl``.
+- Costs are exact: 32-bit accumulators of ``f * (len + x)`` products (15 x 5 bits, one stage,
+  accumulated in the next).
+
+RAMs
+~~~~
+
+All through ``amp_ram_1r1w``:
+
+==================  ==========  =========================================================
+RAM                 words x bits  content
+==================  ==========  =========================================================
+frequency           80 x 120    two buffers x 40 histogram reads (8 counters)
+rank                632 x 9     two buffers x 316 symbols: rank within its alphabet
+leaf banks          2 x 158 x 18  even / odd leaf index: symbol and rank
+tree                316 x 2     internal children of each internal node
+header              160 x 24    two run-length items (symbol, extra value) per word
+code-length tree    19 x 2      internal children (code-length alphabet)
+==================  ==========  =========================================================
+
+Measured latency and rate
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Not measured yet.

@@ -1,0 +1,398 @@
+// amp_htb_back: back end of the table builder for one request at a time, from the front end's
+// results (copied at start_i). huff = dynamic: the res beat, then one symbol scan that sends the
+// tbl beats and feeds the run-length coder and the cost sums, then the code-length code
+// (amp_htb_cl), the costs and pos, then the header (amp_htb_hdr). huff = auto: the scan without
+// tbl beats, the code-length code and the costs, the block type, the res beat, and for a dynamic
+// block a second scan for the tbl beats, then the header. Costs: 3 cycles (sums, compares,
+// choice). Per lane pos register (0 at a segment's first block, then advanced by the chosen
+// type's cost). The result channels are the requesting lane's (lane_o); done_o pulses after
+// the last beat of the request was taken.
+module amp_htb_back
+  import amp_pkg::*;
+#(
+  parameter  int unsigned NUM_CLANES = SRV_NUM_CLANES,
+  localparam int unsigned LANE_W     = (NUM_CLANES > 1) ? $clog2(NUM_CLANES) : 1,
+  localparam int unsigned CNT_W      = $clog2(HTB_SYMS + 1),
+  localparam int unsigned NRD        = (HTB_SYMS + HIST_RD_N - 1) / HIST_RD_N,
+  localparam int unsigned FQ_AW      = $clog2(2 * NRD),
+  localparam int unsigned RK_AW      = $clog2(2 * HTB_SYMS)
+) (
+  input  logic                                             clk_i,
+  input  logic                                             rst_ni,
+  // Start of a request: its lane, mode and the front end's results
+  input  logic                                             start_i,
+  input  logic                                             buf_i,
+  input  logic [             LANE_W-1:0]                   lane_i,
+  input  logic [                    1:0]                   huff_i,
+  input  logic                                             first_i,
+  input  logic [          HTB_SRC_W-1:0]                   src_bytes_i,
+  input  logic [              CNT_W-1:0]                   m_ll_i,
+  input  logic [              CNT_W-1:0]                   m_d_i,
+  input  logic [          HTB_IDX_W-1:0]                   max_ll_i,
+  input  logic [                    4:0]                   max_d_i,
+  input  logic [       MAX_CODE_LEN-1:1][       CNT_W-1:0] gt_ll_i,
+  input  logic [         MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] nc_ll_i,
+  input  logic [       MAX_CODE_LEN-1:1][       CNT_W-1:0] gt_d_i,
+  input  logic [         MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] nc_d_i,
+  output logic                                             busy_o,
+  output logic                                             done_o,
+  // Frequency and rank RAM read ports
+  output logic                                             fq_re_o,
+  output logic [              FQ_AW-1:0]                   fq_raddr_o,
+  input  logic [          HIST_RD_N-1:0][      HIST_W-1:0] fq_rdata_i,
+  output logic                                             rk_re_o,
+  output logic [              RK_AW-1:0]                   rk_raddr_o,
+  input  logic [              CNT_W-1:0]                   rk_rdata_i,
+  // Results, for lane lane_o
+  output logic [             LANE_W-1:0]                   lane_o,
+  output logic                                             res_valid_o,
+  input  logic                                             res_ready_i,
+  output logic [                    1:0]                   res_btype_o,
+  output logic                                             tbl_valid_o,
+  input  logic                                             tbl_ready_i,
+  output logic [          HTB_IDX_W-1:0]                   tbl_sym_o,
+  output logic [       MAX_CODE_LEN-1:0]                   tbl_code_o,
+  output logic [                    3:0]                   tbl_len_o,
+  output logic                                             hdr_valid_o,
+  input  logic                                             hdr_ready_i,
+  output logic [          HTB_HDR_W-1:0]                   hdr_bits_o,
+  output logic [$clog2(HTB_HDR_W+1)-1:0]                   hdr_nbits_o,
+  output logic                                             hdr_last_o
+);
+  localparam int unsigned COST_W = 32;
+
+  typedef enum logic [3:0] {
+    BK_IDLE,
+    BK_RES,
+    BK_SCAN_START,
+    BK_SCAN,
+    BK_CL,
+    BK_COST0,  // costs
+    BK_COST1,  // compares
+    BK_COST2,  // choice and pos
+    BK_HDR_START,
+    BK_HDR,
+    BK_DONE
+  } bk_state_e;
+
+  bk_state_e                                      state_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Request context
+  // ---------------------------------------------------------------------------------------------
+  logic                                           buf_q;
+  logic      [      LANE_W-1:0]                   lane_q;
+  logic                                           auto_q;
+  logic                                           first_q;
+  logic      [   HTB_SRC_W-1:0]                   src_bytes_q;
+  logic      [       CNT_W-1:0]                   m_ll_q;
+  logic      [       CNT_W-1:0]                   m_d_q;
+  logic      [MAX_CODE_LEN-1:1][       CNT_W-1:0] gt_ll_q;
+  logic      [  MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] nc_ll_q;
+  logic      [MAX_CODE_LEN-1:1][       CNT_W-1:0] gt_d_q;
+  logic      [  MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] nc_d_q;
+  logic      [   HTB_IDX_W-1:0]                   hlit_q;
+  logic      [             5:0]                   hdist_q;
+  logic      [   HTB_IDX_W-1:0]                   hi_ll;  // highest symbol with a length
+  logic      [             4:0]                   hi_d;
+
+  // With fewer than two used symbols the partner symbol 0 or 1 also has a length.
+  assign hi_ll = ((m_ll_i >= CNT_W'(2)) || ((m_ll_i == CNT_W'(1)) && (max_ll_i != '0))) ?
+      max_ll_i : HTB_IDX_W'(1);
+  assign hi_d = ((m_d_i >= CNT_W'(2)) || ((m_d_i == CNT_W'(1)) && (max_d_i != '0))) ?
+      max_d_i : 5'd1;
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      buf_q       <= buf_i;
+      lane_q      <= lane_i;
+      auto_q      <= (huff_i == HUFF_AUTO);
+      first_q     <= first_i;
+      src_bytes_q <= src_bytes_i;
+      m_ll_q      <= m_ll_i;
+      m_d_q       <= m_d_i;
+      gt_ll_q     <= gt_ll_i;
+      nc_ll_q     <= nc_ll_i;
+      gt_d_q      <= gt_d_i;
+      nc_d_q      <= nc_d_i;
+      hlit_q      <= (hi_ll < HTB_IDX_W'(256)) ? HTB_IDX_W'(257) : (hi_ll + HTB_IDX_W'(1));
+      hdist_q     <= 6'(hi_d) + 6'd1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Scan, run-length coder, code-length code, header
+  // ---------------------------------------------------------------------------------------------
+  logic                               res_sent_q;
+  logic                               stats_done_q;  // costs and header content are known
+  logic                               scan_start;
+  logic                               scan_done;
+  logic                               scan_done_q;
+  logic                               stat_en_q;
+  logic                               rle_valid;
+  logic                               rle_ready;
+  logic [        3:0]                 rle_len;
+  logic                               rle_last;
+  logic                               rle_done;
+  logic                               rle_done_q;
+  logic [  CNT_W-1:0]                 n_items;
+  logic [CL_SYMS-1:0][     CNT_W-1:0] f_cl;
+  logic                               hr_we;
+  logic [        7:0]                 hr_addr;
+  logic [       23:0]                 hr_wdata;
+  logic [       31:0]                 data_bits;
+  logic [       31:0]                 fixed_bits;
+  logic                               cl_start;
+  logic                               cl_done;
+  logic [CL_SYMS-1:0][           2:0] len_cl;
+  logic [CL_SYMS-1:0][MAX_CL_LEN-1:0] code_cl;
+  logic [        4:0]                 hclen;
+  logic [       15:0]                 cl_bits;
+  logic                               hdr_start;
+  logic                               hdr_done;
+  logic                               tbl_valid;
+
+  assign scan_start = (state_q == BK_SCAN_START);
+  assign cl_start = (state_q == BK_SCAN) && scan_done_q && (rle_done_q || !stat_en_q) &&
+      !stats_done_q;
+  assign hdr_start = (state_q == BK_HDR_START);
+
+  always_ff @(posedge clk_i) begin
+    if (scan_start) begin
+      stat_en_q <= !stats_done_q;
+    end
+  end
+
+  amp_htb_scan u_scan (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .start_i     (scan_start),
+    .tbl_en_i    (res_sent_q),
+    .stat_en_i   (!stats_done_q),
+    .buf_i       (buf_q),
+    .m_ll_i      (m_ll_q),
+    .m_d_i       (m_d_q),
+    .gt_ll_i     (gt_ll_q),
+    .nc_ll_i     (nc_ll_q),
+    .gt_d_i      (gt_d_q),
+    .nc_d_i      (nc_d_q),
+    .hlit_i      (hlit_q),
+    .hdist_i     (hdist_q),
+    .done_o      (scan_done),
+    .fq_re_o     (fq_re_o),
+    .fq_raddr_o  (fq_raddr_o),
+    .fq_rdata_i  (fq_rdata_i),
+    .rk_re_o     (rk_re_o),
+    .rk_raddr_o  (rk_raddr_o),
+    .rk_rdata_i  (rk_rdata_i),
+    .tbl_valid_o (tbl_valid),
+    .tbl_ready_i (tbl_ready_i),
+    .tbl_sym_o   (tbl_sym_o),
+    .tbl_code_o  (tbl_code_o),
+    .tbl_len_o   (tbl_len_o),
+    .rle_valid_o (rle_valid),
+    .rle_ready_i (rle_ready),
+    .rle_len_o   (rle_len),
+    .rle_last_o  (rle_last),
+    .data_bits_o (data_bits),
+    .fixed_bits_o(fixed_bits)
+  );
+
+  assign tbl_valid_o = tbl_valid;
+
+  amp_htb_rle u_rle (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .start_i   (scan_start && !stats_done_q),
+    .in_valid_i(rle_valid),
+    .in_ready_o(rle_ready),
+    .in_len_i  (rle_len),
+    .in_last_i (rle_last),
+    .hr_we_o   (hr_we),
+    .hr_addr_o (hr_addr),
+    .hr_wdata_o(hr_wdata),
+    .done_o    (rle_done),
+    .n_items_o (n_items),
+    .f_cl_o    (f_cl)
+  );
+
+  amp_htb_cl u_cl (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .start_i  (cl_start),
+    .f_cl_i   (f_cl),
+    .done_o   (cl_done),
+    .len_cl_o (len_cl),
+    .code_cl_o(code_cl),
+    .hclen_o  (hclen),
+    .cl_bits_o(cl_bits)
+  );
+
+  amp_htb_hdr u_hdr (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .hr_we_i    (hr_we),
+    .hr_addr_i  (hr_addr),
+    .hr_wdata_i (hr_wdata),
+    .start_i    (hdr_start),
+    .hlit_i     (hlit_q),
+    .hdist_i    (hdist_q),
+    .hclen_i    (hclen),
+    .len_cl_i   (len_cl),
+    .code_cl_i  (code_cl),
+    .n_items_i  (n_items),
+    .done_o     (hdr_done),
+    .hdr_valid_o(hdr_valid_o),
+    .hdr_ready_i(hdr_ready_i),
+    .hdr_bits_o (hdr_bits_o),
+    .hdr_nbits_o(hdr_nbits_o),
+    .hdr_last_o (hdr_last_o)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      scan_done_q <= 1'b0;
+      rle_done_q  <= 1'b0;
+    end else if (scan_start) begin
+      scan_done_q <= 1'b0;
+      rle_done_q  <= 1'b0;
+    end else begin
+      if (scan_done) begin
+        scan_done_q <= 1'b1;
+      end
+      if (rle_done) begin
+        rle_done_q <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Costs, block type, bit position
+  // ---------------------------------------------------------------------------------------------
+  logic [NUM_CLANES-1:0][2:0] pos_q;
+  logic [           2:0]      pos_used;
+  logic [    COST_W-1:0]      cost_dyn_q;
+  logic [    COST_W-1:0]      cost_fix_q;
+  logic [    COST_W-1:0]      cost_sto_q;
+  logic                       sto_best_q;
+  logic                       fix_le_q;
+  logic [           1:0]      btype_q;
+  logic [           1:0]      btype_d;
+  logic [           2:0]      cost_chosen;  // low bits of the chosen cost: the pos advance
+
+  assign pos_used = first_q ? 3'd0 : pos_q[lane_q];
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == BK_COST0) begin
+      cost_dyn_q <= COST_W'(17) + COST_W'(3 * hclen) + COST_W'(cl_bits) + data_bits;
+      cost_fix_q <= COST_W'(3) + fixed_bits;
+      // 3 header bits, zero bits to the byte boundary, LEN and NLEN, the bytes
+      cost_sto_q <= COST_W'(35) + COST_W'(3'd5 - pos_used) + (COST_W'(src_bytes_q) << 3);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == BK_COST1) begin
+      sto_best_q <= (cost_sto_q < cost_fix_q) && (cost_sto_q < cost_dyn_q);
+      fix_le_q   <= (cost_fix_q <= cost_dyn_q);
+    end
+  end
+
+  always_comb begin
+    if (!auto_q) begin
+      btype_d = BT_DYNAMIC;
+    end else if (sto_best_q) begin
+      btype_d = BT_STORED;
+    end else if (fix_le_q) begin
+      btype_d = BT_FIXED;
+    end else begin
+      btype_d = BT_DYNAMIC;
+    end
+  end
+
+  always_comb begin
+    unique case (btype_d)
+      BT_STORED: cost_chosen = cost_sto_q[2:0];
+      BT_FIXED:  cost_chosen = cost_fix_q[2:0];
+      default:   cost_chosen = cost_dyn_q[2:0];
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pos_q <= '0;
+    end else if (state_q == BK_COST2) begin
+      pos_q[lane_q] <= pos_used + cost_chosen;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      btype_q <= BT_DYNAMIC;
+    end else if (state_q == BK_COST2) begin
+      btype_q <= btype_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_q      <= BK_IDLE;
+      res_sent_q   <= 1'b0;
+      stats_done_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        BK_IDLE: begin
+          if (start_i) begin
+            state_q      <= (huff_i == HUFF_AUTO) ? BK_SCAN_START : BK_RES;
+            res_sent_q   <= 1'b0;
+            stats_done_q <= 1'b0;
+          end
+        end
+        BK_RES: begin
+          if (res_ready_i) begin
+            res_sent_q <= 1'b1;
+            if (!stats_done_q || (btype_q == BT_DYNAMIC)) begin
+              state_q <= BK_SCAN_START;
+            end else begin
+              state_q <= BK_DONE;
+            end
+          end
+        end
+        BK_SCAN_START: state_q <= BK_SCAN;
+        BK_SCAN: begin
+          if (scan_done_q && (rle_done_q || !stat_en_q)) begin
+            state_q <= stats_done_q ? BK_HDR_START : BK_CL;
+          end
+        end
+        BK_CL: begin
+          if (cl_done) begin
+            state_q <= BK_COST0;
+          end
+        end
+        BK_COST0:      state_q <= BK_COST1;
+        BK_COST1:      state_q <= BK_COST2;
+        BK_COST2: begin
+          stats_done_q <= 1'b1;
+          state_q      <= res_sent_q ? BK_HDR_START : BK_RES;
+        end
+        BK_HDR_START:  state_q <= BK_HDR;
+        BK_HDR: begin
+          if (hdr_done) begin
+            state_q <= BK_DONE;
+          end
+        end
+        BK_DONE:       state_q <= BK_IDLE;
+        default:       state_q <= BK_IDLE;
+      endcase
+    end
+  end
+
+  assign lane_o = lane_q;
+  assign res_valid_o = (state_q == BK_RES);
+  assign res_btype_o = btype_q;
+  assign busy_o = (state_q != BK_IDLE);
+  assign done_o = (state_q == BK_DONE);
+endmodule : amp_htb_back

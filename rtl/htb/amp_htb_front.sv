@@ -1,0 +1,475 @@
+// amp_htb_front: front end of the table builder for one request at a time. Reads the lane's
+// histogram (40 reads of 8 counters, data one cycle after each read, registered before use),
+// writes it to the frequency RAM (buffer buf_i), feeds the non-zero counters one per cycle into
+// the sorter (amp_htb_pq), builds the literal/length then the distance tree, ranks the leaves
+// (amp_htb_rank) and gets the length counts of both alphabets (amp_htb_blc, the literal/length
+// alphabet's while the distance tree is built). hist_done_o pulses in the cycle after the last
+// read's data was taken. done_o pulses when every output is valid and the rank RAM written; the
+// outputs hold until the next done_o. Reads are issued only while the data queue has room.
+module amp_htb_front
+  import amp_pkg::*;
+#(
+  localparam int unsigned CNT_W  = $clog2(HTB_SYMS + 1),
+  localparam int unsigned NODE_W = $clog2(HTB_SYMS),
+  localparam int unsigned WGT_W  = HIST_W + HTB_IDX_W,
+  localparam int unsigned NRD    = (HTB_SYMS + HIST_RD_N - 1) / HIST_RD_N,
+  localparam int unsigned RD_W   = $clog2(NRD + 1),
+  localparam int unsigned FQ_AW  = $clog2(2 * NRD),
+  localparam int unsigned FQ_W   = HIST_RD_N * HIST_W,
+  localparam int unsigned RK_AW  = $clog2(2 * HTB_SYMS)
+) (
+  input  logic                                      clk_i,
+  input  logic                                      rst_ni,
+  // Start of a request
+  input  logic                                      start_i,
+  input  logic                                      buf_i,
+  output logic                                      busy_o,
+  output logic                                      done_o,
+  // Histogram read (the requesting lane's, multiplexed outside)
+  output logic                                      hist_rd_en_o,
+  output logic [   HTB_IDX_W-1:0]                   hist_rd_idx_o,
+  input  logic [   HIST_RD_N-1:0][      HIST_W-1:0] hist_rd_data_i,
+  output logic                                      hist_done_o,
+  // Frequency RAM write port
+  output logic                                      fq_we_o,
+  output logic [       FQ_AW-1:0]                   fq_addr_o,
+  output logic [        FQ_W-1:0]                   fq_wdata_o,
+  // Rank RAM write port
+  output logic                                      rk_we_o,
+  output logic [       RK_AW-1:0]                   rk_addr_o,
+  output logic [       CNT_W-1:0]                   rk_wdata_o,
+  // Results of the request
+  output logic [       CNT_W-1:0]                   m_ll_o,          // used literal/length symbols
+  output logic [       CNT_W-1:0]                   m_d_o,           // used distance symbols
+  output logic [   HTB_IDX_W-1:0]                   max_ll_o,        // highest used ll symbol
+  output logic [             4:0]                   max_d_o,         // highest used distance symbol
+  output logic [MAX_CODE_LEN-1:1][       CNT_W-1:0] gt_ll_o,
+  output logic [  MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] nc_ll_o,
+  output logic [MAX_CODE_LEN-1:1][       CNT_W-1:0] gt_d_o,
+  output logic [  MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] nc_d_o
+);
+  localparam int unsigned QDEPTH = 4;  // histogram data queue
+  localparam int unsigned QLVL_W = $clog2(QDEPTH + 1);
+  localparam int unsigned QW = FQ_W + RD_W;
+
+  typedef enum logic [2:0] {
+    FE_IDLE,
+    FE_HIST,   // reads and inserts
+    FE_BUILD,  // trees and length counts
+    FE_DRAIN,  // rank RAM writes
+    FE_DONE
+  } fe_state_e;
+
+  fe_state_e state_q;
+  logic buf_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Histogram reads and data queue
+  // ---------------------------------------------------------------------------------------------
+  logic [RD_W-1:0] rd_word_q;  // reads issued
+  logic rd_q;  // a read was issued last cycle: its data is on hist_rd_data_i
+  logic [RD_W-1:0] rd_word_d_q;  // word of that read
+  logic hd_v_q;  // registered histogram data
+  logic [FQ_W-1:0] hd_q;
+  logic [RD_W-1:0] hd_word_q;
+  logic last_taken_q;  // the last read's data was taken last cycle
+  logic rd_issue;
+  logic [QLVL_W-1:0] q_level;
+  logic q_push_ready;
+  logic q_valid;
+  logic q_pop;
+  logic [QW-1:0] q_data;
+
+  assign rd_issue = (state_q == FE_HIST) && (rd_word_q < RD_W'(NRD)) &&
+      ((32'(q_level) + 32'(rd_q) + 32'(hd_v_q)) < QDEPTH);
+  assign hist_rd_en_o = rd_issue;
+  assign hist_rd_idx_o = HTB_IDX_W'(rd_word_q) << $clog2(HIST_RD_N);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rd_q         <= 1'b0;
+      hd_v_q       <= 1'b0;
+      last_taken_q <= 1'b0;
+    end else begin
+      rd_q         <= rd_issue;
+      hd_v_q       <= rd_q;
+      last_taken_q <= rd_q && (rd_word_d_q == RD_W'(NRD - 1));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      rd_word_q <= '0;
+    end else if (rd_issue) begin
+      rd_word_q <= rd_word_q + RD_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_issue) begin
+      rd_word_d_q <= rd_word_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_q) begin
+      hd_q      <= hist_rd_data_i;
+      hd_word_q <= rd_word_d_q;
+    end
+  end
+
+  assign hist_done_o = last_taken_q;
+
+  assign fq_we_o = hd_v_q;
+  assign fq_addr_o = FQ_AW'(hd_word_q) + (buf_q ? FQ_AW'(NRD) : '0);
+  assign fq_wdata_o = hd_q;
+
+  amp_fifo_sync #(
+    .WIDTH(QW),
+    .DEPTH(QDEPTH)
+  ) u_q (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(hd_v_q),
+    .push_ready_o(q_push_ready),
+    .push_data_i ({hd_word_q, hd_q}),
+    .pop_valid_o (q_valid),
+    .pop_ready_i (q_pop),
+    .pop_data_o  (q_data),
+    .level_o     (q_level)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Compaction: one non-zero counter per cycle into the insert register
+  // ---------------------------------------------------------------------------------------------
+  logic                                     cur_v_q;
+  logic [        HIST_RD_N-1:0]             cur_mask_q;
+  logic [        HIST_RD_N-1:0][HIST_W-1:0] cur_data_q;
+  logic [             RD_W-1:0]             cur_word_q;
+  logic [        HIST_RD_N-1:0]             cur_pick;  // lowest set bit of the mask
+  logic [        HIST_RD_N-1:0]             cur_rest;
+  logic                                     cur_free;  // cur is empty after this cycle
+  logic [        HIST_RD_N-1:0]             new_mask;
+  logic [        HIST_RD_N-1:0][HIST_W-1:0] new_data;
+  logic [             RD_W-1:0]             new_word;
+  logic [$clog2(HIST_RD_N)-1:0]             pick_idx;
+
+  assign new_data = q_data[FQ_W-1:0];
+  assign new_word = q_data[QW-1-:RD_W];
+
+  always_comb begin
+    for (int unsigned j = 0; j < HIST_RD_N; j++) begin
+      new_mask[j] = (new_data[j] != '0) && ((32'(new_word) * HIST_RD_N + j) < HTB_SYMS);
+    end
+  end
+
+  assign cur_pick = cur_mask_q & (~cur_mask_q + 1'b1);
+  assign cur_rest = cur_mask_q & ~cur_pick;
+  assign cur_free = !cur_v_q || (cur_rest == '0);
+  assign q_pop = q_valid && cur_free;
+
+  always_comb begin
+    pick_idx = '0;
+    for (int unsigned j = 0; j < HIST_RD_N; j++) begin
+      if (cur_pick[j]) begin
+        pick_idx = ($clog2(HIST_RD_N))'(j);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cur_v_q <= 1'b0;
+    end else if (q_pop) begin
+      cur_v_q <= 1'b1;
+    end else if (cur_free) begin
+      cur_v_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (q_pop) begin
+      cur_mask_q <= new_mask;
+      cur_data_q <= new_data;
+      cur_word_q <= new_word;
+    end else if (cur_v_q) begin
+      cur_mask_q <= cur_rest;
+    end
+  end
+
+  // Insert register (the sorter compares it in every cell)
+  logic                 ins_v_q;
+  logic                 ins_alph_q;
+  logic [    WGT_W-1:0] ins_wgt_q;
+  logic [HTB_IDX_W-1:0] ins_sym_q;
+  logic                 ins_take;
+  logic [HTB_IDX_W-1:0] pick_sym;
+
+  assign ins_take = cur_v_q && (cur_mask_q != '0);
+  assign pick_sym = (HTB_IDX_W'(cur_word_q) << $clog2(HIST_RD_N)) | HTB_IDX_W'(pick_idx);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ins_v_q <= 1'b0;
+    end else begin
+      ins_v_q <= ins_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ins_take) begin
+      ins_alph_q <= (pick_sym >= HTB_IDX_W'(LITLEN_SYMS));
+      ins_wgt_q  <= WGT_W'(cur_data_q[pick_idx]);
+      ins_sym_q  <= pick_sym;
+    end
+  end
+
+  // Used-symbol counts and highest used symbols (symbols arrive in ascending order)
+  logic [    CNT_W-1:0] m_ll_q;
+  logic [    CNT_W-1:0] m_d_q;
+  logic [HTB_IDX_W-1:0] max_ll_q;
+  logic [          4:0] max_d_q;
+  logic [          4:0] d_sym;
+
+  assign d_sym = 5'(ins_sym_q - HTB_IDX_W'(LITLEN_SYMS));
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      m_ll_q   <= '0;
+      m_d_q    <= '0;
+      max_ll_q <= '0;
+      max_d_q  <= '0;
+    end else if (ins_v_q) begin
+      if (ins_alph_q) begin
+        m_d_q   <= m_d_q + CNT_W'(1);
+        max_d_q <= d_sym;
+      end else begin
+        m_ll_q   <= m_ll_q + CNT_W'(1);
+        max_ll_q <= ins_sym_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Sorter and tree
+  // ---------------------------------------------------------------------------------------------
+  logic                             hist_idle;
+  logic                             pq_build;
+  logic                             pq_busy;
+  logic [       1:0]                leaf_vld;
+  logic [       1:0][HTB_IDX_W-1:0] leaf_sym;
+  logic [       1:0][    CNT_W-1:0] leaf_rank;
+  logic                             node_we;
+  logic [NODE_W-1:0]                node_addr;
+  logic [       1:0]                node_int;
+  logic                             alph_done;
+  logic                             alph_done_id;
+
+  assign hist_idle = (rd_word_q == RD_W'(NRD)) && !rd_q && !hd_v_q && !q_valid && !cur_v_q &&
+      !ins_v_q;
+  assign pq_build = (state_q == FE_HIST) && hist_idle;
+
+  amp_htb_pq #(
+    .N    (HTB_SYMS),
+    .WGT_W(WGT_W),
+    .SYM_W(HTB_IDX_W)
+  ) u_pq (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .clear_i       (start_i),
+    .ins_valid_i   (ins_v_q),
+    .ins_alph_i    (ins_alph_q),
+    .ins_wgt_i     (ins_wgt_q),
+    .ins_sym_i     (ins_sym_q),
+    .build_i       (pq_build),
+    .m0_i          (m_ll_q),
+    .m1_i          (m_d_q),
+    .busy_o        (pq_busy),
+    .leaf_vld_o    (leaf_vld),
+    .leaf_sym_o    (leaf_sym),
+    .leaf_rank_o   (leaf_rank),
+    .node_we_o     (node_we),
+    .node_addr_o   (node_addr),
+    .node_int_o    (node_int),
+    .alph_done_o   (alph_done),
+    .alph_done_id_o(alph_done_id)
+  );
+
+  logic rank_busy;
+
+  amp_htb_rank u_rank (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .start_i    (start_i),
+    .buf_i      (buf_i),
+    .leaf_vld_i (leaf_vld),
+    .leaf_sym_i (leaf_sym),
+    .leaf_rank_i(leaf_rank),
+    .rk_we_o    (rk_we_o),
+    .rk_addr_o  (rk_addr_o),
+    .rk_wdata_o (rk_wdata_o),
+    .busy_o     (rank_busy)
+  );
+
+  logic              tr_re;
+  logic [NODE_W-1:0] tr_raddr;
+  logic [       1:0] tr_rdata;
+
+  amp_ram_1r1w #(
+    .DEPTH(HTB_SYMS),
+    .WIDTH(2)
+  ) u_tree (
+    .clk_i     (clk_i),
+    .we_i      (node_we),
+    .waddr_i   (node_addr),
+    .wdata_i   (node_int),
+    .re_i      (tr_re),
+    .raddr_i   (tr_raddr),
+    .rdata_o   (tr_rdata),
+    .dbg_req_i (1'b0),
+    .dbg_addr_i('0)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Length counts: literal/length alphabet first, the distance alphabet after both its tree and
+  // the literal/length counts are done
+  // ---------------------------------------------------------------------------------------------
+  logic                                      blc_start;
+  logic                                      blc_alph_q;  // alphabet the length counter works on
+  logic                                      blc_busy_q;
+  logic                                      d_tree_q;  // distance tree finished
+  logic                                      ll_done_q;
+  logic                                      d_done_q;
+  logic [      NODE_W-1:0]                   blc_base;
+  logic [       CNT_W-1:0]                   blc_m;
+  logic                                      blc_done;
+  logic [MAX_CODE_LEN-1:1][       CNT_W-1:0] blc_gt;
+  logic [  MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] blc_nc;
+
+  // The distance alphabet's first internal node follows the literal/length alphabet's.
+  assign blc_base = blc_alph_q ? ((m_ll_q >= CNT_W'(2)) ? NODE_W'(m_ll_q - CNT_W'(1)) : '0) : '0;
+  assign blc_m = blc_alph_q ? m_d_q : m_ll_q;
+  assign blc_start = !blc_busy_q && (state_q == FE_BUILD) &&
+      ((!blc_alph_q && alph_done && !alph_done_id) ||
+       (blc_alph_q && !d_done_q && d_tree_q && ll_done_q));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      blc_busy_q <= 1'b0;
+      blc_alph_q <= 1'b0;
+      d_tree_q   <= 1'b0;
+      ll_done_q  <= 1'b0;
+      d_done_q   <= 1'b0;
+    end else if (start_i) begin
+      blc_busy_q <= 1'b0;
+      blc_alph_q <= 1'b0;
+      d_tree_q   <= 1'b0;
+      ll_done_q  <= 1'b0;
+      d_done_q   <= 1'b0;
+    end else begin
+      if (alph_done && alph_done_id) begin
+        d_tree_q <= 1'b1;
+      end
+      if (blc_start) begin
+        blc_busy_q <= 1'b1;
+      end else if (blc_done) begin
+        blc_busy_q <= 1'b0;
+        if (blc_alph_q) begin
+          d_done_q <= 1'b1;
+        end else begin
+          ll_done_q  <= 1'b1;
+          blc_alph_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  amp_htb_blc #(
+    .NODE_W(NODE_W),
+    .CNT_W (CNT_W),
+    .LMAX  (MAX_CODE_LEN),
+    .NLEV  (40)
+  ) u_blc (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .start_i  (blc_start),
+    .base_i   (blc_base),
+    .m_i      (blc_m),
+    .rd_en_o  (tr_re),
+    .rd_addr_o(tr_raddr),
+    .rd_data_i(tr_rdata),
+    .done_o   (blc_done),
+    .gt_o     (blc_gt),
+    .nc_o     (blc_nc)
+  );
+
+  logic [MAX_CODE_LEN-1:1][       CNT_W-1:0] gt_ll_q;
+  logic [  MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] nc_ll_q;
+
+  always_ff @(posedge clk_i) begin
+    if (blc_done && !blc_alph_q) begin
+      gt_ll_q <= blc_gt;
+      nc_ll_q <= blc_nc;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_q <= FE_IDLE;
+    end else begin
+      unique case (state_q)
+        FE_IDLE: begin
+          if (start_i) begin
+            state_q <= FE_HIST;
+          end
+        end
+        FE_HIST: begin
+          if (pq_build) begin
+            state_q <= FE_BUILD;
+          end
+        end
+        FE_BUILD: begin
+          if (d_done_q && !pq_busy) begin
+            state_q <= FE_DRAIN;
+          end
+        end
+        FE_DRAIN: begin
+          if (!rank_busy) begin
+            state_q <= FE_DONE;
+          end
+        end
+        FE_DONE: state_q <= FE_IDLE;
+        default: state_q <= FE_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      buf_q <= buf_i;
+    end
+  end
+
+  // Outputs are loaded when the request is done and hold until the next one is.
+  always_ff @(posedge clk_i) begin
+    if (state_q == FE_DONE) begin
+      m_ll_o   <= m_ll_q;
+      m_d_o    <= m_d_q;
+      max_ll_o <= max_ll_q;
+      max_d_o  <= max_d_q;
+      gt_ll_o  <= gt_ll_q;
+      nc_ll_o  <= nc_ll_q;
+      gt_d_o   <= blc_gt;
+      nc_d_o   <= blc_nc;
+    end
+  end
+
+  assign done_o = (state_q == FE_DONE);
+  assign busy_o = (state_q != FE_IDLE);
+
+  logic unused_q_push_ready;
+  assign unused_q_push_ready = q_push_ready;
+endmodule : amp_htb_front
