@@ -1,79 +1,31 @@
-"""Deflate bit writer and fixed-Huffman coding (RFC 1951, sections 3.1.1, 3.2.5 and 3.2.6).
+"""Deflate bit writer; fixed, dynamic and stored blocks and the segment end (compression
+algorithm page, "Bit stream of a segment"; RFC 1951, sections 3.1.1, 3.2.4 to 3.2.7).
 
 Bits are packed from the least significant bit of each byte; Huffman codes are sent from their
 most significant bit, extra bits and header fields from their least significant bit.
 """
 
-from typing import List, Sequence, Tuple
+from typing import List, Optional, Sequence
 
-from .blocks import cut_blocks
+from .blocks import BT_DYNAMIC, BT_FIXED, BlockPlan, SegmentBlock, cut_blocks, plan_segment
+from .codes import STORED_MAX, Huff
 from .compress import Token
 from .config import Config
+from .symbols import (  # noqa: F401  (re-exported for the inflate self-tests)
+    DIST_BASE,
+    DIST_CODE,
+    DIST_EXTRA,
+    END_OF_BLOCK,
+    FIXED_DIST,
+    FIXED_LITLEN,
+    LENGTH_BASE,
+    LENGTH_CODE,
+    LENGTH_EXTRA,
+    fixed_litlen_code,
+    reverse_bits,
+)
 
-# Length codes 257..285: (base length, extra bits) (RFC 1951, section 3.2.5).
-LENGTH_BASE = (3, 4, 5, 6, 7, 8, 9, 10, 11, 13, 15, 17, 19, 23, 27, 31, 35, 43, 51, 59, 67, 83,
-               99, 115, 131, 163, 195, 227, 258)
-LENGTH_EXTRA = (0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 2, 2, 2, 2, 3, 3, 3, 3, 4, 4, 4, 4, 5, 5, 5,
-                5, 0)
-# Distance codes 0..29: (base distance, extra bits).
-DIST_BASE = (1, 2, 3, 4, 5, 7, 9, 13, 17, 25, 33, 49, 65, 97, 129, 193, 257, 385, 513, 769, 1025,
-             1537, 2049, 3073, 4097, 6145, 8193, 12289, 16385, 24577)
-DIST_EXTRA = (0, 0, 0, 0, 1, 1, 2, 2, 3, 3, 4, 4, 5, 5, 6, 6, 7, 7, 8, 8, 9, 9, 10, 10, 11, 11,
-              12, 12, 13, 13)
-
-END_OF_BLOCK = 256
-
-
-def _length_code(length: int) -> Tuple[int, int, int]:
-    """(symbol, extra value, extra bits) of a match length 3..258."""
-    if not 3 <= length <= 258:
-        raise ValueError(f"length {length}")
-    if length == 258:
-        return 285, 0, 0
-    for i in range(len(LENGTH_BASE) - 2, -1, -1):
-        if LENGTH_BASE[i] <= length:
-            return 257 + i, length - LENGTH_BASE[i], LENGTH_EXTRA[i]
-    raise AssertionError
-
-
-def _dist_code(dist: int) -> Tuple[int, int, int]:
-    """(symbol, extra value, extra bits) of a distance 1..32768."""
-    if not 1 <= dist <= 32768:
-        raise ValueError(f"distance {dist}")
-    for i in range(len(DIST_BASE) - 1, -1, -1):
-        if DIST_BASE[i] <= dist:
-            return i, dist - DIST_BASE[i], DIST_EXTRA[i]
-    raise AssertionError
-
-
-LENGTH_CODE = [None] * 3 + [_length_code(n) for n in range(3, 259)]
-DIST_CODE = [None] + [_dist_code(d) for d in range(1, 32769)]
-
-
-def fixed_litlen_code(sym: int) -> Tuple[int, int]:
-    """(code, bit count) of a literal/length symbol in the fixed code (section 3.2.6)."""
-    if sym < 144:
-        return 0x30 + sym, 8
-    if sym < 256:
-        return 0x190 + sym - 144, 9
-    if sym < 280:
-        return sym - 256, 7
-    if sym < 288:
-        return 0xC0 + sym - 280, 8
-    raise ValueError(sym)
-
-
-def _reverse(code: int, nbits: int) -> int:
-    r = 0
-    for _ in range(nbits):
-        r = (r << 1) | (code & 1)
-        code >>= 1
-    return r
-
-
-# Fixed codes bit-reversed so they can be written least significant bit first.
-FIXED_LITLEN = [(_reverse(*fixed_litlen_code(s)), fixed_litlen_code(s)[1]) for s in range(288)]
-FIXED_DIST = [(_reverse(s, 5), 5) for s in range(32)]
+_reverse = reverse_bits
 
 
 class BitWriter:
@@ -153,15 +105,76 @@ def write_segment_end(bw: BitWriter, last: bool) -> None:
         bw.raw_bytes(b"\x00\x00\xff\xff")
 
 
-def encode_segment(tokens: Sequence[Token], cfg: Config, last: bool = True) -> bytes:
-    """Bit stream of one segment with huff = fixed: its blocks, then the segment end."""
+def write_stored_block(bw: BitWriter, data: bytes) -> None:
+    """Stored block (``BTYPE = 00``, BFINAL = 0): alignment, LEN, NLEN and the bytes."""
+    n = len(data)
+    if n > STORED_MAX:
+        raise ValueError("stored block over 65535 bytes")
+    bw.bits(0, 1)
+    bw.bits(0, 2)
+    bw.align()
+    bw.bits(n, 16)
+    bw.bits(n ^ 0xFFFF, 16)
+    bw.raw_bytes(data)
+
+
+def write_dynamic_block(bw: BitWriter, tokens: Sequence[Token], plan: BlockPlan) -> None:
+    """Dynamic block (``BTYPE = 10``, BFINAL = 0): the header the plan describes, the tokens in
+    its codes with their extra bits, end-of-block."""
+    bw.bits(0, 1)
+    bw.bits(2, 2)
+    bw.bits(plan.hdr_bits, plan.hdr_nbits)
+    ll = [(reverse_bits(c, n), n) for c, n in zip(plan.code_ll, plan.len_ll)]
+    dd = [(reverse_bits(c, n), n) for c, n in zip(plan.code_d, plan.len_d)]
+    put = bw.bits
+    for t in tokens:
+        if t[0] == "L":
+            c, n = ll[t[1]]
+            if not n:
+                raise AssertionError("literal without a code")
+            put(c, n)
+        else:
+            sym, ev, eb = LENGTH_CODE[t[1]]
+            c, n = ll[sym]
+            dsym, dv, db = DIST_CODE[t[2]]
+            c2, n2 = dd[dsym]
+            if not n or not n2:
+                raise AssertionError("match without a code")
+            put(c | (ev << n), n + eb)
+            put(c2 | (dv << n2), n2 + db)
+    put(*ll[END_OF_BLOCK])
+
+
+def encode_segment(tokens: Sequence[Token], cfg: Config, last: bool = True,
+                   huff: int = Huff.FIXED, data: Optional[bytes] = None,
+                   blocks: Optional[List[SegmentBlock]] = None) -> bytes:
+    """Bit stream of one segment: its blocks in the types ``huff`` gives, then the segment end.
+
+    ``data`` is the segment's own source bytes (needed for stored blocks under huff = auto);
+    ``blocks`` the segment's planned blocks (``blocks.plan_segment``), made here when absent.
+    """
     bw = BitWriter()
-    for blk in cut_blocks(tokens, cfg.tokbuf_depth):
-        write_fixed_block(bw, blk)
+    if blocks is None:
+        blocks = plan_segment(tokens, cfg.tokbuf_depth, huff)
+    for b in blocks:
+        start = bw.bit_count
+        if b.btype == BT_FIXED:
+            write_fixed_block(bw, b.tokens)
+        elif b.btype == BT_DYNAMIC:
+            write_dynamic_block(bw, b.tokens, b.plan)
+        else:
+            if data is None:
+                raise ValueError("a stored block needs the segment's source bytes")
+            nbytes = b.plan.src_bytes
+            chunk = bytes(data[b.src_offset:b.src_offset + nbytes])
+            if len(chunk) != nbytes:
+                raise ValueError("segment source shorter than its tokens")
+            write_stored_block(bw, chunk)
+        if b.plan is not None:
+            if b.plan.pos != start % 8 or bw.bit_count - start != b.plan.cost:
+                raise AssertionError("block cost or position differs from the written bits")
     write_segment_end(bw, last)
     return bw.getvalue()
-
-
 def block_sizes(tokens: Sequence[Token], cfg: Config) -> List[int]:
     """Token count of every block of a segment (for token-buffer checks)."""
     return [len(b) for b in cut_blocks(tokens, cfg.tokbuf_depth)]

@@ -47,6 +47,73 @@ def adler32(data: bytes, adler: int = 1) -> int:
     return (b << 16) | a
 
 
+# CRC-32 combine by the GF(2) shift operator: the CRC register after ``len2`` more zero bytes
+# is a linear function of the register; its matrix for 2^k bytes is the k-th power of squares.
+_CRC_POLY = 0xEDB88320
+
+
+def _gf2_times(mat, vec: int) -> int:
+    out = 0
+    i = 0
+    while vec:
+        if vec & 1:
+            out ^= mat[i]
+        vec >>= 1
+        i += 1
+    return out
+
+
+def _gf2_square(mat):
+    return [_gf2_times(mat, mat[n]) for n in range(32)]
+
+
+def _crc_shift_powers():
+    """Operator matrices for 2^k zero bytes, k = 0 .. 31 (the table of operator powers)."""
+    one_bit = [_CRC_POLY] + [1 << n for n in range(31)]  # one zero bit
+    m = _gf2_square(_gf2_square(_gf2_square(one_bit)))  # eight zero bits: one byte
+    out = [m]
+    for _ in range(31):
+        m = _gf2_square(m)
+        out.append(m)
+    return out
+
+
+_CRC_POWERS = _crc_shift_powers()
+
+
+def crc32_combine(crc1: int, crc2: int, len2: int) -> int:
+    """CRC-32 of ``A + B`` from ``crc32(A)``, ``crc32(B)`` and ``len(B)``: ``crc1`` shifted
+    over ``len2`` zero bytes by one operator power per set bit of ``len2``, then XOR ``crc2``."""
+    c = crc1
+    k = 0
+    n = len2
+    while n:
+        if n & 1:
+            c = _gf2_times(_CRC_POWERS[k], c)
+        n >>= 1
+        k += 1
+    return c ^ crc2
+
+
+def adler32_combine(adler1: int, adler2: int, len2: int) -> int:
+    """Adler-32 of ``A + B`` from the Adler-32 of ``A`` and of ``B`` and ``len(B)``:
+    ``a = a1 + a2 - 1``, ``b = b1 + b2 + len2 * (a1 - 1)`` modulo 65521."""
+    a1, b1 = adler1 & 0xFFFF, adler1 >> 16
+    a2, b2 = adler2 & 0xFFFF, adler2 >> 16
+    rem = len2 % ADLER_BASE
+    a = (a1 + a2 - 1) % ADLER_BASE
+    b = (b1 + b2 + rem * (a1 - 1)) % ADLER_BASE
+    return (b << 16) | a
+
+
+def combine(fmt: int, values, lengths) -> int:
+    """The job's checksum from per-segment checksums in segment order."""
+    acc = values[0]
+    for v, n in zip(values[1:], lengths[1:]):
+        acc = adler32_combine(acc, v, n) if fmt == Fmt.ZLIB else crc32_combine(acc, v, n)
+    return acc
+
+
 def zlib_header(cfg: Config, level: int) -> bytes:
     cinfo = cfg.cwin_log2 - 8
     cmf = (cinfo << 4) | 8

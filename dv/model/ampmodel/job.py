@@ -7,7 +7,8 @@ specification leaves open are ``None`` (not predicted); see the compress and inf
 from dataclasses import dataclass, field
 from typing import Callable, List, Optional, Sequence, Tuple
 
-from . import bitstream, compress, framing
+from . import bitstream, blocks, compress, framing
+from . import segments as segsplit
 from .codes import Err, Fmt, Huff, Level, Opcode, Status
 from .config import Config
 from .descriptor import Descriptor
@@ -29,9 +30,11 @@ class JobResult:
     bytes_consumed: Optional[int] = 0
     bytes_produced: int = 0
     checksum: Optional[int] = 0
-    output: bytes = b""
+    output: Optional[bytes] = b""  # None: the destination's content is not defined
     tokens: Optional[list] = None  # compress: tokens of each segment
     drops: Optional[List[int]] = None  # compress: dropped positions of each segment
+    # compress: segments, blocks and per-segment streams (job.CompressDetail)
+    detail: Optional["CompressDetail"] = None
 
     def mismatches(self, cmpl) -> List[str]:
         """Differences between this prediction and a completion record (``Completion``).
@@ -68,52 +71,93 @@ def read_source(desc: Descriptor, read_mem: ReadMem) -> bytes:
     return b"".join(bytes(read_mem(e.addr, e.len)) for e in entries if e.len)
 
 
-def segment_plan(n: int) -> List[Tuple[int, int, int]]:
-    """Segments of a compress job as (seg_start, seg_len, prime_len): one segment this release."""
-    return [(0, n, 0)]
+def segment_plan(n: int, cfg: Optional[Config] = None, lanes: int = 1,
+                 prime: int = 0) -> List[Tuple[int, int, int]]:
+    """Segments of a compress job as (seg_start, seg_len, prime_len) ("Segment split"); without
+    ``cfg`` the job runs whole."""
+    if cfg is None:
+        return [(0, n, 0)]
+    return [tuple(s) for s in segsplit.segment_plan(n, lanes, prime, cfg)]
 
 
-def compress_bytes(src: bytes, cfg: Config, fmt: int = Fmt.RAW, level: int = Level.FAST,
-                   segments: Optional[Sequence[Tuple[int, int, int]]] = None):
-    """(stream, tokens per segment, drops per segment) of a huff = fixed compress of ``src``."""
+@dataclass
+class CompressDetail:
+    """Everything the model decides for one compress job, per segment in segment order."""
+
+    stream: bytes
+    segments: List[Tuple[int, int, int]]  # (seg_start, seg_len, prime_len)
+    tokens: List[list]
+    drops: List[int]
+    blocks: List[list]  # blocks.SegmentBlock of each segment
+    seg_streams: List[bytes]  # each segment's bits (no zlib/gzip header or trailer)
+    seg_checksums: List[int]  # per-segment checksum of the job's format
+    checksum: int  # combined in segment order
+
+
+def compress_detail(src: bytes, cfg: Config, fmt: int = Fmt.RAW, level: int = Level.FAST,
+                    huff: int = Huff.FIXED,
+                    segments: Optional[Sequence[Tuple[int, int, int]]] = None) -> CompressDetail:
+    """The compressed stream of ``src`` and its per-segment detail."""
     src = bytes(src)
     if segments is None:
         segments = segment_plan(len(src))
+    segments = [tuple(s) for s in segments]
     stream = bytearray(framing.header(fmt, cfg, level))
-    toks, drops = [], []
+    toks, drops, blks, seg_streams, cks = [], [], [], [], []
     for k, (start, length, prime) in enumerate(segments):
         t, d = compress.tokenize(src, cfg, level, start, start + length, prime)
+        own = src[start:start + length]
+        b = blocks.plan_segment(t, cfg.tokbuf_depth, huff)
+        seg = bitstream.encode_segment(t, cfg, last=k == len(segments) - 1, huff=huff,
+                                       data=own, blocks=b)
         toks.append(t)
         drops.append(d)
-        stream += bitstream.encode_segment(t, cfg, last=k == len(segments) - 1)
+        blks.append(b)
+        seg_streams.append(seg)
+        cks.append(framing.checksum(fmt, own))
+        stream += seg
+    combined = framing.combine(fmt, cks, [s[1] for s in segments])
+    if combined != framing.checksum(fmt, src):
+        raise AssertionError("combined checksum differs from the checksum of the source")
     stream += framing.trailer(fmt, src)
-    return bytes(stream), toks, drops
+    return CompressDetail(bytes(stream), segments, toks, drops, blks, seg_streams, cks, combined)
 
 
-def expected_result(desc: Descriptor, read_mem: ReadMem, cfg: Config) -> JobResult:
-    """Predicted completion of ``desc`` with host memory ``read_mem(addr, n) -> bytes``."""
+def compress_bytes(src: bytes, cfg: Config, fmt: int = Fmt.RAW, level: int = Level.FAST,
+                   segments: Optional[Sequence[Tuple[int, int, int]]] = None,
+                   huff: int = Huff.FIXED):
+    """(stream, tokens per segment, drops per segment) of a compress of ``src``."""
+    d = compress_detail(src, cfg, fmt, level, huff, segments)
+    return d.stream, d.tokens, d.drops
+
+
+def expected_result(desc: Descriptor, read_mem: ReadMem, cfg: Config,
+                    streams=None) -> JobResult:
+    """Predicted completion of ``desc`` with host memory ``read_mem(addr, n) -> bytes``.
+
+    ``streams`` (``decompress.ContextStore``) carries the context records of stateful
+    decompress streams from one prediction to the next.
+    """
     status, err = desc.validate(cfg)
     if status != Status.OK:
         return JobResult(status, err)
     if desc.opcode == Opcode.NOP:
         return JobResult(Status.OK)
     if desc.opcode == Opcode.COMPRESS:
-        if desc.huff in (Huff.DYNAMIC, Huff.AUTO):
-            return JobResult(Status.UNSUPPORTED, Err.UNSUP_HUFF)
         src = read_source(desc, read_mem)
-        stream, toks, drops = compress_bytes(src, cfg, desc.fmt, desc.level)
-        res = JobResult(Status.OK, Err.NONE, 0, len(src), len(stream),
-                        framing.checksum(desc.fmt, src), stream, toks, drops)
+        segs = segment_plan(len(src), cfg, desc.lanes, desc.prime)
+        d = compress_detail(src, cfg, desc.fmt, desc.level, desc.huff, segs)
+        stream = d.stream
+        res = JobResult(Status.OK, Err.NONE, 0, len(src), len(stream), d.checksum, stream,
+                        d.tokens, d.drops, d)
         if len(stream) > desc.dst_cap:
             res.status = Status.OUTPUT_OVERFLOW
             res.err = Err.OUTPUT_FULL
-            res.output = stream[:desc.dst_cap]
             res.bytes_produced = desc.dst_cap
+            # One segment: exactly the first dst_cap bytes of the stream; a split job's bytes
+            # below dst + dst_cap are not defined.
+            res.output = stream[:desc.dst_cap] if len(segs) == 1 else None
         return res
-    # Decompress: stateless jobs only in this release.
-    if not (desc.flag_first and desc.flag_last):
-        return JobResult(Status.UNSUPPORTED, Err.UNSUP_STATEFUL)
-    src = read_source(desc, read_mem)
-    r = inflate(src, desc.fmt, desc.dst_cap)
-    return JobResult(r.status, r.err, r.err_bit_offset, r.bytes_consumed, r.bytes_produced,
-                     r.checksum, r.output)
+    # Decompress: stateless, or stateful through the context record at ctx_addr.
+    from .decompress import expected_decompress
+    return expected_decompress(desc, read_source(desc, read_mem), read_mem, streams)

@@ -1,17 +1,23 @@
 """Self-tests of the compress model: hand-computed cases from the compression algorithm page,
-and every output inflated by Python's zlib (the independent implementation)."""
+and every output inflated by Python's zlib (the independent implementation), with huff fixed,
+dynamic and auto, split jobs with priming, the degenerate histograms and the 15-bit and 7-bit
+length limits; every dynamic block's tables checked complete and canonical and its header
+decoded back to its code lengths by a reader written here."""
 
 import random
+import time
 import zlib
 
 import casegen
 import pytest
 
-from ampmodel import bitstream, compress, framing
-from ampmodel.blocks import cut_blocks
-from ampmodel.codes import Fmt, Level
+from ampmodel import bitstream, blocks, compress, framing, huffman
+from ampmodel.blocks import BT_DYNAMIC, BT_FIXED, BT_STORED, cut_blocks
+from ampmodel.codes import Err, Fmt, Huff, Level, Status
 from ampmodel.config import Config
-from ampmodel.job import compress_bytes
+from ampmodel.descriptor import Descriptor
+from ampmodel.job import compress_bytes, compress_detail, expected_result, segment_plan
+from ampmodel.symbols import CL_ORDER, DIST_BASE
 
 SRV = Config.server()
 BU = Config.bringup()
@@ -266,3 +272,355 @@ def test_segments_concatenate(cfg):
         assert zlib.decompress(stream, WBITS[fmt]) == data
     hist = data[20000 - min(4096, cfg.cwin_bytes):20000]
     assert compress.expand(toks[1], hist) == data[20000:37000]
+
+
+# ------------------------------------------------------------------------------------------------
+# Dynamic and auto Huffman, segment split (compression algorithm page, "Blocks" to "Completion")
+# ------------------------------------------------------------------------------------------------
+class _Bits:
+    """Reads bits least significant first (an independent reader for the header checks)."""
+
+    def __init__(self, value, n):
+        self.v, self.n, self.k = value, n, 0
+
+    def get(self, n):
+        out = (self.v >> self.k) & ((1 << n) - 1)
+        self.k += n
+        assert self.k <= self.n, "header shorter than its fields"
+        return out
+
+    def huff(self, lengths):
+        """One symbol of the canonical code of ``lengths``, by searching codes bit by bit."""
+        codes = huffman.canonical_codes(lengths)
+        table = {(n, c): s for s, (c, n) in enumerate(zip(codes, lengths)) if n}
+        c = 0
+        for n in range(1, 16):
+            c = (c << 1) | self.get(1)
+            if (n, c) in table:
+                return table[(n, c)]
+        raise AssertionError("no code matches")
+
+
+def parse_header(plan):
+    """Code lengths decoded from a plan's header bits as RFC 1951, section 3.2.7 reads them."""
+    r = _Bits(plan.hdr_bits, plan.hdr_nbits)
+    hlit, hdist, hclen = r.get(5) + 257, r.get(5) + 1, r.get(4) + 4
+    len_cl = [0] * 19
+    for s in CL_ORDER[:hclen]:
+        len_cl[s] = r.get(3)
+    seq = []
+    while len(seq) < hlit + hdist:
+        s = r.huff(len_cl)
+        if s < 16:
+            seq.append(s)
+        elif s == 16:
+            seq += [seq[-1]] * (3 + r.get(2))
+        elif s == 17:
+            seq += [0] * (3 + r.get(3))
+        else:
+            seq += [0] * (11 + r.get(7))
+    assert len(seq) == hlit + hdist and r.k == r.n, "header bits left over or overrun"
+    return hlit, hdist, hclen, len_cl, seq[:hlit], seq[hlit:]
+
+
+def check_plan(plan):
+    """Every table of a block complete and canonical, and its header decodes to its lengths."""
+    for lengths, codes, lmax in ((plan.len_ll, plan.code_ll, 15), (plan.len_d, plan.code_d, 15),
+                                 (plan.len_cl, plan.code_cl, 7)):
+        assert huffman.check_code(lengths, codes, lmax) == []
+    assert all((plan.f_ll[s] > 0) <= (plan.len_ll[s] > 0) for s in range(286))
+    assert all((plan.f_d[s] > 0) <= (plan.len_d[s] > 0) for s in range(30))
+    hlit, hdist, hclen, len_cl, ll, dd = parse_header(plan)
+    assert (hlit, hdist, hclen) == (plan.hlit, plan.hdist, plan.hclen)
+    assert len_cl == plan.len_cl
+    assert ll + [0] * (286 - hlit) == plan.len_ll and dd + [0] * (30 - hdist) == plan.len_d
+
+
+def check_job(data, cfg, fmt, level, huff, segs=None):
+    d = compress_detail(data, cfg, fmt, level, huff, segs)
+    assert zlib.decompress(d.stream, WBITS[fmt]) == data
+    dz = zlib.decompressobj(WBITS[fmt])
+    assert dz.decompress(d.stream) == data and dz.eof and dz.unused_data == b""
+    assert d.checksum == (zlib.adler32(data) if fmt == Fmt.ZLIB else zlib.crc32(data))
+    for seg, blks in zip(d.segments, d.blocks):
+        pos = 0
+        for b in blks:
+            if huff == Huff.FIXED:
+                assert b.plan is None
+                continue
+            assert b.plan.pos == pos
+            check_plan(b.plan)
+            if huff == Huff.DYNAMIC:
+                assert b.btype == BT_DYNAMIC
+            pos = b.plan.next_pos
+    return d
+
+
+HUFFS = [Huff.DYNAMIC, Huff.AUTO]
+
+
+@pytest.mark.parametrize("cfg", CFGS, ids=lambda c: c.name)
+@pytest.mark.parametrize("huff", HUFFS, ids=lambda h: Huff(h).name)
+@pytest.mark.parametrize("kind", sorted(casegen.KINDS))
+def test_dynamic_random_inputs(cfg, huff, kind):
+    gen = casegen.KINDS[kind]
+    for i, n in enumerate(SIZES):
+        data = gen(2000 + i, n)
+        fmt = (Fmt.RAW, Fmt.ZLIB, Fmt.GZIP)[i % 3]
+        level = (Level.FAST, Level.DEFAULT)[(i // 3) % 2]
+        check_job(data, cfg, fmt, level, huff)
+
+
+def test_dynamic_hand_stream():
+    # b"a" with huff = dynamic: BFINAL 0, BTYPE 10, then the plan's header, 'a', EOB, the final
+    # empty fixed block. Symbols 'a' and 256 have one-bit codes ('a' = 0, EOB = 1).
+    d = compress_detail(b"a", SRV, Fmt.RAW, Level.FAST, Huff.DYNAMIC)
+    p = d.blocks[0][0].plan
+    assert p.len_ll[0x61] == p.len_ll[256] == 1 and p.code_ll[0x61] == 0 and p.code_ll[256] == 1
+    bits = 0b100 | (p.hdr_bits << 3)  # BFINAL 0 in bit 0, BTYPE 10 in bits 1..2
+    n = 3 + p.hdr_nbits
+    bits |= 0 << n  # 'a'
+    bits |= 1 << (n + 1)  # end-of-block
+    n += 2
+    bits |= 0b011 << n  # BFINAL 1, BTYPE 01
+    n += 3 + 7  # fixed end-of-block: seven zero bits
+    want = bits.to_bytes((n + 7) // 8, "little")
+    assert d.stream == want
+    assert zlib.decompress(d.stream, -15) == b"a"
+
+
+def _literal_tokens(counts, seed):
+    toks = [("L", b) for b, c in enumerate(counts) for _ in range(c)]
+    random.Random(seed).shuffle(toks)
+    return toks
+
+
+def _encode_tokens(toks, cfg, huff):
+    data = compress.expand(toks)
+    blks = blocks.plan_segment(toks, cfg.tokbuf_depth, huff)
+    stream = bitstream.encode_segment(toks, cfg, True, huff, data, blks)
+    assert zlib.decompress(stream, -15) == data
+    for b in blks:
+        if b.plan is not None:
+            check_plan(b.plan)
+    return blks
+
+
+def test_fibonacci_literals_15_bit_limit():
+    # Literal counts 1, 2, 3, 5, ... with the end-of-block's 1 make Fibonacci weights, a chain
+    # of depth 18; the limited code is used. (Bring-up cannot reach the limit with real blocks:
+    # depth 16 needs 17 symbols of total weight F(19) - 1 = 4180 > 4096 tokens + end-of-block.)
+    cfg = SRV
+    counts = [0] * 256
+    fb = [1, 2]
+    while len(fb) < 18:
+        fb.append(fb[-1] + fb[-2])
+    for i, c in enumerate(fb):
+        counts[3 * i + 1] = c
+    toks = _literal_tokens(counts, 1)
+    assert len(toks) < cfg.tokbuf_depth
+    blks = _encode_tokens(toks, cfg, Huff.DYNAMIC)
+    assert len(blks) == 1
+    p = blks[0].plan
+    tree = huffman.tree_bl_count(p.f_ll, huffman.sort_symbols(p.f_ll))
+    assert len(tree) - 1 == 18 and max(p.len_ll) == 15
+    # Distance codes too: Fibonacci counts over 19 distance symbols.
+    fd = [1, 1]
+    while len(fd) < 19:
+        fd.append(fd[-1] + fd[-2])
+    lits = [("L", b) for b in casegen.incompressible(2, 32768)]
+    matches = [("M", 3, DIST_BASE[s]) for s, c in enumerate(fd) for _ in range(c)]
+    random.Random(3).shuffle(matches)
+    toks = lits + matches
+    blks = _encode_tokens(toks, cfg, Huff.DYNAMIC)
+    p = [b for b in blks if sum(b.plan.f_d)][-1].plan
+    assert max(p.len_d) == 15
+    assert len(huffman.tree_bl_count(p.f_d, huffman.sort_symbols(p.f_d))) - 1 > 15
+
+
+def _cl_limit_histogram(seed):
+    """Literal counts from Fibonacci weights on random symbols (seed 9 makes the code-length
+    alphabet's tree deeper than 7; found by a search over seeds, checked by the test)."""
+    rng = random.Random(seed)
+    f = [0] * 256
+    syms = list(range(256))
+    rng.shuffle(syms)
+    k = rng.randint(20, 256)
+    fb = [1, 1]
+    while len(fb) < 40:
+        fb.append(fb[-1] + fb[-2])
+    for s in sorted(syms[:k]):
+        f[s] = rng.choice(fb[:rng.randint(3, 16)])
+    return f
+
+
+def test_code_length_code_7_bit_limit():
+    counts = _cl_limit_histogram(9)
+    toks = _literal_tokens(counts, 2)
+    blks = _encode_tokens(toks, SRV, Huff.DYNAMIC)
+    p = blks[0].plan
+    tree = huffman.tree_bl_count(p.f_cl, huffman.sort_symbols(p.f_cl))
+    assert len(tree) - 1 > 7 and max(p.len_cl) == 7
+
+
+@pytest.mark.parametrize("cfg", CFGS, ids=lambda c: c.name)
+@pytest.mark.parametrize("huff", HUFFS, ids=lambda h: Huff(h).name)
+def test_degenerate_histograms(cfg, huff):
+    # No match: two one-bit distance codes 0 and 1.
+    d = check_job(casegen.incompressible(1, 3000), cfg, Fmt.RAW, Level.FAST, huff)
+    p = d.blocks[0][0].plan
+    assert sum(p.f_d) == 0 and p.len_d[:2] == [1, 1] and p.hdist == 2
+    # A single distance code (distance 3, symbol 2) and its partner 0.
+    toks = [("L", 1), ("L", 2), ("L", 3)] + [("M", 10, 3), ("L", 7)] * 50
+    for b in _encode_tokens(toks, cfg, huff):
+        if b.plan.btype == BT_DYNAMIC or huff == Huff.DYNAMIC:
+            assert b.plan.len_d[0] == b.plan.len_d[2] == 1 and sum(b.plan.len_d) == 2
+    # A single distance code 0 (distance 1): its partner is symbol 1.
+    toks = [("L", 9)] + [("M", 258, 1)] * 100
+    p = _encode_tokens(toks, cfg, huff)[0].plan
+    assert [s for s in range(30) if p.f_d[s]] == [0] and p.len_d[:2] == [1, 1]
+    assert sum(p.len_d) == 2 and p.hdist == 2
+    # Only the highest distance symbol, 29: HDIST 30, partner 0.
+    if cfg.cwin_bytes == 32768:
+        lits = [("L", b) for b in casegen.incompressible(3, 32768)]
+        blks = _encode_tokens(lits + [("M", 5, 24577)] * 10, cfg, huff)
+        p = [b for b in blks if sum(b.plan.f_d)][-1].plan
+        assert p.len_d[29] == p.len_d[0] == 1 and sum(p.len_d) == 2 and p.hdist == 30
+        check_job(casegen.far_repeat(3, 3 * 32768, 32768), cfg, Fmt.RAW, Level.FAST, huff)
+    # A single literal, and one literal value only.
+    for data in (b"a", b"\xff", b"\x00", b"q" * 2):
+        d = check_job(data, cfg, Fmt.RAW, Level.FAST, huff)
+        assert d.blocks[0][0].plan.hlit == 257
+
+
+@pytest.mark.parametrize("cfg", CFGS, ids=lambda c: c.name)
+def test_full_token_blocks(cfg):
+    # Random bytes: every token a literal, so blocks are full TB-token halves.
+    tb = cfg.tokbuf_depth
+    data = casegen.incompressible(4, 2 * tb + 100)
+    for huff in HUFFS:
+        d = check_job(data, cfg, Fmt.ZLIB, Level.FAST, huff)
+        assert [len(b.tokens) for b in d.blocks[0]][:2] == [tb, tb] and len(d.blocks[0]) == 3
+        want = BT_DYNAMIC if huff == Huff.DYNAMIC else BT_STORED
+        assert [b.btype for b in d.blocks[0]] == [want] * 3
+        # Stored blocks start at pos 0, end byte aligned: every pos is 0.
+        if huff == Huff.AUTO:
+            assert [b.plan.pos for b in d.blocks[0]] == [0, 0, 0]
+
+
+def test_auto_choices():
+    cfg = SRV
+    d = check_job(casegen.incompressible(5, 12000), cfg, Fmt.RAW, Level.FAST, Huff.AUTO)
+    assert [b.btype for b in d.blocks[0]] == [BT_STORED]
+    for data in (b"a", b"hello", b"abcabcabc", b"hello, hello, hello"):
+        d = check_job(data, cfg, Fmt.RAW, Level.FAST, Huff.AUTO)
+        assert [b.btype for b in d.blocks[0]] == [BT_FIXED], data
+    d = check_job(casegen.text(6, 50000), cfg, Fmt.RAW, Level.FAST, Huff.AUTO)
+    assert [b.btype for b in d.blocks[0]] == [BT_DYNAMIC]
+    # pos follows the chosen types: a fixed block then a stored block in one segment.
+    toks = [("L", 0x61)] * 10 + [("L", b) for b in casegen.incompressible(7, cfg.tokbuf_depth)]
+    blks = _encode_tokens(toks, cfg, Huff.AUTO)
+    assert len(blks) == 2 and blks[1].plan.pos == blks[0].plan.next_pos
+
+
+@pytest.mark.parametrize("cfg", CFGS, ids=lambda c: c.name)
+@pytest.mark.parametrize("huff", [Huff.FIXED, Huff.DYNAMIC, Huff.AUTO],
+                         ids=lambda h: Huff(h).name)
+def test_split_jobs_inflate(cfg, huff):
+    rng = random.Random(21 + huff)
+    for i, (lanes, prime) in enumerate([(0, 0), (2, 8192), (4, 32768), (4, 8192), (2, 0),
+                                        (0, 32768), (1, 32768)]):
+        n = rng.choice((65536, 131072, 140001, 300000))
+        data = casegen.mixed(100 + i, n)
+        segs = segment_plan(n, cfg, lanes, prime)
+        fmt = (Fmt.RAW, Fmt.ZLIB, Fmt.GZIP)[i % 3]
+        d = check_job(data, cfg, fmt, (Level.FAST, Level.DEFAULT)[i % 2], huff, segs)
+        assert len(d.seg_streams) == len(segs)
+        for k, (start, length, p) in enumerate(segs):
+            hist = data[start - p:start]
+            assert compress.expand(d.tokens[k], hist) == data[start:start + length]
+            assert p == (0 if k == 0 else min(prime, cfg.cwin_bytes))
+            # Every segment but the last ends in an empty stored block.
+            if k < len(segs) - 1:
+                assert d.seg_streams[k][-4:] == b"\x00\x00\xff\xff"
+        assert framing.combine(fmt, d.seg_checksums, [s[1] for s in segs]) == d.checksum
+
+
+@pytest.mark.parametrize("cfg", CFGS, ids=lambda c: c.name)
+def test_match_258_at_window_across_segment(cfg):
+    # Requirements corner case: a 258-byte match at distance exactly WIN that reaches back
+    # across the boundary of segment 1 into its primed history (prime = WIN).
+    win = cfg.cwin_bytes
+    n = 2 * 32768 + 5000
+    segs = segment_plan(n, cfg, 2, 32768)
+    s1 = segs[1][0]
+    assert segs[1][2] == win and s1 >= win
+    rng = random.Random(8)
+    rep = bytes(rng.randint(1, 255) for _ in range(258))
+    data = bytearray(rng.randint(1, 255) for _ in range(n))
+    # Zeros from the first copy to the second, so only bucket 0 is written in between.
+    data[s1 - win:s1 + 258] = rep + bytes(win - 258) + rep
+    data = bytes(data)
+    for huff in (Huff.FIXED, Huff.DYNAMIC, Huff.AUTO):
+        d = check_job(data, cfg, Fmt.ZLIB, Level.FAST, huff, segs)
+        assert d.tokens[1][0] == ("M", 258, win)
+
+
+def test_expected_result_dynamic_and_split():
+    class Mem:
+        def __init__(self):
+            self.m = {}
+
+        def write(self, a, b):
+            self.m[a] = bytes(b)
+
+        def read(self, a, n):
+            for base, b in self.m.items():
+                if base <= a and a + n <= base + len(b):
+                    return b[a - base:a - base + n]
+            raise KeyError(a)
+
+    cfg = SRV
+    mem = Mem()
+    data = casegen.text_binary(3, 200000)
+    mem.write(0x10000, data)
+    d = Descriptor.compress(0x10000, len(data), 0x100000, 400000, 0x9000, fmt=Fmt.GZIP,
+                            huff=Huff.DYNAMIC, lanes=4, prime=8192)
+    r = expected_result(d, mem.read, cfg)
+    assert r.status == Status.OK and zlib.decompress(r.output, 31) == data
+    assert r.checksum == zlib.crc32(data) and r.bytes_produced == len(r.output)
+    assert len(r.detail.segments) == 4 and len(r.tokens) == 4
+    full = r.output
+    # Split job over capacity: status and byte count defined, content not.
+    r = expected_result(d.copy(dst_cap=1000), mem.read, cfg)
+    assert (r.status, r.err, r.bytes_produced, r.output) == (
+        Status.OUTPUT_OVERFLOW, Err.OUTPUT_FULL, 1000, None)
+    # One segment over capacity: exactly the first dst_cap bytes.
+    r1 = expected_result(d.copy(lanes=1, dst_cap=1000), mem.read, cfg)
+    assert r1.status == Status.OUTPUT_OVERFLOW and len(r1.detail.segments) == 1
+    assert r1.output == expected_result(d.copy(lanes=1), mem.read, cfg).output[:1000]
+    r = expected_result(d.copy(dst_cap=len(full)), mem.read, cfg)
+    assert r.status == Status.OK and r.output == full
+    r = expected_result(d.copy(huff=Huff.AUTO, fmt=Fmt.ZLIB), mem.read, cfg)
+    assert r.status == Status.OK and zlib.decompress(r.output) == data
+    assert r.checksum == zlib.adler32(data)
+    # Below 2 * SEG_MIN the job runs whole whatever lanes and prime say.
+    small = Descriptor.compress(0x10000, 60000, 0x100000, 400000, 0x9000, huff=Huff.AUTO)
+    outs = {expected_result(small.copy(lanes=ln, prime=pr), mem.read, cfg).output
+            for ln, pr in ((0, 0), (1, 0), (2, 4096), (4, 32768))}
+    assert len(outs) == 1
+
+
+@pytest.mark.parametrize("cfg", CFGS, ids=lambda c: c.name)
+def test_model_speed_512k(cfg):
+    # The top tests predict 512 KiB jobs: the model takes seconds, not minutes.
+    data = casegen.text_binary(9, 512 * 1024)
+    t0 = time.perf_counter()
+    d = compress_detail(data, cfg, Fmt.GZIP, Level.FAST, Huff.DYNAMIC,
+                        segment_plan(len(data), cfg, 4, 8192))
+    dt = time.perf_counter() - t0
+    print(f"[{cfg.name}] 512 KiB, 4 lanes, prime 8K, dynamic: {dt:.2f} s, "
+          f"{len(d.stream)} bytes (zlib level 1 {len(zlib.compress(data, 1))}, "
+          f"level 6 {len(zlib.compress(data, 6))})")
+    assert zlib.decompress(d.stream, 31) == data
+    assert dt < 30
