@@ -1,16 +1,17 @@
-// amp_ilane: inflate lane. Runs one stateless decompress job at a time (raw, zlib, gzip; stored
-// and fixed-Huffman blocks; a dynamic block ends with UNSUPPORTED / UNSUP_DYN_BLOCK) as the
-// decompression semantics page defines it: one read command for the source, one write stream
-// for the output, and one result on done after the stream's write status returned.
-// Data path: amp_ilane_inbuf -> amp_ilane_bitrd -> amp_ilane_dec (with amp_ilane_frame and the
-// tables amp_ilane_lut / amp_ilane_fill) -> command FIFO -> amp_ilane_copy -> amp_ilane_out
-// (write port, checksum). Job control: IDLE (job.ready high) -> RUN (read command and write open
-// presented until taken) -> ABORT (one-cycle rd.abort when source beats are still to come) ->
-// WAIT (write status taken, read port idle, command FIFO empty) -> DONE (done.valid until taken).
-// The data path is held cleared outside RUN, so a job that ended on an error leaves nothing
-// behind. A job without both flag_first and flag_last completes at once with UNSUP_STATEFUL.
-// Rates: stored blocks 16 B/cycle; fixed blocks one literal per cycle, a match (length with
-// its distance) in one decode step plus one re-read cycle; history copies 16 B/cycle.
+// amp_ilane: inflate lane. Runs one decompress job at a time (raw, zlib, gzip; stored, fixed
+// and dynamic Huffman blocks; stateless or stateful) as the decompression semantics page
+// defines it: a context restore for a job without flag_first, one read command for the source,
+// one write stream for the output, a context save for a job without flag_last that completes
+// with OK, and one result on done after every write status returned.
+// Data path: amp_ilane_inbuf -> amp_ilane_bitrd -> amp_ilane_dec (with amp_ilane_frame,
+// amp_ilane_dhdr, the build amp_ilane_build and the tables amp_ilane_lut) -> command FIFO ->
+// amp_ilane_copy -> amp_ilane_out (write port, checksum); amp_ilane_ctx for the record,
+// amp_ilane_ckcomb for the stream's running checksums. Job control: IDLE (job.ready high) ->
+// RESTORE (not first) -> RUN (read command and write open presented until taken) -> COMB (not
+// first: running checksums) -> CHECK (output status in, result formed) -> SAVE (not last, OK)
+// -> ABORT (one-cycle rd.abort when source beats are still to come) -> WAIT (read port idle,
+// command FIFO empty) -> DONE (done.valid until taken). The input side is held cleared outside
+// RUN, the copy engine outside RESTORE .. SAVE. Rates: see the unit page.
 // Handshakes: valid/ready on every port.
 module amp_ilane
   import amp_pkg::*;
@@ -41,9 +42,13 @@ module amp_ilane
     $error("amp_ilane: DATA_BYTES must be 16 or 32");
   end
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     J_IDLE,
+    J_RESTORE,
     J_RUN,
+    J_COMB,
+    J_CHECK,
+    J_SAVE,
     J_ABORT,
     J_WAIT,
     J_DONE
@@ -51,6 +56,7 @@ module amp_ilane
 
   job_state_e                                 state_q;
   logic                                       clr;
+  logic                                       clr_copy;
   logic                                       start_q;
   logic                                       cmd_done_q;
   logic                                       open_done_q;
@@ -60,16 +66,24 @@ module amp_ilane
   logic        [           1:0]               sts_resp_q;
   logic                                       job_fire;
   logic                                       rd_last_fire;
-  logic                                       stateless;
+  logic                                       post_abort;
   // Job parameters
   logic        [     TAG_W-1:0]               tag_q;
   logic        [AXI_ADDR_W-1:0]               src_addr_q;
   logic        [     LEN_W-1:0]               src_len_q;
   logic        [AXI_ADDR_W-1:0]               dst_addr_q;
   logic        [     LEN_W-1:0]               dst_cap_q;
+  logic        [AXI_ADDR_W-1:0]               ctx_addr_q;
   logic        [           1:0]               fmt_q;
   logic                                       gather_q;
   logic        [          15:0]               gather_cnt_q;
+  logic                                       first_q;
+  logic                                       last_q;
+  // Stream state before this job (restored, or empty for a first job)
+  logic        [   SBYTE_W-1:0]               in0_q;
+  logic        [   SBYTE_W-1:0]               out0_q;
+  logic        [          31:0]               crc0_q;
+  logic        [          31:0]               adler0_q;
   // Chunks and bit reader
   logic                                       ck_valid;
   logic                                       ck_ready;
@@ -86,12 +100,45 @@ module amp_ilane
   logic                                       in_err;
   logic        [           1:0]               in_resp;
   logic        [     POS_W-1:0]               pos;
-  // Tables
-  logic                                       fill_we;
-  tbl_e                                       fill_tbl;
-  logic        [     L2_AW-1:0]               fill_addr;
-  lut_ent_t                                   fill_data;
+  logic        [          31:0]               ld_bits;
+  // Build and tables
+  logic                                       bld_idle;
+  logic                                       bld_ack;
+  logic                                       bld_done;
+  logic                                       bld_fail;
+  logic        [           7:0]               bld_err;
   logic                                       fix_valid;
+  logic                                       req_fix;
+  logic                                       req_dyn;
+  logic        [     NCAND-1:0][         3:0] cand_ofs;
+  logic        [           3:0]               dmin;
+  logic        [  LL_NLONG-1:0][        15:0] ll_first;
+  logic        [  LL_NLONG-1:0][        15:0] ll_lim;
+  logic        [  LL_NLONG-1:0][   L2_AW-1:0] ll_rbase;
+  logic        [   D_NLONG-1:0][        15:0] d_first;
+  logic        [   D_NLONG-1:0][        15:0] d_lim;
+  logic        [   D_NLONG-1:0][   L2_AW-1:0] d_rbase;
+  logic                                       w1_we;
+  logic                                       w1_dist;
+  logic        [  LL1_BITS-1:0]               w1_addr;
+  lut_ent_t                                   w1_data;
+  logic                                       w2_we;
+  logic                                       w2_dist;
+  logic        [     L2_AW-1:0]               w2_addr;
+  lut_ent_t                                   w2_data;
+  logic                                       dl_clr;
+  logic                                       dl_we;
+  logic        [       K_W-1:0]               dl_k;
+  logic        [           3:0]               dl_len;
+  logic        [           8:0]               dl_hlit;
+  logic        [           5:0]               dl_hdist;
+  logic                                       xl_clr;
+  logic                                       xl_we;
+  logic        [       K_W-1:0]               xl_k;
+  logic        [           3:0]               xl_len;
+  logic                                       xl_re;
+  logic        [       K_W-1:0]               xl_rk;
+  logic        [           3:0]               xl_rd;
   logic                                       lut_re;
   logic        [     NCAND-1:0][LL1_BITS-1:0] ll1_addr;
   logic        [    NDCAND-1:0][ D1_BITS-1:0] d1_addr;
@@ -103,6 +150,10 @@ module amp_ilane
   lut_ent_t                                   ll2_ent;
   lut_ent_t                                   d2_ent;
   // Commands
+  logic                                       dec_push;
+  cmd_t                                       dec_cmd;
+  logic                                       ctx_push;
+  cmd_t                                       ctx_cmd;
   logic                                       cmd_push;
   cmd_t                                       cmd_in;
   logic                                       cmd_push_ready;
@@ -111,12 +162,16 @@ module amp_ilane
   logic                                       copy_cmd_ready;
   cmd_t                                       cmd_out;
   logic        [    CMDL_W-1:0]               cmd_level;
+  logic                                       cmd_room;
   dec_end_t                                   dec_end;
+  ctx_state_t                                 dec_sav;
   logic        [     POS_W-1:0]               dec_pos;
   // Copy engine and output
   logic                                       beat_valid;
   logic                                       beat_ready;
   beat_t                                      beat;
+  logic                                       out_beat_ready;
+  logic                                       hb_ready;
   logic        [     POS_W-1:0]               dist_off;
   logic                                       out_fin;
   logic                                       out_ovf;
@@ -124,20 +179,53 @@ module amp_ilane
   logic        [     LEN_W-1:0]               out_prod;
   logic        [          31:0]               out_crc;
   logic        [          31:0]               out_adler;
+  // Context record
+  logic                                       rs_start;
+  logic                                       rs_busy;
+  logic                                       rs_done;
+  logic                                       rs_bad;
+  logic                                       rs_err;
+  logic        [           1:0]               rs_resp;
+  ctx_state_t                                 rs_state;
+  logic        [   SBYTE_W-1:0]               rs_in_total;
+  logic        [   SBYTE_W-1:0]               rs_out_total;
+  logic        [          31:0]               rs_crc;
+  logic        [          31:0]               rs_adler;
+  logic                                       sv_start;
+  logic                                       sv_done;
+  logic                                       sv_err;
+  logic        [           1:0]               sv_resp;
+  // Running checksums
+  logic                                       cb_start;
+  logic                                       cb_done;
+  logic        [          31:0]               cb_crc;
+  logic        [          31:0]               cb_adler;
+  logic        [          31:0]               crc_q;
+  logic        [          31:0]               adler_q;
   // Values kept from the end of the data path
   logic                                       fin_ovf_q;
   logic                                       fin_derr_q;
   logic        [     LEN_W-1:0]               fin_prod_q;
-  logic        [          31:0]               fin_cks_q;
   logic        [     POS_W-1:0]               fin_doff_q;
   logic        [     POS_W-1:0]               fin_pos_q;
   dec_end_t                                   fin_rec_q;
+  ctx_state_t                                 fin_sav_q;
+  logic        [          31:0]               cks;
+  logic        [          31:0]               isize;
   job_result_t                                res_d;
   job_result_t                                res_q;
   // Inputs the lane has no use for
   logic        [     QID_W-1:0]               unused_qid;
   desc_t                                      unused_desc;
   logic        [   LEN_W+2-1:0]               unused_sts;
+  logic                                       unused_rs;
+  logic        [           1:0]               unused_rec;
+
+  // Bytes of this job from a stream byte count (0 when the count is before the job's source).
+  function automatic logic [LEN_W-1:0] job_bytes(input logic [SBYTE_W-1:0] b,
+                                                 input logic [SBYTE_W-1:0] base);
+    return (b > base) ? LEN_W'(b - base) : '0;
+  endfunction
 
   // -------------------------------------------------------------------------------------------
   // Job control
@@ -145,11 +233,19 @@ module amp_ilane
   assign job.ready = (state_q == J_IDLE);
   assign job_fire = job.valid & job.ready;
   assign rd_last_fire = rd.rsp_valid & rd.rsp_ready & rd.rsp_last;
-  assign stateless = job.desc.ctrl.flag_first & job.desc.ctrl.flag_last;
   assign clr = (state_q != J_RUN);
+  assign clr_copy = (state_q == J_IDLE) | (state_q == J_ABORT) | (state_q == J_WAIT) |
+      (state_q == J_DONE);
   assign unused_qid = job.qid;
   assign unused_desc = job.desc;
   assign unused_sts = {wr.sts_bytes, wr.sts_overflow, wr.dat_full};
+  assign unused_rs = rs_busy;
+  assign unused_rec = {fin_rec_q.susp, fin_rec_q.ended};
+  // After CHECK or SAVE: a one-cycle abort when source beats are still to come.
+  assign post_abort = ~(rd_last_q | rd_last_fire);
+  assign rs_start = job_fire & ~job.desc.ctrl.flag_first;
+  assign cb_start = (state_q == J_RUN) & out_fin & ~first_q;
+  assign sv_start = (state_q == J_CHECK) & sts_seen_q & ~last_q & (res_d.status == ST_OK);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -168,14 +264,35 @@ module amp_ilane
           rd_last_q   <= 1'b0;
           sts_seen_q  <= 1'b0;
           if (job_fire) begin
-            state_q <= stateless ? J_RUN : J_DONE;
-            start_q <= stateless;
+            state_q <= job.desc.ctrl.flag_first ? J_RUN : J_RESTORE;
+            start_q <= job.desc.ctrl.flag_first;
+          end
+        end
+        J_RESTORE: begin
+          if (rs_done) begin
+            state_q <= (rs_err || rs_bad) ? J_DONE : J_RUN;
+            start_q <= ~(rs_err | rs_bad);
           end
         end
         J_RUN: begin
-          // The read's last beat may be taken in the cycle the output ends: no abort then.
           if (out_fin) begin
-            state_q <= (rd_last_q || rd_last_fire) ? J_WAIT : J_ABORT;
+            state_q <= first_q ? J_CHECK : J_COMB;
+          end
+        end
+        J_COMB: begin
+          if (cb_done) begin
+            state_q <= J_CHECK;
+          end
+        end
+        J_CHECK: begin
+          // The output stream's status decides the result before a save is made.
+          if (sts_seen_q) begin
+            state_q <= sv_start ? J_SAVE : post_abort ? J_ABORT : J_WAIT;
+          end
+        end
+        J_SAVE: begin
+          if (sv_done) begin
+            state_q <= post_abort ? J_ABORT : J_WAIT;
           end
         end
         J_ABORT: state_q <= J_WAIT;
@@ -213,9 +330,21 @@ module amp_ilane
       src_len_q    <= job.desc.src_len;
       dst_addr_q   <= job.desc.dst_addr[AXI_ADDR_W-1:0];
       dst_cap_q    <= job.desc.dst_cap;
+      ctx_addr_q   <= job.desc.ctx_addr[AXI_ADDR_W-1:0];
       fmt_q        <= job.desc.ctrl.fmt;
       gather_q     <= job.desc.ctrl.flag_gather;
       gather_cnt_q <= job.desc.gather_cnt;
+      first_q      <= job.desc.ctrl.flag_first;
+      last_q       <= job.desc.ctrl.flag_last;
+      in0_q        <= '0;
+      out0_q       <= '0;
+      crc0_q       <= '0;
+      adler0_q     <= 32'd1;
+    end else if ((state_q == J_RESTORE) && rs_done) begin
+      in0_q    <= rs_in_total;
+      out0_q   <= rs_out_total;
+      crc0_q   <= rs_crc;
+      adler0_q <= rs_adler;
     end
     if (wr.sts_valid && wr.sts_ready) begin
       sts_err_q  <= wr.sts_err;
@@ -225,76 +354,93 @@ module amp_ilane
       fin_ovf_q  <= out_ovf;
       fin_derr_q <= out_derr;
       fin_prod_q <= out_prod;
-      fin_cks_q  <= (fmt_q == FMT_ZLIB) ? out_adler : out_crc;
       fin_doff_q <= dist_off;
       fin_pos_q  <= dec_pos;
       fin_rec_q  <= dec_end;
-    end
-    if ((state_q == J_WAIT) || job_fire) begin
-      res_q <= res_d;
+      fin_sav_q  <= dec_sav;
+      crc_q      <= out_crc;
+      adler_q    <= out_adler;
+    end else if ((state_q == J_COMB) && cb_done) begin
+      crc_q   <= cb_crc;
+      adler_q <= cb_adler;
     end
   end
 
   // Read command, write open and status
-  assign rd.cmd_valid      = (state_q == J_RUN) & ~cmd_done_q;
-  assign rd.cmd_addr       = src_addr_q;
-  assign rd.cmd_len        = src_len_q;
-  assign rd.cmd_tag        = tag_q;
-  assign rd.cmd_gather     = gather_q;
+  assign rd.cmd_valid = (state_q == J_RUN) & ~cmd_done_q;
+  assign rd.cmd_addr = src_addr_q;
+  assign rd.cmd_len = src_len_q;
+  assign rd.cmd_tag = tag_q;
+  assign rd.cmd_gather = gather_q;
   assign rd.cmd_gather_cnt = gather_cnt_q;
-  assign rd.cmd_skip       = '0;
-  assign rd.abort          = (state_q == J_ABORT);
-  assign wr.open_valid     = (state_q == J_RUN) & ~open_done_q;
-  assign wr.open_addr      = dst_addr_q;
-  assign wr.open_cap       = dst_cap_q;
-  assign wr.open_tag       = tag_q;
-  // The stream's one status may come after the output stage has been cleared (WAIT): it is
-  // taken in any state of the job until it is seen. Statuses return in open order, and every
-  // earlier job took its own status before its done.
-  assign wr.sts_ready      = (state_q != J_IDLE) & (state_q != J_DONE) & ~sts_seen_q;
+  assign rd.cmd_skip = '0;
+  assign rd.abort = (state_q == J_ABORT);
+  assign wr.open_valid = (state_q == J_RUN) & ~open_done_q;
+  assign wr.open_addr = dst_addr_q;
+  assign wr.open_cap = dst_cap_q;
+  assign wr.open_tag = tag_q;
+  // The stream's one status may come after the output stage has been cleared: it is taken in
+  // any state of the job after the open until it is seen. Statuses return in open order, and
+  // every earlier job took its own status before its done.
+  assign wr.sts_ready      = (state_q != J_IDLE) & (state_q != J_DONE) & (state_q != J_RESTORE) &
+      ~sts_seen_q;
 
   // -------------------------------------------------------------------------------------------
   // Result: write error, overflow, distance too far, trailer compares, decoder verdict
   // -------------------------------------------------------------------------------------------
+  assign cks = (fmt_q == FMT_ZLIB) ? adler_q : crc_q;
+  assign isize = 32'(out0_q) + fin_prod_q;
+
   always_comb begin
     res_d                = '0;
     res_d.status         = fin_rec_q.status;
     res_d.err            = fin_rec_q.err;
     res_d.err_bit_offset = 64'(fin_rec_q.off);
-    res_d.bytes_consumed = fin_rec_q.consumed;
+    res_d.bytes_consumed = job_bytes(fin_rec_q.consumed, in0_q);
     res_d.bytes_produced = fin_prod_q;
-    res_d.checksum       = fin_cks_q;
-    if (state_q == J_IDLE) begin
-      res_d        = '0;
-      res_d.status = ST_UNSUPPORTED;
-      res_d.err    = ERR_UNSUP_STATEFUL;
-    end else if (sts_err_q) begin
+    res_d.checksum       = cks;
+    if (sts_err_q) begin
       res_d.status         = ST_AXI_WR_ERR;
       res_d.err            = (sts_resp_q == AXI_RESP_DECERR) ? ERR_AXI_DECERR : ERR_AXI_SLVERR;
       res_d.err_bit_offset = '0;
-      res_d.bytes_consumed = LEN_W'(fin_pos_q >> 3);
+      res_d.bytes_consumed = job_bytes(SBYTE_W'(fin_pos_q >> 3), in0_q);
     end else if (fin_ovf_q) begin
       res_d.status         = ST_OUTPUT_OVERFLOW;
       res_d.err            = ERR_OUTPUT_FULL;
       res_d.err_bit_offset = '0;
-      res_d.bytes_consumed = LEN_W'(fin_pos_q >> 3);
+      res_d.bytes_consumed = job_bytes(SBYTE_W'(fin_pos_q >> 3), in0_q);
     end else if (fin_derr_q) begin
       res_d.status         = ST_DATA_ERR;
       res_d.err            = ERR_DIST_TOO_FAR;
       res_d.err_bit_offset = 64'(fin_doff_q);
-      res_d.bytes_consumed = LEN_W'(fin_doff_q >> 3);
-    end else if (fin_rec_q.chk_cks && (fin_rec_q.cks_exp != fin_cks_q)) begin
+      res_d.bytes_consumed = job_bytes(SBYTE_W'(fin_doff_q >> 3), in0_q);
+    end else if (fin_rec_q.chk_cks && (fin_rec_q.cks_exp != cks)) begin
       res_d.status         = ST_DATA_ERR;
       res_d.err            = ERR_CHECKSUM_MISMATCH;
       res_d.err_bit_offset = 64'(fin_rec_q.cks_off);
-      res_d.bytes_consumed = LEN_W'(fin_rec_q.cks_off >> 3);
-    end else if (fin_rec_q.chk_isize && (fin_rec_q.isize_exp != fin_prod_q)) begin
+      res_d.bytes_consumed = job_bytes(SBYTE_W'(fin_rec_q.cks_off >> 3), in0_q);
+    end else if (fin_rec_q.chk_isize && (fin_rec_q.isize_exp != isize)) begin
       res_d.status         = ST_DATA_ERR;
       res_d.err            = ERR_ISIZE_MISMATCH;
       res_d.err_bit_offset = 64'(fin_rec_q.isize_off);
-      res_d.bytes_consumed = LEN_W'(fin_rec_q.isize_off >> 3);
+      res_d.bytes_consumed = job_bytes(SBYTE_W'(fin_rec_q.isize_off >> 3), in0_q);
     end else if (fin_rec_q.status == ST_AXI_RD_ERR) begin
-      res_d.bytes_consumed = LEN_W'(fin_pos_q >> 3);
+      res_d.bytes_consumed = job_bytes(SBYTE_W'(fin_pos_q >> 3), in0_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((state_q == J_RESTORE) && rs_done) begin
+      res_q <= '0;
+      res_q.status <= rs_err ? ST_AXI_RD_ERR : ST_UNSUPPORTED;
+      res_q.err    <= rs_err ? ((rs_resp == AXI_RESP_DECERR) ? ERR_AXI_DECERR : ERR_AXI_SLVERR) :
+          ERR_UNSUP_STATEFUL;
+    end else if (state_q == J_CHECK) begin
+      res_q <= res_d;
+    end else if ((state_q == J_SAVE) && sv_done && sv_err) begin
+      res_q.status         <= ST_AXI_WR_ERR;
+      res_q.err            <= (sv_resp == AXI_RESP_DECERR) ? ERR_AXI_DECERR : ERR_AXI_SLVERR;
+      res_q.err_bit_offset <= '0;
     end
   end
 
@@ -327,10 +473,17 @@ module amp_ilane
     .ck_resp_o   (ck_resp)
   );
 
+  // Residue of a restored context: bits at and above its count are zero.
+  assign ld_bits = rs_state.residue & ((32'd1 << rs_state.residue_cnt) - 32'd1);
+
   amp_ilane_bitrd u_bitrd (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .clr_i      (clr),
+    .ld_i       (start_q & ~first_q),
+    .ld_bits_i  (ld_bits),
+    .ld_cnt_i   (rs_state.residue_cnt),
+    .ld_pos_i   ({in0_q, 3'b000} - POS_W'(rs_state.residue_cnt)),
     .ck_valid_i (ck_valid),
     .ck_ready_o (ck_ready),
     .ck_data_i  (ck_data),
@@ -348,22 +501,55 @@ module amp_ilane
     .pos_o      (pos)
   );
 
-  amp_ilane_fill u_fill (
+  // Code lengths: the context restore writes them in RESTORE, the dynamic header decoder in RUN.
+  amp_ilane_build u_build (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .we_o       (fill_we),
-    .wtbl_o     (fill_tbl),
-    .waddr_o    (fill_addr),
-    .wdata_o    (fill_data),
-    .fix_valid_o(fix_valid)
+    .len_clr_i  (xl_clr | dl_clr),
+    .len_we_i   ((state_q == J_RESTORE) ? xl_we : dl_we),
+    .len_k_i    ((state_q == J_RESTORE) ? xl_k : dl_k),
+    .len_i      ((state_q == J_RESTORE) ? xl_len : dl_len),
+    .hlit_i     ((state_q == J_RESTORE) ? rs_state.hlit : dl_hlit),
+    .hdist_i    ((state_q == J_RESTORE) ? rs_state.hdist : dl_hdist),
+    .len_re_i   (xl_re),
+    .len_rk_i   (xl_rk),
+    .len_rd_o   (xl_rd),
+    .req_fix_i  (req_fix),
+    .req_dyn_i  (req_dyn),
+    .idle_o     (bld_idle),
+    .ack_o      (bld_ack),
+    .done_o     (bld_done),
+    .fail_o     (bld_fail),
+    .fail_err_o (bld_err),
+    .fix_valid_o(fix_valid),
+    .w1_we_o    (w1_we),
+    .w1_dist_o  (w1_dist),
+    .w1_addr_o  (w1_addr),
+    .w1_data_o  (w1_data),
+    .w2_we_o    (w2_we),
+    .w2_dist_o  (w2_dist),
+    .w2_addr_o  (w2_addr),
+    .w2_data_o  (w2_data),
+    .ll_first_o (ll_first),
+    .ll_lim_o   (ll_lim),
+    .ll_rbase_o (ll_rbase),
+    .d_first_o  (d_first),
+    .d_lim_o    (d_lim),
+    .d_rbase_o  (d_rbase),
+    .cand_ofs_o (cand_ofs),
+    .dmin_o     (dmin)
   );
 
   amp_ilane_lut u_lut (
     .clk_i     (clk_i),
-    .we_i      (fill_we),
-    .wtbl_i    (fill_tbl),
-    .waddr_i   (fill_addr),
-    .wdata_i   (fill_data),
+    .w1_we_i   (w1_we),
+    .w1_dist_i (w1_dist),
+    .w1_addr_i (w1_addr),
+    .w1_data_i (w1_data),
+    .w2_we_i   (w2_we),
+    .w2_dist_i (w2_dist),
+    .w2_addr_i (w2_addr),
+    .w2_data_i (w2_data),
     .re_i      (lut_re),
     .ll1_addr_i(ll1_addr),
     .d1_addr_i (d1_addr),
@@ -382,6 +568,10 @@ module amp_ilane
     .clr_i      (clr),
     .start_i    (start_q),
     .fmt_i      (fmt_q),
+    .last_i     (last_q),
+    .rs_valid_i (~first_q),
+    .rs_i       (rs_state),
+    .in_total_i (in0_q),
     .bb_i       (bb),
     .bcnt_i     (bcnt),
     .end_i      (in_end),
@@ -391,6 +581,27 @@ module amp_ilane
     .cons_o     (cons),
     .cons_lb_o  (cons_lb),
     .fix_valid_i(fix_valid),
+    .req_fix_o  (req_fix),
+    .req_dyn_o  (req_dyn),
+    .bld_idle_i (bld_idle),
+    .bld_ack_i  (bld_ack),
+    .bld_done_i (bld_done),
+    .bld_fail_i (bld_fail),
+    .bld_err_i  (bld_err),
+    .cand_ofs_i (cand_ofs),
+    .dmin_i     (dmin),
+    .ll_first_i (ll_first),
+    .ll_lim_i   (ll_lim),
+    .ll_rbase_i (ll_rbase),
+    .d_first_i  (d_first),
+    .d_lim_i    (d_lim),
+    .d_rbase_i  (d_rbase),
+    .len_clr_o  (dl_clr),
+    .len_we_o   (dl_we),
+    .len_k_o    (dl_k),
+    .len_o      (dl_len),
+    .hlit_o     (dl_hlit),
+    .hdist_o    (dl_hdist),
     .re_o       (lut_re),
     .ll1_addr_o (ll1_addr),
     .d1_addr_o  (d1_addr),
@@ -401,15 +612,20 @@ module amp_ilane
     .d2_addr_o  (d2_addr),
     .ll2_ent_i  (ll2_ent),
     .d2_ent_i   (d2_ent),
-    .cmd_room_i (cmd_level < CMDL_W'(CMD_DEPTH)),
-    .cmd_valid_o(cmd_push),
-    .cmd_o      (cmd_in),
+    .cmd_room_i (cmd_room),
+    .cmd_valid_o(dec_push),
+    .cmd_o      (dec_cmd),
     .end_rec_o  (dec_end),
+    .sav_o      (dec_sav),
     .pos_o      (dec_pos)
   );
 
-  // The decoder pushes only while the registered level shows room; outside RUN the FIFO drains.
-  assign cmd_pop_ready = copy_cmd_ready | clr;
+  // The decoder pushes in RUN, the context unit in RESTORE and SAVE, each only while the
+  // registered level shows room; outside those states the FIFO drains.
+  assign cmd_room = (cmd_level < CMDL_W'(CMD_DEPTH));
+  assign cmd_push = dec_push | ctx_push;
+  assign cmd_in = ctx_push ? ctx_cmd : dec_cmd;
+  assign cmd_pop_ready = copy_cmd_ready | clr_copy;
 
   amp_fifo_sync #(
     .WIDTH(CMD_W),
@@ -429,7 +645,7 @@ module amp_ilane
   amp_ilane_copy u_copy (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .clr_i       (clr),
+    .clr_i       (clr_copy),
     .cmd_valid_i (cmd_pop_valid),
     .cmd_ready_o (copy_cmd_ready),
     .cmd_i       (cmd_out),
@@ -439,17 +655,20 @@ module amp_ilane
     .dist_off_o  (dist_off)
   );
 
+  // Save beats (ctx) go to the context record, the others to the output.
+  assign beat_ready = beat.ctx ? hb_ready : out_beat_ready;
+
   amp_ilane_out #(
     .DATA_BYTES(DATA_BYTES)
   ) u_out (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .clr_i       (clr),
+    .clr_i       (clr_copy),
     .start_i     (start_q),
     .cap_i       (dst_cap_q),
     .open_done_i (open_done_q),
-    .beat_valid_i(beat_valid),
-    .beat_ready_o(beat_ready),
+    .beat_valid_i(beat_valid & ~beat.ctx),
+    .beat_ready_o(out_beat_ready),
     .beat_i      (beat),
     .dat_valid_o (wr.dat_valid),
     .dat_ready_i (wr.dat_ready),
@@ -464,23 +683,64 @@ module amp_ilane
     .crc_o       (out_crc),
     .adler_o     (out_adler)
   );
-  // Interim: stateful jobs are not built; the context ports are idle.
-  assign ctx_rd.cmd_valid      = 1'b0;
-  assign ctx_rd.cmd_addr       = '0;
-  assign ctx_rd.cmd_len        = '0;
-  assign ctx_rd.cmd_tag        = '0;
-  assign ctx_rd.cmd_gather     = 1'b0;
-  assign ctx_rd.cmd_gather_cnt = '0;
-  assign ctx_rd.cmd_skip       = '0;
-  assign ctx_rd.rsp_ready      = 1'b1;
-  assign ctx_rd.abort          = 1'b0;
-  assign ctx_wr.open_valid     = 1'b0;
-  assign ctx_wr.open_addr      = '0;
-  assign ctx_wr.open_cap       = '0;
-  assign ctx_wr.open_tag       = '0;
-  assign ctx_wr.dat_valid      = 1'b0;
-  assign ctx_wr.dat_data       = '0;
-  assign ctx_wr.dat_nbytes     = '0;
-  assign ctx_wr.dat_last       = 1'b0;
-  assign ctx_wr.sts_ready      = 1'b1;
+
+  amp_ilane_ckcomb u_ckcomb (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .start_i  (cb_start),
+    .a_crc_i  (crc0_q),
+    .a_adler_i(adler0_q),
+    .b_crc_i  (out_crc),
+    .b_adler_i(out_adler),
+    .len_i    (out_prod),
+    .done_o   (cb_done),
+    .crc_o    (cb_crc),
+    .adler_o  (cb_adler)
+  );
+
+  amp_ilane_ctx #(
+    .DATA_BYTES(DATA_BYTES)
+  ) u_ctx (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .ctx_addr_i    (ctx_addr_q),
+    .tag_i         (tag_q),
+    .fmt_i         (fmt_q),
+    .rs_start_i    (rs_start),
+    .rs_busy_o     (rs_busy),
+    .rs_done_o     (rs_done),
+    .rs_bad_o      (rs_bad),
+    .rs_err_o      (rs_err),
+    .rs_resp_o     (rs_resp),
+    .rs_state_o    (rs_state),
+    .rs_in_total_o (rs_in_total),
+    .rs_out_total_o(rs_out_total),
+    .rs_crc_o      (rs_crc),
+    .rs_adler_o    (rs_adler),
+    .len_clr_o     (xl_clr),
+    .len_we_o      (xl_we),
+    .len_k_o       (xl_k),
+    .len_o         (xl_len),
+    .len_re_o      (xl_re),
+    .len_rk_o      (xl_rk),
+    .len_rd_i      (xl_rd),
+    .cmd_room_i    (cmd_room),
+    .cmd_valid_o   (ctx_push),
+    .cmd_o         (ctx_cmd),
+    .sv_start_i    (sv_start),
+    .sv_state_i    (fin_sav_q),
+    .sv_in_total_i (in0_q + SBYTE_W'(src_len_q)),
+    .sv_out_total_i(out0_q + SBYTE_W'(fin_prod_q)),
+    .sv_crc_i      (crc_q),
+    .sv_adler_i    (adler_q),
+    .sv_done_o     (sv_done),
+    .sv_err_o      (sv_err),
+    .sv_resp_o     (sv_resp),
+    .hb_valid_i    (beat_valid & beat.ctx),
+    .hb_ready_o    (hb_ready),
+    .hb_data_i     (beat.data),
+    .hb_n_i        (beat.n),
+    .ctx_rd        (ctx_rd),
+    .ctx_wr        (ctx_wr)
+  );
 endmodule : amp_ilane

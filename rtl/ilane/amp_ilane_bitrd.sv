@@ -6,7 +6,8 @@
 // OR) and the late cons_i drives only the final right shift. end_o: the chunk with last was
 // appended (no more bits will come); err_o: the read ended with an AXI error (resp_o).
 // pos_o = pos_q + cons_q: the 36-bit add uses registers only. Handshake: chunk valid/ready.
-// Latency: an appended chunk is visible the next cycle. clr_i empties the reader.
+// Latency: an appended chunk is visible the next cycle. clr_i empties the reader; ld_i (job
+// start) loads the residue bits of a restored context and the stream position of its first bit.
 module amp_ilane_bitrd
   import amp_pkg::*;
   import amp_ilane_pkg::*;
@@ -14,6 +15,11 @@ module amp_ilane_bitrd
   input  logic              clk_i,
   input  logic              rst_ni,
   input  logic              clr_i,
+  // Residue of a restored context
+  input  logic              ld_i,
+  input  logic [      31:0] ld_bits_i,
+  input  logic [       5:0] ld_cnt_i,
+  input  logic [ POS_W-1:0] ld_pos_i,
   // Chunks
   input  logic              ck_valid_i,
   output logic              ck_ready_o,
@@ -48,7 +54,7 @@ module amp_ilane_bitrd
   logic [BCNT_W-1:0] add_bits;
 
   // A chunk fits when, after the consumption known from registers, at most 128 bits remain.
-  assign ck_ready_o = ~end_q & ~clr_i & ((bcnt_q - BCNT_W'(cons_lb_i)) <= BCNT_W'(LANE_W));
+  assign ck_ready_o = ~end_q & ~clr_i & ~ld_i & ((bcnt_q - BCNT_W'(cons_lb_i)) <= BCNT_W'(LANE_W));
   assign append = ck_valid_i & ck_ready_o;
   assign add_bits = append ? BCNT_W'({ck_nbytes_i, 3'b000}) : '0;
 
@@ -71,6 +77,10 @@ module amp_ilane_bitrd
       resp_q <= 2'b00;
       pos_q  <= '0;
       cons_q <= '0;
+    end else if (ld_i) begin
+      bcnt_q <= BCNT_W'(ld_cnt_i);
+      pos_q  <= ld_pos_i;
+      cons_q <= '0;
     end else begin
       bcnt_q <= bcnt_q - BCNT_W'(cons_i) + add_bits;
       pos_q  <= pos_q + POS_W'(cons_q);
@@ -88,6 +98,8 @@ module amp_ilane_bitrd
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clr_i) begin
       bb_q <= '0;
+    end else if (ld_i) begin
+      bb_q <= BB_W'(ld_bits_i);
     end else begin
       bb_q <= ext_shr;
     end

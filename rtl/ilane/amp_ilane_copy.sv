@@ -10,6 +10,9 @@
 // leaves S2) does, which bypasses the history writes still in flight. S3: output register; the
 // beat is written to the banks in its first cycle there. Hazard: beats B-1 and B-2 (32 bytes)
 // may be unwritten when B reads the banks, and every source byte of a distance >= 48 is older.
+// History commands (context restore) are written like literals but give no beat; save commands
+// (context save, accepted also after the end beat) read up to 16 history bytes like a copy but
+// write nothing, move no position and give a beat marked ctx.
 // No RAM-to-RAM path. Handshakes: command valid/ready (pop), beat valid/ready; latency 3
 // cycles; one beat per cycle.
 module amp_ilane_copy
@@ -74,6 +77,8 @@ module amp_ilane_copy
   logic         [  HA_W-1:0]      s1_a0_q;
   logic         [LANE_W-1:0]      s1_data_q;
   logic                           s1_derr_q;
+  logic                           s1_hist_q;
+  logic                           s1_ctx_q;
   // S2
   logic                           s2_valid_q;
   bkind_e                         s2_kind_q;
@@ -85,6 +90,8 @@ module amp_ilane_copy
   logic                           s2_ram_q;
   logic         [LANE_W-1:0]      s2_data_q;
   logic                           s2_derr_q;
+  logic                           s2_hist_q;
+  logic                           s2_ctx_q;
   logic         [ NBANK-1:0][7:0] bank_rd;
   logic         [ NBANK-1:0][7:0] s2_out;
   logic         [    RB-1:0][7:0] recent_q;
@@ -93,6 +100,8 @@ module amp_ilane_copy
   logic                           s3_fresh_q;
   logic                           s3_end_q;
   logic                           s3_derr_q;
+  logic                           s3_hist_q;
+  logic                           s3_ctx_q;
   logic         [  NB_W-1:0]      s3_n_q;
   logic         [  HA_W-1:0]      s3_w_q;
   logic         [ NBANK-1:0][7:0] s3_out_q;
@@ -111,6 +120,8 @@ module amp_ilane_copy
   logic         [  NB_W-1:0]      g_n;
   logic         [      15:0]      g_d;
   logic                           g_derr;
+  logic                           g_hist;
+  logic                           g_ctx;
   logic         [       8:0]      g_len;
   logic                           g_pop;
   // Stage flow
@@ -120,7 +131,8 @@ module amp_ilane_copy
   logic                           s2_adv;
   logic                           s1_adv;
 
-  assign s3_free = ~s3_valid_q | beat_ready_i;
+  // A history beat of a restore leaves S3 without a handshake (it is written in its first cycle).
+  assign s3_free = ~s3_valid_q | beat_ready_i | s3_hist_q;
   assign s2_adv = s2_valid_q & s3_free;
   assign s2_free = ~s2_valid_q | s3_free;
   assign s1_adv = s1_valid_q & s2_free;
@@ -138,8 +150,20 @@ module amp_ilane_copy
     g_derr = 1'b0;
     g_len  = rem_q;
     g_pop  = 1'b0;
+    g_hist = 1'b0;
+    g_ctx  = 1'b0;
     gen_ok = 1'b0;
-    if (!halt_q) begin
+    if (halt_q) begin
+      // After the end beat only save commands are taken.
+      if (cmd_valid_i && (cmd_i.kind == CMD_SAVE)) begin
+        gen_ok = 1'b1;
+        g_pop  = 1'b1;
+        g_ctx  = 1'b1;
+        g_kind = B_COPY;
+        g_d    = cf.distance;
+        g_n    = NB_W'(cf.len);
+      end
+    end else begin
       if (busy_q) begin
         gen_ok = 1'b1;
         g_kind = B_COPY;
@@ -166,6 +190,16 @@ module amp_ilane_copy
             g_kind = B_END;
             g_n    = '0;
           end
+          CMD_HIST: begin
+            g_kind = B_LIT;
+            g_hist = 1'b1;
+          end
+          CMD_SAVE: begin
+            g_kind = B_COPY;
+            g_ctx  = 1'b1;
+            g_d    = cf.distance;
+            g_n    = NB_W'(cf.len);
+          end
           default: g_kind = B_LIT;
         endcase
       end
@@ -183,7 +217,7 @@ module amp_ilane_copy
       halt_q <= 1'b0;
       wpos_q <= '0;
       wcnt_q <= '0;
-    end else if (gen) begin
+    end else if (gen && !g_ctx) begin
       busy_q <= (g_kind == B_COPY) & ~g_pop;
       halt_q <= (g_kind == B_END);
       wpos_q <= wpos_q + HA_W'(g_n);
@@ -192,7 +226,7 @@ module amp_ilane_copy
   end
 
   always_ff @(posedge clk_i) begin
-    if (gen && (g_kind == B_COPY)) begin
+    if (gen && (g_kind == B_COPY) && !g_ctx) begin
       rem_q  <= g_len - 9'(g_n);
       dist_q <= g_d;
     end
@@ -218,6 +252,8 @@ module amp_ilane_copy
       s1_a0_q   <= wpos_q - HA_W'(g_d);
       s1_data_q <= cmd_i.data;
       s1_derr_q <= g_derr;
+      s1_hist_q <= g_hist;
+      s1_ctx_q  <= g_ctx;
     end
   end
 
@@ -236,7 +272,7 @@ module amp_ilane_copy
     assign rrow = ROW_W'((s1_a0_q + HA_W'(ridx)) >> 4);
     assign widx = 4'(b) - s3_w_q[3:0];
     assign wrow = ROW_W'((s3_w_q + HA_W'(widx)) >> 4);
-    assign we   = s3_valid_q & s3_fresh_q & (NB_W'(widx) < s3_n_q);
+    assign we   = s3_valid_q & s3_fresh_q & ~s3_ctx_q & (NB_W'(widx) < s3_n_q);
 
     amp_ram_1r1w #(
       .DEPTH(ROWS),
@@ -289,6 +325,8 @@ module amp_ilane_copy
       s2_sel_q  <= s1_sel;
       s2_data_q <= s1_data_q;
       s2_derr_q <= s1_derr_q;
+      s2_hist_q <= s1_hist_q;
+      s2_ctx_q  <= s1_ctx_q;
     end
   end
 
@@ -306,9 +344,9 @@ module amp_ilane_copy
     end
   end
 
-  // Recent bytes: the last RB output bytes, recent_q[RB-1] the newest.
+  // Recent bytes: the last RB output bytes, recent_q[RB-1] the newest (not moved by a save).
   always_ff @(posedge clk_i) begin
-    if (s2_adv) begin
+    if (s2_adv && !s2_ctx_q) begin
       for (int unsigned j = 0; j < RB; j++) begin
         if (6'(j) >= 6'(RB) - 6'(s2_n_q)) begin
           recent_q[j] <= s2_out[4'(6'(j)+6'(s2_n_q)-6'(RB))];
@@ -341,10 +379,13 @@ module amp_ilane_copy
       s3_n_q    <= s2_n_q;
       s3_w_q    <= s2_w_q;
       s3_out_q  <= s2_out;
+      s3_hist_q <= s2_hist_q;
+      s3_ctx_q  <= s2_ctx_q;
     end
   end
 
-  assign beat_valid_o    = s3_valid_q;
+  assign beat_valid_o    = s3_valid_q & ~s3_hist_q;
+  assign beat_o.ctx      = s3_ctx_q;
   assign beat_o.is_end   = s3_end_q;
   assign beat_o.dist_err = s3_derr_q;
   assign beat_o.n        = s3_n_q;

@@ -1,54 +1,87 @@
 // amp_ilane_dec: block decoder of the inflate lane. Runs the framing parser (amp_ilane_frame),
-// block headers, stored blocks (up to 16 payload bytes per cycle) and the Huffman symbol loop
-// of fixed blocks; pushes literal, copy and end commands to the copy engine in stream order.
+// block headers, dynamic block headers (amp_ilane_dhdr, then the table build of amp_ilane_build),
+// stored blocks (up to 16 payload bytes per cycle) and the Huffman symbol loop; pushes literal,
+// copy and end commands to the copy engine in stream order.
 // Symbol loop: one step per cycle when its table entry is at hand: a literal, a length with
 // its distance, a lone length or distance, or the end of block. The first-level tables are read
-// every cycle at the current position plus prefetch offsets (literal/length CAND_OFS, distance
-// 0 and 7 .. 22; one RAM copy each, addresses from the registered window); the next cycle uses
-// the copy whose offset equals the bits consumed, so the RAM latency adds no bubble, and a
-// length takes its distance from the copy read at the length's end in the same step. Another
-// consumption costs one cycle (the offset-0 read serves). Link entries take a second-level read
-// (two more cycles). A dynamic block ends the job with UNSUP_DYN_BLOCK.
-// Handshake: cmd_valid_o is a push, issued only while cmd_room_i (FIFO not full, registered).
-// end_rec_o holds the verdict from the END command on, until clr_i.
+// every cycle at the current position plus prefetch offsets (literal/length cand_ofs_i,
+// distance 0 and dmin_i .. dmin_i + 15, chosen per block by the build; one RAM copy each,
+// addresses from the registered window); the next cycle uses the copy whose offset equals the
+// bits consumed, so the RAM latency adds no bubble, and a length takes its distance from the
+// copy read at the length's end in the same step. Another consumption costs one cycle (the
+// offset-0 read serves). A code longer than the first level takes three cycles: its rank among
+// the long codes from the limits of its length (registered), the second-level read, the step.
+// A job that is not the stream's last stops before the first field cut by the end of its
+// source (suspend); a restore starts at the phase of a context record. sav_o is the state at
+// the end of the job (valid with end_rec_o). Handshake: cmd_valid_o is a push, issued only
+// while cmd_room_i (FIFO not full, registered). end_rec_o holds the verdict from the END
+// command on, until clr_i.
 module amp_ilane_dec
   import amp_pkg::*;
   import amp_ilane_pkg::*;
 (
-  input  logic                                clk_i,
-  input  logic                                rst_ni,
-  input  logic                                clr_i,
+  input  logic                                    clk_i,
+  input  logic                                    rst_ni,
+  input  logic                                    clr_i,
   // Job
-  input  logic                                start_i,
-  input  logic     [       1:0]               fmt_i,
+  input  logic                                    start_i,
+  input  logic       [         1:0]               fmt_i,
+  input  logic                                    last_i,
+  input  logic                                    rs_valid_i,
+  input  ctx_state_t                              rs_i,
+  input  logic       [ SBYTE_W-1:0]               in_total_i,
   // Bit reader
-  input  logic     [  BB_W-1:0]               bb_i,
-  input  logic     [BCNT_W-1:0]               bcnt_i,
-  input  logic                                end_i,
-  input  logic                                err_i,
-  input  logic     [       1:0]               resp_i,
-  input  logic     [ POS_W-1:0]               pos_i,
-  output logic     [CONS_W-1:0]               cons_o,
-  output logic     [CONS_W-1:0]               cons_lb_o,
+  input  logic       [    BB_W-1:0]               bb_i,
+  input  logic       [  BCNT_W-1:0]               bcnt_i,
+  input  logic                                    end_i,
+  input  logic                                    err_i,
+  input  logic       [         1:0]               resp_i,
+  input  logic       [   POS_W-1:0]               pos_i,
+  output logic       [  CONS_W-1:0]               cons_o,
+  output logic       [  CONS_W-1:0]               cons_lb_o,
+  // Table build
+  input  logic                                    fix_valid_i,
+  output logic                                    req_fix_o,
+  output logic                                    req_dyn_o,
+  input  logic                                    bld_idle_i,
+  input  logic                                    bld_ack_i,
+  input  logic                                    bld_done_i,
+  input  logic                                    bld_fail_i,
+  input  logic       [         7:0]               bld_err_i,
+  input  logic       [   NCAND-1:0][         3:0] cand_ofs_i,
+  input  logic       [         3:0]               dmin_i,
+  input  logic       [LL_NLONG-1:0][        15:0] ll_first_i,
+  input  logic       [LL_NLONG-1:0][        15:0] ll_lim_i,
+  input  logic       [LL_NLONG-1:0][   L2_AW-1:0] ll_rbase_i,
+  input  logic       [ D_NLONG-1:0][        15:0] d_first_i,
+  input  logic       [ D_NLONG-1:0][        15:0] d_lim_i,
+  input  logic       [ D_NLONG-1:0][   L2_AW-1:0] d_rbase_i,
+  // Code lengths of a dynamic header (to the code-length store)
+  output logic                                    len_clr_o,
+  output logic                                    len_we_o,
+  output logic       [     K_W-1:0]               len_k_o,
+  output logic       [         3:0]               len_o,
+  output logic       [         8:0]               hlit_o,
+  output logic       [         5:0]               hdist_o,
   // Lookup tables
-  input  logic                                fix_valid_i,
-  output logic                                re_o,
-  output logic     [ NCAND-1:0][LL1_BITS-1:0] ll1_addr_o,
-  output logic     [NDCAND-1:0][ D1_BITS-1:0] d1_addr_o,
-  input  lut_ent_t [ NCAND-1:0]               ll1_ent_i,
-  input  lut_ent_t [NDCAND-1:0]               d1_ent_i,
-  output logic                                l2_re_o,
-  output logic     [ L2_AW-1:0]               ll2_addr_o,
-  output logic     [ L2_AW-1:0]               d2_addr_o,
-  input  lut_ent_t                            ll2_ent_i,
-  input  lut_ent_t                            d2_ent_i,
+  output logic                                    re_o,
+  output logic       [   NCAND-1:0][LL1_BITS-1:0] ll1_addr_o,
+  output logic       [  NDCAND-1:0][ D1_BITS-1:0] d1_addr_o,
+  input  lut_ent_t   [   NCAND-1:0]               ll1_ent_i,
+  input  lut_ent_t   [  NDCAND-1:0]               d1_ent_i,
+  output logic                                    l2_re_o,
+  output logic       [   L2_AW-1:0]               ll2_addr_o,
+  output logic       [   L2_AW-1:0]               d2_addr_o,
+  input  lut_ent_t                                ll2_ent_i,
+  input  lut_ent_t                                d2_ent_i,
   // Commands to the copy engine
-  input  logic                                cmd_room_i,
-  output logic                                cmd_valid_o,
-  output cmd_t                                cmd_o,
-  output dec_end_t                            end_rec_o,
+  input  logic                                    cmd_room_i,
+  output logic                                    cmd_valid_o,
+  output cmd_t                                    cmd_o,
+  output dec_end_t                                end_rec_o,
+  output ctx_state_t                              sav_o,
   // Position of the decoder (for the counts of an early end)
-  output logic     [ POS_W-1:0]               pos_o
+  output logic       [   POS_W-1:0]               pos_o
 );
   typedef enum logic [3:0] {
     D_IDLE,
@@ -58,7 +91,10 @@ module amp_ilane_dec
     D_SLEN,
     D_SCOPY,
     D_FWAIT,
+    D_DYN,
+    D_DBUILD,
     D_SYM,
+    D_L2A,
     D_L2,
     D_L2W,
     D_TRL,
@@ -66,69 +102,98 @@ module amp_ilane_dec
     D_HALT
   } dec_state_e;
 
-  dec_state_e                 state_q;
-  dec_state_e                 state_d;
-  logic                       bfinal_q;
-  logic                       want_dist_q;
-  logic                       want_dist_d;
-  logic         [        8:0] len_q;
-  logic         [        8:0] len_d;
-  logic                       len_we;
-  logic         [       15:0] srem_q;
-  logic         [       15:0] srem_d;
-  logic         [ CAND_W-1:0] esel_q;
-  logic                       esel_valid_q;
-  logic         [  NCAND-1:0] cv_q;
-  logic         [DCAND_W-1:0] dsel_q;
-  logic                       dsel_valid_q;
-  logic         [ NDCAND-1:0] dv_q;
-  logic         [  L2_AW-1:0] link_val_q;
-  logic         [        3:0] link_xb_q;
-  dec_end_t                   end_q;
-  dec_end_t                   err_rec;
-  logic                       err_set;
-  logic         [        7:0] err_st;
-  logic         [        7:0] err_code;
-  logic         [  POS_W-1:0] err_off;
+  dec_state_e                      state_q;
+  dec_state_e                      state_d;
+  logic                            bfinal_q;
+  logic                            dyn_q;
+  logic                            want_dist_q;
+  logic                            want_dist_d;
+  logic         [        8:0]      len_q;
+  logic         [        8:0]      len_d;
+  logic                            len_we;
+  logic         [       15:0]      srem_q;
+  logic         [       15:0]      srem_d;
+  logic         [ CAND_W-1:0]      esel_q;
+  logic                            esel_valid_q;
+  logic         [  NCAND-1:0]      cv_q;
+  logic         [DCAND_W-1:0]      dsel_q;
+  logic                            dsel_valid_q;
+  logic         [ NDCAND-1:0]      dv_q;
+  logic         [  L2_AW-1:0]      l2_addr_q;
+  logic                            l2_bad_q;
+  logic                            breq_q;
+  dec_end_t                        end_q;
+  dec_end_t                        err_rec;
+  logic                            err_set;
+  logic         [        7:0]      err_st;
+  logic         [        7:0]      err_code;
+  logic         [  POS_W-1:0]      err_off;
+  logic                            susp;
+  ctx_state_t                      sav_q;
+  ctx_state_t                      sav_d;
   // Framing parser
-  logic                       fr_hdr_start;
-  logic                       fr_trl_start;
-  logic                       fr_hdr_done;
-  logic         [        5:0] fr_cons;
-  logic                       fr_end;
-  dec_end_t                   fr_rec;
+  logic                            fr_hdr_start;
+  logic                            fr_trl_start;
+  logic                            fr_hdr_done;
+  logic         [        5:0]      fr_cons;
+  logic                            fr_end;
+  dec_end_t                        fr_rec;
+  logic         [        4:0]      fr_state;
+  logic         [        7:0]      fr_flg;
+  logic         [       15:0]      fr_cnt;
+  logic         [       31:0]      fr_crc;
+  // Dynamic header
+  logic                            dh_start;
+  logic                            dh_rs;
+  logic         [        4:0]      dh_cons;
+  logic                            dh_done;
+  logic                            dh_fail;
+  logic         [        7:0]      dh_err;
+  logic                            dh_susp;
+  phase_e                          dh_phase;
+  logic         [        4:0]      dh_hclen;
+  logic         [        8:0]      dh_n_read;
+  logic         [        3:0]      dh_prev;
+  logic         [ NCLSYM-1:0][2:0] dh_cl_len;
   // Symbol step
-  lut_ent_t                   ent;
-  logic                       ent_ok;
-  logic                       bits_ok;
-  logic                       has_xb;
-  logic         [        4:0] need;
-  logic         [       12:0] xval;
-  logic                       trunc;
-  logic         [ CONS_W-1:0] cons;
-  copy_fields_t               cf;
+  lut_ent_t                        ent;
+  logic                            ent_ok;
+  logic                            bits_ok;
+  logic                            has_xb;
+  logic         [        4:0]      need;
+  logic         [       12:0]      xval;
+  logic                            trunc;
+  logic         [ CONS_W-1:0]      cons;
+  copy_fields_t                    cf;
   // Length with its distance in one step
-  logic         [        5:0] p_ofs;
-  logic         [        4:0] p_idx;
-  logic                       p_hit;
-  lut_ent_t                   p_ent;
-  logic         [        5:0] p_dofs;
-  logic         [        5:0] p_need;
-  logic         [       12:0] p_dx;
-  logic                       pair;
-  copy_fields_t               pf;
+  logic         [        5:0]      p_ofs;
+  logic         [        4:0]      p_idx;
+  logic                            p_hit;
+  lut_ent_t                        p_ent;
+  logic         [        5:0]      p_dofs;
+  logic         [        5:0]      p_need;
+  logic         [       12:0]      p_dx;
+  logic                            pair;
+  copy_fields_t                    pf;
+  // Long codes
+  logic         [       14:0]      lv;
+  logic         [  L2_AW-1:0]      l2_rank;
+  logic                            l2_hit;
   // Stored blocks
-  logic         [        4:0] s_nb;
-  logic         [       12:0] s_avail;
-  logic         [        2:0] pad_bits;
+  logic         [        4:0]      s_nb;
+  logic         [       12:0]      s_avail;
+  logic         [        2:0]      pad_bits;
 
   amp_ilane_frame u_frame (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .clr_i      (clr_i),
     .fmt_i      (fmt_i),
+    .last_i     (last_i),
     .hdr_start_i(fr_hdr_start),
     .trl_start_i(fr_trl_start),
+    .rs_valid_i (rs_valid_i && start_i),
+    .rs_i       (rs_i),
     .hdr_done_o (fr_hdr_done),
     .bits_i     (bb_i[31:0]),
     .bcnt_i     (bcnt_i),
@@ -138,14 +203,50 @@ module amp_ilane_dec
     .pos_i      (pos_i),
     .cons_o     (fr_cons),
     .end_o      (fr_end),
-    .end_rec_o  (fr_rec)
+    .end_rec_o  (fr_rec),
+    .state_o    (fr_state),
+    .flg_o      (fr_flg),
+    .cnt_o      (fr_cnt),
+    .crc_o      (fr_crc)
   );
 
-  assign fr_hdr_start = start_i;
+  assign fr_hdr_start = start_i & ~rs_valid_i;
+
+  amp_ilane_dhdr u_dhdr (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .clr_i     (clr_i),
+    .start_i   (dh_start),
+    .rs_valid_i(dh_rs),
+    .rs_i      (rs_i),
+    .last_i    (last_i),
+    .bits_i    (bb_i[15:0]),
+    .bcnt_i    (bcnt_i),
+    .end_i     (end_i),
+    .cons_o    (dh_cons),
+    .len_clr_o (len_clr_o),
+    .len_we_o  (len_we_o),
+    .len_k_o   (len_k_o),
+    .len_o     (len_o),
+    .hlit_o    (hlit_o),
+    .hdist_o   (hdist_o),
+    .done_o    (dh_done),
+    .fail_o    (dh_fail),
+    .fail_err_o(dh_err),
+    .susp_o    (dh_susp),
+    .phase_o   (dh_phase),
+    .hclen_o   (dh_hclen),
+    .n_read_o  (dh_n_read),
+    .prev_len_o(dh_prev),
+    .cl_len_o  (dh_cl_len)
+  );
+
+  assign dh_rs = start_i & rs_valid_i &
+      ((rs_i.phase == PH_DYN_COUNTS) | (rs_i.phase == PH_DYN_CLCODE) | (rs_i.phase == PH_DYN_LENS));
 
   // Read offset of distance copy k.
-  function automatic int unsigned dofs(input int unsigned k);
-    return (k == 0) ? 0 : k + DCAND_MIN - 1;
+  function automatic logic [5:0] dofs(input int unsigned k, input logic [3:0] dmin);
+    return (k == 0) ? 6'd0 : 6'(k) + 6'(dmin) - 6'd1;
   endfunction
 
   // -------------------------------------------------------------------------------------------
@@ -154,15 +255,49 @@ module amp_ilane_dec
   assign re_o = 1'b1;
   always_comb begin
     for (int unsigned k = 0; k < NCAND; k++) begin
-      ll1_addr_o[k] = bb_i[8'(CAND_OFS[k])+:LL1_BITS];
+      ll1_addr_o[k] = bb_i[8'(cand_ofs_i[k])+:LL1_BITS];
     end
     for (int unsigned k = 0; k < NDCAND; k++) begin
-      d1_addr_o[k] = bb_i[8'(dofs(k))+:D1_BITS];
+      d1_addr_o[k] = bb_i[8'(dofs(k, dmin_i))+:D1_BITS];
     end
   end
+
+  // Long code: the code length is the shortest length above the first level whose limit
+  // exceeds the leading bits (most significant first); the rank is its offset from the first
+  // code of that length plus the long codes of shorter lengths.
+  always_comb begin
+    for (int unsigned i = 0; i < 15; i++) begin
+      lv[14-i] = bb_i[i];
+    end
+  end
+
+  always_comb begin
+    l2_hit  = 1'b0;
+    l2_rank = '0;
+    if (want_dist_q) begin
+      for (int k = D_NLONG - 1; k >= 0; k--) begin
+        logic [15:0] c;
+        c = 16'(lv >> (MAX_CL - D1_BITS - 1 - k));
+        if (c < d_lim_i[k]) begin
+          l2_hit  = 1'b1;
+          l2_rank = d_rbase_i[k] + L2_AW'(c - d_first_i[k]);
+        end
+      end
+    end else begin
+      for (int k = LL_NLONG - 1; k >= 0; k--) begin
+        logic [15:0] c;
+        c = 16'(lv >> (MAX_CL - LL1_BITS - 1 - k));
+        if (c < ll_lim_i[k]) begin
+          l2_hit  = 1'b1;
+          l2_rank = ll_rbase_i[k] + L2_AW'(c - ll_first_i[k]);
+        end
+      end
+    end
+  end
+
   assign l2_re_o = (state_q == D_L2);
-  assign ll2_addr_o = link_val_q + L2_AW'((bb_i[LL1_BITS+:15] & ((15'd1 << link_xb_q) - 15'd1)));
-  assign d2_addr_o = link_val_q + L2_AW'((bb_i[D1_BITS+:15] & ((15'd1 << link_xb_q) - 15'd1)));
+  assign ll2_addr_o = l2_addr_q;
+  assign d2_addr_o = l2_addr_q;
 
   // -------------------------------------------------------------------------------------------
   // Symbol step (the loop: entry -> consumption -> next entry select)
@@ -170,6 +305,11 @@ module amp_ilane_dec
   always_comb begin
     if (state_q == D_L2W) begin
       ent = want_dist_q ? d2_ent_i : ll2_ent_i;
+      if (l2_bad_q) begin
+        ent      = '0;
+        ent.kind = ENT_BAD;
+        ent.cl   = 4'(MAX_CL);
+      end
     end else begin
       ent = want_dist_q ? d1_ent_i[dsel_q] : ll1_ent_i[esel_q];
     end
@@ -194,9 +334,9 @@ module amp_ilane_dec
   // plus the length's code and extra bits; the distance copy read at that offset in the last
   // cycle holds its entry when the offset is one of the copies and its bits were present. The
   // step is taken only when the whole pair is in the window; otherwise the length goes alone.
-  assign p_ofs = 6'(CAND_OFS[esel_q]) + 6'(need);
-  assign p_idx = p_ofs[4:0] - 5'(DCAND_MIN - 1);  // used only when p_ofs <= 22
-  assign p_hit = (p_ofs >= 6'(DCAND_MIN)) & (p_ofs <= 6'(DCAND_MIN + NDCAND - 2)) & dv_q[p_idx];
+  assign p_ofs = 6'(cand_ofs_i[esel_q]) + 6'(need);
+  assign p_idx = 5'(p_ofs - 6'(dmin_i) + 6'd1);  // used only when p_ofs is a copy's offset
+  assign p_hit = (p_ofs >= 6'(dmin_i)) & (p_ofs <= 6'(dmin_i) + 6'(NDCAND - 2)) & dv_q[p_idx];
   assign p_ent = d1_ent_i[p_idx];
   assign p_dofs = 6'(need) + 6'(p_ent.cl);
   assign p_need = p_dofs + 6'(p_ent.xb);
@@ -240,6 +380,7 @@ module amp_ilane_dec
     cmd_o        = '0;
     cmd_o.kind   = CMD_LIT;
     fr_trl_start = 1'b0;
+    dh_start     = 1'b0;
     err_set      = 1'b0;
     err_st       = ST_DATA_ERR;
     err_code     = ERR_TRUNCATED;
@@ -263,10 +404,14 @@ module amp_ilane_dec
           cons        = CONS_W'(3);
           want_dist_d = 1'b0;
           state_d     = D_FWAIT;
+        end else if (bb_i[2:1] == 2'b10) begin
+          cons        = CONS_W'(3);
+          want_dist_d = 1'b0;
+          dh_start    = 1'b1;
+          state_d     = D_DYN;
         end else begin
           err_set  = 1'b1;
-          err_st   = (bb_i[2:1] == 2'b10) ? ST_UNSUPPORTED : ST_DATA_ERR;
-          err_code = (bb_i[2:1] == 2'b10) ? ERR_UNSUP_DYN_BLOCK : ERR_BAD_BLOCK_TYPE;
+          err_code = ERR_BAD_BLOCK_TYPE;
           err_off  = pos_i;
         end
       end
@@ -304,15 +449,38 @@ module amp_ilane_dec
         end
       end
       D_FWAIT: begin
-        if (fix_valid_i) begin
+        if (fix_valid_i && bld_idle_i) begin
           state_d = D_SYM;
+        end
+      end
+      D_DYN: begin
+        cons = CONS_W'(dh_cons);
+        if (dh_fail) begin
+          err_set  = 1'b1;
+          err_code = dh_err;
+          err_off  = (dh_err == ERR_TRUNCATED) ? pos_i + POS_W'(bcnt_i) : pos_i;
+        end else if (dh_susp) begin
+          err_set = 1'b1;
+        end else if (dh_done) begin
+          state_d = D_DBUILD;
+        end
+      end
+      D_DBUILD: begin
+        if (bld_done_i && !breq_q) begin
+          if (bld_fail_i) begin
+            err_set  = 1'b1;
+            err_code = bld_err_i;
+            err_off  = pos_i;
+          end else begin
+            state_d = D_SYM;
+          end
         end
       end
       D_SYM, D_L2W: begin
         if (ent_ok && bits_ok) begin
           if (ent.kind == ENT_LINK) begin
             if (state_q == D_SYM) begin
-              state_d = D_L2;
+              state_d = D_L2A;
             end else begin
               err_set  = 1'b1;
               err_code = want_dist_q ? ERR_BAD_DIST_SYM : ERR_BAD_LITLEN_SYM;
@@ -365,6 +533,7 @@ module amp_ilane_dec
           end
         end
       end
+      D_L2A:   state_d = D_L2;
       D_L2:    state_d = D_L2W;
       D_TRL: begin
         cons = CONS_W'(fr_cons);
@@ -381,6 +550,7 @@ module amp_ilane_dec
       end
       default: ;
     endcase
+    susp = 1'b0;
     if (err_set) begin
       cons    = '0;
       state_d = D_END;
@@ -388,6 +558,9 @@ module amp_ilane_dec
         err_st   = ST_AXI_RD_ERR;
         err_code = (resp_i == AXI_RESP_DECERR) ? ERR_AXI_DECERR : ERR_AXI_SLVERR;
         err_off  = '0;
+      end else if ((err_code == ERR_TRUNCATED) && !last_i) begin
+        // The source ended inside a field and the stream continues in a later job.
+        susp = 1'b1;
       end
     end
   end
@@ -397,12 +570,83 @@ module amp_ilane_dec
     err_rec.status   = err_st;
     err_rec.err      = err_code;
     err_rec.off      = err_off;
-    err_rec.consumed = LEN_W'(err_off >> 3);
+    err_rec.consumed = SBYTE_W'(err_off >> 3);
+    if (susp) begin
+      err_rec.status = ST_OK;
+      err_rec.err    = ERR_NONE;
+      err_rec.off    = '0;
+      err_rec.susp   = 1'b1;
+    end
   end
 
   assign cons_o = cons;
   assign end_rec_o = end_q;
   assign pos_o = pos_i;
+  assign req_fix_o = (state_q == D_FWAIT) & ~fix_valid_i;
+  assign req_dyn_o = (state_q == D_DBUILD) & breq_q;
+
+  // -------------------------------------------------------------------------------------------
+  // State at the end of the job (context save): the field the stream continues with
+  // -------------------------------------------------------------------------------------------
+  always_comb begin
+    sav_d             = '0;
+    sav_d.residue     = bb_i[31:0];
+    sav_d.residue_cnt = 6'(bcnt_i);
+    case (state_q)
+      D_HDR: begin
+        sav_d.phase     = PH_STREAM_HDR;
+        sav_d.hdr_state = fr_state;
+        sav_d.gz_flg    = (fr_state >= 5'd4) ? fr_flg : 8'h00;
+        sav_d.hdr_cnt   = fr_cnt;
+        sav_d.hdr_crc   = (fmt_i == FMT_GZIP) ? fr_crc : 32'h0;
+      end
+      D_BHDR:  sav_d.phase = PH_BLOCK_HDR;
+      D_SLEN: begin
+        sav_d.phase  = PH_STORED_LEN;
+        sav_d.bfinal = bfinal_q;
+      end
+      D_SCOPY: begin
+        sav_d.phase      = PH_STORED_DATA;
+        sav_d.bfinal     = bfinal_q;
+        sav_d.stored_rem = srem_q;
+      end
+      D_DYN: begin
+        sav_d.phase  = dh_phase;
+        sav_d.bfinal = bfinal_q;
+        if (dh_phase != PH_DYN_COUNTS) begin
+          sav_d.hlit   = hlit_o;
+          sav_d.hdist  = hdist_o;
+          sav_d.hclen  = dh_hclen;
+          sav_d.cl_len = dh_cl_len;
+        end
+        sav_d.n_read   = dh_n_read;
+        sav_d.prev_len = ((dh_phase == PH_DYN_LENS) && (dh_n_read != '0)) ? dh_prev : 4'd0;
+      end
+      D_SYM, D_L2A, D_L2, D_L2W: begin
+        sav_d.phase    = PH_HUFF;
+        sav_d.bfinal   = bfinal_q;
+        sav_d.dyn      = dyn_q;
+        sav_d.pend     = want_dist_q;
+        sav_d.pend_len = want_dist_q ? len_q : 9'd0;
+        if (dyn_q) begin
+          sav_d.hlit  = hlit_o;
+          sav_d.hdist = hdist_o;
+          sav_d.hclen = dh_hclen;
+        end
+      end
+      D_TRL: begin
+        sav_d.phase     = fr_end && fr_rec.ended ? PH_END : PH_TRAILER;
+        sav_d.hdr_state = fr_state;
+      end
+      default: sav_d.phase = PH_END;
+    endcase
+    if (sav_d.phase == PH_END) begin
+      sav_d       = '0;
+      sav_d.phase = PH_END;
+    end
+  end
+
+  assign sav_o = sav_q;
 
   // -------------------------------------------------------------------------------------------
   // Registers
@@ -415,15 +659,37 @@ module amp_ilane_dec
       esel_valid_q <= 1'b0;
       dsel_q       <= '0;
       dsel_valid_q <= 1'b0;
+      breq_q       <= 1'b0;
     end else begin
-      state_q      <= start_i ? D_HDR : state_d;
-      want_dist_q  <= want_dist_d;
+      if (start_i && rs_valid_i) begin
+        case (rs_i.phase)
+          PH_STREAM_HDR:                             state_q <= D_HDR;
+          PH_BLOCK_HDR:                              state_q <= D_BHDR;
+          PH_STORED_LEN:                             state_q <= D_SLEN;
+          PH_STORED_DATA:                            state_q <= D_SCOPY;
+          PH_DYN_COUNTS, PH_DYN_CLCODE, PH_DYN_LENS: state_q <= D_DYN;
+          PH_HUFF:                                   state_q <= rs_i.dyn ? D_DBUILD : D_FWAIT;
+          PH_TRAILER:                                state_q <= D_TRL;
+          default:                                   state_q <= D_END;
+        endcase
+        want_dist_q <= (rs_i.phase == PH_HUFF) & rs_i.pend;
+        breq_q      <= (rs_i.phase == PH_HUFF) & rs_i.dyn;
+      end else begin
+        state_q     <= start_i ? D_HDR : state_d;
+        want_dist_q <= want_dist_d;
+        // The request stands until the build takes it; the done pulse after that is its own.
+        if ((state_q != D_DBUILD) && (state_d == D_DBUILD)) begin
+          breq_q <= 1'b1;
+        end else if (bld_ack_i) begin
+          breq_q <= 1'b0;
+        end
+      end
       // Entry of the next position: the candidate copy read at the consumed offset, if its
       // bits were present when it was read.
       esel_valid_q <= 1'b0;
       esel_q       <= '0;
       for (int unsigned k = 0; k < NCAND; k++) begin
-        if ((cons == CONS_W'(CAND_OFS[k])) && cv_q[k]) begin
+        if ((cons == CONS_W'(cand_ofs_i[k])) && cv_q[k]) begin
           esel_valid_q <= 1'b1;
           esel_q       <= CAND_W'(k);
         end
@@ -431,7 +697,7 @@ module amp_ilane_dec
       dsel_valid_q <= 1'b0;
       dsel_q       <= '0;
       for (int unsigned k = 0; k < NDCAND; k++) begin
-        if ((cons == CONS_W'(dofs(k))) && dv_q[k]) begin
+        if ((cons == CONS_W'(dofs(k, dmin_i))) && dv_q[k]) begin
           dsel_valid_q <= 1'b1;
           dsel_q       <= DCAND_W'(k);
         end
@@ -447,28 +713,44 @@ module amp_ilane_dec
       dv_q <= '0;
     end else begin
       for (int unsigned k = 0; k < NCAND; k++) begin
-        cv_q[k] <= end_i | (bcnt_i >= BCNT_W'(CAND_OFS[k]) + BCNT_W'(LL1_BITS));
+        cv_q[k] <= end_i | (bcnt_i >= BCNT_W'(cand_ofs_i[k]) + BCNT_W'(LL1_BITS));
       end
       for (int unsigned k = 0; k < NDCAND; k++) begin
-        dv_q[k] <= end_i | (bcnt_i >= BCNT_W'(dofs(k)) + BCNT_W'(D1_BITS));
+        dv_q[k] <= end_i | (bcnt_i >= BCNT_W'(dofs(k, dmin_i)) + BCNT_W'(D1_BITS));
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (len_we) begin
-      len_q <= len_d;
+    if (start_i && rs_valid_i) begin
+      len_q    <= rs_i.pend_len;
+      srem_q   <= rs_i.stored_rem;
+      bfinal_q <= rs_i.bfinal;
+      dyn_q    <= rs_i.dyn;
+    end else begin
+      if (len_we) begin
+        len_q <= len_d;
+      end
+      srem_q <= srem_d;
+      if ((state_q == D_BHDR) && (bcnt_i >= BCNT_W'(3))) begin
+        bfinal_q <= bb_i[0];
+        dyn_q    <= (bb_i[2:1] == 2'b10);
+      end
     end
-    srem_q <= srem_d;
-    if ((state_q == D_BHDR) && (bcnt_i >= BCNT_W'(3))) begin
-      bfinal_q <= bb_i[0];
+    if (state_q == D_L2A) begin
+      l2_addr_q <= l2_rank;
+      l2_bad_q  <= ~l2_hit;
     end
-    if ((state_q == D_SYM) && (state_d == D_L2)) begin
-      link_val_q <= ent.val[L2_AW-1:0];
-      link_xb_q  <= ent.xb;
-    end
-    if ((state_q != D_END) && (state_d == D_END)) begin
+    if (start_i && rs_valid_i && (rs_i.phase == PH_END)) begin
+      end_q          <= '0;
+      end_q.status   <= ST_OK;
+      end_q.consumed <= in_total_i;
+      end_q.ended    <= 1'b1;
+      sav_q          <= '0;
+      sav_q.phase    <= PH_END;
+    end else if ((state_q != D_END) && (state_d == D_END)) begin
       end_q <= (state_q == D_HDR || state_q == D_TRL) && fr_end ? fr_rec : err_rec;
+      sav_q <= sav_d;
     end
   end
 endmodule : amp_ilane_dec

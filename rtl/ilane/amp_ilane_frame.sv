@@ -5,29 +5,40 @@
 // the trailer with the values to compare) pulses end_o with end_rec_o. One byte (gzip header),
 // two bytes (zlib header, HCRC) or four bytes (trailer fields) per cycle; the gzip header CRC
 // runs 8 bits per cycle. cons_o is the consumption in bits in this cycle (registers only).
+// A field cut by the end of a source that is not the stream's last (last_i low) gives a
+// suspend record and keeps the state (state_o, flg_o, cnt_o, crc_o in the context record's
+// encoding); a restore (rs_valid_i) starts at the header or trailer field of a record.
 module amp_ilane_frame
   import amp_pkg::*;
   import amp_ilane_pkg::*;
 (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic                  clr_i,
+  input  logic                    clk_i,
+  input  logic                    rst_ni,
+  input  logic                    clr_i,
   // Control from the block decoder
-  input  logic     [       1:0] fmt_i,
-  input  logic                  hdr_start_i,
-  input  logic                  trl_start_i,
-  output logic                  hdr_done_o,
+  input  logic       [       1:0] fmt_i,
+  input  logic                    last_i,
+  input  logic                    hdr_start_i,
+  input  logic                    trl_start_i,
+  input  logic                    rs_valid_i,
+  input  ctx_state_t              rs_i,
+  output logic                    hdr_done_o,
   // Bit reader window
-  input  logic     [      31:0] bits_i,
-  input  logic     [BCNT_W-1:0] bcnt_i,
-  input  logic                  end_i,
-  input  logic                  err_i,
-  input  logic     [       1:0] resp_i,
-  input  logic     [ POS_W-1:0] pos_i,
-  output logic     [       5:0] cons_o,
+  input  logic       [      31:0] bits_i,
+  input  logic       [BCNT_W-1:0] bcnt_i,
+  input  logic                    end_i,
+  input  logic                    err_i,
+  input  logic       [       1:0] resp_i,
+  input  logic       [ POS_W-1:0] pos_i,
+  output logic       [       5:0] cons_o,
   // Verdict
-  output logic                  end_o,
-  output dec_end_t              end_rec_o
+  output logic                    end_o,
+  output dec_end_t                end_rec_o,
+  // State for the context save
+  output logic       [       4:0] state_o,
+  output logic       [       7:0] flg_o,
+  output logic       [      15:0] cnt_o,
+  output logic       [      31:0] crc_o
 );
   typedef enum logic [4:0] {
     R_IDLE,
@@ -75,6 +86,9 @@ module amp_ilane_frame
   logic      [       7:0] fail_err;
   logic      [ POS_W-1:0] fail_off;
   logic                   fin;
+  logic                   susp;
+  logic                   crc_here_q;
+  fr_state_e              rs_state;
   dec_end_t               fin_rec;
   logic      [       2:0] pad_bits;
   logic      [      15:0] z_word;
@@ -130,7 +144,10 @@ module amp_ilane_frame
     fail_err = ERR_TRUNCATED;
     fail_off = pos_i + POS_W'(bcnt_i);
     fin      = 1'b0;
-    if (starve && end_i && (state_q != R_ZLIB) && (state_q != R_TISIZE)) begin
+    susp     = 1'b0;
+    if (starve && end_i && !last_i) begin
+      susp = 1'b1;
+    end else if (starve && end_i && (state_q != R_ZLIB) && (state_q != R_TISIZE)) begin
       fail = 1'b1;
     end else if (!wait_bits) begin
       case (state_q)
@@ -270,9 +287,10 @@ module amp_ilane_frame
     fin_rec = '0;
     fin_rec.status = ST_OK;
     fin_rec.err = ERR_NONE;
+    fin_rec.ended = 1'b1;
     // Bytes up to the end of the field that completes the stream (from registers only).
-    fin_rec.consumed = LEN_W'((pos_i + ((state_q == R_TALIGN) ? POS_W'(pad_bits) : POS_W'(32))) >>
-                              3);
+    fin_rec.consumed = SBYTE_W'((pos_i + ((state_q == R_TALIGN) ? POS_W'(pad_bits) :
+                                          POS_W'(32))) >> 3);
     case (state_q)
       R_TZLIB: begin
         fin_rec.chk_cks = 1'b1;
@@ -280,14 +298,16 @@ module amp_ilane_frame
         fin_rec.cks_off = pos_i;
       end
       R_TISIZE: begin
-        fin_rec.chk_cks = 1'b1;
+        // The CRC field is compared in the job that read it.
+        fin_rec.chk_cks = crc_here_q;
         fin_rec.cks_exp = crc_exp_q;
         fin_rec.cks_off = crc_off_q;
         if (starve) begin
+          fin_rec.ended    = 1'b0;
           fin_rec.status   = ST_DATA_ERR;
           fin_rec.err      = ERR_TRUNCATED;
           fin_rec.off      = pos_i + POS_W'(bcnt_i);
-          fin_rec.consumed = LEN_W'((pos_i + POS_W'(bcnt_i)) >> 3);
+          fin_rec.consumed = SBYTE_W'((pos_i + POS_W'(bcnt_i)) >> 3);
           if (err_i) begin
             fin_rec.status = ST_AXI_RD_ERR;
             fin_rec.err    = (resp_i == AXI_RESP_DECERR) ? ERR_AXI_DECERR : ERR_AXI_SLVERR;
@@ -304,14 +324,75 @@ module amp_ilane_frame
   end
 
   always_comb begin
-    end_o     = fail | fin;
+    end_o     = fail | fin | susp;
     end_rec_o = fin_rec;
-    if (fail) begin
+    if (susp) begin
+      // Suspended: a trailer CRC read in this job is still compared.
+      end_rec_o          = '0;
+      end_rec_o.status   = ST_OK;
+      end_rec_o.susp     = 1'b1;
+      end_rec_o.consumed = SBYTE_W'((pos_i + POS_W'(bcnt_i)) >> 3);
+      end_rec_o.chk_cks  = (state_q == R_TISIZE) & crc_here_q;
+      end_rec_o.cks_exp  = crc_exp_q;
+      end_rec_o.cks_off  = crc_off_q;
+    end else if (fail) begin
       end_rec_o          = '0;
       end_rec_o.status   = fail_st;
       end_rec_o.err      = fail_err;
       end_rec_o.off      = fail_off;
-      end_rec_o.consumed = LEN_W'(fail_off >> 3);
+      end_rec_o.consumed = SBYTE_W'(fail_off >> 3);
+    end
+  end
+
+  // Context record encoding of the field that comes next.
+  always_comb begin
+    case (state_q)
+      R_GID2:   state_o = 5'd1;
+      R_GCM:    state_o = 5'd2;
+      R_GFLG:   state_o = 5'd3;
+      R_GSKIP:  state_o = 5'd4;
+      R_GXLEN0: state_o = 5'd5;
+      R_GXLEN1: state_o = 5'd6;
+      R_GEXTRA: state_o = 5'd7;
+      R_GNAME:  state_o = 5'd8;
+      R_GCOMM:  state_o = 5'd9;
+      R_GHCRC:  state_o = 5'd10;
+      R_TZLIB:  state_o = 5'd16;
+      R_TCRC:   state_o = 5'd17;
+      R_TISIZE: state_o = 5'd18;
+      default:  state_o = 5'd0;
+    endcase
+    case (state_q)
+      R_GSKIP:  cnt_o = cnt_q + 16'd1;
+      R_GXLEN1: cnt_o = {8'h00, cnt_q[7:0]};
+      R_GEXTRA: cnt_o = cnt_q;
+      default:  cnt_o = '0;
+    endcase
+  end
+
+  assign flg_o = flg_q;
+  assign crc_o = ~hcrc_q;
+
+  always_comb begin
+    case (rs_i.hdr_state)
+      5'd0:    rs_state = (fmt_i == FMT_ZLIB) ? R_ZLIB : R_GID1;
+      5'd1:    rs_state = R_GID2;
+      5'd2:    rs_state = R_GCM;
+      5'd3:    rs_state = R_GFLG;
+      5'd4:    rs_state = R_GSKIP;
+      5'd5:    rs_state = R_GXLEN0;
+      5'd6:    rs_state = R_GXLEN1;
+      5'd7:    rs_state = R_GEXTRA;
+      5'd8:    rs_state = R_GNAME;
+      5'd9:    rs_state = R_GCOMM;
+      5'd10:   rs_state = R_GHCRC;
+      5'd16:   rs_state = R_TZLIB;
+      5'd17:   rs_state = R_TCRC;
+      5'd18:   rs_state = R_TISIZE;
+      default: rs_state = R_HALT;
+    endcase
+    if ((rs_i.phase != PH_STREAM_HDR) && (rs_i.phase != PH_TRAILER)) begin
+      rs_state = R_HALT;
     end
   end
 
@@ -321,6 +402,8 @@ module amp_ilane_frame
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clr_i) begin
       state_q <= R_IDLE;
+    end else if (rs_valid_i) begin
+      state_q <= rs_state;
     end else if (hdr_start_i) begin
       state_q <= (fmt_i == FMT_ZLIB) ? R_ZLIB : (fmt_i == FMT_GZIP) ? R_GID1 : R_HDONE;
     end else if (trl_start_i) begin
@@ -330,17 +413,31 @@ module amp_ilane_frame
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clr_i || hdr_start_i || rs_valid_i) begin
+      crc_here_q <= 1'b0;
+    end else if ((state_q == R_TCRC) && (cons_o != '0)) begin
+      crc_here_q <= 1'b1;
+    end
+  end
+
   // Datapath registers
   always_ff @(posedge clk_i) begin
-    if (hdr_start_i) begin
-      hcrc_q <= 32'hFFFF_FFFF;
-    end else if (hcrc_upd) begin
-      hcrc_q <= crc32_byte(hcrc_q, byte0);
+    if (rs_valid_i) begin
+      hcrc_q <= ~rs_i.hdr_crc;
+      flg_q  <= rs_i.gz_flg;
+      cnt_q  <= (rs_i.hdr_state == 5'd4) ? (rs_i.hdr_cnt - 16'd1) : rs_i.hdr_cnt;
+    end else begin
+      if (hdr_start_i) begin
+        hcrc_q <= 32'hFFFF_FFFF;
+      end else if (hcrc_upd) begin
+        hcrc_q <= crc32_byte(hcrc_q, byte0);
+      end
+      if (state_q == R_GFLG) begin
+        flg_q <= byte0;
+      end
+      cnt_q <= cnt_d;
     end
-    if (state_q == R_GFLG) begin
-      flg_q <= byte0;
-    end
-    cnt_q <= cnt_d;
     if (state_q == R_TCRC) begin
       crc_exp_q <= bits_i;
       crc_off_q <= pos_i;

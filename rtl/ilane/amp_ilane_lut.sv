@@ -1,31 +1,36 @@
 // amp_ilane_lut: lookup-table RAMs of the inflate lane. First level literal/length (2^LL1_BITS
 // entries, NCAND copies) and distance (2^D1_BITS entries, NDCAND copies), each copy read at its
-// prefetch offset in every cycle; second level (L2_DEPTH entries) per table, one read port. One
-// write port: a first-level write goes to all copies of its table in the same cycle.
+// prefetch offset in every cycle; second level (one entry per long code, LL2_DEPTH and D2_DEPTH)
+// per table, one read port. Two write ports, first level and second level: a first-level write
+// goes to all copies of its table in the same cycle.
 // Latency: read data one cycle after re_i (held until the next read); a read of an entry written
 // in the same cycle returns the old entry. No handshake.
 module amp_ilane_lut
   import amp_pkg::*;
   import amp_ilane_pkg::*;
 (
-  input  logic                                clk_i,
-  // Fill writes
-  input  logic                                we_i,
-  input  tbl_e                                wtbl_i,
-  input  logic     [ L2_AW-1:0]               waddr_i,
-  input  lut_ent_t                            wdata_i,
+  input  logic                                  clk_i,
+  // Build writes: first level (all copies) and second level
+  input  logic                                  w1_we_i,
+  input  logic                                  w1_dist_i,
+  input  logic     [LL1_BITS-1:0]               w1_addr_i,
+  input  lut_ent_t                              w1_data_i,
+  input  logic                                  w2_we_i,
+  input  logic                                  w2_dist_i,
+  input  logic     [   L2_AW-1:0]               w2_addr_i,
+  input  lut_ent_t                              w2_data_i,
   // First-level reads, one per candidate
-  input  logic                                re_i,
-  input  logic     [ NCAND-1:0][LL1_BITS-1:0] ll1_addr_i,
-  input  logic     [NDCAND-1:0][ D1_BITS-1:0] d1_addr_i,
-  output lut_ent_t [ NCAND-1:0]               ll1_ent_o,
-  output lut_ent_t [NDCAND-1:0]               d1_ent_o,
+  input  logic                                  re_i,
+  input  logic     [   NCAND-1:0][LL1_BITS-1:0] ll1_addr_i,
+  input  logic     [  NDCAND-1:0][ D1_BITS-1:0] d1_addr_i,
+  output lut_ent_t [   NCAND-1:0]               ll1_ent_o,
+  output lut_ent_t [  NDCAND-1:0]               d1_ent_o,
   // Second-level reads
-  input  logic                                l2_re_i,
-  input  logic     [ L2_AW-1:0]               ll2_addr_i,
-  input  logic     [ L2_AW-1:0]               d2_addr_i,
-  output lut_ent_t                            ll2_ent_o,
-  output lut_ent_t                            d2_ent_o
+  input  logic                                  l2_re_i,
+  input  logic     [   L2_AW-1:0]               ll2_addr_i,
+  input  logic     [   L2_AW-1:0]               d2_addr_i,
+  output lut_ent_t                              ll2_ent_o,
+  output lut_ent_t                              d2_ent_o
 );
   for (genvar c = 0; c < NCAND; c++) begin : g_cand
     amp_ram_1r1w #(
@@ -33,9 +38,9 @@ module amp_ilane_lut
       .WIDTH(ENT_W)
     ) u_ll1 (
       .clk_i     (clk_i),
-      .we_i      (we_i && (wtbl_i == TBL_LL1)),
-      .waddr_i   (waddr_i[LL1_BITS-1:0]),
-      .wdata_i   (wdata_i),
+      .we_i      (w1_we_i && !w1_dist_i),
+      .waddr_i   (w1_addr_i),
+      .wdata_i   (w1_data_i),
       .re_i      (re_i),
       .raddr_i   (ll1_addr_i[c]),
       .rdata_o   (ll1_ent_o[c]),
@@ -51,9 +56,9 @@ module amp_ilane_lut
       .WIDTH(ENT_W)
     ) u_d1 (
       .clk_i     (clk_i),
-      .we_i      (we_i && (wtbl_i == TBL_D1)),
-      .waddr_i   (waddr_i[D1_BITS-1:0]),
-      .wdata_i   (wdata_i),
+      .we_i      (w1_we_i && w1_dist_i),
+      .waddr_i   (w1_addr_i[D1_BITS-1:0]),
+      .wdata_i   (w1_data_i),
       .re_i      (re_i),
       .raddr_i   (d1_addr_i[c]),
       .rdata_o   (d1_ent_o[c]),
@@ -63,13 +68,13 @@ module amp_ilane_lut
   end
 
   amp_ram_1r1w #(
-    .DEPTH(L2_DEPTH),
+    .DEPTH(LL2_DEPTH),
     .WIDTH(ENT_W)
   ) u_ll2 (
     .clk_i     (clk_i),
-    .we_i      (we_i && (wtbl_i == TBL_LL2)),
-    .waddr_i   (waddr_i),
-    .wdata_i   (wdata_i),
+    .we_i      (w2_we_i && !w2_dist_i),
+    .waddr_i   (w2_addr_i),
+    .wdata_i   (w2_data_i),
     .re_i      (l2_re_i),
     .raddr_i   (ll2_addr_i),
     .rdata_o   (ll2_ent_o),
@@ -78,15 +83,15 @@ module amp_ilane_lut
   );
 
   amp_ram_1r1w #(
-    .DEPTH(L2_DEPTH),
+    .DEPTH(D2_DEPTH),
     .WIDTH(ENT_W)
   ) u_d2 (
     .clk_i     (clk_i),
-    .we_i      (we_i && (wtbl_i == TBL_D2)),
-    .waddr_i   (waddr_i),
-    .wdata_i   (wdata_i),
+    .we_i      (w2_we_i && w2_dist_i),
+    .waddr_i   (w2_addr_i[$clog2(D2_DEPTH)-1:0]),
+    .wdata_i   (w2_data_i),
     .re_i      (l2_re_i),
-    .raddr_i   (d2_addr_i),
+    .raddr_i   (d2_addr_i[$clog2(D2_DEPTH)-1:0]),
     .rdata_o   (d2_ent_o),
     .dbg_req_i (1'b0),
     .dbg_addr_i('0)
