@@ -8,7 +8,8 @@ bind amp_rdma amp_rdma_axi_sva #(
 bind amp_rdma_idfree amp_rdma_idfree_sva #(
   .NUM_PORTS  (NUM_PORTS),
   .OUTSTANDING(OUTSTANDING),
-  .PORT_BURSTS(PORT_BURSTS)
+  .PORT_MIN   (PORT_MIN),
+  .PORT_CAP   (PORT_CAP)
 ) u_idfree_sva (.*);
 
 bind amp_rdma_fifo amp_rdma_fifo_sva #(.DEPTH(DEPTH)) u_fifo_sva (.*);

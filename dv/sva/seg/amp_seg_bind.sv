@@ -16,6 +16,7 @@ bind amp_seg_feeder amp_seg_feeder_chk #(
   .cmd_tag       (rd.cmd_tag),
   .cmd_gather    (rd.cmd_gather),
   .cmd_gather_cnt(rd.cmd_gather_cnt),
+  .cmd_skip      (rd.cmd_skip),
   .rsp_valid     (rd.rsp_valid),
   .rsp_nbytes    (rd.rsp_nbytes),
   .bytes_valid   (bytes_o.valid),

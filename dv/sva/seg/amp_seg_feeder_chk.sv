@@ -1,7 +1,7 @@
 // amp_seg_feeder_chk: checker bound to every amp_seg_feeder. Lane beats held stable until
 // ready, nbytes at most CLANE_BYTES and equal to it on every beat but the last; the read
-// command held stable until ready; read returns of at most DATA_BYTES; start only while idle;
-// no data beat to the lane before a job has started.
+// command (skip included) held stable until ready; read returns of at most DATA_BYTES; start
+// only while idle; no data beat to the lane before a job has started.
 module amp_seg_feeder_chk
   import amp_pkg::*;
 #(
@@ -23,6 +23,7 @@ module amp_seg_feeder_chk
   input logic [        TAG_W-1:0] cmd_tag,
   input logic                     cmd_gather,
   input logic [             15:0] cmd_gather_cnt,
+  input logic [        LEN_W-1:0] cmd_skip,
   input logic                     rsp_valid,
   input logic [        CNT_W-1:0] rsp_nbytes,
   // Lane beats
@@ -82,6 +83,8 @@ module amp_seg_feeder_chk
       cmd_gather
   ) && $stable(
       cmd_gather_cnt
+  ) && $stable(
+      cmd_skip
   ));
 
   a_cmd_nonzero :

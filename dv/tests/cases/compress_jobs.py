@@ -5,6 +5,12 @@ a guard pattern), opens the memory access policy for exactly the bytes the job m
 the descriptor, and after the record checks the destination: the bytes the model predicts, the
 guard pattern untouched past them, and, for a successful compress, that Python's zlib inflates
 the output to the source (the independent implementation).
+
+A compress job that the split rule cuts into segments may read its own destination back (the
+compaction path moves provisionally placed output through the read DMA), so the destination of
+such a job is readable as well as writable. ``model_result`` predicts a compress job from its
+bytes and fields alone (the model's ``expected_result`` on a descriptor over those bytes), for
+capacities and for figures.
 """
 
 import zlib
@@ -14,7 +20,9 @@ from typing import List, Optional
 from ampmodel import Descriptor
 from ampmodel.codes import Fmt, Huff, Level, Opcode, Status
 from ampmodel.gather import pack_gather_list
-from ampmodel.job import JobResult
+from ampmodel.job import JobResult, expected_result
+from ampenv.deflate_blocks import deflate_blocks
+from compress_split import segment_count
 
 GUARD = 64  # bytes of guard pattern after the destination capacity
 WBITS = {Fmt.RAW: -15, Fmt.ZLIB: 15, Fmt.GZIP: 31}
@@ -40,6 +48,25 @@ class JobCase:
     gather: Optional[List[tuple]] = None
     plain: Optional[bytes] = None  # decompress: the expected plain bytes, when known
     checks: List[str] = field(default_factory=list)
+
+
+def model_result(cfg, data: bytes, fmt=Fmt.RAW, level=Level.FAST, huff=Huff.FIXED, lanes=1,
+                 prime=0, cap=None) -> JobResult:
+    """The model's prediction of a compress job over ``data`` (a plain source at address 0)."""
+    data = bytes(data)
+    desc = Descriptor.compress(src_addr=0, src_len=len(data), dst_addr=1 << 40,
+                               dst_cap=(1 << 31) if cap is None else cap, cmpl_addr=1 << 41,
+                               fmt=fmt, level=level, huff=huff, lanes=lanes, prime=prime)
+
+    def read_mem(addr, n):
+        return data[addr:addr + n]
+
+    return expected_result(desc, read_mem, cfg)
+
+
+def output_btypes(out: bytes, fmt) -> List[int]:
+    """BTYPE of every block of a compressed stream, read by the independent block walker."""
+    return [b.btype for b in deflate_blocks(out, int(fmt))]
 
 
 class JobFactory:
@@ -76,11 +103,13 @@ class JobFactory:
         buffer and the descriptor points to the list. ``access=False`` opens no part of the
         memory to the job (for jobs that must not read or write data).
         """
-        from ampmodel.job import compress_bytes
         data = bytes(data)
         if cap is None:
-            cap = len(compress_bytes(data, self.t.cfg, fmt, level)[0]) + 1024
+            pred = model_result(self.t.cfg, data, fmt, level, huff, fields.get("lanes", 0),
+                                fields.get("prime", 0))
+            cap = pred.bytes_produced + 1024
         case = JobCase(name or f"compress{len(data)}", data, cap=cap, gather=gather)
+        split = segment_count(self.t.cfg, len(data), fields.get("lanes", 0)) > 1
         if gather is None:
             case.src = self._source(data, src_align, src_offset, access)
             extra = {}
@@ -99,6 +128,8 @@ class JobFactory:
                 self.mem.allow_read(case.src, len(lst), "gather list")
             extra = {"flag_gather": 1, "gather_cnt": len(entries)}
         case.dst = self._destination(cap, dst_align, dst_offset, access)
+        if access and split and cap:
+            self.mem.allow_read(case.dst, cap, "split job destination (compaction)")
         extra.update(fields)
         case.desc = Descriptor.compress(
             src_addr=case.src, src_len=len(data), dst_addr=case.dst, dst_cap=cap,
@@ -138,7 +169,9 @@ class JobFactory:
         rec = e.record
         if rec is None:
             return [f"{case.name}: no record"]
-        if exp.bytes_produced is not None:
+        if exp.bytes_produced is not None and exp.output is None:
+            n = exp.bytes_produced  # content not defined (split job past its capacity)
+        elif exp.bytes_produced is not None:
             n = exp.bytes_produced
             got = self.mem.read(case.dst, n)
             if got != exp.output[:n]:
@@ -173,3 +206,14 @@ class JobFactory:
         for p in problems[:20]:
             self.t.log.error("%s", p)
         assert not problems, f"{len(problems)} destination problem(s); first: {problems[0]}"
+
+
+def model_btypes(result: JobResult) -> List[int]:
+    """BTYPE of every block the model codes, in stream order, with the segment-end and final
+    empty blocks (stored and fixed) that close each segment."""
+    out = []
+    segs = result.detail.blocks
+    for k, blocks in enumerate(segs):
+        out += [b.btype for b in blocks]
+        out.append(0 if k < len(segs) - 1 else 1)
+    return out

@@ -1,6 +1,6 @@
 """Compress jobs at the top of the length range: 1 MiB (the largest length the tests use) and
 1 MiB - 1 bytes, mixed text, binary, runs and incompressible stretches, level default in gzip
-and level fast in raw, lanes=1 (each job is one segment on one lane in this release; many
+and level fast in raw, lanes=1 (each job is one segment on one lane; many
 blocks, each cut at the token-buffer depth or at 65535 source bytes).
 
 Checks: the records against the reference model (bytes consumed and produced, CRC-32), the

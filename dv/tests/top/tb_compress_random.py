@@ -1,5 +1,6 @@
 """Random compress jobs on four queues at once: random kinds and lengths (0 to 40000), formats,
-levels, lanes and prime fields (accepted, no effect on the output in this release), unaligned
+levels, lanes and prime fields (every job is below twice the split minimum, so it runs whole
+and its lanes and prime do not change its output; split jobs are tb_compress_split), unaligned
 buffers, some with capacities below the stream; random memory latency, jitter, reordering and
 backpressure on every AXI channel. Records per queue in order, outputs byte for byte."""
 

@@ -26,12 +26,13 @@ cycle (server), 4 (bring-up). Two figures are measured and printed:
 Memory: the requirements' 200-cycle read latency (their default for throughput targets) and 200
 cycles for writes in the server configuration. The requirements state no memory latency for
 bring-up, and its 8 reads and 4 writes outstanding are not specified to cover 200 cycles, so
-bring-up runs on the 100-cycle memory of the requirements' latency target. The output must equal
+bring-up runs on the 100-cycle memory of the requirements' latency target. There the feeder's
+4 B/cycle needs 4 of the 8 read credits (read DMA page, "Credits and throughput"), which only
+the shared credit pool gives one port while the others are idle. The output must equal
 the model's stream byte for byte and Python's zlib must inflate it to the source.
 """
 
 import os
-import random
 import sys
 from collections import defaultdict, deque
 
@@ -56,18 +57,6 @@ MEM_ACCESSES_IN_PATH = 3  # descriptor read, first source read, last data B
 PER_BLOCK_CYCLES = 2
 RECORD_BYTES = 64
 SERVER_BEATS_64B = 2
-
-
-def text_binary(seed: int, n: int) -> bytes:
-    """Alternating stretches of text-like and structured binary data, 1 to 8 KiB each."""
-    rng = random.Random(seed)
-    out = bytearray()
-    gens = (casegen.text, casegen.binary)
-    k = 0
-    while len(out) < n:
-        out += gens[k % 2](rng.getrandbits(32), rng.randint(1024, 8192))
-        k += 1
-    return bytes(out[:n])
 
 
 class RBeatMonitor:
@@ -131,7 +120,7 @@ class TbCompressRate(AmpBaseTest):
         jobs = JobFactory(self)
         await d.enable()
         qs = await d.setup_queue(0, 2, msi=False)
-        data = text_binary(tb.seed, JOB_BYTES)
+        data = casegen.text_binary(tb.seed, JOB_BYTES)
         c = jobs.compress(qs, data, Fmt.ZLIB, Level.FAST, huff=Huff.FIXED, lanes=1,
                           name="rate/text_binary")
         r_mon = RBeatMonitor(self.env.dut, self.mem, c.src, c.src + len(data),

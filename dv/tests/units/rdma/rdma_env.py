@@ -45,6 +45,7 @@ class RdCommand:
         self.port = port
         self.addr = addr
         self.length = length
+        self.skip = 0  # source bytes skipped before the first returned byte (cmd_skip)
         self.gather = False
         self.cnt = 0
         self.entries = []  # (addr, len) as written in the list
@@ -65,7 +66,8 @@ class RdCommand:
         if self.gather:
             g = f" gather {self.cnt} [" + ", ".join(f"{a:#x}+{n}" for a, n in self.entries) + "]"
         e = f" expecting {RESP_NAMES[self.err[1]]} after {self.err[0]} bytes" if self.err else ""
-        return f"cmd {self.name} addr {self.addr:#x} len {self.length}{g}{e}"
+        k = f" skip {self.skip}" if self.skip else ""
+        return f"cmd {self.name} addr {self.addr:#x} len {self.length}{k}{g}{e}"
 
 
 class _PortState:
@@ -105,6 +107,7 @@ class RdPortsAgent(uvm_component):
         self.cmd_tag = Packed(dut.cmd_tag_i, n, TAG_W)
         self.cmd_gather = Packed(dut.cmd_gather_i, n, 1)
         self.cmd_cnt = Packed(dut.cmd_gather_cnt_i, n, 16)
+        self.cmd_skip = Packed(dut.cmd_skip_i, n, LEN_W)
         self.rsp_ready = Packed(dut.rsp_ready_i, n, 1)
         self.abort = Packed(dut.abort_i, n, 1)
         self.rsp_data = Packed(dut.rsp_data_o, n, 8 * db)
@@ -121,7 +124,8 @@ class RdPortsAgent(uvm_component):
         self.evt_log = []  # (cycle, mask)
         self.completed = []
         self.outputs = (self.cmd_valid, self.cmd_addr, self.cmd_len, self.cmd_tag,
-                        self.cmd_gather, self.cmd_cnt, self.rsp_ready, self.abort)
+                        self.cmd_gather, self.cmd_cnt, self.cmd_skip, self.rsp_ready,
+                        self.abort)
         for pk in self.outputs:
             pk.flush()
 
@@ -180,6 +184,7 @@ class RdPortsAgent(uvm_component):
         self.cmd_tag.set(p, self.rng.getrandbits(TAG_W))
         self.cmd_gather.set(p, int(c.gather))
         self.cmd_cnt.set(p, c.cnt)
+        self.cmd_skip.set(p, c.skip)
 
     async def run(self):
         n = self.n
@@ -302,6 +307,11 @@ class RdmaEnv(uvm_env):
         self.outstanding = cfg_int("AMP_OUTSTANDING", 64)
         bursts = cfg_int("AMP_PORT_BURSTS", 0)
         self.port_bursts = [(bursts >> (8 * p)) & 0xFF for p in range(self.nports)]
+        # PORT_BURSTS_V is each port's cap; PORT_MIN_V its reserved minimum (default: the cap,
+        # a fixed share). The shared pool is what the minimums leave of OUTSTANDING.
+        mins = cfg_int("AMP_PORT_MIN", bursts)
+        self.port_min = [(mins >> (8 * p)) & 0xFF for p in range(self.nports)]
+        self.pool = max(0, self.outstanding - sum(self.port_min))
         self.violations = []
         self.mem = SparseMemory(seed)
         self.region_size = 1 << 40
@@ -362,22 +372,26 @@ class RdmaEnv(uvm_env):
         self.cursor[port] = self.region_base(port) + offset
 
     # -- commands ------------------------------------------------------------------------------
-    def plain(self, port, length, addr=None, align=None, rng=None, name=""):
+    def plain(self, port, length, addr=None, align=None, rng=None, name="", skip=0):
+        """Plain command; with ``skip`` the stream is the bytes ``addr + skip`` onwards."""
         if addr is None:
-            addr = self.alloc(port, length, align, rng)
+            addr = self.alloc(port, length + skip, align, rng)
         c = RdCommand(port, addr, length, name)
-        c.ranges = [(addr, addr + length)] if length else []
-        c.expected = self.mem.read(addr, length) if length else b""
+        c.skip = skip
+        lo = addr + skip
+        c.ranges = [(lo, lo + length)] if length else []
+        c.expected = self.mem.read(lo, length) if length else b""
         self._expect_error_plain(c)
         return c
 
     def gather(self, port, entries, length=None, list_addr=None, rng=None, name="",
-               raw_entries=None):
-        """Gather command over entries [(addr, len)]; length defaults to their sum."""
+               raw_entries=None, skip=0):
+        """Gather command over entries [(addr, len)]; length defaults to their sum less the
+        skip (the stream is the concatenation of the entries from byte ``skip`` on)."""
         rng = rng or self.rng
         raw = raw_entries if raw_entries is not None else [(a, n, 0) for a, n in entries]
         total = sum(n for _, n, _ in raw)
-        length = total if length is None else length
+        length = total - skip if length is None else length
         cnt = len(raw)
         if list_addr is None:
             list_addr = self.alloc(port, GATHER_ENTRY_BYTES * max(cnt, 1) + 16, rng=rng)
@@ -385,6 +399,7 @@ class RdmaEnv(uvm_env):
         self.mem.write(list_addr, pack_gather(raw))
         c = RdCommand(port, list_addr, length, name)
         c.gather = True
+        c.skip = skip
         c.cnt = cnt
         c.entries = [(a, n) for a, n, _ in raw]
         self._expect_gather(c, raw)
@@ -405,9 +420,10 @@ class RdmaEnv(uvm_env):
     def _expect_error_plain(self, c):
         if not c.length:
             return
-        hit = self._first_poison(c.addr, c.addr + c.length)
+        lo = c.addr + c.skip
+        hit = self._first_poison(lo, lo + c.length)
         if hit is not None:
-            c.err = (max(hit[0] - c.addr, 0), hit[1])
+            c.err = (max(hit[0] - lo, 0), hit[1])
 
     def _expect_gather(self, c, raw):
         """Expected stream, error and readable ranges of a gather command (specification)."""
@@ -427,6 +443,7 @@ class RdmaEnv(uvm_env):
         if c.cnt:
             ranges.append((list_lo, list_hi))
         err = None
+        skip_left = c.skip
         for k, (a, n, _) in enumerate(raw):
             if len(out) >= length:
                 break
@@ -441,6 +458,12 @@ class RdmaEnv(uvm_env):
             if a >> 48:
                 err = (len(out), RESP_DECERR)
                 break
+            if skip_left >= n:
+                skip_left -= n  # wholly inside the skip: its data is not read
+                continue
+            a += skip_left
+            n -= skip_left
+            skip_left = 0
             take = min(n, length - len(out))
             hit = self._first_poison(a, a + take)
             ranges.append((a, a + take))
@@ -477,11 +500,21 @@ class RdmaEnv(uvm_env):
         self.port_ranges[c.port] = [r for r in self.port_ranges[c.port] if r[2] is not c]
 
     def _check_ar(self, b):
-        """Every AR burst reads beats that hold bytes of a command of its port."""
+        """Every AR burst reads beats that hold bytes of a command of its port, and the bursts
+        outstanding (AR handshake to rlast, a lower bound of the credits held) never use more
+        of the shared pool than it has: the sum over the ports of their bursts above their
+        minimum is at most POOL."""
         db = self.data_bytes
         if b.port is None:
             self.violation(f"AR {b.addr:#x} outside every port's region")
             return
+        out = self.mem_model.port_outstanding
+        shared = sum(max(0, out.get(p, 0) - self.port_min[p]) for p in range(self.nports))
+        self.pool_max = max(getattr(self, "pool_max", 0), shared)
+        if shared > self.pool:
+            self.violation(f"AR of port {b.port}: bursts outstanding per port "
+                           f"{[out.get(p, 0) for p in range(self.nports)]} use {shared} shared "
+                           f"credits above the minimums {self.port_min}, pool {self.pool}")
         first = (b.base, b.base + db)
         last = (b.base + (b.beats - 1) * db, b.base + b.beats * db)
         rs = self.port_ranges[b.port]
