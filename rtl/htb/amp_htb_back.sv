@@ -138,8 +138,8 @@ module amp_htb_back
   logic [  CNT_W-1:0]                 n_items;
   logic [CL_SYMS-1:0][     CNT_W-1:0] f_cl;
   logic                               hr_we;
-  logic [        7:0]                 hr_addr;
-  logic [       23:0]                 hr_wdata;
+  logic [        6:0]                 hr_addr;
+  logic [       47:0]                 hr_wdata;
   logic [       31:0]                 data_bits;
   logic [       31:0]                 fixed_bits;
   logic                               cl_start;

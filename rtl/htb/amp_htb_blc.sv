@@ -1,12 +1,14 @@
 // amp_htb_blc: code lengths per depth of one alphabet from its Huffman tree, length limit and
-// canonical first codes. start_i with base_i (index of the alphabet's first internal node in the
-// tree RAM) and m_i (used symbols). Level pass: the internal nodes are read from the root
-// (base + m - 2) down to base, one per cycle; the nodes of one depth are a contiguous range, so a
-// count of the nodes left in the depth and of the internal children seen gives every node's
-// depth, and each node adds 2 - (internal children) leaves one depth below it. Then the length
-// limit (ITU-T T.81, Annex K, Figure K.3), one step per cycle, and one loop over the lengths for
-// cnt_gt[L] (leaves longer than L) and next_code[L]. Fewer than two used symbols: two leaves of
-// length 1. done_o pulses when the outputs are valid; they hold until the next start_i.
+// canonical first codes. start_i with base_i (tree RAM address of the alphabet's first internal
+// node) and m_i (used symbols). The tree RAM holds at node k the count CF(k) of internal children
+// of the nodes made before k. The internal nodes of one depth are a contiguous range of creation
+// indices, deeper nodes made earlier; counting from the root, the boundary after depth d + 1 is
+// B(d+2) = m - 1 - CF(m - 1 - B(d+1)), B(0) = 0, B(1) = 1, so one RAM read per depth gives the
+// internal nodes per depth I(d) = B(d+1) - B(d) and the leaves bl_count[d+1] = 2 I(d) - I(d+1)
+// (two cycles per depth). Then the length limit (ITU-T T.81, Annex K, Figure K.3), one step per
+// cycle, and one loop over the lengths for cnt_gt[L] (leaves longer than L) and next_code[L].
+// Fewer than two used symbols: two leaves of length 1. done_o pulses when the outputs are valid;
+// they hold until the next start_i.
 module amp_htb_blc #(
   parameter int unsigned NODE_W = 9,  // tree RAM address width
   parameter int unsigned CNT_W = 9,  // symbol counts
@@ -23,7 +25,7 @@ module amp_htb_blc #(
   // Tree RAM read port (data one cycle after rd_en_o)
   output logic                         rd_en_o,
   output logic [NODE_W-1:0]            rd_addr_o,
-  input  logic [       1:0]            rd_data_i,
+  input  logic [ CNT_W-1:0]            rd_data_i,
   // Result
   output logic                         done_o,
   output logic [  LMAX-1:1][CNT_W-1:0] gt_o,       // leaves longer than L
@@ -41,40 +43,46 @@ module amp_htb_blc #(
 
   typedef enum logic [2:0] {
     BL_IDLE,
-    BL_LEVEL,
+    BL_LEVEL,  // read the boundary of the next depth, or end the level pass
+    BL_LDATA,  // its data
     BL_LIMIT,
     BL_BOUND,
     BL_DONE
   } bl_state_e;
 
   bl_state_e                         state_q;
-  logic      [NODE_W-1:0]            rd_addr_q;
-  logic      [ CNT_W-1:0]            rd_left_q;  // reads still to issue
-  logic                              proc_q;  // read data of a node arrives this cycle
-  logic      [ CNT_W-1:0]            proc_left_q;  // nodes still to process
-  logic      [ LEV_W-1:0]            d_q;  // depth of the node processed
-  logic      [ CNT_W-1:0]            rem_q;  // nodes left at depth d_q, this one included
-  logic      [ CNT_W-1:0]            nxt_q;  // internal nodes found at depth d_q + 1
+  logic      [NODE_W-1:0]            base_q;
+  logic      [ CNT_W-1:0]            nint_q;  // internal nodes, m - 1
+  logic      [ CNT_W-1:0]            b_q;  // B(d+1): internal nodes at depths 0 .. d
+  logic      [ CNT_W-1:0]            icur_q;  // I(d)
+  logic      [ CNT_W-1:0]            rd_idx_q;  // node of the next read, within the alphabet
+  logic      [ LEV_W-1:0]            d_q;
   logic      [  NLEV-1:0][CNT_W-1:0] bl_q;
   logic      [  NLEV-1:0][CNT_W-1:0] bl_d;
   logic      [ LEV_W-1:0]            i_q;  // level being emptied by the limit
-  logic      [   L_W-1:0]            b_q;  // length loop index, 1 .. LMAX
+  logic      [   L_W-1:0]            l_q;  // length loop index, 1 .. LMAX
   logic      [    LMAX:0]            code_q;
   logic      [ CNT_W-1:0]            acc_q;
   logic      [  LMAX-1:1][CNT_W-1:0] gt_q;
   logic      [    LMAX:1][ LMAX-1:0] nc_q;
 
-  logic                              rd_issue;
-  logic                              proc_last;
+  logic                              lvl_last;  // every internal node is above depth d + 1
+  logic      [ CNT_W-1:0]            b_next;
+  logic      [ CNT_W-1:0]            i_next;
+  logic                              lvl_upd;
+  logic                              lim_step;
   logic      [  NLEV-1:0]            below;  // levels 1 .. i - 2 holding a leaf
   logic      [ LEV_W-1:0]            j_sel;
   logic      [    LMAX:0]            code_next;
-  logic      [   L_W-1:0]            b_down;  // LMAX - b
+  logic      [   L_W-1:0]            l_down;  // LMAX - l
 
-  assign rd_issue  = (state_q == BL_LEVEL) && (rd_left_q != '0);
-  assign rd_en_o   = rd_issue;
-  assign rd_addr_o = rd_addr_q;
-  assign proc_last = proc_q && (proc_left_q == CNT_W'(1));
+  assign lvl_last = (b_q == nint_q);
+  assign rd_en_o = (state_q == BL_LEVEL) && !lvl_last;
+  assign rd_addr_o = base_q + NODE_W'(rd_idx_q);
+  assign b_next = nint_q - rd_data_i;
+  assign i_next = b_next - b_q;
+  assign lvl_upd = (state_q == BL_LDATA) || ((state_q == BL_LEVEL) && lvl_last);
+  assign lim_step = (state_q == BL_LIMIT) && (i_q > LEV_W'(LMAX)) && (bl_q[i_q] != '0);
 
   // ---------------------------------------------------------------------------------------------
   // Limit step: the deepest level below i - 1 with a leaf
@@ -96,7 +104,7 @@ module amp_htb_blc #(
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Level counts
+  // Leaves per depth
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     bl_d = bl_q;
@@ -105,13 +113,14 @@ module amp_htb_blc #(
       if (m_i < CNT_W'(2)) begin
         bl_d[1] = CNT_W'(2);
       end
-    end else if (proc_q) begin
+    end else if (lvl_upd) begin
+      // bl_count[d+1] = 2 I(d) - I(d+1); I(d+1) = 0 below the deepest internal nodes
       for (int unsigned l = 1; l < NLEV; l++) begin
         if (LEV_W'(l) == d_q + LEV_W'(1)) begin
-          bl_d[l] = bl_q[l] + CNT_W'(2) - CNT_W'(rd_data_i);
+          bl_d[l] = (icur_q << 1) - ((state_q == BL_LDATA) ? i_next : '0);
         end
       end
-    end else if ((state_q == BL_LIMIT) && (i_q > LEV_W'(LMAX)) && (bl_q[i_q] != '0)) begin
+    end else if (lim_step) begin
       for (int unsigned l = 0; l < NLEV; l++) begin
         if (LEV_W'(l) == i_q) begin
           bl_d[l] = bl_q[l] - CNT_W'(2);
@@ -127,101 +136,85 @@ module amp_htb_blc #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (start_i || proc_q || (state_q == BL_LIMIT)) begin
+    if (start_i || lvl_upd || lim_step) begin
       bl_q <= bl_d;
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
-  // Sequence
-  // ---------------------------------------------------------------------------------------------
-  assign code_next = (code_q + (LMAX + 1)'(bl_q[b_q-L_W'(1)])) << 1;
-  assign b_down = L_W'(LMAX) - b_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      state_q <= BL_IDLE;
-      proc_q  <= 1'b0;
-    end else begin
-      proc_q <= rd_issue;
-      unique case (state_q)
-        BL_IDLE: begin
-          if (start_i) begin
-            state_q <= (m_i < CNT_W'(2)) ? BL_BOUND : BL_LEVEL;
-          end
-        end
-        BL_LEVEL: begin
-          if (proc_last) begin
-            state_q <= BL_LIMIT;
-          end
-        end
-        BL_LIMIT: begin
-          if (i_q <= LEV_W'(LMAX)) begin
-            state_q <= BL_BOUND;
-          end
-        end
-        BL_BOUND: begin
-          if (b_q == L_W'(LMAX)) begin
-            state_q <= BL_DONE;
-          end
-        end
-        BL_DONE: state_q <= BL_IDLE;
-        default: state_q <= BL_IDLE;
-      endcase
-    end
-  end
-
-  // Level pass counters (datapath, loaded on start and advanced per node)
+  // Level pass: B(1) = 1 (the root), I(0) = 1. The node read next is m - 1 - B(d+2), which is
+  // CF(m - 1 - B(d+1)), the data just read; it is registered before it addresses the RAM.
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      rd_addr_q   <= base_i + NODE_W'(m_i) - NODE_W'(2);
-      rd_left_q   <= m_i - CNT_W'(1);
-      proc_left_q <= m_i - CNT_W'(1);
-      d_q         <= '0;
-      rem_q       <= CNT_W'(1);
-      nxt_q       <= '0;
-    end else begin
-      if (rd_issue) begin
-        rd_addr_q <= rd_addr_q - NODE_W'(1);
-        rd_left_q <= rd_left_q - CNT_W'(1);
-      end
-      if (proc_q) begin
-        proc_left_q <= proc_left_q - CNT_W'(1);
-        if (rem_q == CNT_W'(1)) begin
-          d_q   <= d_q + LEV_W'(1);
-          rem_q <= nxt_q + CNT_W'(rd_data_i);
-          nxt_q <= '0;
-        end else begin
-          rem_q <= rem_q - CNT_W'(1);
-          nxt_q <= nxt_q + CNT_W'(rd_data_i);
-        end
-      end
+      base_q   <= base_i;
+      nint_q   <= m_i - CNT_W'(1);
+      b_q      <= CNT_W'(1);
+      icur_q   <= CNT_W'(1);
+      rd_idx_q <= m_i - CNT_W'(2);
+      d_q      <= '0;
+    end else if (state_q == BL_LDATA) begin
+      b_q      <= b_next;
+      icur_q   <= i_next;
+      rd_idx_q <= rd_data_i;
+      d_q      <= d_q + LEV_W'(1);
     end
   end
 
-  // Limit: start at the deepest level; move up once it is empty
+  // Limit: start at the deepest level (d + 1 when the level pass ends); move up once it is empty
   always_ff @(posedge clk_i) begin
-    if (proc_last) begin
-      // d_q + 1 is the depth of the deepest leaves after this last node
+    if ((state_q == BL_LEVEL) && lvl_last) begin
       i_q <= d_q + LEV_W'(1);
     end else if ((state_q == BL_LIMIT) && (bl_q[i_q] == '0)) begin
       i_q <= i_q - LEV_W'(1);
     end
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------------------------
+  assign code_next = (code_q + (LMAX + 1)'(bl_q[l_q-L_W'(1)])) << 1;
+  assign l_down = L_W'(LMAX) - l_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      state_q <= BL_IDLE;
+    end else begin
+      unique case (state_q)
+        BL_IDLE: begin
+          if (start_i) begin
+            state_q <= (m_i < CNT_W'(2)) ? BL_BOUND : BL_LEVEL;
+          end
+        end
+        BL_LEVEL: state_q <= lvl_last ? BL_LIMIT : BL_LDATA;
+        BL_LDATA: state_q <= BL_LEVEL;
+        BL_LIMIT: begin
+          if (i_q <= LEV_W'(LMAX)) begin
+            state_q <= BL_BOUND;
+          end
+        end
+        BL_BOUND: begin
+          if (l_q == L_W'(LMAX)) begin
+            state_q <= BL_DONE;
+          end
+        end
+        BL_DONE:  state_q <= BL_IDLE;
+        default:  state_q <= BL_IDLE;
+      endcase
+    end
+  end
+
   // Length loop: next_code upwards, cnt_gt downwards
   always_ff @(posedge clk_i) begin
     if (state_q != BL_BOUND) begin
-      b_q    <= L_W'(1);
+      l_q    <= L_W'(1);
       code_q <= '0;
       acc_q  <= '0;
     end else begin
-      b_q       <= b_q + L_W'(1);
+      l_q       <= l_q + L_W'(1);
       code_q    <= code_next;
-      nc_q[b_q] <= code_next[LMAX-1:0];
-      if (b_q < L_W'(LMAX)) begin
-        gt_q[b_down] <= acc_q + bl_q[b_down+L_W'(1)];
-        acc_q        <= acc_q + bl_q[b_down+L_W'(1)];
+      nc_q[l_q] <= code_next[LMAX-1:0];
+      if (l_q < L_W'(LMAX)) begin
+        gt_q[l_down] <= acc_q + bl_q[l_down+L_W'(1)];
+        acc_q        <= acc_q + bl_q[l_down+L_W'(1)];
       end
     end
   end

@@ -76,7 +76,7 @@ module amp_htb_cl
   logic      [           1:0][      RK_W-1:0] leaf_rank;
   logic                                       node_we;
   logic      [    NODE_W-1:0]                 node_addr;
-  logic      [           1:0]                 node_int;
+  logic      [      RK_W-1:0]                 node_cf;
   logic                                       alph_done;
   logic                                       alph_done_id;
   logic                                       blc_start;
@@ -85,7 +85,7 @@ module amp_htb_cl
   logic      [  MAX_CL_LEN:1][MAX_CL_LEN-1:0] blc_nc;
   logic                                       tr_re;
   logic      [    NODE_W-1:0]                 tr_raddr;
-  logic      [           1:0]                 tr_rdata;
+  logic      [      RK_W-1:0]                 tr_rdata;
 
   // ---------------------------------------------------------------------------------------------
   // Inserts and tree
@@ -128,10 +128,10 @@ module amp_htb_cl
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .clear_i       (start_i),
-    .ins_valid_i   (ins_v_q),
-    .ins_alph_i    (1'b0),
-    .ins_wgt_i     (ins_wgt_q),
-    .ins_sym_i     (ins_sym_q),
+    .ins_valid_i   ({1'b0, ins_v_q}),
+    .ins_alph_i    ('0),
+    .ins_wgt_i     ({9'd0, ins_wgt_q}),
+    .ins_sym_i     ({SYM_W'(0), ins_sym_q}),
     .build_i       (pq_build),
     .m0_i          (m_q),
     .m1_i          ('0),
@@ -141,7 +141,7 @@ module amp_htb_cl
     .leaf_rank_o   (leaf_rank),
     .node_we_o     (node_we),
     .node_addr_o   (node_addr),
-    .node_int_o    (node_int),
+    .node_cf_o     (node_cf),
     .alph_done_o   (alph_done),
     .alph_done_id_o(alph_done_id)
   );
@@ -156,12 +156,12 @@ module amp_htb_cl
 
   amp_ram_1r1w #(
     .DEPTH(CL_SYMS),
-    .WIDTH(2)
+    .WIDTH(RK_W)
   ) u_tree (
     .clk_i     (clk_i),
     .we_i      (node_we),
     .waddr_i   (node_addr),
-    .wdata_i   (node_int),
+    .wdata_i   (node_cf),
     .re_i      (tr_re),
     .raddr_i   (tr_raddr),
     .rdata_o   (tr_rdata),

@@ -1,7 +1,7 @@
 // amp_htb_front: front end of the table builder for one request at a time. Reads the lane's
 // histogram (40 reads of 8 counters, data one cycle after each read, registered before use),
-// writes it to the frequency RAM (buffer buf_i), feeds the non-zero counters one per cycle into
-// the sorter (amp_htb_pq), builds the literal/length then the distance tree, ranks the leaves
+// writes it to the frequency RAM (buffer buf_i), feeds the non-zero counters two per cycle into
+// the sorter (amp_htb_pq, the pair ordered by key in a register stage before it), builds the literal/length then the distance tree, ranks the leaves
 // (amp_htb_rank) and gets the length counts of both alphabets (amp_htb_blc, the literal/length
 // alphabet's while the distance tree is built). hist_done_o pulses in the cycle after the last
 // read's data was taken. done_o pulses when every output is valid and the rank RAM written; the
@@ -140,19 +140,24 @@ module amp_htb_front
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Compaction: one non-zero counter per cycle into the insert register
+  // Compaction: up to two non-zero counters of a read per cycle (C), ordered by key (I)
   // ---------------------------------------------------------------------------------------------
-  logic                                     cur_v_q;
-  logic [        HIST_RD_N-1:0]             cur_mask_q;
-  logic [        HIST_RD_N-1:0][HIST_W-1:0] cur_data_q;
-  logic [             RD_W-1:0]             cur_word_q;
-  logic [        HIST_RD_N-1:0]             cur_pick;  // lowest set bit of the mask
-  logic [        HIST_RD_N-1:0]             cur_rest;
-  logic                                     cur_free;  // cur is empty after this cycle
-  logic [        HIST_RD_N-1:0]             new_mask;
-  logic [        HIST_RD_N-1:0][HIST_W-1:0] new_data;
-  logic [             RD_W-1:0]             new_word;
-  logic [$clog2(HIST_RD_N)-1:0]             pick_idx;
+  localparam int unsigned PK_W = $clog2(HIST_RD_N);
+
+  logic                             cur_v_q;
+  logic [HIST_RD_N-1:0]             cur_mask_q;
+  logic [HIST_RD_N-1:0][HIST_W-1:0] cur_data_q;
+  logic [     RD_W-1:0]             cur_word_q;
+  logic [HIST_RD_N-1:0]             pick0;  // lowest set bit of the mask
+  logic [HIST_RD_N-1:0]             pick1;  // next set bit
+  logic [HIST_RD_N-1:0]             cur_rest;
+  logic                             cur_free;  // cur is empty after this cycle
+  logic [HIST_RD_N-1:0]             new_mask;
+  logic [HIST_RD_N-1:0][HIST_W-1:0] new_data;
+  logic [     RD_W-1:0]             new_word;
+  logic [     PK_W-1:0]             pick0_idx;
+  logic [     PK_W-1:0]             pick1_idx;
+  logic [HIST_RD_N-1:0]             mask1;
 
   assign new_data = q_data[FQ_W-1:0];
   assign new_word = q_data[QW-1-:RD_W];
@@ -163,16 +168,22 @@ module amp_htb_front
     end
   end
 
-  assign cur_pick = cur_mask_q & (~cur_mask_q + 1'b1);
-  assign cur_rest = cur_mask_q & ~cur_pick;
+  assign pick0 = cur_mask_q & (~cur_mask_q + 1'b1);
+  assign mask1 = cur_mask_q & ~pick0;
+  assign pick1 = mask1 & (~mask1 + 1'b1);
+  assign cur_rest = mask1 & ~pick1;
   assign cur_free = !cur_v_q || (cur_rest == '0);
   assign q_pop = q_valid && cur_free;
 
   always_comb begin
-    pick_idx = '0;
+    pick0_idx = '0;
+    pick1_idx = '0;
     for (int unsigned j = 0; j < HIST_RD_N; j++) begin
-      if (cur_pick[j]) begin
-        pick_idx = ($clog2(HIST_RD_N))'(j);
+      if (pick0[j]) begin
+        pick0_idx = PK_W'(j);
+      end
+      if (pick1[j]) begin
+        pick1_idx = PK_W'(j);
       end
     end
   end
@@ -197,30 +208,59 @@ module amp_htb_front
     end
   end
 
-  // Insert register (the sorter compares it in every cell)
-  logic                 ins_v_q;
-  logic                 ins_alph_q;
-  logic [    WGT_W-1:0] ins_wgt_q;
-  logic [HTB_IDX_W-1:0] ins_sym_q;
-  logic                 ins_take;
-  logic [HTB_IDX_W-1:0] pick_sym;
+  // C: the two counters taken, slot 0 the lower symbol
+  logic [1:0]                c_v_q;
+  logic [1:0]                c_alph_q;
+  logic [1:0][    WGT_W-1:0] c_wgt_q;
+  logic [1:0][HTB_IDX_W-1:0] c_sym_q;
+  logic [1:0]                c_take;
+  logic [1:0][HTB_IDX_W-1:0] c_sym_d;
 
-  assign ins_take = cur_v_q && (cur_mask_q != '0);
-  assign pick_sym = (HTB_IDX_W'(cur_word_q) << $clog2(HIST_RD_N)) | HTB_IDX_W'(pick_idx);
+  assign c_take = {cur_v_q && (mask1 != '0), cur_v_q && (cur_mask_q != '0)};
+  assign c_sym_d[0] = (HTB_IDX_W'(cur_word_q) << PK_W) | HTB_IDX_W'(pick0_idx);
+  assign c_sym_d[1] = (HTB_IDX_W'(cur_word_q) << PK_W) | HTB_IDX_W'(pick1_idx);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      ins_v_q <= 1'b0;
+      c_v_q <= '0;
     end else begin
-      ins_v_q <= ins_take;
+      c_v_q <= c_take;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (ins_take) begin
-      ins_alph_q <= (pick_sym >= HTB_IDX_W'(LITLEN_SYMS));
-      ins_wgt_q  <= WGT_W'(cur_data_q[pick_idx]);
-      ins_sym_q  <= pick_sym;
+    if (c_take[0]) begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        c_alph_q[k] <= (c_sym_d[k] >= HTB_IDX_W'(LITLEN_SYMS));
+        c_sym_q[k]  <= c_sym_d[k];
+      end
+      c_wgt_q[0] <= WGT_W'(cur_data_q[pick0_idx]);
+      c_wgt_q[1] <= WGT_W'(cur_data_q[pick1_idx]);
+    end
+  end
+
+  // I: the pair in key order (slot 0 first on equal keys: the lower symbol)
+  logic [1:0]                ins_v_q;
+  logic [1:0]                ins_alph_q;
+  logic [1:0][    WGT_W-1:0] ins_wgt_q;
+  logic [1:0][HTB_IDX_W-1:0] ins_sym_q;
+  logic                      c_swap;
+
+  assign c_swap = c_v_q[1] && ({c_alph_q[1], c_wgt_q[1]} < {c_alph_q[0], c_wgt_q[0]});
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ins_v_q <= '0;
+    end else begin
+      ins_v_q <= c_v_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c_v_q[0]) begin
+      ins_alph_q <= c_swap ? {c_alph_q[0], c_alph_q[1]} : c_alph_q;
+      ins_wgt_q  <= c_swap ? {c_wgt_q[0], c_wgt_q[1]} : c_wgt_q;
+      ins_sym_q  <= c_swap ? {c_sym_q[0], c_sym_q[1]} : c_sym_q;
     end
   end
 
@@ -229,9 +269,11 @@ module amp_htb_front
   logic [    CNT_W-1:0] m_d_q;
   logic [HTB_IDX_W-1:0] max_ll_q;
   logic [          4:0] max_d_q;
-  logic [          4:0] d_sym;
+  logic [          1:0] c_ll;  // slot holds a literal/length symbol
+  logic [          1:0] c_d;
 
-  assign d_sym = 5'(ins_sym_q - HTB_IDX_W'(LITLEN_SYMS));
+  assign c_ll = c_v_q & ~c_alph_q;
+  assign c_d  = c_v_q & c_alph_q;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
@@ -239,13 +281,18 @@ module amp_htb_front
       m_d_q    <= '0;
       max_ll_q <= '0;
       max_d_q  <= '0;
-    end else if (ins_v_q) begin
-      if (ins_alph_q) begin
-        m_d_q   <= m_d_q + CNT_W'(1);
-        max_d_q <= d_sym;
-      end else begin
-        m_ll_q   <= m_ll_q + CNT_W'(1);
-        max_ll_q <= ins_sym_q;
+    end else begin
+      m_ll_q <= m_ll_q + CNT_W'(c_ll[0]) + CNT_W'(c_ll[1]);
+      m_d_q  <= m_d_q + CNT_W'(c_d[0]) + CNT_W'(c_d[1]);
+      if (c_ll[1]) begin
+        max_ll_q <= c_sym_q[1];
+      end else if (c_ll[0]) begin
+        max_ll_q <= c_sym_q[0];
+      end
+      if (c_d[1]) begin
+        max_d_q <= 5'(c_sym_q[1] - HTB_IDX_W'(LITLEN_SYMS));
+      end else if (c_d[0]) begin
+        max_d_q <= 5'(c_sym_q[0] - HTB_IDX_W'(LITLEN_SYMS));
       end
     end
   end
@@ -261,12 +308,12 @@ module amp_htb_front
   logic [       1:0][    CNT_W-1:0] leaf_rank;
   logic                             node_we;
   logic [NODE_W-1:0]                node_addr;
-  logic [       1:0]                node_int;
+  logic [ CNT_W-1:0]                node_cf;
   logic                             alph_done;
   logic                             alph_done_id;
 
   assign hist_idle = (rd_word_q == RD_W'(NRD)) && !rd_q && !hd_v_q && !q_valid && !cur_v_q &&
-      !ins_v_q;
+      (c_v_q == '0) && (ins_v_q == '0);
   assign pq_build = (state_q == FE_HIST) && hist_idle;
 
   amp_htb_pq #(
@@ -290,7 +337,7 @@ module amp_htb_front
     .leaf_rank_o   (leaf_rank),
     .node_we_o     (node_we),
     .node_addr_o   (node_addr),
-    .node_int_o    (node_int),
+    .node_cf_o     (node_cf),
     .alph_done_o   (alph_done),
     .alph_done_id_o(alph_done_id)
   );
@@ -313,16 +360,16 @@ module amp_htb_front
 
   logic              tr_re;
   logic [NODE_W-1:0] tr_raddr;
-  logic [       1:0] tr_rdata;
+  logic [ CNT_W-1:0] tr_rdata;
 
   amp_ram_1r1w #(
     .DEPTH(HTB_SYMS),
-    .WIDTH(2)
+    .WIDTH(CNT_W)
   ) u_tree (
     .clk_i     (clk_i),
     .we_i      (node_we),
     .waddr_i   (node_addr),
-    .wdata_i   (node_int),
+    .wdata_i   (node_cf),
     .re_i      (tr_re),
     .raddr_i   (tr_raddr),
     .rdata_o   (tr_rdata),

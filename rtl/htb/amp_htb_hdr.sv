@@ -1,29 +1,30 @@
 // amp_htb_hdr: header bits of a dynamic block after BTYPE, packed into hdr beats of 32 bits
-// (the last beat holds the rest). Owns the header RAM (two run-length items per word, written
+// (the last beat holds the rest). Owns the header RAM (four run-length items per word, written
 // by amp_htb_rle). After start_i it pushes HLIT - 257, HDIST - 1, HCLEN - 4 (14 bits), the
 // HCLEN code-length code lengths in the permuted order (at most 30 bits per push), then one
-// pair of items per push: each item's code from its most significant bit (bit-reversed into
-// stream order) and its extra bits. Item pairs come from a two-stage read pipeline (RAM data,
-// then the rendered pair). The accumulator holds 96 bits: a push of up to 32 bits is taken
-// while it holds fewer than 64, and a beat leaves while it holds more than 32 (or the rest
-// after the last push), so pushes and beats each run at one per cycle. Beat payloads are
-// stable while hdr_valid_o is high. done_o pulses with the last beat's handshake.
+// word of items per push: each item's code from its most significant bit (bit-reversed into
+// stream order) and its extra bits. Words come through a three-stage pipeline (RAM data, the
+// rendered items, the items joined into one value of up to 56 bits). The accumulator holds 128
+// bits: a push is taken while it holds fewer than 64, and a beat leaves while it holds more than
+// 32 (or the rest after the last push), so pushes and beats each run at one per cycle. Beat
+// payloads are stable while hdr_valid_o is high. done_o pulses with the last beat's handshake.
 module amp_htb_hdr
   import amp_pkg::*;
 #(
   localparam int unsigned ITEM_W = 12,
-  localparam int unsigned HR_AW = 8,
-  localparam int unsigned HR_DEPTH = 160,
+  localparam int unsigned HR_AW  = 7,
+  localparam int unsigned NPW    = 4,    // items per header RAM word
+  localparam int unsigned HR_DEPTH = 80,
   localparam int unsigned CNT_W = $clog2(HTB_SYMS + 1),
-  localparam int unsigned ACC_W = 96,
-  localparam int unsigned NACC_W = 7
+  localparam int unsigned ACC_W = 128,
+  localparam int unsigned NACC_W = 8
 ) (
   input  logic                                           clk_i,
   input  logic                                           rst_ni,
   // Header RAM write port (run-length coder)
   input  logic                                           hr_we_i,
   input  logic [              HR_AW-1:0]                 hr_addr_i,
-  input  logic [           2*ITEM_W-1:0]                 hr_wdata_i,
+  input  logic [         NPW*ITEM_W-1:0]                 hr_wdata_i,
   // Start; the context inputs hold until done_o
   input  logic                                           start_i,
   input  logic [          HTB_IDX_W-1:0]                 hlit_i,
@@ -77,7 +78,7 @@ module amp_htb_hdr
   logic      [   NACC_W-1:0] nacc_q;
   logic                      push_ok;
   logic                      push;
-  logic      [         31:0] push_val;
+  logic      [         55:0] push_val;
   logic      [          5:0] push_n;
   logic                      pop;
   logic      [     NB_W-1:0] pop_n;
@@ -96,31 +97,49 @@ module amp_htb_hdr
   end
 
   assign n_cl0 = (hclen_i > 5'd10) ? 5'd10 : hclen_i;
+  // Lengths past HCLEN are masked off
+  logic [29:0] cl_lo;
+  logic [26:0] cl_hi;
+  logic [29:0] cl_lo_mask;
+  logic [26:0] cl_hi_mask;
+  assign cl_lo_mask = (30'd1 << (5'd3 * n_cl0)) - 30'd1;
+  assign cl_hi_mask = (27'd1 << (5'd3 * n_cl1)) - 27'd1;
+  assign cl_lo = cl_vec[29:0] & cl_lo_mask;
+  assign cl_hi = cl_vec[3*CL_SYMS-1:30] & cl_hi_mask;
   assign n_cl1 = (hclen_i > 5'd10) ? (hclen_i - 5'd10) : 5'd0;
 
   // ---------------------------------------------------------------------------------------------
-  // Item pipeline: D (RAM data), R (rendered pair)
+  // Item pipeline: D (RAM data), R1 (rendered items), R2 (joined items)
   // ---------------------------------------------------------------------------------------------
-  logic [   CNT_W-1:0] n_words;
-  logic [   CNT_W-1:0] rw_q;  // words read
-  logic                rd_issue;
-  logic                dv_q;
-  logic                d_two_q;  // the word in D holds two items
-  logic [2*ITEM_W-1:0] hr_rdata;
-  logic                rv_q;
-  logic [        31:0] rbits_q;
-  logic [         5:0] rn_q;
-  logic                d_to_r;
-  logic                r_push;
+  localparam int unsigned NI_W = $clog2(NPW + 1);
 
-  assign n_words  = (n_items_i + CNT_W'(1)) >> 1;
-  assign r_push   = (state_q == HP_ITEMS) && rv_q && push_ok;
-  assign d_to_r   = dv_q && (!rv_q || r_push);
-  assign rd_issue = (state_q == HP_ITEMS) && (rw_q < n_words) && (!dv_q || d_to_r);
+  logic [     CNT_W-1:0]       n_words;
+  logic [     CNT_W-1:0]       rw_q;  // words read
+  logic                        rd_issue;
+  logic                        dv_q;
+  logic [      NI_W-1:0]       d_n_q;  // items in the word in D
+  logic [NPW*ITEM_W-1:0]       hr_rdata;
+  logic                        r1v_q;
+  logic [       NPW-1:0][13:0] r1bits_q;
+  logic [       NPW-1:0][ 3:0] r1n_q;
+  logic                        r2v_q;
+  logic [          55:0]       r2bits_q;
+  logic [           5:0]       r2n_q;
+  logic                        d_to_r1;
+  logic                        r1_to_r2;
+  logic                        r2_push;
+  logic [     CNT_W-1:0]       items_left;
+
+  assign n_words = (n_items_i + CNT_W'(NPW - 1)) >> $clog2(NPW);
+  assign r2_push = (state_q == HP_ITEMS) && r2v_q && push_ok;
+  assign r1_to_r2 = r1v_q && (!r2v_q || r2_push);
+  assign d_to_r1 = dv_q && (!r1v_q || r1_to_r2);
+  assign rd_issue = (state_q == HP_ITEMS) && (rw_q < n_words) && (!dv_q || d_to_r1);
+  assign items_left = n_items_i - (rw_q << $clog2(NPW));
 
   amp_ram_1r1w #(
     .DEPTH(HR_DEPTH),
-    .WIDTH(2 * ITEM_W)
+    .WIDTH(NPW * ITEM_W)
   ) u_hram (
     .clk_i     (clk_i),
     .we_i      (hr_we_i),
@@ -135,21 +154,28 @@ module amp_htb_hdr
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      dv_q <= 1'b0;
-      rv_q <= 1'b0;
+      dv_q  <= 1'b0;
+      r1v_q <= 1'b0;
+      r2v_q <= 1'b0;
     end else if (start_i) begin
-      dv_q <= 1'b0;
-      rv_q <= 1'b0;
+      dv_q  <= 1'b0;
+      r1v_q <= 1'b0;
+      r2v_q <= 1'b0;
     end else begin
       if (rd_issue) begin
         dv_q <= 1'b1;
-      end else if (d_to_r) begin
+      end else if (d_to_r1) begin
         dv_q <= 1'b0;
       end
-      if (d_to_r) begin
-        rv_q <= 1'b1;
-      end else if (r_push) begin
-        rv_q <= 1'b0;
+      if (d_to_r1) begin
+        r1v_q <= 1'b1;
+      end else if (r1_to_r2) begin
+        r1v_q <= 1'b0;
+      end
+      if (r1_to_r2) begin
+        r2v_q <= 1'b1;
+      end else if (r2_push) begin
+        r2v_q <= 1'b0;
       end
     end
   end
@@ -164,7 +190,7 @@ module amp_htb_hdr
 
   always_ff @(posedge clk_i) begin
     if (rd_issue) begin
-      d_two_q <= ((rw_q << 1) + CNT_W'(1)) < n_items_i;
+      d_n_q <= (items_left >= CNT_W'(NPW)) ? NI_W'(NPW) : NI_W'(items_left);
     end
   end
 
@@ -199,20 +225,38 @@ module amp_htb_hdr
     item_n = 4'(lens[sym]) + xb;
   endfunction
 
-  logic [13:0] b0;
-  logic [13:0] b1;
-  logic [ 3:0] n0;
-  logic [ 3:0] n1;
+  // R1: each item's bits; items past the count of the word give no bits
+  always_ff @(posedge clk_i) begin
+    if (d_to_r1) begin
+      for (int unsigned k = 0; k < NPW; k++) begin
+        if (k < 32'(d_n_q)) begin
+          r1bits_q[k] <= item_bits(hr_rdata[ITEM_W*k+:ITEM_W], len_cl_i, code_cl_i);
+          r1n_q[k]    <= item_n(hr_rdata[ITEM_W*k+ITEM_W-1-:5], len_cl_i);
+        end else begin
+          r1bits_q[k] <= '0;
+          r1n_q[k]    <= '0;
+        end
+      end
+    end
+  end
 
-  assign b0 = item_bits(hr_rdata[ITEM_W-1:0], len_cl_i, code_cl_i);
-  assign b1 = item_bits(hr_rdata[2*ITEM_W-1:ITEM_W], len_cl_i, code_cl_i);
-  assign n0 = item_n(hr_rdata[ITEM_W-1-:5], len_cl_i);
-  assign n1 = d_two_q ? item_n(hr_rdata[2*ITEM_W-1-:5], len_cl_i) : 4'd0;
+  // R2: the items joined in stream order
+  logic [55:0] join_bits;
+  logic [ 5:0] join_n;
+
+  always_comb begin
+    join_bits = '0;
+    join_n    = '0;
+    for (int unsigned k = 0; k < NPW; k++) begin
+      join_bits = join_bits | (56'(r1bits_q[k]) << join_n);
+      join_n    = join_n + 6'(r1n_q[k]);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (d_to_r) begin
-      rbits_q <= 32'(b0) | (d_two_q ? (32'(b1) << n0) : 32'd0);
-      rn_q    <= 6'(n0) + 6'(n1);
+    if (r1_to_r2) begin
+      r2bits_q <= join_bits;
+      r2n_q    <= join_n;
     end
   end
 
@@ -227,24 +271,24 @@ module amp_htb_hdr
     push     = 1'b0;
     unique case (state_q)
       HP_FIELDS: begin
-        push_val = 32'({4'(hclen_i - 5'd4), 5'(hdist_i - 6'd1), 5'(hlit_i - HTB_IDX_W'(257))});
+        push_val = 56'({4'(hclen_i - 5'd4), 5'(hdist_i - 6'd1), 5'(hlit_i - HTB_IDX_W'(257))});
         push_n   = 6'd14;
         push     = push_ok;
       end
       HP_CL0: begin
-        push_val = 32'(cl_vec[29:0]) & ((32'd1 << (3 * n_cl0)) - 32'd1);
+        push_val = 56'(cl_lo);
         push_n   = 6'(3 * n_cl0);
         push     = push_ok;
       end
       HP_CL1: begin
-        push_val = 32'(cl_vec[3*CL_SYMS-1:30]) & ((32'd1 << (3 * n_cl1)) - 32'd1);
+        push_val = 56'(cl_hi);
         push_n   = 6'(3 * n_cl1);
         push     = push_ok;
       end
       HP_ITEMS: begin
-        push_val = rbits_q;
-        push_n   = rn_q;
-        push     = r_push;
+        push_val = r2bits_q;
+        push_n   = r2n_q;
+        push     = r2_push;
       end
       default: ;
     endcase
@@ -309,7 +353,7 @@ module amp_htb_hdr
           end
         end
         HP_ITEMS: begin
-          if ((rw_q == n_words) && !dv_q && !rv_q) begin
+          if ((rw_q == n_words) && !dv_q && !r1v_q && !r2v_q) begin
             state_q <= HP_FLUSH;
           end
         end

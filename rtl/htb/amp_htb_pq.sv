@@ -1,12 +1,13 @@
 // amp_htb_pq: insertion sorter and two-queue Huffman tree in one array of N cells, kept in
-// ascending order of the key {alphabet, weight}. Insert: one leaf per cycle, placed after every
-// element of equal key (leaves enter in ascending symbol order, so ties keep symbol order).
+// ascending order of the key {alphabet, weight}. Insert: up to two leaves per cycle (slot 0 not
+// after slot 1 in key order), each placed after every element of equal key; leaves enter in
+// ascending symbol order, so ties keep symbol order.
 // Build (after the inserts): one merge per cycle for alphabet 0 (m0_i leaves), then alphabet 1
 // (m1_i); of cells 0, 1 and the newest internal node P the two smallest form a new node (P only
 // when strictly smaller); P, when not taken, is inserted into the array in the same cycle. An
 // alphabet of fewer than two leaves has no merge; its leaf, if any, is dropped in one cycle.
 // Outputs per merge: the leaves taken (in sort order, with their rank within the alphabet) and
-// one tree RAM write (node index, count of internal children). alph_done_o pulses when an
+// one tree RAM write: at node k of an alphabet, the internal children of its nodes 0 .. k-1. alph_done_o pulses when an
 // alphabet is finished; busy_o is high from build_i to the last alph_done_o.
 module amp_htb_pq #(
   parameter  int unsigned N      = 316,
@@ -19,10 +20,10 @@ module amp_htb_pq #(
   input  logic                         rst_ni,
   // Control
   input  logic                         clear_i,        // empty the array
-  input  logic                         ins_valid_i,    // insert a leaf
-  input  logic                         ins_alph_i,
-  input  logic [ WGT_W-1:0]            ins_wgt_i,
-  input  logic [ SYM_W-1:0]            ins_sym_i,
+  input  logic [       1:0]            ins_valid_i,    // insert leaves; slot 1 only with slot 0
+  input  logic [       1:0]            ins_alph_i,
+  input  logic [       1:0][WGT_W-1:0] ins_wgt_i,
+  input  logic [       1:0][SYM_W-1:0] ins_sym_i,
   input  logic                         build_i,        // start the merges
   input  logic [ CNT_W-1:0]            m0_i,           // leaves of alphabet 0, held while busy
   input  logic [ CNT_W-1:0]            m1_i,           // leaves of alphabet 1, held while busy
@@ -31,10 +32,10 @@ module amp_htb_pq #(
   output logic [       1:0]            leaf_vld_o,
   output logic [       1:0][SYM_W-1:0] leaf_sym_o,
   output logic [       1:0][CNT_W-1:0] leaf_rank_o,
-  // Tree RAM write: internal children of node node_addr_o
+  // Tree RAM write: internal children of the alphabet's nodes before node_addr_o
   output logic                         node_we_o,
   output logic [NODE_W-1:0]            node_addr_o,
-  output logic [       1:0]            node_int_o,
+  output logic [ CNT_W-1:0]            node_cf_o,
   // Alphabet finished
   output logic                         alph_done_o,
   output logic                         alph_done_id_o
@@ -98,10 +99,13 @@ module amp_htb_pq #(
   logic      [ WGT_W-1:0] sum_h;
   logic      [ WGT_W-1:0] sum;
   logic      [       1:0] n_int;
+  logic      [ CNT_W-1:0] cf_q;  // internal children of the alphabet's nodes so far
   logic      [ CNT_W-1:0] m_cur;
   logic                   leaf0;
   logic                   leaf1;
-  cell_t                  ins_cell;
+  cell_t                  ins_cell                                                           [2];
+  logic      [     N+1:0] gh;  // cell i has a larger key than insert slot 1 (or is empty)
+  logic      [ KEY_W-1:0] key_hi;
   cell_t                  p_cell;
   cell_t                  empty_cell;
 
@@ -142,7 +146,7 @@ module amp_htb_pq #(
     op = OP_HOLD;
     if (clear_i) begin
       op = OP_CLEAR;
-    end else if (ins_valid_i && (state_q == PQ_IDLE)) begin
+    end else if (ins_valid_i[0] && (state_q == PQ_IDLE)) begin
       op = OP_INS;
     end else if (state_q == PQ_DROP) begin
       op = OP_SHIFT;
@@ -151,7 +155,8 @@ module amp_htb_pq #(
     end
   end
 
-  assign cmp_key = merging ? key_p : {ins_alph_i, ins_wgt_i};
+  assign cmp_key = merging ? key_p : {ins_alph_i[0], ins_wgt_i[0]};
+  assign key_hi  = {ins_alph_i[1], ins_wgt_i[1]};
 
   always_comb begin
     gt = '1;
@@ -160,13 +165,23 @@ module amp_htb_pq #(
     end
   end
 
-  assign ins_cell = '{
-          valid: 1'b1,
-          alph: ins_alph_i,
-          wgt: ins_wgt_i,
-          isint: 1'b0,
-          sym: ins_sym_i
-      };
+  // Without a second leaf slot 1 is an empty cell placed behind the last valid cell.
+  always_comb begin
+    gh = '1;
+    for (int unsigned i = 0; i < N; i++) begin
+      gh[i] = ~cell_q[i].valid | (ins_valid_i[1] & ({cell_q[i].alph, cell_q[i].wgt} > key_hi));
+    end
+  end
+
+  for (genvar k = 0; k < 2; k++) begin : g_ins_cell
+    assign ins_cell[k] = '{
+            valid: ins_valid_i[k],
+            alph: ins_alph_i[k],
+            wgt: ins_wgt_i[k],
+            isint: 1'b0,
+            sym: ins_sym_i[k]
+        };
+  end
   assign p_cell = '{valid: 1'b1, alph: alph_q, wgt: p_wgt_q, isint: 1'b1, sym: '0};
   assign empty_cell = '{valid: 1'b0, alph: 1'b0, wgt: '0, isint: 1'b0, sym: '0};
 
@@ -180,8 +195,19 @@ module amp_htb_pq #(
       unique case (op)
         OP_CLEAR: cell_d[i].valid = 1'b0;
         OP_INS: begin
+          // Slot 0 goes to the first cell with a larger key, slot 1 one cell after the
+          // first cell with a key larger than its own; the cells between move up by one,
+          // the cells above by two.
           if (gt[i]) begin
-            cell_d[i] = (i > 0 && gt[(i+N-1)%N]) ? cell_q[(i+N-1)%N] : ins_cell;
+            if (i == 0 || !gt[(i+N-1)%N]) begin
+              cell_d[i] = ins_cell[0];
+            end else if (!gh[(i+N-1)%N]) begin
+              cell_d[i] = cell_q[(i+N-1)%N];
+            end else if (i == 1 || !gh[(i+N-2)%N]) begin
+              cell_d[i] = ins_cell[1];
+            end else begin
+              cell_d[i] = cell_q[(i+N-2)%N];
+            end
           end
         end
         OP_SHIFT: cell_d[i] = up1;
@@ -242,6 +268,7 @@ module amp_htb_pq #(
         end
         PQ_START: begin
           rank_q <= '0;
+          cf_q   <= '0;
           if (m_cur >= CNT_W'(2)) begin
             state_q <= PQ_MERGE;
             left_q  <= m_cur - CNT_W'(1);
@@ -256,6 +283,7 @@ module amp_htb_pq #(
           left_q    <= left_q - CNT_W'(1);
           node_q    <= node_q + NODE_W'(1);
           rank_q    <= rank_q + CNT_W'(leaf0) + CNT_W'(leaf1);
+          cf_q      <= cf_q + CNT_W'(n_int);
           p_valid_q <= ~last_merge;
           if (last_merge) begin
             state_q <= alph_q ? PQ_IDLE : PQ_START;
@@ -291,5 +319,5 @@ module amp_htb_pq #(
 
   assign node_we_o = merging;
   assign node_addr_o = node_q;
-  assign node_int_o = n_int;
+  assign node_cf_o = cf_q;
 endmodule : amp_htb_pq

@@ -3,33 +3,35 @@
 // runs: a run of a non-zero value emits the value on its first entry and a 16 (6 repeats) at
 // every sixth repeat; a run of zeros an 18 (138) at every 138th zero; at the end of a run the
 // rest gives a 16 (3 .. 5 repeats), an 18 (11 .. 137 zeros), a 17 (3 .. 10 zeros) or up to two
-// single lengths. An entry can emit up to three items; they leave one per cycle from a
-// three-slot buffer, and in_ready_o is high while at most one item waits, so a run of distinct
-// lengths moves at one entry per cycle. Items are counted into f_cl and written two per word
-// to the header RAM (item 0 in the low half); done_o pulses after the last word is written.
+// single lengths. An entry can emit up to three items; they leave up to two per cycle from a
+// four-slot buffer, and in_ready_o is high while at most three items wait, so the coder takes
+// one entry per cycle but after an entry of three items. Items are counted into f_cl and
+// written four per word to the header RAM (item 0 in the low bits); done_o pulses after the
+// last word is written.
 module amp_htb_rle
   import amp_pkg::*;
 #(
   localparam int unsigned ITEM_W = 12,  // symbol (5 bits) and extra value (7 bits)
-  localparam int unsigned HR_AW = 8,
+  localparam int unsigned NPW    = 4,   // items per header RAM word
+  localparam int unsigned HR_AW  = 7,
   localparam int unsigned CNT_W = $clog2(HTB_SYMS + 1)
 ) (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
-  input  logic                           start_i,
+  input  logic                             clk_i,
+  input  logic                             rst_ni,
+  input  logic                             start_i,
   // Code-length sequence
-  input  logic                           in_valid_i,
-  output logic                           in_ready_o,
-  input  logic [         3:0]            in_len_i,
-  input  logic                           in_last_i,
+  input  logic                             in_valid_i,
+  output logic                             in_ready_o,
+  input  logic [           3:0]            in_len_i,
+  input  logic                             in_last_i,
   // Header RAM write port
-  output logic                           hr_we_o,
-  output logic [   HR_AW-1:0]            hr_addr_o,
-  output logic [2*ITEM_W-1:0]            hr_wdata_o,
+  output logic                             hr_we_o,
+  output logic [     HR_AW-1:0]            hr_addr_o,
+  output logic [NPW*ITEM_W-1:0]            hr_wdata_o,
   // Result
-  output logic                           done_o,
-  output logic [   CNT_W-1:0]            n_items_o,
-  output logic [ CL_SYMS-1:0][CNT_W-1:0] f_cl_o
+  output logic                             done_o,
+  output logic [     CNT_W-1:0]            n_items_o,
+  output logic [   CL_SYMS-1:0][CNT_W-1:0] f_cl_o
 );
   typedef struct packed {
     logic [4:0] sym;
@@ -41,11 +43,12 @@ module amp_htb_rle
   logic                  run_v_q;  // a run is open
   logic  [          3:0] val_q;
   logic  [CNT_RUN_W-1:0] cnt_q;  // zeros of a zero run; repeats after the first otherwise
-  item_t                 slot_q                                                           [3];
-  logic  [          1:0] ecnt_q;  // items in the buffer
+  item_t                 slot_q                                                           [4];
+  logic  [          2:0] ecnt_q;  // items in the buffer
   logic                  accept;
-  logic                  emit;
-  item_t                 emit_item;
+  logic  [          1:0] n_emit;  // items leaving this cycle (0 .. 2)
+  logic  [          2:0] n_left;  // items staying in the buffer
+  item_t                 slot_d                                                           [4];
 
   // New items and run state for an accepted entry
   item_t                 lst                                                              [3];
@@ -58,10 +61,10 @@ module amp_htb_rle
     mk = '{sym: sym, ext: ext};
   endfunction
 
-  assign in_ready_o = (ecnt_q <= 2'd1);
+  assign in_ready_o = (ecnt_q <= 3'd3);
   assign accept = in_valid_i && in_ready_o;
-  assign emit = (ecnt_q != 2'd0);
-  assign emit_item = slot_q[0];
+  assign n_emit = (ecnt_q >= 3'd2) ? 2'd2 : 2'(ecnt_q);
+  assign n_left = ecnt_q - 3'(n_emit);
 
   always_comb begin
     item_t                 fl   [2];
@@ -161,6 +164,19 @@ module amp_htb_rle
     cnt_d   = c;
   end
 
+  // Buffer: the items that stay move to the front, an accepted entry's items follow them.
+  always_comb begin
+    for (int unsigned k = 0; k < 4; k++) begin
+      slot_d[k] = slot_q[k];
+      if (k + 32'(n_emit) < 4) begin
+        slot_d[k] = slot_q[(k+32'(n_emit))%4];
+      end
+      if (accept && (k >= 32'(n_left)) && (k < 32'(n_left) + 3)) begin
+        slot_d[k] = lst[(k-32'(n_left))%3];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       run_v_q <= 1'b0;
@@ -168,64 +184,86 @@ module amp_htb_rle
     end else if (start_i) begin
       run_v_q <= 1'b0;
       ecnt_q  <= '0;
-    end else if (accept) begin
-      run_v_q <= run_v_d;
-      ecnt_q  <= lcnt;
-    end else if (emit) begin
-      ecnt_q <= ecnt_q - 2'd1;
+    end else begin
+      ecnt_q <= n_left + (accept ? 3'(lcnt) : 3'd0);
+      if (accept) begin
+        run_v_q <= run_v_d;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      val_q  <= val_d;
-      cnt_q  <= cnt_d;
-      slot_q <= lst;
-    end else if (emit) begin
-      slot_q[0] <= slot_q[1];
-      slot_q[1] <= slot_q[2];
+      val_q <= val_d;
+      cnt_q <= cnt_d;
+    end
+    if (accept || (n_emit != 2'd0)) begin
+      slot_q <= slot_d;
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Counts and header RAM words
+  // Counts and header RAM words: items collect in a 3-item register until a word is full
   // ---------------------------------------------------------------------------------------------
   logic                           last_seen_q;  // the last entry was accepted
-  logic                           half_v_q;
-  item_t                          half_q;
+  logic  [        1:0]            part_n_q;  // items collected, 0 .. 3
+  item_t                          part_q                                           [  3];
+  item_t                          word                                             [NPW];
+  logic  [        2:0]            tot;  // collected and emitted items of the cycle
   logic  [  HR_AW-1:0]            waddr_q;
   logic  [  CNT_W-1:0]            n_items_q;
   logic  [CL_SYMS-1:0][CNT_W-1:0] f_cl_q;
   logic                           fin;
   logic                           fin_q;
+  logic                           wr_full;
 
-  assign fin = last_seen_q && (ecnt_q == 2'd0) && !fin_q;
+  assign fin = last_seen_q && (ecnt_q == 3'd0) && !fin_q;
+  assign tot = 3'(part_n_q) + 3'(n_emit);
+  assign wr_full = (tot >= 3'(NPW));
+
+  // The collected items, then the items emitted this cycle
+  always_comb begin
+    for (int unsigned k = 0; k < NPW; k++) begin
+      if (k < 32'(part_n_q)) begin
+        word[k] = part_q[k%3];
+      end else if (k < 32'(tot)) begin
+        word[k] = slot_q[(k-32'(part_n_q))%4];
+      end else begin
+        word[k] = '0;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       last_seen_q <= 1'b0;
-      half_v_q    <= 1'b0;
+      part_n_q    <= '0;
       fin_q       <= 1'b0;
     end else if (start_i) begin
       last_seen_q <= 1'b0;
-      half_v_q    <= 1'b0;
+      part_n_q    <= '0;
       fin_q       <= 1'b0;
     end else begin
       if (accept && in_last_i) begin
         last_seen_q <= 1'b1;
       end
-      if (emit) begin
-        half_v_q <= ~half_v_q;
-      end
+      part_n_q <= wr_full ? 2'(tot - 3'(NPW)) : 2'(tot);
       if (fin) begin
         fin_q <= 1'b1;
       end
     end
   end
 
+  // After a full word at most one emitted item stays: slot 1, after 3 collected items
   always_ff @(posedge clk_i) begin
-    if (emit && !half_v_q) begin
-      half_q <= emit_item;
+    if (wr_full) begin
+      part_q[0] <= slot_q[1];
+    end else begin
+      for (int unsigned k = 0; k < 3; k++) begin
+        if ((k >= 32'(part_n_q)) && (k < 32'(tot))) begin
+          part_q[k] <= slot_q[(k-32'(part_n_q))%4];
+        end
+      end
     end
   end
 
@@ -234,19 +272,26 @@ module amp_htb_rle
       waddr_q   <= '0;
       n_items_q <= '0;
       f_cl_q    <= '0;
-    end else if (emit) begin
-      n_items_q             <= n_items_q + CNT_W'(1);
-      f_cl_q[emit_item.sym] <= f_cl_q[emit_item.sym] + CNT_W'(1);
-      if (half_v_q) begin
+    end else begin
+      n_items_q <= n_items_q + CNT_W'(n_emit);
+      for (int unsigned s = 0; s < CL_SYMS; s++) begin
+        f_cl_q[s] <= f_cl_q[s] + CNT_W'((n_emit != 2'd0) && (slot_q[0].sym == 5'(s))) +
+            CNT_W'((n_emit == 2'd2) && (slot_q[1].sym == 5'(s)));
+      end
+      if (wr_full || (fin && (part_n_q != '0))) begin
         waddr_q <= waddr_q + HR_AW'(1);
       end
     end
   end
 
-  // A word is written with its second item, or with one item when the last item is odd.
-  assign hr_we_o = (emit && half_v_q) || (fin && half_v_q);
+  // A word is written when four items are there, or with the rest after the last item.
+  assign hr_we_o   = wr_full || (fin && (part_n_q != '0));
   assign hr_addr_o = waddr_q;
-  assign hr_wdata_o = fin ? {ITEM_W'(0), half_q} : {emit_item, half_q};
+  always_comb begin
+    for (int unsigned k = 0; k < NPW; k++) begin
+      hr_wdata_o[ITEM_W*k+:ITEM_W] = word[k];
+    end
+  end
 
   assign done_o = fin;
   assign n_items_o = n_items_q;
