@@ -4,10 +4,12 @@ Encoder and bit packer (``amp_enc``)
 The encoder turns one segment's token stream (from the token buffer, with block ends marked)
 into the segment's compressed bytes, exactly as the compression algorithm page defines them
 ("Bit stream of a segment", "Framing"), and writes them through one writer port of the write
-DMA. It codes up to ``N_TOK`` tokens per cycle with the fixed Huffman code, packs the bits,
-inserts block headers, end-of-block codes, the segment end, the zlib or gzip header on the
-first segment and the trailer on the last, and reports the segment done once the write DMA has
-made the stream durable.
+DMA. It codes up to ``N_TOK`` tokens per cycle with the fixed Huffman code or with the dynamic
+code of the block that the shared Huffman table builder sends (``amp_htb_if``), writes stored
+blocks from the source bytes it re-reads through its own read DMA port, packs the bits, inserts
+block headers, end-of-block codes, the segment end, the zlib or gzip header on the first
+segment and the trailer on the last, stops producing output early when the stream reaches its
+capacity, and reports the segment done once the write DMA has made the stream durable.
 
 This page is the unit's specification: the external behaviour (sections *Parameters* to
 *Timing*) binds the RTL; the later sections describe the microarchitecture.
@@ -34,11 +36,16 @@ signal        dir     width / type         function
 ``clk_i``     in      1                    core clock
 ``rst_ni``    in      1                    synchronous reset, active low
 ``seg``       --      ``amp_seg_if.dst``   segment command; uses ``tag``, ``fmt``, ``level``,
-                                           ``first_seg``, ``last_seg``, ``dst_addr``,
-                                           ``dst_cap``
+                                           ``huff``, ``first_seg``, ``last_seg``,
+                                           ``src_addr``, ``gather``, ``gather_cnt``,
+                                           ``seg_start``, ``dst_addr``, ``dst_cap``
 ``tok``       --      ``amp_tok_if.dst``   ``N_TOK`` wide: the segment's tokens with ``eob`` and
                                            ``last``, from the token buffer
 ``cks``       --      ``amp_cks_if.dst``   the segment's CRC-32, Adler-32 and byte count
+``htb``       --      ``amp_htb_if.enc``   this lane's table-builder results: block type, code
+                                           table beats, header bit beats
+``src_rd``    --      ``amp_rd_if.req``    read DMA requester port, ``DATA_BYTES`` wide: source
+                                           re-reads of stored blocks
 ``wr``        --      ``amp_wr_if.wr``     write DMA writer port, ``DATA_BYTES`` wide
 ``done``      --      ``amp_done_if.src``  segment done with its result
 ============  ======  ===================  ========================================================
@@ -56,16 +63,24 @@ Segment
 - For each command the encoder opens one stream on ``wr``: ``open_addr = dst_addr[47:0]``,
   ``open_cap = dst_cap``, ``open_tag = tag``. It then writes the segment's bytes, packed from
   byte 0, ``DATA_BYTES`` per beat on every beat but the last (the last has 1 .. ``DATA_BYTES``
-  bytes and ``dat_last``). ``dat_full`` is not used: bytes past the capacity are sent and the
-  DMA drops them.
+  bytes and ``dat_last``).
+- Early stop: once ``dat_full`` is seen high while the stream is open (the capacity is
+  reached), the encoder sends no further beat of the stream but its final one, which carries
+  ``dat_last`` and at least one byte (the write DMA drops it and reports ``sts_overflow``). It
+  still takes every remaining token beat of the segment at one beat per cycle, takes the
+  builder's results of the remaining blocks (their tables are loaded and released, nothing is
+  coded), skips the source re-read of the remaining stored blocks, and ends the segment as
+  usual. The overflow is reported in ``done`` (below).
 - It takes exactly one ``cks`` beat per segment, in every format, at any time after the command
   and before the segment end is complete; ``cks.ready`` is high from the command until one is
   taken. Only the last segment of a zlib or gzip job uses the values (the trailer).
 - ``done`` is sent once per segment, after the stream's status: ``tag`` of the segment;
   ``bytes_produced = sts_bytes``; ``status``, ``err``: ``ST_AXI_WR_ERR`` with
   ``ERR_AXI_DECERR`` when ``sts_err`` with ``sts_resp = DECERR``, ``ERR_AXI_SLVERR`` for any
-  other ``sts_err``; else ``ST_OUTPUT_OVERFLOW`` with ``ERR_OUTPUT_FULL`` when
-  ``sts_overflow``; else ``ST_OK`` with ``ERR_NONE``. ``bytes_consumed``, ``checksum`` and
+  other ``sts_err``; else ``ST_AXI_RD_ERR`` (``ERR_AXI_DECERR`` or ``ERR_AXI_SLVERR`` from
+  ``rsp_resp``) when a stored block's source re-read of the segment ended with ``rsp_err``;
+  else ``ST_OUTPUT_OVERFLOW`` with ``ERR_OUTPUT_FULL`` when ``sts_overflow`` or the early stop
+  dropped a beat; else ``ST_OK`` with ``ERR_NONE``. ``bytes_consumed``, ``checksum`` and
   ``err_bit_offset`` are zero (the segment scheduler fills them). Results leave in segment
   order.
 
@@ -78,16 +93,36 @@ Bits are packed from the least significant bit of each byte. In order:
    log2(CWIN_BYTES) - 8``, ``FLG`` with ``FLEVEL`` 1 (``level = LVL_FAST``) or 2 (any other
    level), ``FDICT = 0`` and ``FCHECK`` (both values computed at elaboration); gzip
    ``1F 8B 08 00 00 00 00 00 XFL FF`` with ``XFL`` 4 (fast) or 0; raw nothing.
-2. For each block: ``BFINAL = 0``, ``BTYPE = 01`` (the three bits ``010`` from the least
-   significant), before its first token; its tokens in the fixed code (RFC 1951, section
-   3.2.6): literal/length code most significant bit first, length extra bits, 5-bit distance
-   code most significant bit first, distance extra bits, extra bits least significant first;
-   end-of-block (symbol 256, seven zero bits) on the beat with ``eob``.
+2. For each block, in the type below: ``BFINAL = 0`` and ``BTYPE`` before its first token.
+
+   - fixed (``BTYPE = 01``, the three bits ``010`` from the least significant): its tokens in
+     the fixed code (RFC 1951, section 3.2.6): literal/length code most significant bit
+     first, length extra bits, 5-bit distance code most significant bit first, distance extra
+     bits, extra bits least significant first; end-of-block (symbol 256, seven zero bits)
+     after the beat with ``eob``.
+   - dynamic (``BTYPE = 10``): the header bits of the builder's ``hdr`` beats in order, then
+     the tokens in the same field order with the codes and lengths of the block's ``tbl``
+     beats, then the code of symbol 256.
+   - stored (``BTYPE = 00``): zero bits to the byte boundary, ``LEN = Bs`` and ``NLEN = ~Bs``
+     (16 bits each, least significant byte first), then the block's ``Bs`` source bytes, where
+     ``Bs`` is the number of bytes its tokens cover (a literal 1, a match its length).
+
+   The type: ``huff = fixed`` segments code every block fixed and use no builder result.
+   Otherwise each block (each run of tokens up to a beat with ``eob``) takes the next ``res``
+   beat of ``htb``: its ``res_btype`` is the block's type; a dynamic ``res`` is followed by
+   316 ``tbl`` beats (symbols 0 .. 315) and the ``hdr`` beats up to ``hdr_last``.
 3. Segment end. Not the job's last segment: ``BFINAL = 0``, ``BTYPE = 00``, zero bits to the
    byte boundary, ``00 00 FF FF``. Last segment: ``BFINAL = 1``, ``BTYPE = 01``,
    end-of-block, zero bits to the byte boundary.
 4. Trailer, last segment only: zlib Adler-32 most significant byte first; gzip CRC-32 then
    ``isize``, each least significant byte first; raw nothing.
+
+Stored-block source: the block's bytes are read with one command on ``src_rd``:
+``cmd_addr = src_addr``, ``cmd_gather``, ``cmd_gather_cnt`` from the segment command,
+``cmd_skip = seg_start + O`` with ``O`` the source bytes of the segment's earlier blocks,
+``cmd_len = Bs``, ``cmd_tag = tag``; the response bytes are the block's payload. A response
+with ``rsp_err`` ends the block's payload there (the output is then not defined) and marks the
+segment's result (above).
 
 A block begins with the first token after the segment start or after an ``eob`` beat. A beat
 with ``last`` also ends an open block (the token buffer always sets ``eob`` there; a checker
@@ -98,11 +133,19 @@ Timing
 ------
 
 - Throughput: one token beat per cycle and one output beat per cycle. The packer takes a beat
-  whenever fewer than ``8 * DATA_BYTES`` bits wait in it after this cycle's output; a beat
-  holds at most ``3 + 32 * N_TOK + 7`` bits (266 server, 138 bring-up), so the token input
-  stalls only while the coded bits outrun the write port (``8 * DATA_BYTES`` bits per cycle).
-  A lane gives at most about 9 coded bits per input byte, 72 (server) or 36 (bring-up) bits per
-  cycle, far below the port.
+  whenever fewer than ``8 * DATA_BYTES`` bits wait in it after this cycle's output; a token
+  beat holds at most ``48 * N_TOK + 7`` bits (391 server, 199 bring-up: a dynamic match is at
+  most 15 + 5 + 15 + 13 bits), so the token input stalls only while the coded bits outrun the
+  write port (``8 * DATA_BYTES`` bits per cycle). A lane gives at most about 9 coded bits per
+  input byte on typical data, 72 (server) or 36 (bring-up) bits per cycle, far below the port.
+- Per dynamic block: one cycle for the 3-bit header with the first 64 header bits, one per
+  further 64 header bits (at most 36 in all), one for the end-of-block code. Per stored block:
+  its token beats are taken at one per cycle without coding, then about 6 cycles until the read
+  command, the read latency, and one cycle per ``DATA_BYTES`` of payload.
+- Results from the builder are taken whenever there is room: the block type into a two-entry
+  queue, the code table into the free table half at one ``tbl`` beat per cycle, the header
+  beats at one per cycle, while the current block is being coded. A table half is free once
+  the block that used it has ended.
 - Per segment: the header, the segment end (one beat, two for a non-last segment) and the
   trailer each take one pipeline slot; the accumulator takes the next stream's first beat in
   the cycle the previous stream's final beat leaves it.
@@ -128,16 +171,19 @@ stage   work (logic feeding the stage register)
 ``E2``  per slot the fixed-code lookup (``amp_enc_code``): literal/length code reversed for
         least-significant-first packing and its length (7, 8 or 9), length extra bits and
         count (0 .. 5), distance code reversed (5 bits) and the distance extra bits and count
-        (0 .. 13)
-``E3``  per slot the token's bit string (at most 32 bits: the four fields shifted by the
-        running length, shifts of at most 18 places); the block header is put in front of
-        slot 0 (35 bits); control beats cut their payload into 32-bit slots
+        (0 .. 13); for a dynamic block the literal/length and distance symbols address the
+        slot's copies of the code table RAMs in the same cycle (read data at ``E2``)
+``E3``  per slot the token's bit string (at most 48 bits: the four fields shifted by the
+        running length, shifts of at most 35 places), the codes from the table RAMs for a
+        dynamic block; the fixed block header is put in front of slot 0; control beats cut
+        their payload into 32-bit slots
 ``M1``  merge tree, first level: slot pairs, ``lo | hi << len(lo)``
 ``M2``  second level (the last one for bring-up)
 ``M3``  third level (server only)
-``ACC`` bit accumulator: the merged string ``V`` (at most 266 bits) is placed above the held
-        bits, full output beats are taken from the bottom
-``OUT`` ``amp_skid_buffer`` to ``wr.dat_*``
+``ACC`` bit accumulator: the merged string ``V`` (at most ``48 * N_TOK + 7`` bits) is placed
+        above the held bits, full output beats are taken from the bottom
+``OUT`` ``amp_skid_buffer`` to ``wr.dat_*``; in early stop every beat but the final one is
+        dropped before it
 ======  =====================================================================================
 
 The last merge level adds 7 to the length of a beat with an end-of-block (its seven bits are
@@ -159,8 +205,70 @@ above. For a match with ``y = length - 3`` and ``x = distance - 1``:
   ``2 n + bit n-1 of x`` with ``n - 1`` extra bits ``x & (2^(n-1) - 1)``.
 
 Each code is reversed, since Huffman codes are sent most significant bit first and the packer
-fills from the least significant bit. A match is at most 8 + 5 + 5 + 13 = 31 bits; the slots
-are 32 bits wide.
+fills from the least significant bit. A fixed match is at most 8 + 5 + 5 + 13 = 31 bits, a
+dynamic one 15 + 5 + 15 + 13 = 48; the slots are 48 bits wide.
+
+Dynamic code tables
+~~~~~~~~~~~~~~~~~~~
+
+- Per slot one literal/length table (``amp_ram_1r1w``, 572 x 19 bits: address
+  ``{symbol, half}``) and one distance table (60 x 19 bits, ``{distance symbol, half}``); an
+  entry is the code reversed over its length (15 bits) and the length (4 bits). ``N_TOK``
+  copies give every slot its two lookups per cycle with one read port each; a write goes to
+  all copies at once. Server: 8 x (10868 + 1140) bits, bring-up 4 x the same, per lane.
+  Banking by symbol instead would need a conflict-free assignment of up to ``N_TOK`` different
+  symbols per cycle, which no fixed banking gives.
+- Double buffering: the loader (``amp_enc_tbl``) writes the next table into one half
+  (``ld_half``) while the sequencer's blocks read the other (``use_half``). A half is
+  allocated by the loader at its first ``tbl`` beat, counted as loaded after the header's last
+  word is written, taken by the sequencer at the start of a dynamic block and freed at that
+  block's end; at most two halves are allocated, so the loader never writes a half in use.
+- ``tbl`` beats: registered, the code reversed (15-bit reversal and a right shift by
+  ``15 - len``), written the next cycle; the code of symbol 256 is also kept in a register per
+  half for the end-of-block beat.
+- Header: the ``hdr`` beats (1 .. 32 bits each) are repacked into 64-bit words (a 96-bit
+  accumulator) and written into a header RAM (``amp_ram_1r1w``, 128 x 64 bits, address
+  ``{half, word}``); a flush cycle after ``hdr_last`` writes the last partial word. The word
+  count and the bits of the last word are kept per half. A header has at most
+  ``14 + 19 * 3 + 316 * 7 = 2283`` bits, 36 words.
+
+Stored blocks
+~~~~~~~~~~~~~
+
+- The source bytes are not in the token stream; the encoder re-reads them through its lane's
+  read DMA port (``RD_ENC`` ports at the top) rather than keeping a raw-byte buffer beside the
+  tokens (which would cost 2 x 64 KiB per lane for the two halves of the largest blocks).
+- Byte count (``amp_enc_cnt``): every token beat taken gives, one stage later, the bytes per
+  slot, then their sum (a tree of ``N_TOK`` 9-bit adds), then the block's running count; a beat
+  with ``eob`` ends the block: its ``Bs`` is registered, and the segment offset ``O`` of the
+  next block is updated, then ``seg_start + O`` registered. The sequencer waits until this
+  pipeline is empty before using ``Bs`` and the block's offset (about 5 cycles).
+- Sequence: the block's token beats are taken at one per cycle and dropped; the read command
+  is issued; the control beat with ``BFINAL``, ``BTYPE = 00`` and the alignment, then ``LEN``
+  and ``NLEN`` enter the pipeline; then each response beat enters as one control beat of
+  ``8 * rsp_nbytes`` bits (``N_TOK * 32 = 8 * DATA_BYTES`` bits of control payload in both
+  configurations).
+- Bandwidth: a stored block's bytes are read twice, once by the feeder and once by the
+  encoder, so a stored block costs its ``Bs`` bytes of extra read bandwidth: at most 100 % of
+  the segment's input, reached only when every block is stored (``huff = auto`` on data that
+  does not compress). The re-read runs at up to ``DATA_BYTES`` per cycle, four times a server
+  lane's input rate; per block it adds the read latency to the encoder's time. On a server
+  lane with 200-cycle memory a stored block of 16384 literals takes about 2048 cycles for its
+  tokens, 200 for the read and 512 for the payload: about 6 bytes per cycle against the lane's
+  8, so a lane that stores every block runs at about three quarters of its search rate.
+
+Early stop
+~~~~~~~~~~
+
+- ``drop`` is set when ``wr.dat_full`` is high while the stream is open (from its open
+  handshake to its final beat) and cleared by the next open. While set: the output beats of
+  the accumulator are taken and dropped (``dat_valid`` low) except the one with ``last``; the
+  sequencer issues no token beat (``tok.ready`` high at every cycle of ``ENC_TOK``), no header
+  words, no end-of-block beat, no stored-block read or payload (a payload already being read
+  is taken and dropped); it still takes every builder result and the segment end and trailer
+  beats go through, so the stream ends with its final beat.
+- The segment's result carries ``ST_OUTPUT_OVERFLOW`` when a beat was dropped, also when the
+  write DMA's status does not report it.
 
 Packer
 ~~~~~~
@@ -195,27 +303,42 @@ with ``align``).
 Sequencer
 ~~~~~~~~~
 
-States (``enc_state_e``): ``ENC_IDLE``, ``ENC_OPEN``, ``ENC_HDR``, ``ENC_TOK``, ``ENC_END``,
-``ENC_STORED``, ``ENC_TRAILER``, ``ENC_CKS``.
+States (``enc_state_e``): ``ENC_IDLE``, ``ENC_OPEN``, ``ENC_HDR``, ``ENC_TOK``, ``ENC_BLK``,
+``ENC_DRD``, ``ENC_DHDR``, ``ENC_DEOB``, ``ENC_SDROP``, ``ENC_SWAIT``, ``ENC_SCMD``,
+``ENC_SHDR``, ``ENC_SLEN``, ``ENC_SDATA``, ``ENC_END``, ``ENC_STORED``, ``ENC_TRAILER``,
+``ENC_CKS``.
 
 - ``ENC_IDLE``: takes the segment command. ``ENC_OPEN``: presents the stream open and records
   the tag in the status queue on the handshake. ``ENC_HDR``: the zlib or gzip header beat (first
   segment, not raw). ``ENC_TOK``: token beats until the one with ``last``; a block is open from
-  its first token to the beat with ``eob``. ``ENC_END``: the segment-end bits. ``ENC_STORED``:
+  its first token to the beat with ``eob``. In a segment that is not ``huff = fixed``, the
+  first token beat of a block is not taken before ``ENC_BLK`` has taken the block's type from
+  the type queue: fixed goes back to ``ENC_TOK``; dynamic waits for a loaded table, then
+  ``ENC_DRD`` reads header word 0 and ``ENC_DHDR`` issues the header words (the first with the
+  3-bit block header in front), then ``ENC_TOK`` codes the block's beats with the table half;
+  after the beat with ``eob``, ``ENC_DEOB`` issues the code of symbol 256 and frees the half.
+  Stored: ``ENC_SDROP`` takes the block's beats up to ``eob``, ``ENC_SWAIT`` waits for the byte
+  count, ``ENC_SCMD`` presents the read command, ``ENC_SHDR`` and ``ENC_SLEN`` issue the block
+  header with alignment and ``LEN``/``NLEN``, ``ENC_SDATA`` the payload beats up to
+  ``rsp_last``. ``ENC_END``: the segment-end bits. ``ENC_STORED``:
   ``00 00 FF FF`` (non-last segment, ``eos``). ``ENC_TRAILER``: waits for the checksums, then the
   trailer beat (``eos``). ``ENC_CKS``: waits for the checksums when the trailer does not need
   them. Then ``ENC_IDLE``.
 - The checksum beat is taken into a register whenever it is valid while a segment is in
   progress and none is held.
 - Status and done (``amp_enc_sts``): a two-entry queue of the tags of open streams
-  (``amp_fifo_sync``); each write status pops one and fills the ``done`` register, which holds
-  until ``done.ready``; ``sts_ready`` is high while that register is empty.
+  (``amp_fifo_sync``) and a two-entry queue of the stream's own flags (re-read error with its
+  response, early-stop drop), pushed when the stream's final beat is sent; each write status
+  pops one of each and fills the ``done`` register, which holds until ``done.ready``;
+  ``sts_ready`` is high while that register is empty and the flags of the stream are queued.
 
 Reset
 ~~~~~
 
 ``rst_ni`` resets the sequencer state, the valid bits of every stage, ``fill`` and the flush
-flag, the checksum-held flag, the status queue and the ``done`` valid. The token, code and bit
+flag, the checksum-held flag, the status queues and the ``done`` valid, the loader state and
+its half pointers and counts, the type queue, the byte-count pipeline's valid bits, the drop
+and stream-open flags and the re-read error flag. The token, code and bit
 registers and ``acc`` are datapath registers with enables and no reset.
 
 Modules
@@ -223,7 +346,11 @@ Modules
 
 - ``amp_enc``: top, parameter checks, skid buffers, connection.
 - ``amp_enc_ctrl``: sequencer, stream open, checksum register, ``E1``.
-- ``amp_enc_code``: fixed-code lookup of one token (combinational, one per slot).
+- ``amp_enc_code``: fixed-code lookup, literal/length and distance symbols and extra bits of
+  one token (combinational, one per slot).
+- ``amp_enc_tbl``: builder results: type queue, table loader, code table RAMs (``N_TOK``
+  copies, two halves), header repacking and header RAM.
+- ``amp_enc_cnt``: source byte count per block and segment offset for stored blocks.
 - ``amp_enc_pack``: ``E2``, ``E3`` and the merge tree.
 - ``amp_enc_acc``: bit accumulator, flush, output beats.
 - ``amp_enc_sts``: status queue, result and ``done`` register.
@@ -256,6 +383,7 @@ on the random initial values before any reset is applied).
 Limits
 ------
 
-- Fixed-Huffman blocks only; the dynamic tables and stored blocks of the table builder are not
-  built.
-- ``dat_full`` is not used to stop early: the stream always runs to its end.
+- Source re-reads use ``cmd_skip`` only for gather sources; a plain source is read at
+  ``src_addr + seg_start + O`` with ``cmd_skip = 0`` until the read DMA implements
+  ``cmd_skip``.
+- The checker (``dv/sva/enc``) does not yet cover the ``htb`` and ``src_rd`` ports.

@@ -5,15 +5,12 @@ The token buffer sits between a lane's match selector and its encoder. It cuts t
 token sequence into blocks exactly as the compression algorithm page defines them ("Blocks")
 and marks the end of each block on the token stream. With ``huff = fixed`` the tokens pass
 through (cut-through), so that encoding overlaps the search; with ``huff = dynamic`` or
-``huff = auto`` each block is held in one half of a ping-pong token RAM until it is drained to
-the encoder, the path that the Huffman table builder and the histograms will use.
+``huff = auto`` each block is held in one half of a ping-pong token RAM while its literal/length
+and distance histograms are counted, the block is handed to the shared Huffman table builder
+(request and histogram reads on ``amp_htb_if``), and its tokens are drained to the encoder.
 
 This page is the unit's specification: the external behaviour (sections *Parameters* to
 *Timing*) binds the RTL; the later sections describe the microarchitecture.
-
-Only the cut-through path is exercised in this release: the segment scheduler answers
-``dynamic`` and ``auto`` jobs with ``UNSUPPORTED`` before they reach a lane. The buffered path
-is built, linted and elaborated, but no test in the repository exercises it.
 
 Parameters
 ----------
@@ -41,6 +38,8 @@ signal           dir     width / type        function
                                              selector
 ``tok_out``      --      ``amp_tok_if.src``  ``N_TOK`` wide: the same tokens, with block ends, to
                                              the encoder
+``htb``          --      ``amp_htb_if.tb``   block requests and histogram reads of the table
+                                             builder (this lane's port)
 ===============  ======  ==================  ====================================================
 
 Behaviour
@@ -82,6 +81,28 @@ Output tokens and block ends
 - The buffered path gives the same tokens, ``eob`` and ``last``, but regroups each block into
   beats of ``N_TOK`` tokens (the block's last beat holds the rest).
 
+Histograms and table-builder requests (buffered path)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- For every block of a buffered segment the unit counts, as the compression algorithm page
+  defines them ("Symbol frequencies"), ``f_ll[0..285]`` (the literal or length symbol of each
+  token, plus one end-of-block in ``f_ll[256]``) and ``f_d[0..29]`` (the distance symbol of
+  each match), in ``HIST_W = 15``-bit counters (at most 16384 tokens and the end-of-block).
+- When the block's last token has been counted, one request is presented on ``htb``
+  (valid/ready, held until taken): ``req_huff`` the segment's ``huff`` (``HUFF_DYNAMIC`` or
+  ``HUFF_AUTO``), ``req_first`` set for the segment's first block, ``req_src_bytes`` the
+  source bytes the block covers (1 .. 65535). Requests leave in block order. A segment of zero
+  bytes has no block and makes no request.
+- Histogram reads: ``hist_rd_en`` with ``hist_rd_idx`` returns, on ``hist_rd_data`` in the next
+  cycle, the counters of index ``idx .. idx + 7`` (``idx`` a multiple of 8): index ``s < 286``
+  is ``f_ll[s]``, ``286 + d`` is ``f_d[d]``, and indices 316 and above read zero. Reads address
+  the oldest request that has been taken and has not yet had its ``hist_done``; ``hist_rd_en``
+  is not used while no taken request waits for its ``hist_done``.
+- The histogram of a request stays unchanged from the request handshake until ``hist_done``;
+  ``hist_done`` (one pulse per taken request, in request order) releases it.
+- The block's tokens are drained to ``tok_out`` independently of the builder; the encoder
+  holds them (``tok_out.ready`` low) until it has the block's type and code table.
+
 Timing
 ------
 
@@ -96,8 +117,12 @@ Timing
   or ``c + 5`` for the segment's final beat.
 - Buffered: a block is drained after its last token has been written; one output beat of
   ``N_TOK`` tokens per cycle. One half fills while the other drains, so input and output each
-  run at ``N_TOK`` tokens per cycle while the blocks alternate; the input stalls when both
-  halves hold blocks that have not been drained.
+  run at ``N_TOK`` tokens per cycle while the blocks alternate; the input stalls when the half
+  it would fill still holds a block that has not been drained or a histogram that has not been
+  released (``hist_done``).
+- Histograms are counted at the fill rate, ``N_TOK`` tokens per cycle whatever the data (a run
+  of identical tokens included); the request is presented 3 cycles after the block's last beat
+  was written. Clearing a half's histogram costs no cycle.
 - A segment's beats leave only after every beat of the previous segment has left, whatever the
   two segments' paths.
 
@@ -188,21 +213,61 @@ Address bit ``MSB`` selects the half, the rest the row. Token ``j`` of a block i
   beat leaves only when both halves are empty and the drain queue and read are idle, so a
   cut-through segment never overtakes a buffered one.
 
-Histograms (table builder)
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Histograms
+~~~~~~~~~~
 
-The literal/length (286 bins) and distance (30 bins) histograms of the half being filled are
-not built in this release. Their place is the fill stage (``amp_tokbuf_pp``), where each
-written beat's tokens are available with their half; the drain of a half is gated by a
-table-ready condition (``tbl_ready``), tied high until the table builder exists. The encoder
-codes every block with the fixed code in this release.
+Two histogram sets, one per ping-pong half; the set of the half being filled counts, the other
+holds the previous block's counts for the builder. ``amp_tokbuf_hist`` is a pipeline beside the
+fill writes (it sees every beat written into the token RAM, with its half):
+
+======  ==================================================================================
+stage   work (logic feeding the stage register)
+======  ==================================================================================
+``C1``  per slot the literal/length symbol (9 bits: the literal, or ``257 +`` the length code
+        of RFC 1951 section 3.2.5 from the length's leading one and the two bits below it),
+        the distance symbol (5 bits, from the leading one of ``distance - 1`` and the bit
+        below it), a match flag, and the bytes the token covers; the beat's close (``eob`` or
+        ``last``), ``last`` and half
+``C2``  merge: for every bin the number of the beat's slots whose symbol is that bin (a
+        one-hot decode per slot and a population count of ``N_TOK`` bits per bin, 4 bits), so
+        same-bin hits of a beat are one increment; the beat's byte sum (a tree of ``N_TOK``
+        9-bit adds)
+``C3``  add: every bin of the filling half's set adds its increment (one 15-bit add per bin);
+        the block's byte count adds the beat's sum; on the close, the request is queued
+======  ==================================================================================
+
+- Clearing: each set has a ``fresh`` flag, set at reset and by the set's ``hist_done``. The
+  first update of a fresh set writes ``increment`` instead of ``count + increment`` into
+  every bin (``increment + 1`` into bin 256, the end-of-block) and clears the flag. No cycle
+  and no pass over the bins is spent on clearing; a bin never counted in a block reads 0
+  because the first update wrote its zero increment.
+- Storage: the counters are flops (316 x 15 bits per set, 9480 bits per lane), not a RAM.
+  Every bin can change in every cycle (``N_TOK`` literal/length and ``N_TOK`` distance
+  updates per cycle), which a one- or two-port RAM cannot do; a RAM design needs ``N_TOK``
+  private copies per half and a merge pass (server: 2 x 8 x 316 x 15 = 75840 bits plus the
+  merged copy), eight times the bits of the counters and a pass over the bins before every
+  request.
+- Hold: a half's set is held from the block's close (``hist_held``) until its ``hist_done``;
+  the fill does not enter a half whose set is held, so a held histogram never changes.
+- Requests: a two-entry queue (``amp_fifo_sync``) of closed blocks (half, ``req_first``,
+  ``req_src_bytes``, ``req_huff``) feeds ``req_*``; a second two-entry queue holds the halves
+  of taken requests until their ``hist_done``; its head selects the set that
+  ``hist_rd_idx`` reads. ``req_first`` is set on a block whose previous block (in the lane)
+  ended a segment.
+- Read: ``hist_rd_idx / 8`` selects a row of 8 counters of the read half (a 40-way multiplexer
+  of 120 bits after a 2-way half select), registered on ``hist_rd_en``; rows 40 and above
+  and counters past index 315 read zero.
+- The segment's ``huff`` travels with every beat through the cut stages, so a segment command
+  taken while the previous segment's beats are still in the pipeline does not change them.
 
 Reset
 ~~~~~
 
 ``rst_ni`` resets the valid bits of every stage, the segment and split flags, the block state,
-the ping-pong state (full flags, fill and drain halves, pointers) and the drain queue.
-Token registers, sums and RAM contents are not reset and are never read before written.
+the ping-pong state (full flags, fill and drain halves, pointers), the drain queue, the
+histogram pipeline's valid bits, the ``fresh`` and ``hist_held`` flags, the first-block flag
+and both request queues. Token registers, sums, counters and RAM contents are not reset and are
+never read before written (a counter is written by its set's first update before any read).
 
 Modules
 -------
@@ -212,7 +277,11 @@ Modules
 - ``amp_tokbuf_cut``: ``S1`` to ``H``: byte counts, prefix and suffix sums, block cut, split and
   look-ahead.
 - ``amp_tokbuf_pp``: ping-pong control: fill writes, half descriptors, drain reads and the
-  drain queue.
+  drain queue; the fill waits for a half whose histogram is held.
+- ``amp_tokbuf_hist``: histogram pipeline ``C1`` to ``C3``, the two counter sets, requests,
+  histogram reads and ``hist_done``.
+- ``amp_tokbuf_sym``: literal/length and distance symbol and covered bytes of one token
+  (combinational, one per slot).
 
 Assertions (``dv/sva/tokbuf/``)
 -------------------------------
@@ -243,6 +312,5 @@ on the random initial values before any reset is applied).
 Limits
 ------
 
-- The buffered path is not exercised by any test in the repository (see the introduction).
-- The histograms are not built (see *Histograms*).
 - The RAM wrappers' debug read ports are tied off in this release.
+- The checker (``dv/sva/tokbuf``) does not yet cover the ``htb`` port.

@@ -1,12 +1,13 @@
 // amp_enc: encoder and bit packer of one compression lane.
-// Codes up to N_TOK tokens per cycle with the fixed Huffman code (RFC 1951, section 3.2.6),
-// concatenates them (merge tree: prefix sum of lengths, shift and OR, one level per stage),
-// inserts block headers and end-of-block codes, the segment end (empty stored block, or final
-// empty fixed block and zero padding), the zlib or gzip header on the first segment and the
-// trailer on the last, and writes the bytes to a write DMA port, full DATA_BYTES beats but the
-// last. Reports the segment done after the stream's write status.
-// Handshakes: valid/ready on seg, tok, cks, wr (open, data, status) and done; registered ready
-// on tok and registered valid on wr data (skid buffers).
+// Codes up to N_TOK tokens per cycle with the fixed Huffman code (RFC 1951, section 3.2.6) or
+// the block's dynamic code from the table builder (htb: type, tables, header), writes stored
+// blocks from a source re-read (src_rd), concatenates the bits (merge tree: prefix sum of
+// lengths, shift and OR, one level per stage), inserts block headers and end-of-block codes, the
+// segment end, the zlib or gzip header on the first segment and the trailer on the last, writes
+// the bytes to a write DMA port (full DATA_BYTES beats but the last), stops output early once
+// the capacity is reached (dat_full), and reports the segment done after the write status.
+// Handshakes: valid/ready on seg, tok, cks, htb, src_rd, wr and done; registered ready on tok
+// and registered valid on wr data (skid buffers).
 // Throughput: one token beat and one output beat per cycle. Latency: a token beat's bits are in
 // the accumulator 5 + log2(N_TOK) cycles after the beat is taken; a full output beat is on wr
 // the cycle after the accumulator holds it.
@@ -39,10 +40,13 @@ module amp_enc
   localparam int unsigned OUT_W = DATA_BYTES * 8;
   localparam int unsigned TIN_W = N_TOK * TOKEN_W + CNT_W + 2;
   localparam int unsigned TOUT_W = OUT_W + OCNT_W + 1;
-  localparam int unsigned CTL_W = 96;
-  localparam int unsigned CBITS_W = 7;
-  localparam int unsigned V_W = N_TOK * 35;
+  localparam int unsigned CTL_W = N_TOK * 32;
+  localparam int unsigned CBITS_W = $clog2(CTL_W + 1);
+  localparam int unsigned V_W = N_TOK * 48;
   localparam int unsigned VLEN_W = $clog2(V_W + 8);
+  localparam int unsigned ENT_W = MAX_CODE_LEN + 4;
+  localparam int unsigned HWORD_W = 6;
+  localparam int unsigned HBITS_W = 7;
 
   // ---------------------------------------------------------------------------------------------
   // Parameter checks
@@ -57,52 +61,90 @@ module amp_enc
       ((CWIN_BYTES & (CWIN_BYTES - 1)) != 0)) begin : g_check_cwin
     $error("amp_enc: CWIN_BYTES must be a power of two, 256 .. 32768");
   end
+  if (N_TOK * 4 < DATA_BYTES) begin : g_check_ctl
+    $error("amp_enc: a control beat (N_TOK * 32 bits) must hold one read beat");
+  end
 
   // Token input
-  logic                   t_valid;
-  logic                   t_ready;
-  logic     [  TIN_W-1:0] t_data;
-  token_t   [  N_TOK-1:0] t_tok;
-  logic     [  CNT_W-1:0] t_count;
-  logic                   t_eob;
-  logic                   t_last;
+  logic                                   t_valid;
+  logic                                   t_ready;
+  logic     [       TIN_W-1:0]            t_data;
+  token_t   [       N_TOK-1:0]            t_tok;
+  logic     [       CNT_W-1:0]            t_count;
+  logic                                   t_eob;
+  logic                                   t_last;
   // Sequencer and E1
-  seg_cmd_t               seg_cmd;
-  logic                   sq_room;
-  logic                   pipe_en;
-  logic                   e1_valid;
-  logic                   e1_ctl;
-  token_t   [  N_TOK-1:0] e1_tok;
-  logic     [  CNT_W-1:0] e1_count;
-  logic                   e1_hdr;
-  logic                   e1_eob;
-  logic                   e1_align;
-  logic                   e1_eos;
-  logic     [  CTL_W-1:0] e1_data;
-  logic     [CBITS_W-1:0] e1_bits;
-  // Merged beats
-  logic                   v_valid;
-  logic     [    V_W-1:0] v_val;
-  logic     [ VLEN_W-1:0] v_len;
-  logic                   v_align;
-  logic                   v_eos;
-  logic                   v_take;
+  seg_cmd_t                               seg_cmd;
+  logic                                   sq_room;
+  logic                                   pipe_en;
+  logic                                   e1_valid;
+  logic                                   e1_ctl;
+  token_t   [       N_TOK-1:0]            e1_tok;
+  logic     [       CNT_W-1:0]            e1_count;
+  logic                                   e1_hdr;
+  logic                                   e1_eob;
+  logic                                   e1_align;
+  logic                                   e1_eos;
+  logic     [       CTL_W-1:0]            e1_data;
+  logic     [     CBITS_W-1:0]            e1_bits;
+  logic                                   e1_dyn;
+  logic                                   e1_thalf;
+  // Builder results, tables and byte count
+  logic                                   bt_valid;
+  logic     [             1:0]            bt_type;
+  logic                                   bt_pop;
+  logic                                   tbl_avail;
+  logic                                   tbl_take;
+  logic                                   tbl_free;
+  logic     [     HWORD_W-1:0]            hdr_words;
+  logic     [     HBITS_W-1:0]            hdr_lastbits;
+  logic     [MAX_CODE_LEN-1:0]            eob_code;
+  logic     [             3:0]            eob_len;
+  logic                                   hdr_re;
+  logic     [     HWORD_W-1:0]            hdr_word;
+  logic     [            63:0]            hdr_rdata;
+  logic                                   lk_re;
+  logic                                   lk_half;
+  logic     [       N_TOK-1:0][      8:0] lk_ll;
+  logic     [       N_TOK-1:0][      4:0] lk_d;
+  logic     [       N_TOK-1:0][ENT_W-1:0] lk_ll_data;
+  logic     [       N_TOK-1:0][ENT_W-1:0] lk_d_data;
+  logic                                   use_half;
+  logic                                   cnt_seg;
+  logic     [       LEN_W-1:0]            cnt_first;
+  logic                                   cnt_beat;
+  logic                                   cnt_end;
+  logic                                   cnt_busy;
+  logic     [            15:0]            cnt_bytes;
+  logic     [       LEN_W-1:0]            cnt_src;
+  logic                                   rd_err;
+  logic     [             1:0]            rd_resp;
+  // Early stop
+  logic                                   stream_open_q;
+  logic                                   drop_q;
+  logic                                   drop_beat;
+  logic                                   ovf_q;
+  logic                                   acc_ready;
+  logic                                   last_fire;  // Merged beats
+  logic                                   v_valid;
+  logic     [         V_W-1:0]            v_val;
+  logic     [      VLEN_W-1:0]            v_len;
+  logic                                   v_align;
+  logic                                   v_eos;
+  logic                                   v_take;
   // Output beats
-  logic                   o_valid;
-  logic                   o_ready;
-  logic     [  OUT_W-1:0] o_data;
-  logic     [ OCNT_W-1:0] o_nbytes;
-  logic                   o_last;
-  logic     [ TOUT_W-1:0] wd_data;
-  logic                   open_fire;
-  logic     [  TAG_W-1:0] cks_tag;
-  logic                   dat_full;
+  logic                                   o_valid;
+  logic                                   o_ready;
+  logic     [       OUT_W-1:0]            o_data;
+  logic     [      OCNT_W-1:0]            o_nbytes;
+  logic                                   o_last;
+  logic     [      TOUT_W-1:0]            wd_data;
+  logic                                   open_fire;
+  logic     [       TAG_W-1:0]            cks_tag;
 
-  assign seg_cmd  = seg.cmd;
-  // The stream always runs to its end; the DMA drops bytes past the capacity.
-  assign dat_full = wr.dat_full;
+  assign seg_cmd = seg.cmd;
   // Checksums are taken in segment order; the tag serves the checker.
-  assign cks_tag  = cks.tag;
+  assign cks_tag = cks.tag;
 
   // ---------------------------------------------------------------------------------------------
   // Token input skid buffer (registered ready towards the token buffer)
@@ -130,41 +172,130 @@ module amp_enc
 
   amp_enc_ctrl #(
     .N_TOK     (N_TOK),
-    .CWIN_BYTES(CWIN_BYTES)
+    .CWIN_BYTES(CWIN_BYTES),
+    .DATA_BYTES(DATA_BYTES)
   ) u_ctrl (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .seg_valid_i  (seg.valid),
-    .seg_ready_o  (seg.ready),
-    .seg_cmd_i    (seg_cmd),
-    .t_valid_i    (t_valid),
-    .t_ready_o    (t_ready),
-    .t_tok_i      (t_tok),
-    .t_count_i    (t_count),
-    .t_eob_i      (t_eob),
-    .t_last_i     (t_last),
-    .cks_valid_i  (cks.valid),
-    .cks_ready_o  (cks.ready),
-    .cks_crc32_i  (cks.crc32),
-    .cks_adler32_i(cks.adler32),
-    .cks_isize_i  (cks.isize),
-    .open_valid_o (wr.open_valid),
-    .open_ready_i (wr.open_ready),
-    .open_addr_o  (wr.open_addr),
-    .open_cap_o   (wr.open_cap),
-    .open_tag_o   (wr.open_tag),
-    .sq_room_i    (sq_room),
-    .pipe_en_i    (pipe_en),
-    .e1_valid_o   (e1_valid),
-    .e1_ctl_o     (e1_ctl),
-    .e1_tok_o     (e1_tok),
-    .e1_count_o   (e1_count),
-    .e1_hdr_o     (e1_hdr),
-    .e1_eob_o     (e1_eob),
-    .e1_align_o   (e1_align),
-    .e1_eos_o     (e1_eos),
-    .e1_data_o    (e1_data),
-    .e1_bits_o    (e1_bits)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .seg_valid_i        (seg.valid),
+    .seg_ready_o        (seg.ready),
+    .seg_cmd_i          (seg_cmd),
+    .t_valid_i          (t_valid),
+    .t_ready_o          (t_ready),
+    .t_tok_i            (t_tok),
+    .t_count_i          (t_count),
+    .t_eob_i            (t_eob),
+    .t_last_i           (t_last),
+    .cks_valid_i        (cks.valid),
+    .cks_ready_o        (cks.ready),
+    .cks_crc32_i        (cks.crc32),
+    .cks_adler32_i      (cks.adler32),
+    .cks_isize_i        (cks.isize),
+    .open_valid_o       (wr.open_valid),
+    .open_ready_i       (wr.open_ready),
+    .open_addr_o        (wr.open_addr),
+    .open_cap_o         (wr.open_cap),
+    .open_tag_o         (wr.open_tag),
+    .sq_room_i          (sq_room),
+    .drop_i             (drop_q),
+    .bt_valid_i         (bt_valid),
+    .bt_type_i          (bt_type),
+    .bt_pop_o           (bt_pop),
+    .tbl_avail_i        (tbl_avail),
+    .tbl_take_o         (tbl_take),
+    .tbl_free_o         (tbl_free),
+    .use_half_i         (use_half),
+    .hdr_words_i        (hdr_words),
+    .hdr_lastbits_i     (hdr_lastbits),
+    .eob_code_i         (eob_code),
+    .eob_len_i          (eob_len),
+    .hdr_re_o           (hdr_re),
+    .hdr_word_o         (hdr_word),
+    .hdr_rdata_i        (hdr_rdata),
+    .cnt_seg_o          (cnt_seg),
+    .cnt_first_o        (cnt_first),
+    .cnt_beat_o         (cnt_beat),
+    .cnt_end_o          (cnt_end),
+    .cnt_busy_i         (cnt_busy),
+    .cnt_bytes_i        (cnt_bytes),
+    .cnt_src_i          (cnt_src),
+    .rd_cmd_valid_o     (src_rd.cmd_valid),
+    .rd_cmd_ready_i     (src_rd.cmd_ready),
+    .rd_cmd_addr_o      (src_rd.cmd_addr),
+    .rd_cmd_len_o       (src_rd.cmd_len),
+    .rd_cmd_tag_o       (src_rd.cmd_tag),
+    .rd_cmd_gather_o    (src_rd.cmd_gather),
+    .rd_cmd_gather_cnt_o(src_rd.cmd_gather_cnt),
+    .rd_cmd_skip_o      (src_rd.cmd_skip),
+    .rd_rsp_valid_i     (src_rd.rsp_valid),
+    .rd_rsp_ready_o     (src_rd.rsp_ready),
+    .rd_rsp_data_i      (src_rd.rsp_data),
+    .rd_rsp_nbytes_i    (src_rd.rsp_nbytes),
+    .rd_rsp_last_i      (src_rd.rsp_last),
+    .rd_rsp_err_i       (src_rd.rsp_err),
+    .rd_rsp_resp_i      (src_rd.rsp_resp),
+    .rd_err_o           (rd_err),
+    .rd_resp_o          (rd_resp),
+    .pipe_en_i          (pipe_en),
+    .e1_valid_o         (e1_valid),
+    .e1_ctl_o           (e1_ctl),
+    .e1_tok_o           (e1_tok),
+    .e1_count_o         (e1_count),
+    .e1_hdr_o           (e1_hdr),
+    .e1_eob_o           (e1_eob),
+    .e1_align_o         (e1_align),
+    .e1_eos_o           (e1_eos),
+    .e1_data_o          (e1_data),
+    .e1_bits_o          (e1_bits),
+    .e1_dyn_o           (e1_dyn),
+    .e1_thalf_o         (e1_thalf)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Builder results (types, code tables, headers) and block byte count
+  // ---------------------------------------------------------------------------------------------
+  amp_enc_tbl #(
+    .N_TOK(N_TOK)
+  ) u_tbl (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .htb           (htb),
+    .bt_valid_o    (bt_valid),
+    .bt_type_o     (bt_type),
+    .bt_pop_i      (bt_pop),
+    .tbl_avail_o   (tbl_avail),
+    .tbl_take_i    (tbl_take),
+    .tbl_free_i    (tbl_free),
+    .use_half_o    (use_half),
+    .hdr_words_o   (hdr_words),
+    .hdr_lastbits_o(hdr_lastbits),
+    .eob_code_o    (eob_code),
+    .eob_len_o     (eob_len),
+    .hdr_re_i      (hdr_re),
+    .hdr_word_i    (hdr_word),
+    .hdr_rdata_o   (hdr_rdata),
+    .lk_re_i       (lk_re),
+    .lk_half_i     (lk_half),
+    .lk_ll_i       (lk_ll),
+    .lk_d_i        (lk_d),
+    .lk_ll_o       (lk_ll_data),
+    .lk_d_o        (lk_d_data)
+  );
+
+  amp_enc_cnt #(
+    .N_TOK(N_TOK)
+  ) u_cnt (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .seg_start_i(cnt_seg),
+    .seg_first_i(cnt_first),
+    .beat_i     (cnt_beat),
+    .tok_i      (t_tok),
+    .count_i    (t_count),
+    .end_i      (cnt_end),
+    .busy_o     (cnt_busy),
+    .blk_bytes_o(cnt_bytes),
+    .blk_src_o  (cnt_src)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -186,6 +317,14 @@ module amp_enc
     .e1_eos_i   (e1_eos),
     .e1_data_i  (e1_data),
     .e1_bits_i  (e1_bits),
+    .e1_dyn_i   (e1_dyn),
+    .e1_thalf_i (e1_thalf),
+    .lk_re_o    (lk_re),
+    .lk_half_o  (lk_half),
+    .lk_ll_o    (lk_ll),
+    .lk_d_o     (lk_d),
+    .lk_ll_i    (lk_ll_data),
+    .lk_d_i     (lk_d_data),
     .out_valid_o(v_valid),
     .out_val_o  (v_val),
     .out_len_o  (v_len),
@@ -210,18 +349,51 @@ module amp_enc
     .in_align_i(v_align),
     .in_eos_i  (v_eos),
     .o_valid_o (o_valid),
-    .o_ready_i (o_ready),
+    .o_ready_i (acc_ready),
     .o_data_o  (o_data),
     .o_nbytes_o(o_nbytes),
     .o_last_o  (o_last)
   );
+
+  // ---------------------------------------------------------------------------------------------
+  // Early stop: once the stream has reached its capacity, its beats are dropped here, all but
+  // the final one, which closes the stream (its bytes pass the capacity, so the DMA drops them
+  // and flags the overflow).
+  // ---------------------------------------------------------------------------------------------
+  assign drop_beat = drop_q && o_valid && !o_last;
+  assign acc_ready = o_ready || drop_beat;
+  assign last_fire = wr.dat_valid && wr.dat_ready && wr.dat_last;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stream_open_q <= 1'b0;
+      drop_q        <= 1'b0;
+      ovf_q         <= 1'b0;
+    end else begin
+      if (open_fire) begin
+        stream_open_q <= 1'b1;
+      end else if (last_fire) begin
+        stream_open_q <= 1'b0;
+      end
+      if (open_fire) begin
+        drop_q <= 1'b0;
+      end else if (stream_open_q && wr.dat_full) begin
+        drop_q <= 1'b1;
+      end
+      if (open_fire) begin
+        ovf_q <= 1'b0;
+      end else if (drop_beat) begin
+        ovf_q <= 1'b1;
+      end
+    end
+  end
 
   amp_skid_buffer #(
     .WIDTH(TOUT_W)
   ) u_out_skid (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .in_valid_i (o_valid),
+    .in_valid_i (o_valid && !drop_beat),
     .in_ready_o (o_ready),
     .in_data_i  ({o_last, o_nbytes, o_data}),
     .out_valid_o(wr.dat_valid),
@@ -240,6 +412,10 @@ module amp_enc
     .push_i        (open_fire),
     .push_tag_i    (wr.open_tag),
     .room_o        (sq_room),
+    .flag_push_i   (last_fire),
+    .flag_rd_err_i (rd_err),
+    .flag_rd_resp_i(rd_resp),
+    .flag_drop_i   (ovf_q || drop_beat),
     .sts_valid_i   (wr.sts_valid),
     .sts_ready_o   (wr.sts_ready),
     .sts_bytes_i   (wr.sts_bytes),
@@ -251,17 +427,6 @@ module amp_enc
     .done_tag_o    (done.tag),
     .done_result_o (done.result)
   );
-  // Interim: the dynamic and stored paths are not built; their ports are idle.
-  assign htb.res_ready         = 1'b0;
-  assign htb.tbl_ready         = 1'b0;
-  assign htb.hdr_ready         = 1'b0;
-  assign src_rd.cmd_valid      = 1'b0;
-  assign src_rd.cmd_addr       = '0;
-  assign src_rd.cmd_len        = '0;
-  assign src_rd.cmd_tag        = '0;
-  assign src_rd.cmd_gather     = 1'b0;
-  assign src_rd.cmd_gather_cnt = '0;
-  assign src_rd.cmd_skip       = '0;
-  assign src_rd.rsp_ready      = 1'b1;
-  assign src_rd.abort          = 1'b0;
+  // Stored-block re-reads are never abandoned: every command's response is taken to its end.
+  assign src_rd.abort = 1'b0;
 endmodule : amp_enc

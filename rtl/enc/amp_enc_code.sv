@@ -5,7 +5,8 @@
 // symbol - 256 (7 bits) up to 279, 0xC0 + symbol - 280 (8 bits) above. Distance code x below 4,
 // else with n = floor(log2 x) code 2 n + x[n-1] and n - 1 extra bits.
 // Codes are returned bit-reversed (the packer fills from the least significant bit; Huffman
-// codes go out most significant bit first); every field is zero above its length.
+// codes go out most significant bit first); every field is zero above its length. The
+// literal/length and distance symbols address the dynamic code tables.
 // Combinational, no handshake.
 module amp_enc_code
   import amp_pkg::*;
@@ -18,7 +19,9 @@ module amp_enc_code
   output logic   [ 4:0] dc_rev_o,  // distance code, reversed (zero for a literal)
   output logic   [ 2:0] dc_len_o,  // 5 for a match, 0 for a literal
   output logic   [12:0] de_val_o,  // distance extra bits
-  output logic   [ 3:0] de_len_o   // 0 .. 13
+  output logic   [ 3:0] de_len_o,  // 0 .. 13
+  output logic   [ 8:0] ll_sym_o,  // literal/length symbol, 0 .. 285
+  output logic   [ 4:0] d_sym_o    // distance symbol, 0 .. 29 (0 for a literal)
 );
   logic [ 7:0] byte_val;
   logic [14:0] dist_m1;
@@ -96,6 +99,9 @@ module amp_enc_code
       de_val    = 13'(dist_m1 & ((15'd1 << (x_msb - 4'd1)) - 15'd1));
     end
   end
+
+  assign ll_sym_o = tok_i.is_match ? (9'd257 + 9'(len_sym)) : 9'(byte_val);
+  assign d_sym_o  = tok_i.is_match ? dist_code : '0;
 
   // Code words, then reversal.
   assign lit_code = (byte_val < 8'd144) ? (9'h030 + 9'(byte_val)) : (9'h100 + 9'(byte_val));

@@ -1,10 +1,14 @@
 // amp_enc_sts: write status to segment done. The tags of open streams wait in a two-entry queue
-// (pushed at the stream open, in open order); each write status pops one and loads the done
-// register with the segment's result: bytes_produced = sts_bytes; AXI_WR_ERR (SLVERR or DECERR
-// from sts_resp) over OUTPUT_OVERFLOW (OUTPUT_FULL) over OK; the other fields zero.
-// Handshakes: push_i (no ready: the sequencer opens a stream only with room_o high);
+// (pushed at the stream open, in open order), the stream's own flags (re-read error and its
+// response, early-stop drop) in a second one (pushed with the stream's final beat); each write
+// status pops one of each and loads the done register with the segment's result:
+// bytes_produced = sts_bytes; AXI_WR_ERR (SLVERR or DECERR from sts_resp) over AXI_RD_ERR (from
+// the re-read response) over OUTPUT_OVERFLOW (OUTPUT_FULL: sts_overflow or a dropped beat) over
+// OK; the other fields zero.
+// Handshakes: push_i and flag_push_i (no ready: at most two streams are open or waiting);
 // sts_valid_i/sts_ready_o; done_valid_o/done_ready_i. sts_ready_o is high while the done
-// register is empty. Latency: done is valid the cycle after the status handshake.
+// register is empty and the stream's flags are queued. Latency: done is valid the cycle after
+// the status handshake.
 module amp_enc_sts
   import amp_pkg::*;
 (
@@ -14,6 +18,11 @@ module amp_enc_sts
   input  logic                    push_i,
   input  logic        [TAG_W-1:0] push_tag_i,
   output logic                    room_o,
+  // Stream closed (its final beat sent) with its flags
+  input  logic                    flag_push_i,
+  input  logic                    flag_rd_err_i,
+  input  logic        [      1:0] flag_rd_resp_i,
+  input  logic                    flag_drop_i,
   // Write status
   input  logic                    sts_valid_i,
   output logic                    sts_ready_o,
@@ -34,11 +43,18 @@ module amp_enc_sts
   logic                    q_valid;
   logic        [TAG_W-1:0] q_tag;
   logic        [LVL_W-1:0] q_level;
+  logic                    f_push_ready;
+  logic                    f_valid;
+  logic        [      3:0] f_data;
+  logic        [LVL_W-1:0] f_level;
+  logic                    f_rd_err;
+  logic        [      1:0] f_rd_resp;
+  logic                    f_drop;
   logic                    sts_fire;
   job_result_t             result_d;
 
   assign room_o = (q_level < LVL_W'(Q_DEPTH));
-  assign sts_ready_o = !done_valid_o;
+  assign sts_ready_o = !done_valid_o && f_valid;
   assign sts_fire = sts_valid_i && sts_ready_o;
 
   amp_fifo_sync #(
@@ -56,13 +72,33 @@ module amp_enc_sts
     .level_o     (q_level)
   );
 
+  amp_fifo_sync #(
+    .WIDTH(4),
+    .DEPTH(Q_DEPTH)
+  ) u_flagq (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(flag_push_i),
+    .push_ready_o(f_push_ready),
+    .push_data_i ({flag_drop_i, flag_rd_resp_i, flag_rd_err_i}),
+    .pop_valid_o (f_valid),
+    .pop_ready_i (sts_fire),
+    .pop_data_o  (f_data),
+    .level_o     (f_level)
+  );
+
+  assign {f_drop, f_rd_resp, f_rd_err} = f_data;
+
   always_comb begin
     result_d                = '0;
     result_d.bytes_produced = sts_bytes_i;
     if (sts_err_i) begin
       result_d.status = ST_AXI_WR_ERR;
       result_d.err    = (sts_resp_i == AXI_RESP_DECERR) ? ERR_AXI_DECERR : ERR_AXI_SLVERR;
-    end else if (sts_overflow_i) begin
+    end else if (f_rd_err) begin
+      result_d.status = ST_AXI_RD_ERR;
+      result_d.err    = (f_rd_resp == AXI_RESP_DECERR) ? ERR_AXI_DECERR : ERR_AXI_SLVERR;
+    end else if (sts_overflow_i || f_drop) begin
       result_d.status = ST_OUTPUT_OVERFLOW;
       result_d.err    = ERR_OUTPUT_FULL;
     end else begin

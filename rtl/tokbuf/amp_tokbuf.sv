@@ -4,9 +4,11 @@
 // splitting a beat at a block boundary. huff = fixed: the beats pass through (cut-through).
 // Other modes: each block is written into one half of a ping-pong token RAM (N_TOK banks of
 // amp_ram_1r1w, 2 * DEPTH / N_TOK x 24 bits) and drained from there, one half filling while the
-// other drains (the table builder's histograms and table wait will sit at the fill and drain).
-// Handshakes: valid/ready on seg, tok_in and tok_out; a segment's tokens are taken only after
-// its command; a segment's beats leave only after every beat of the previous segment.
+// other drains; its literal/length and distance histograms are counted beside the fill, and
+// the block is requested from the table builder on htb (histogram reads until hist_done).
+// Handshakes: valid/ready on seg, tok_in, tok_out and htb requests; a segment's tokens are
+// taken only after its command; a segment's beats leave only after every beat of the previous
+// segment.
 // Latency (cut-through): a beat taken in cycle c leaves in cycle c + 5, or four cycles after the
 // next beat of its segment is taken, whichever is later.
 module amp_tokbuf
@@ -43,7 +45,7 @@ module amp_tokbuf
 
   // Segment command and input
   logic                              seg_open_q;  // a segment is open at the input
-  logic                              seg_buf_q;  // its blocks take the buffered path
+  logic     [       1:0]             seg_huff_q;  // its huff mode (fixed: cut-through)
   logic                              in_valid;
   logic                              in_ready;
   logic     [  IN_W-1:0]             in_data;
@@ -60,8 +62,13 @@ module amp_tokbuf
   logic                              h_eob;
   logic                              h_last;
   logic                              h_buf;
+  logic     [       1:0]             h_huff;
   // Ping-pong path
   logic                              f_ready;
+  logic                              f_fire;
+  logic                              f_close;
+  logic                              f_half;
+  logic     [       1:0]             hist_held;
   logic     [ N_TOK-1:0]             ram_we;
   logic     [ N_TOK-1:0][RAM_AW-1:0] ram_waddr;
   token_t   [ N_TOK-1:0]             ram_wdata;
@@ -98,7 +105,7 @@ module amp_tokbuf
 
   always_ff @(posedge clk_i) begin
     if (seg.valid && !seg_open_q) begin
-      seg_buf_q <= (seg_cmd.huff != HUFF_FIXED);
+      seg_huff_q <= seg_cmd.huff;
     end
   end
 
@@ -136,20 +143,22 @@ module amp_tokbuf
     .in_tok_i  (in_tok),
     .in_count_i(in_count),
     .in_last_i (in_last),
-    .in_buf_i  (seg_buf_q),
+    .in_huff_i (seg_huff_q),
     .h_valid_o (h_valid),
     .h_ready_i (h_ready),
     .h_tok_o   (h_tok),
     .h_count_o (h_count),
     .h_eob_o   (h_eob),
     .h_last_o  (h_last),
-    .h_buf_o   (h_buf)
+    .h_huff_o  (h_huff)
   );
+
+  assign h_buf = (h_huff != HUFF_FIXED);
 
   // A cut-through beat leaves only when the buffered path holds nothing, so it never overtakes a
   // block of an earlier segment.
   assign ct_valid = h_valid && !h_buf && pp_idle;
-  assign h_ready  = h_buf ? f_ready : (tok_out.ready && pp_idle);
+  assign h_ready = h_buf ? f_ready : (tok_out.ready && pp_idle);
 
   // ---------------------------------------------------------------------------------------------
   // Ping-pong token RAMs
@@ -166,6 +175,10 @@ module amp_tokbuf
     .f_count_i  (h_count),
     .f_eob_i    (h_eob),
     .f_last_i   (h_last),
+    .hist_held_i(hist_held),
+    .f_fire_o   (f_fire),
+    .f_close_o  (f_close),
+    .f_half_o   (f_half),
     .ram_we_o   (ram_we),
     .ram_waddr_o(ram_waddr),
     .ram_wdata_o(ram_wdata),
@@ -199,17 +212,30 @@ module amp_tokbuf
   end
 
   // ---------------------------------------------------------------------------------------------
+  // Histograms and table-builder requests of the buffered blocks
+  // ---------------------------------------------------------------------------------------------
+  amp_tokbuf_hist #(
+    .N_TOK(N_TOK)
+  ) u_hist (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .f_fire_i (f_fire),
+    .f_tok_i  (h_tok),
+    .f_count_i(h_count),
+    .f_close_i(f_close),
+    .f_last_i (h_last),
+    .f_half_i (f_half),
+    .f_huff_i (h_huff),
+    .held_o   (hist_held),
+    .htb      (htb)
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Output: the drain queue or the cut-through beat (never both valid)
   // ---------------------------------------------------------------------------------------------
-  assign tok_out.valid     = dq_valid || ct_valid;
-  assign tok_out.tok       = dq_valid ? dq_tok : h_tok;
-  assign tok_out.count     = dq_valid ? dq_count : h_count;
-  assign tok_out.eob       = dq_valid ? dq_eob : h_eob;
-  assign tok_out.last      = dq_valid ? dq_last : h_last;
-  // Interim: histograms are not built; the request port is idle.
-  assign htb.req_valid     = 1'b0;
-  assign htb.req_huff      = '0;
-  assign htb.req_first     = 1'b0;
-  assign htb.req_src_bytes = '0;
-  assign htb.hist_rd_data  = '0;
+  assign tok_out.valid = dq_valid || ct_valid;
+  assign tok_out.tok   = dq_valid ? dq_tok : h_tok;
+  assign tok_out.count = dq_valid ? dq_count : h_count;
+  assign tok_out.eob   = dq_valid ? dq_eob : h_eob;
+  assign tok_out.last  = dq_valid ? dq_last : h_last;
 endmodule : amp_tokbuf

@@ -17,13 +17,13 @@ module amp_tokbuf_cut
 ) (
   input  logic               clk_i,
   input  logic               rst_ni,
-  // Input beats (from the input skid buffer; buf_i: the segment's buffered path)
+  // Input beats (from the input skid buffer; huff_i: the segment's huff mode)
   input  logic               in_valid_i,
   output logic               in_ready_o,
   input  token_t [N_TOK-1:0] in_tok_i,
   input  logic   [CNT_W-1:0] in_count_i,
   input  logic               in_last_i,
-  input  logic               in_buf_i,
+  input  logic   [      1:0] in_huff_i,
   // Output beats with block ends (from H)
   output logic               h_valid_o,
   input  logic               h_ready_i,
@@ -31,7 +31,7 @@ module amp_tokbuf_cut
   output logic   [CNT_W-1:0] h_count_o,
   output logic               h_eob_o,
   output logic               h_last_o,
-  output logic               h_buf_o
+  output logic   [      1:0] h_huff_o
 );
   localparam int unsigned LN = $clog2(N_TOK);  // prefix levels
   localparam int unsigned SB_W = 9;  // bytes of one token, 1 .. 258
@@ -49,7 +49,7 @@ module amp_tokbuf_cut
   token_t [N_TOK-1:0]            s1_tok_q;
   logic   [CNT_W-1:0]            s1_count_q;
   logic                          s1_last_q;
-  logic                          s1_buf_q;
+  logic   [      1:0]            s1_huff_q;
   logic   [N_TOK-1:0][ SB_W-1:0] s1_bytes_q;
   logic   [N_TOK-1:0][ SB_W-1:0] in_bytes;
   logic                          s1_en;
@@ -59,7 +59,7 @@ module amp_tokbuf_cut
   token_t [N_TOK-1:0]            s2_tok_q;
   logic   [CNT_W-1:0]            s2_count_q;
   logic                          s2_last_q;
-  logic                          s2_buf_q;
+  logic   [      1:0]            s2_huff_q;
   logic   [N_TOK-1:0][SUM_W-1:0] s2_pre_q;  // bytes of slots 0 .. i
   logic   [N_TOK-1:0][SUM_W-1:0] s2_suf_q;  // bytes of slots i .. N_TOK-1
   logic   [N_TOK-1:0][SUM_W-1:0] pre_d;
@@ -86,7 +86,7 @@ module amp_tokbuf_cut
   logic   [CNT_W-1:0]            x_count_q;
   logic                          x_last_q;
   logic                          x_sob_q;
-  logic                          x_buf_q;
+  logic   [      1:0]            x_huff_q;
   logic                          x_load;
   logic                          x_valid_d;
   token_t [N_TOK-1:0]            x_tok_d;
@@ -101,7 +101,7 @@ module amp_tokbuf_cut
   token_t [N_TOK-1:0]            h_tok_q;
   logic   [CNT_W-1:0]            h_count_q;
   logic                          h_last_q;
-  logic                          h_buf_q;
+  logic   [      1:0]            h_huff_q;
   logic                          h_rel;
   logic                          merge;
 
@@ -146,7 +146,7 @@ module amp_tokbuf_cut
       s1_tok_q   <= in_tok_i;
       s1_count_q <= in_count_i;
       s1_last_q  <= in_last_i;
-      s1_buf_q   <= in_buf_i;
+      s1_huff_q  <= in_huff_i;
       s1_bytes_q <= in_bytes;
     end
   end
@@ -196,7 +196,7 @@ module amp_tokbuf_cut
       s2_tok_q   <= s1_tok_q;
       s2_count_q <= s1_count_q;
       s2_last_q  <= s1_last_q;
-      s2_buf_q   <= s1_buf_q;
+      s2_huff_q  <= s1_huff_q;
       s2_pre_q   <= pre_d;
       s2_suf_q   <= suf_d;
     end
@@ -302,7 +302,7 @@ module amp_tokbuf_cut
   assign h_count_o = h_count_q;
   assign h_eob_o = h_last_q ? (h_count_q != '0) : (x_sob_q || merge);
   assign h_last_o = h_last_q || merge;
-  assign h_buf_o = h_buf_q;
+  assign h_huff_o = h_huff_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -326,7 +326,7 @@ module amp_tokbuf_cut
       x_count_q <= x_count_d;
       x_last_q  <= x_last_d;
       x_sob_q   <= x_sob_d;
-      x_buf_q   <= s2_buf_q;
+      x_huff_q  <= s2_huff_q;
     end
   end
 
@@ -335,7 +335,7 @@ module amp_tokbuf_cut
       h_tok_q   <= x_tok_q;
       h_count_q <= x_count_q;
       h_last_q  <= x_last_q;
-      h_buf_q   <= x_buf_q;
+      h_huff_q  <= x_huff_q;
     end
   end
 endmodule : amp_tokbuf_cut

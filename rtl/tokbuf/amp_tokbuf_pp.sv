@@ -5,7 +5,8 @@
 // oldest full half is read one row per cycle (all banks), the data enter a three-entry queue
 // whose head is the output; a read is issued only when the queue has room for it and for the
 // read in flight. The fill never writes a full half and the drain reads only a full one, so a
-// bank's read and write in one cycle are in different halves.
+// bank's read and write in one cycle are in different halves. The fill also waits while the
+// half's histogram is held for the table builder (hist_held_i).
 // Handshakes: f_valid_i/f_ready_o; dq_valid_o/dq_ready_i. RAM read latency one cycle.
 // Latency: first beat of a block two cycles after its half is closed.
 module amp_tokbuf_pp
@@ -27,6 +28,12 @@ module amp_tokbuf_pp
   input  logic   [ CNT_W-1:0]             f_count_i,
   input  logic                            f_eob_i,
   input  logic                            f_last_i,
+  // Half holds a histogram not yet released by the table builder
+  input  logic   [       1:0]             hist_held_i,
+  // Fill state towards the histograms: a beat is written, it closes the half, the half
+  output logic                            f_fire_o,
+  output logic                            f_close_o,
+  output logic                            f_half_o,
   // RAM banks: write ports
   output logic   [ N_TOK-1:0]             ram_we_o,
   output logic   [ N_TOK-1:0][RAM_AW-1:0] ram_waddr_o,
@@ -70,7 +77,6 @@ module amp_tokbuf_pp
   logic [      LN-1:0] wp_lo;
   logic [   ROW_W-1:0] wp_row;
   // Drain
-  logic                tbl_ready;
   logic [   ROW_W-1:0] dr_row_q;
   logic                dr_issue;
   logic                dr_last_row;
@@ -93,16 +99,18 @@ module amp_tokbuf_pp
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Fill. The literal/length and distance histograms of the half being filled belong here: the
-  // written tokens and fill_half_q are what the table builder's histograms take.
+  // Fill
   // ---------------------------------------------------------------------------------------------
-  assign f_ready_o = !full_q[fill_half_q];
+  assign f_ready_o = !full_q[fill_half_q] && !hist_held_i[fill_half_q];
   assign f_fire = f_valid_i && f_ready_o;
   assign f_close = f_fire && (f_eob_i || f_last_i);
   assign f_end = wp_q + WP_W'(f_count_i);
   assign f_end_m1 = (WP_W - 1)'(f_end - WP_W'(1));
   assign wp_lo = wp_q[LN-1:0];
   assign wp_row = wp_q[LN+:ROW_W];
+  assign f_fire_o = f_fire;
+  assign f_close_o = f_close;
+  assign f_half_o = fill_half_q;
 
   // Bank-indexed rotation: bank b takes slot (b - wp) mod N_TOK, in the next row when b is below
   // the first bank written.
@@ -139,12 +147,10 @@ module amp_tokbuf_pp
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Drain. The table builder will hold a half here until its code tables are written; until
-  // then a closed half drains at once.
+  // Drain: a closed half drains at once; the encoder holds a block's tokens (tok_out.ready low)
+  // until it has the block's type and code table.
   // ---------------------------------------------------------------------------------------------
-  assign tbl_ready = 1'b1;
-  assign dr_issue = full_q[drain_half_q] && tbl_ready &&
-                    (32'(dq_level) + 32'(rd_valid_q) < DQ_DEPTH);
+  assign dr_issue = full_q[drain_half_q] && (32'(dq_level) + 32'(rd_valid_q) < DQ_DEPTH);
   assign dr_last_row = d_empty_q[drain_half_q] || (dr_row_q == d_last_row_q[drain_half_q]);
 
   always_comb begin
