@@ -8,5 +8,6 @@
 -f rtl/mlane/mlane.f
 -f rtl/tokbuf/tokbuf.f
 -f rtl/enc/enc.f
+-f rtl/htb/htb.f
 -f rtl/ilane/ilane.f
 rtl/top/amp_top.sv
