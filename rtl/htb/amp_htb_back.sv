@@ -271,6 +271,7 @@ module amp_htb_back
   // ---------------------------------------------------------------------------------------------
   logic [NUM_CLANES-1:0][2:0] pos_q;
   logic [           2:0]      pos_used;
+  logic [           2:0]      sto_pad;
   logic [    COST_W-1:0]      cost_dyn_q;
   logic [    COST_W-1:0]      cost_fix_q;
   logic [    COST_W-1:0]      cost_sto_q;
@@ -281,13 +282,15 @@ module amp_htb_back
   logic [           2:0]      cost_chosen;  // low bits of the chosen cost: the pos advance
 
   assign pos_used = first_q ? 3'd0 : pos_q[lane_q];
+  // Zero bits from after the 3 header bits to the byte boundary: (8 - (pos + 3) mod 8) mod 8
+  assign sto_pad  = 3'd5 - pos_used;
 
   always_ff @(posedge clk_i) begin
     if (state_q == BK_COST0) begin
       cost_dyn_q <= COST_W'(17) + COST_W'(3 * hclen) + COST_W'(cl_bits) + data_bits;
       cost_fix_q <= COST_W'(3) + fixed_bits;
       // 3 header bits, zero bits to the byte boundary, LEN and NLEN, the bytes
-      cost_sto_q <= COST_W'(35) + COST_W'(3'd5 - pos_used) + (COST_W'(src_bytes_q) << 3);
+      cost_sto_q <= COST_W'(35) + COST_W'(sto_pad) + (COST_W'(src_bytes_q) << 3);
     end
   end
 
