@@ -62,5 +62,10 @@ bind amp_ilane amp_ilane_chk #(
   .s2_sel        (u_copy.s2_sel_q),
   .beat_valid    (beat_valid),
   .beat_n        (beat.n),
-  .pk_level      (u_out.lvl_q)
+  .pk_level      (u_out.lvl_q),
+  .in_restore    (state_q == J_RESTORE),
+  .in_save       (state_q == J_SAVE),
+  .tbl_we        (w1_we || w2_we),
+  .bld_idle      (bld_idle),
+  .dec_sym       (u_dec.state_q inside {u_dec.D_SYM, u_dec.D_L2A, u_dec.D_L2, u_dec.D_L2W})
 );

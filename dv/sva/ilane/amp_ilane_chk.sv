@@ -10,7 +10,10 @@
 // 32 KiB, recent-output indexes below the register size; bit buffer count at most 256,
 // consumption at most the count and at least its register-only lower bound, a chunk appended
 // only when it fits; output beats and write beats at most 16 bytes; checksum packer level at
-// most 64 bytes.
+// most 64 bytes. Commands of the restored history only in the restore, history reads for the
+// save only in the save; table fill versus decode: no lookup-table write while the decoder is
+// in its symbol loop (the tables of a block are written before its first symbol), and no
+// symbol loop while a table build runs.
 module amp_ilane_chk
   import amp_pkg::*;
   import amp_ilane_pkg::*;
@@ -87,7 +90,13 @@ module amp_ilane_chk
   input logic                                beat_valid,
   input logic        [        NB_W-1:0]      beat_n,
   // Output stage
-  input logic        [             6:0]      pk_level
+  input logic        [             6:0]      pk_level,
+  // Job phases, table build and decoder
+  input logic                                in_restore,
+  input logic                                in_save,
+  input logic                                tbl_we,
+  input logic                                bld_idle,
+  input logic                                dec_sym
 );
   // The simulator samples clocked properties once at time 0 on random initial values, before
   // any reset has been applied; nothing is checked then.
@@ -278,7 +287,24 @@ module amp_ilane_chk
   assert property (@(posedge clk_i) disable iff (chk_off) 32'(cmd_level) <= CMD_DEPTH);
   a_cmd_kind :
   assert property (@(posedge clk_i) disable iff (chk_off)
-    cmd_push |-> cmd_in.kind != cmd_kind_e'(2'd3));
+    cmd_push |-> 32'(cmd_in.kind) <= 32'(CMD_SAVE));
+  a_cmd_hist_restore :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+    cmd_push && cmd_in.kind == CMD_HIST |-> in_restore);
+  a_cmd_save_in_save :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+    cmd_push && cmd_in.kind == CMD_SAVE |-> in_save);
+  a_no_decode_in_ctx :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+    cmd_push && (cmd_in.kind == CMD_LIT || cmd_in.kind == CMD_COPY) |-> !in_restore && !in_save);
+
+  // ---------------------------------------------------------------------------------------------
+  // Table fill versus decode
+  // ---------------------------------------------------------------------------------------------
+  a_fill_not_in_decode :
+  assert property (@(posedge clk_i) disable iff (chk_off) tbl_we |-> !dec_sym);
+  a_decode_after_build :
+  assert property (@(posedge clk_i) disable iff (chk_off) dec_sym |-> bld_idle);
   a_copy_len :
   assert property (@(posedge clk_i) disable iff (chk_off)
     cmd_push && cmd_in.kind == CMD_COPY |-> 32'(cf.len) >= MIN_MATCH && 32'(cf.len) <= MAX_MATCH);
@@ -333,4 +359,8 @@ module amp_ilane_chk
   cover property (@(posedge clk_i) disable iff (chk_off) s2_recent && s2_n == NB_W'(16));
   c_abort :
   cover property (@(posedge clk_i) disable iff (chk_off) rd_abort);
+  c_hist :
+  cover property (@(posedge clk_i) disable iff (chk_off) cmd_push && cmd_in.kind == CMD_HIST);
+  c_save :
+  cover property (@(posedge clk_i) disable iff (chk_off) cmd_push && cmd_in.kind == CMD_SAVE);
 endmodule : amp_ilane_chk

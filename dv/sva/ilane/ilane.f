@@ -1,2 +1,4 @@
 dv/sva/ilane/amp_ilane_chk.sv
+dv/sva/ilane/amp_ilane_ctx_chk.sv
 dv/sva/ilane/amp_ilane_bind.sv
+dv/sva/ilane/amp_ilane_ctx_bind.sv

@@ -1,7 +1,9 @@
 // amp_ilane_tb: unit test wrapper of the inflate lane (amp_ilane) for the cocotb bench.
-// Instantiates the job, done, read requester and write stream interfaces and the DUT and exposes
-// them as flat ports: the descriptor as one packed desc_t vector, the result as one packed
-// job_result_t vector, read and write data as DATA_BYTES bytes (byte k at bits [8k+7:8k]).
+// Instantiates the job, done, source read, output write, context read and context write
+// interfaces and the DUT and exposes them as flat ports: the descriptor as one packed desc_t
+// vector, the result as one packed job_result_t vector, read and write data as DATA_BYTES bytes
+// (byte k at bits [8k+7:8k]). The bench's Python port models serve all four DMA ports (the
+// context ports from the bench's context memory).
 // No logic of its own: every signal is a wire between the flat ports and the interfaces, so the
 // wrapper adds no latency and no handshake of its own. Assertions start disabled and are enabled
 // at the first clock edge that samples reset low: with random initial state the simulator's
@@ -34,6 +36,7 @@ module amp_ilane_tb
   output logic [              TAG_W-1:0] rd_cmd_tag_o,
   output logic                           rd_cmd_gather_o,
   output logic [                   15:0] rd_cmd_gather_cnt_o,
+  output logic [              LEN_W-1:0] rd_cmd_skip_o,
   // Read requester: return
   input  logic                           rd_rsp_valid_i,
   output logic                           rd_rsp_ready_o,
@@ -65,6 +68,45 @@ module amp_ilane_tb
   input  logic                           wr_sts_overflow_i,
   input  logic                           wr_sts_err_i,
   input  logic [                    1:0] wr_sts_resp_i,
+  // Context read (restore): command
+  output logic                           cr_cmd_valid_o,
+  input  logic                           cr_cmd_ready_i,
+  output logic [         AXI_ADDR_W-1:0] cr_cmd_addr_o,
+  output logic [              LEN_W-1:0] cr_cmd_len_o,
+  output logic [              TAG_W-1:0] cr_cmd_tag_o,
+  output logic                           cr_cmd_gather_o,
+  output logic [                   15:0] cr_cmd_gather_cnt_o,
+  output logic [              LEN_W-1:0] cr_cmd_skip_o,
+  // Context read: return, abort and idle
+  input  logic                           cr_rsp_valid_i,
+  output logic                           cr_rsp_ready_o,
+  input  logic [       DATA_BYTES*8-1:0] cr_rsp_data_i,
+  input  logic [              CNT_W-1:0] cr_rsp_nbytes_i,
+  input  logic                           cr_rsp_last_i,
+  input  logic                           cr_rsp_err_i,
+  input  logic [                    1:0] cr_rsp_resp_i,
+  output logic                           cr_abort_o,
+  input  logic                           cr_idle_i,
+  // Context write (save): open
+  output logic                           cw_open_valid_o,
+  input  logic                           cw_open_ready_i,
+  output logic [         AXI_ADDR_W-1:0] cw_open_addr_o,
+  output logic [              LEN_W-1:0] cw_open_cap_o,
+  output logic [              TAG_W-1:0] cw_open_tag_o,
+  // Context write: data
+  output logic                           cw_dat_valid_o,
+  input  logic                           cw_dat_ready_i,
+  output logic [       DATA_BYTES*8-1:0] cw_dat_data_o,
+  output logic [              CNT_W-1:0] cw_dat_nbytes_o,
+  output logic                           cw_dat_last_o,
+  input  logic                           cw_dat_full_i,
+  // Context write: status
+  input  logic                           cw_sts_valid_i,
+  output logic                           cw_sts_ready_o,
+  input  logic [              LEN_W-1:0] cw_sts_bytes_i,
+  input  logic                           cw_sts_overflow_i,
+  input  logic                           cw_sts_err_i,
+  input  logic [                    1:0] cw_sts_resp_i,
   // Events
   output logic [                    7:0] evt_out_bytes_o
 );
@@ -82,23 +124,41 @@ module amp_ilane_tb
   amp_rd_if #(.DATA_BYTES(DATA_BYTES)) ctx_rd_if (.clk_i(clk_i));
   amp_wr_if #(.DATA_BYTES(DATA_BYTES)) ctx_wr_if (.clk_i(clk_i));
 
-  // Interim: the context ports are not served by this bench yet.
-  assign ctx_rd_if.cmd_ready = 1'b0;
-  assign ctx_rd_if.rsp_valid = 1'b0;
-  assign ctx_rd_if.rsp_data = '0;
-  assign ctx_rd_if.rsp_nbytes = '0;
-  assign ctx_rd_if.rsp_last = 1'b0;
-  assign ctx_rd_if.rsp_err = 1'b0;
-  assign ctx_rd_if.rsp_resp = '0;
-  assign ctx_rd_if.idle = 1'b1;
-  assign ctx_wr_if.open_ready = 1'b0;
-  assign ctx_wr_if.dat_ready = 1'b0;
-  assign ctx_wr_if.dat_full = 1'b0;
-  assign ctx_wr_if.sts_valid = 1'b0;
-  assign ctx_wr_if.sts_bytes = '0;
-  assign ctx_wr_if.sts_overflow = 1'b0;
-  assign ctx_wr_if.sts_err = 1'b0;
-  assign ctx_wr_if.sts_resp = '0;
+  assign cr_cmd_valid_o = ctx_rd_if.cmd_valid;
+  assign ctx_rd_if.cmd_ready = cr_cmd_ready_i;
+  assign cr_cmd_addr_o = ctx_rd_if.cmd_addr;
+  assign cr_cmd_len_o = ctx_rd_if.cmd_len;
+  assign cr_cmd_tag_o = ctx_rd_if.cmd_tag;
+  assign cr_cmd_gather_o = ctx_rd_if.cmd_gather;
+  assign cr_cmd_gather_cnt_o = ctx_rd_if.cmd_gather_cnt;
+  assign cr_cmd_skip_o = ctx_rd_if.cmd_skip;
+  assign ctx_rd_if.rsp_valid = cr_rsp_valid_i;
+  assign cr_rsp_ready_o = ctx_rd_if.rsp_ready;
+  assign ctx_rd_if.rsp_data = cr_rsp_data_i;
+  assign ctx_rd_if.rsp_nbytes = cr_rsp_nbytes_i;
+  assign ctx_rd_if.rsp_last = cr_rsp_last_i;
+  assign ctx_rd_if.rsp_err = cr_rsp_err_i;
+  assign ctx_rd_if.rsp_resp = cr_rsp_resp_i;
+  assign cr_abort_o = ctx_rd_if.abort;
+  assign ctx_rd_if.idle = cr_idle_i;
+
+  assign cw_open_valid_o = ctx_wr_if.open_valid;
+  assign ctx_wr_if.open_ready = cw_open_ready_i;
+  assign cw_open_addr_o = ctx_wr_if.open_addr;
+  assign cw_open_cap_o = ctx_wr_if.open_cap;
+  assign cw_open_tag_o = ctx_wr_if.open_tag;
+  assign cw_dat_valid_o = ctx_wr_if.dat_valid;
+  assign ctx_wr_if.dat_ready = cw_dat_ready_i;
+  assign cw_dat_data_o = ctx_wr_if.dat_data;
+  assign cw_dat_nbytes_o = ctx_wr_if.dat_nbytes;
+  assign cw_dat_last_o = ctx_wr_if.dat_last;
+  assign ctx_wr_if.dat_full = cw_dat_full_i;
+  assign ctx_wr_if.sts_valid = cw_sts_valid_i;
+  assign cw_sts_ready_o = ctx_wr_if.sts_ready;
+  assign ctx_wr_if.sts_bytes = cw_sts_bytes_i;
+  assign ctx_wr_if.sts_overflow = cw_sts_overflow_i;
+  assign ctx_wr_if.sts_err = cw_sts_err_i;
+  assign ctx_wr_if.sts_resp = cw_sts_resp_i;
 
   assign job_if.valid = job_valid_i;
   assign job_if.tag = job_tag_i;
@@ -118,6 +178,7 @@ module amp_ilane_tb
   assign rd_cmd_tag_o = rd_if.cmd_tag;
   assign rd_cmd_gather_o = rd_if.cmd_gather;
   assign rd_cmd_gather_cnt_o = rd_if.cmd_gather_cnt;
+  assign rd_cmd_skip_o = rd_if.cmd_skip;
   assign rd_if.rsp_valid = rd_rsp_valid_i;
   assign rd_rsp_ready_o = rd_if.rsp_ready;
   assign rd_if.rsp_data = rd_rsp_data_i;

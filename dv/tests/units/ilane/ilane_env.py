@@ -42,8 +42,13 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 from cocotb.utils import get_sim_steps, get_sim_time
 
+from ampmodel import inflate_ctx
 from ampmodel.codes import Err, Status
+from ampmodel.decompress import ContextStore, read_record
 from ampmodel.inflate import inflate
+from ampmodel.inflate_stream import inflate_job
+from ilane_ctxmem import INPUTS as CTX_INPUTS
+from ilane_ctxmem import CtxMem
 from ilane_job import Job  # noqa: F401 (tests import it from here)
 from ilane_stream import Stream
 from ilane_timing import Timing
@@ -76,7 +81,7 @@ class IlaneEnv:
               "rd_cmd_ready_i", "rd_rsp_valid_i", "rd_rsp_data_i", "rd_rsp_nbytes_i",
               "rd_rsp_last_i", "rd_rsp_err_i", "rd_rsp_resp_i", "wr_open_ready_i",
               "wr_dat_ready_i", "wr_dat_full_i", "wr_sts_valid_i", "wr_sts_bytes_i",
-              "wr_sts_overflow_i", "wr_sts_err_i", "wr_sts_resp_i")
+              "wr_sts_overflow_i", "wr_sts_err_i", "wr_sts_resp_i") + CTX_INPUTS
     HANG_CYCLES = 2000
 
     def __init__(self, dut, seed, log):
@@ -104,6 +109,9 @@ class IlaneEnv:
         self.hang_cycles = self.HANG_CYCLES
         # AMP_ILANE_TRACE=1 logs every job's start and end (to find the job of a failure).
         self.trace = bool(os.environ.get("AMP_ILANE_TRACE"))
+        # Context ports: one memory for every stream's record; the model's records by address.
+        self.ctx = CtxMem(self, seed)
+        self.streams = ContextStore()
 
     # ------------------------------------------------------------------ helpers
     def violation(self, text):
@@ -134,7 +142,7 @@ class IlaneEnv:
     # ------------------------------------------------------------------ jobs
     def predict(self, job):
         if not (job.first and job.last):
-            job.exp_kind = "stateful"
+            self._predict_stateful(job)
             return
         exp = inflate(job.src, job.fmt, job.cap)
         if job.plain is not None and exp.status == Status.OK and exp.output != job.plain:
@@ -155,6 +163,36 @@ class IlaneEnv:
             job.exp_kind = "wr_err"
         else:
             job.exp_kind = "model"
+        job.exp = exp
+
+    def _predict_stateful(self, job):
+        """A stateful job: the record comes from the model's earlier prediction at the same
+        address, or from the bench's context memory."""
+        if job.rd_err is not None or job.wr_err is not None:
+            raise ValueError("source or output errors are not combined with stateful jobs")
+        rec = None
+        if not job.first:
+            rec = self.streams.get(job.ctx_addr, self.ctx.read)
+            job.ctx_read_limit = len(rec)
+        exp, saved = inflate_job(job.src, job.fmt, job.cap, first=bool(job.first),
+                                 last=bool(job.last), record=rec)
+        job.exp_full = exp
+        if job.ctx_rd_err is not None:
+            if job.first:
+                raise ValueError("a first job reads no context record")
+            job.exp_kind = "ctx_rd_err"
+            saved = None
+        elif job.ctx_wr_err is not None:
+            if saved is None:
+                raise ValueError("a context write error on a job that saves nothing")
+            job.exp_kind = "ctx_wr_err"
+            self.streams.forget(job.ctx_addr)
+            saved = None
+        else:
+            job.exp_kind = "model"
+            if saved is not None:
+                self.streams.put(job.ctx_addr, saved)
+        job.exp_record = saved
         job.exp = exp
 
     def submit(self, job):
@@ -178,6 +216,7 @@ class IlaneEnv:
         for name in self.INPUTS:
             self.drive(name, 0)
         self.drive("rd_idle_i", 1)
+        self.drive("cr_idle_i", 1)
         Clock(d.clk_i, CLK_PERIOD_NS, unit="ns").start(start_high=False)
         for _ in range(8):
             await RisingEdge(d.clk_i)
@@ -212,6 +251,7 @@ class IlaneEnv:
         self.done_held = None
         self.progress = self.cycle
         self.rd_idle_now = True
+        self.ctx.reset()
 
     # ------------------------------------------------------------------ main loop
     async def _run(self):
@@ -229,6 +269,8 @@ class IlaneEnv:
                 hs = {}
                 continue
             self._apply(hs, cyc)
+            if self.inflight is not None and self.inflight.accept_cycle == cyc:
+                self._arm_ctx_errors(self.inflight)
             if self._hung(cyc):
                 continue
             if self.reset_request:
@@ -297,10 +339,13 @@ class IlaneEnv:
                 drive("wr_sts_resp_i", resp)
             else:
                 drive("wr_sts_valid_i", 0)
+            # ---- context ports
+            self.ctx.drive(cyc)
             # ---- sample
             await ReadOnly()
             hs = self._sample()
-            if any(hs[k] for k in ("job", "cmd", "rsp", "open", "dat", "sts", "done")):
+            if any(hs[k] for k in ("job", "cmd", "rsp", "open", "dat", "sts", "done", "ccmd",
+                                   "crsp", "copen", "cdat", "csts")):
                 self.progress = cyc
 
     def _hung(self, cyc):
@@ -358,6 +403,7 @@ class IlaneEnv:
         for name in self.INPUTS:
             self.drive(name, 0)
         self.drive("rd_idle_i", 1)
+        self.drive("cr_idle_i", 1)
         self.reset_left -= 1
         if self.reset_left == 0:
             self.drive("rst_ni", 1)
@@ -436,6 +482,7 @@ class IlaneEnv:
             hs["dat"] = None
         hs["sts"] = bool(self.sts_cur is not None and v("wr_sts_ready_o"))
         hs["evt"] = v("evt_out_bytes_o")
+        hs.update(self.ctx.sample(v, self.last))
         return hs
 
     def _apply(self, hs, cyc):
@@ -456,6 +503,7 @@ class IlaneEnv:
             job.accept_cycle = cyc
             if self.trace:
                 self.log.info(f"cycle {cyc}: start {job}")
+        self.ctx.apply(hs, cyc, self.inflight)
         # read return beat taken (counts as delivered even in an abort cycle)
         if hs["rsp"]:
             beat = self.rd_cur
@@ -477,8 +525,6 @@ class IlaneEnv:
                 exp = (job.src_addr, len(job.src), job.tag, job.gather, job.gather_cnt)
                 if (addr, ln, tag, gather, gcnt) != exp:
                     self.violation(f"{job}: read command {hs['cmd']}, expected {exp}")
-                if job.exp_kind == "stateful":
-                    self.violation(f"{job}: read command for a stateful job")
                 self.rd_cmds.append([job, self._beats(job), cyc + rng.randint(*t.rd_lat)])
         if hs["abort"]:
             self.abort_count += 1
@@ -497,8 +543,6 @@ class IlaneEnv:
                 exp = (job.dst_addr, job.cap, job.tag)
                 if (addr, cap, tag) != exp:
                     self.violation(f"{job}: write open {hs['open']}, expected {exp}")
-                if job.exp_kind == "stateful":
-                    self.violation(f"{job}: write stream opened for a stateful job")
             self.stream = Stream(job, addr, cap, tag)
             if job is not None:
                 job.stream = self.stream
@@ -574,16 +618,78 @@ class IlaneEnv:
         return beats
 
     # ------------------------------------------------------------------ checks
+    def _arm_ctx_errors(self, job):
+        """Errors injected on the context ports for the job just taken."""
+        if job.ctx_rd_err is not None:
+            self.ctx.rd_err_next = job.ctx_rd_err
+        if job.ctx_wr_err is not None:
+            self.ctx.wr_err_next = job.ctx_wr_err
+
+    def _check_ctx(self, job):
+        """Context port use of a job (formats page, context record)."""
+        stateful = not (job.first and job.last)
+        if job.first and job.ctx_cmds:
+            self.violation(f"{job}: context read by a job with first")
+        if stateful and not job.first:
+            if not job.ctx_cmds:
+                self.violation(f"{job}: continuing job read no context record")
+            for addr, ln, tag, _, _, skip in job.ctx_cmds:
+                lo = addr + skip - job.ctx_addr
+                if lo < 0 or lo + ln > max(job.ctx_read_limit, inflate_ctx.HEADER_BYTES):
+                    self.violation(f"{job}: context read of {ln} bytes at record byte {lo}, "
+                                   f"outside the {job.ctx_read_limit} bytes of the record")
+                if tag != job.tag:
+                    self.violation(f"{job}: context read tag {tag}, expected {job.tag}")
+        want = job.exp_record
+        saves = job.exp_kind == "ctx_wr_err" or want is not None
+        if not saves:
+            if job.ctx_streams:
+                self.violation(f"{job}: context written by a job that saves nothing")
+            return
+        if len(job.ctx_streams) != 1:
+            self.violation(f"{job}: {len(job.ctx_streams)} context write streams, expected 1")
+            return
+        s = job.ctx_streams[0]
+        if s.addr != job.ctx_addr or s.tag != job.tag:
+            self.violation(f"{job}: context stream at {s.addr:#x} tag {s.tag}, expected "
+                           f"{job.ctx_addr:#x} tag {job.tag}")
+        if not s.closed or not s.sts_taken:
+            self.violation(f"{job}: result before the context save's status was taken")
+        if want is not None:
+            got = bytes(s.written)
+            if len(got) != len(want):
+                self.violation(f"{job}: context record of {len(got)} bytes, expected "
+                               f"{len(want)}")
+            diff = inflate_ctx.record_diff(want, got + bytes(max(0, len(want) - len(got))))
+            if diff:
+                self.violation(f"{job}: context record: {diff}")
+
     def _check_done(self, job):
         r = job.result
         if job.stream is not None and not job.stream.sts_taken:
             self.violation(f"{job}: result before the write status was taken")
-        if not self.rd_idle_now and job.exp_kind != "stateful":
-            self.violation(f"{job}: result while the read port is not idle")
-        if job.exp_kind == "stateful":
-            want = dict(status=Status.UNSUPPORTED, err=Err.UNSUP_STATEFUL, err_bit_offset=0,
-                        bytes_consumed=0, bytes_produced=0, checksum=0)
+        if not self.rd_idle_now or not self.ctx.idle_now:
+            self.violation(f"{job}: result while a read port is not idle")
+        self._check_ctx(job)
+        if job.exp_kind == "ctx_rd_err":
+            want = dict(status=Status.AXI_RD_ERR, err=ERR_OF_RESP[job.ctx_rd_err[1]],
+                        err_bit_offset=0, bytes_consumed=0, bytes_produced=0)
             self._cmp(job, want, r)
+            if job.stream is not None and job.stream.written:
+                self.violation(f"{job}: output written after a context read error")
+            return
+        if job.exp_kind == "ctx_wr_err":
+            want = dict(status=Status.AXI_WR_ERR, err=ERR_OF_RESP[job.ctx_wr_err],
+                        err_bit_offset=0)
+            self._cmp(job, want, r)
+            return
+        exp = job.exp
+        if (exp.status, exp.err) == (Status.UNSUPPORTED, Err.UNSUP_STATEFUL):
+            want = dict(status=exp.status, err=exp.err, err_bit_offset=0, bytes_consumed=0,
+                        bytes_produced=0)
+            self._cmp(job, want, r)
+            if job.stream is not None and job.stream.written:
+                self.violation(f"{job}: output written for a refused context record")
             return
         if job.stream is None:
             self.violation(f"{job}: no write stream was opened")
@@ -636,7 +742,7 @@ class IlaneEnv:
 
     # ------------------------------------------------------------------ waiting
     def busy(self):
-        return bool(self.job_q) or self.inflight is not None
+        return bool(self.job_q) or self.inflight is not None or self.ctx.busy()
 
     async def wait_done(self, max_cycles, what=""):
         start = self.cycle

@@ -1,6 +1,7 @@
-"""Random streams (zlib levels 0 to 9 with the fixed code, all formats, every data kind,
-lengths 0 to 20000, random window sizes, sometimes a gather-list source) with heavy random
-backpressure and latency on every port."""
+"""Random streams (zlib levels 0 to 9 with a random strategy: fixed, default, filtered,
+Huffman-only or RLE; all formats, every data kind, lengths 0 to 20000, random window sizes and
+memLevel, sometimes a gather-list source) with heavy random backpressure and latency on every
+port."""
 
 import zlib
 
@@ -30,8 +31,10 @@ class IlaneRandomTest(IlaneBaseTest):
             data = casegen.KINDS[kind](rng.getrandbits(32), n)
             fmt = rng.choice(("raw", "zlib", "gzip"))
             level = rng.randint(0, 9)
-            strat = zlib.Z_FIXED if level else zlib.Z_DEFAULT_STRATEGY
-            s = C.zstream(data, level, strat, fmt, wbits_log2=rng.randint(9, 15))
+            strat = rng.choice((zlib.Z_FIXED, zlib.Z_DEFAULT_STRATEGY, zlib.Z_FILTERED,
+                                zlib.Z_HUFFMAN_ONLY, zlib.Z_RLE))
+            s = C.zstream(data, level, strat, fmt, wbits_log2=rng.randint(9, 15),
+                          memlevel=rng.randint(1, 9))
             gather = int(rng.random() < 0.2)
             jobs.append(Job(s, fmt, plain=data, gather=gather,
                             gather_cnt=rng.randint(1, 9) if gather else 0,
