@@ -122,16 +122,17 @@ module amp_htb_cl
 
   amp_htb_pq #(
     .N    (CL_SYMS),
+    .NINS (1),
     .WGT_W(9),
     .SYM_W(SYM_W)
   ) u_pq (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .clear_i       (start_i),
-    .ins_valid_i   ({1'b0, ins_v_q}),
-    .ins_alph_i    ('0),
-    .ins_wgt_i     ({9'd0, ins_wgt_q}),
-    .ins_sym_i     ({SYM_W'(0), ins_sym_q}),
+    .ins_valid_i   (ins_v_q),
+    .ins_alph_i    (1'b0),
+    .ins_wgt_i     (ins_wgt_q),
+    .ins_sym_i     (ins_sym_q),
     .build_i       (pq_build),
     .m0_i          (m_q),
     .m1_i          ('0),

@@ -1,7 +1,7 @@
 // amp_htb_front: front end of the table builder for one request at a time. Reads the lane's
 // histogram (40 reads of 8 counters, data one cycle after each read, registered before use),
-// writes it to the frequency RAM (buffer buf_i), feeds the non-zero counters two per cycle into
-// the sorter (amp_htb_pq, the pair ordered by key in a register stage before it), builds the literal/length then the distance tree, ranks the leaves
+// writes it to the frequency RAM (buffer buf_i), feeds the non-zero counters four per cycle into
+// the sorter (amp_htb_pq, the four sorted by key in a register stage before it), builds the literal/length then the distance tree, ranks the leaves
 // (amp_htb_rank) and gets the length counts of both alphabets (amp_htb_blc, the literal/length
 // alphabet's while the distance tree is built). hist_done_o pulses in the cycle after the last
 // read's data was taken. done_o pulses when every output is valid and the rank RAM written; the
@@ -140,24 +140,22 @@ module amp_htb_front
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Compaction: up to two non-zero counters of a read per cycle (C), ordered by key (I)
+  // Compaction: up to NINS non-zero counters of a read per cycle (C), sorted by key (I)
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned PK_W = $clog2(HIST_RD_N);
+  localparam int unsigned NINS = 4;
 
-  logic                             cur_v_q;
-  logic [HIST_RD_N-1:0]             cur_mask_q;
-  logic [HIST_RD_N-1:0][HIST_W-1:0] cur_data_q;
-  logic [     RD_W-1:0]             cur_word_q;
-  logic [HIST_RD_N-1:0]             pick0;  // lowest set bit of the mask
-  logic [HIST_RD_N-1:0]             pick1;  // next set bit
-  logic [HIST_RD_N-1:0]             cur_rest;
-  logic                             cur_free;  // cur is empty after this cycle
-  logic [HIST_RD_N-1:0]             new_mask;
-  logic [HIST_RD_N-1:0][HIST_W-1:0] new_data;
-  logic [     RD_W-1:0]             new_word;
-  logic [     PK_W-1:0]             pick0_idx;
-  logic [     PK_W-1:0]             pick1_idx;
-  logic [HIST_RD_N-1:0]             mask1;
+  logic                                cur_v_q;
+  logic [HIST_RD_N-1:0]                cur_mask_q;
+  logic [HIST_RD_N-1:0][   HIST_W-1:0] cur_data_q;
+  logic [     RD_W-1:0]                cur_word_q;
+  logic [       NINS:0][HIST_RD_N-1:0] mask_k;  // mask without the picks before k
+  logic [     NINS-1:0][HIST_RD_N-1:0] pick;  // lowest set bit of mask_k
+  logic [     NINS-1:0][     PK_W-1:0] pick_idx;
+  logic                                cur_free;  // cur is empty after this cycle
+  logic [HIST_RD_N-1:0]                new_mask;
+  logic [HIST_RD_N-1:0][   HIST_W-1:0] new_data;
+  logic [     RD_W-1:0]                new_word;
 
   assign new_data = q_data[FQ_W-1:0];
   assign new_word = q_data[QW-1-:RD_W];
@@ -168,25 +166,25 @@ module amp_htb_front
     end
   end
 
-  assign pick0 = cur_mask_q & (~cur_mask_q + 1'b1);
-  assign mask1 = cur_mask_q & ~pick0;
-  assign pick1 = mask1 & (~mask1 + 1'b1);
-  assign cur_rest = mask1 & ~pick1;
-  assign cur_free = !cur_v_q || (cur_rest == '0);
-  assign q_pop = q_valid && cur_free;
-
   always_comb begin
-    pick0_idx = '0;
-    pick1_idx = '0;
-    for (int unsigned j = 0; j < HIST_RD_N; j++) begin
-      if (pick0[j]) begin
-        pick0_idx = PK_W'(j);
-      end
-      if (pick1[j]) begin
-        pick1_idx = PK_W'(j);
+    logic [HIST_RD_N-1:0] m;
+    m         = cur_mask_q;
+    mask_k[0] = cur_mask_q;
+    for (int unsigned k = 0; k < NINS; k++) begin
+      pick[k]     = m & (~m + 1'b1);
+      m           = m & ~pick[k];
+      mask_k[k+1] = m;
+      pick_idx[k] = '0;
+      for (int unsigned j = 0; j < HIST_RD_N; j++) begin
+        if (pick[k][j]) begin
+          pick_idx[k] = PK_W'(j);
+        end
       end
     end
   end
+
+  assign cur_free = !cur_v_q || (mask_k[NINS] == '0);
+  assign q_pop = q_valid && cur_free;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -204,21 +202,24 @@ module amp_htb_front
       cur_data_q <= new_data;
       cur_word_q <= new_word;
     end else if (cur_v_q) begin
-      cur_mask_q <= cur_rest;
+      cur_mask_q <= mask_k[NINS];
     end
   end
 
-  // C: the two counters taken, slot 0 the lower symbol
-  logic [1:0]                c_v_q;
-  logic [1:0]                c_alph_q;
-  logic [1:0][    WGT_W-1:0] c_wgt_q;
-  logic [1:0][HTB_IDX_W-1:0] c_sym_q;
-  logic [1:0]                c_take;
-  logic [1:0][HTB_IDX_W-1:0] c_sym_d;
+  // C: the counters taken, in ascending symbol order from slot 0
+  logic [NINS-1:0]                c_v_q;
+  logic [NINS-1:0]                c_alph_q;
+  logic [NINS-1:0][    WGT_W-1:0] c_wgt_q;
+  logic [NINS-1:0][HTB_IDX_W-1:0] c_sym_q;
+  logic [NINS-1:0]                c_take;
+  logic [NINS-1:0][HTB_IDX_W-1:0] c_sym_d;
 
-  assign c_take = {cur_v_q && (mask1 != '0), cur_v_q && (cur_mask_q != '0)};
-  assign c_sym_d[0] = (HTB_IDX_W'(cur_word_q) << PK_W) | HTB_IDX_W'(pick0_idx);
-  assign c_sym_d[1] = (HTB_IDX_W'(cur_word_q) << PK_W) | HTB_IDX_W'(pick1_idx);
+  always_comb begin
+    for (int unsigned k = 0; k < NINS; k++) begin
+      c_take[k]  = cur_v_q && (mask_k[k] != '0);
+      c_sym_d[k] = (HTB_IDX_W'(cur_word_q) << PK_W) | HTB_IDX_W'(pick_idx[k]);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -230,23 +231,34 @@ module amp_htb_front
 
   always_ff @(posedge clk_i) begin
     if (c_take[0]) begin
-      for (int unsigned k = 0; k < 2; k++) begin
+      for (int unsigned k = 0; k < NINS; k++) begin
         c_alph_q[k] <= (c_sym_d[k] >= HTB_IDX_W'(LITLEN_SYMS));
         c_sym_q[k]  <= c_sym_d[k];
+        c_wgt_q[k]  <= WGT_W'(cur_data_q[pick_idx[k]]);
       end
-      c_wgt_q[0] <= WGT_W'(cur_data_q[pick0_idx]);
-      c_wgt_q[1] <= WGT_W'(cur_data_q[pick1_idx]);
     end
   end
 
-  // I: the pair in key order (slot 0 first on equal keys: the lower symbol)
-  logic [1:0]                ins_v_q;
-  logic [1:0]                ins_alph_q;
-  logic [1:0][    WGT_W-1:0] ins_wgt_q;
-  logic [1:0][HTB_IDX_W-1:0] ins_sym_q;
-  logic                      c_swap;
+  // I: the slots sorted by key; a slot's rank counts the slots with a smaller key and the
+  // earlier slots with an equal key (equal keys stay in symbol order)
+  logic [NINS-1:0]                ins_v_q;
+  logic [NINS-1:0]                ins_alph_q;
+  logic [NINS-1:0][    WGT_W-1:0] ins_wgt_q;
+  logic [NINS-1:0][HTB_IDX_W-1:0] ins_sym_q;
+  logic [NINS-1:0][          2:0] c_rank;
 
-  assign c_swap = c_v_q[1] && ({c_alph_q[1], c_wgt_q[1]} < {c_alph_q[0], c_wgt_q[0]});
+  always_comb begin
+    for (int unsigned k = 0; k < NINS; k++) begin
+      c_rank[k] = '0;
+      for (int unsigned o = 0; o < NINS; o++) begin
+        if ((o != k) && c_v_q[o] &&
+            (({c_alph_q[o], c_wgt_q[o]} < {c_alph_q[k], c_wgt_q[k]}) ||
+             (({c_alph_q[o], c_wgt_q[o]} == {c_alph_q[k], c_wgt_q[k]}) && (o < k)))) begin
+          c_rank[k] = c_rank[k] + 3'd1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -258,9 +270,15 @@ module amp_htb_front
 
   always_ff @(posedge clk_i) begin
     if (c_v_q[0]) begin
-      ins_alph_q <= c_swap ? {c_alph_q[0], c_alph_q[1]} : c_alph_q;
-      ins_wgt_q  <= c_swap ? {c_wgt_q[0], c_wgt_q[1]} : c_wgt_q;
-      ins_sym_q  <= c_swap ? {c_sym_q[0], c_sym_q[1]} : c_sym_q;
+      for (int unsigned r = 0; r < NINS; r++) begin
+        for (int unsigned k = 0; k < NINS; k++) begin
+          if (c_v_q[k] && (c_rank[k] == 3'(r))) begin
+            ins_alph_q[r] <= c_alph_q[k];
+            ins_wgt_q[r]  <= c_wgt_q[k];
+            ins_sym_q[r]  <= c_sym_q[k];
+          end
+        end
+      end
     end
   end
 
@@ -269,8 +287,8 @@ module amp_htb_front
   logic [    CNT_W-1:0] m_d_q;
   logic [HTB_IDX_W-1:0] max_ll_q;
   logic [          4:0] max_d_q;
-  logic [          1:0] c_ll;  // slot holds a literal/length symbol
-  logic [          1:0] c_d;
+  logic [     NINS-1:0] c_ll;  // slot holds a literal/length symbol
+  logic [     NINS-1:0] c_d;
 
   assign c_ll = c_v_q & ~c_alph_q;
   assign c_d  = c_v_q & c_alph_q;
@@ -282,17 +300,15 @@ module amp_htb_front
       max_ll_q <= '0;
       max_d_q  <= '0;
     end else begin
-      m_ll_q <= m_ll_q + CNT_W'(c_ll[0]) + CNT_W'(c_ll[1]);
-      m_d_q  <= m_d_q + CNT_W'(c_d[0]) + CNT_W'(c_d[1]);
-      if (c_ll[1]) begin
-        max_ll_q <= c_sym_q[1];
-      end else if (c_ll[0]) begin
-        max_ll_q <= c_sym_q[0];
-      end
-      if (c_d[1]) begin
-        max_d_q <= 5'(c_sym_q[1] - HTB_IDX_W'(LITLEN_SYMS));
-      end else if (c_d[0]) begin
-        max_d_q <= 5'(c_sym_q[0] - HTB_IDX_W'(LITLEN_SYMS));
+      m_ll_q <= m_ll_q + CNT_W'($countones(c_ll));
+      m_d_q  <= m_d_q + CNT_W'($countones(c_d));
+      for (int unsigned k = 0; k < NINS; k++) begin
+        if (c_ll[k]) begin
+          max_ll_q <= c_sym_q[k];
+        end
+        if (c_d[k]) begin
+          max_d_q <= 5'(c_sym_q[k] - HTB_IDX_W'(LITLEN_SYMS));
+        end
       end
     end
   end
@@ -318,6 +334,7 @@ module amp_htb_front
 
   amp_htb_pq #(
     .N    (HTB_SYMS),
+    .NINS (NINS),
     .WGT_W(WGT_W),
     .SYM_W(HTB_IDX_W)
   ) u_pq (

@@ -1,6 +1,6 @@
 // amp_htb_pq: insertion sorter and two-queue Huffman tree in one array of N cells, kept in
-// ascending order of the key {alphabet, weight}. Insert: up to two leaves per cycle (slot 0 not
-// after slot 1 in key order), each placed after every element of equal key; leaves enter in
+// ascending order of the key {alphabet, weight}. Insert: up to NINS leaves per cycle (valid slots
+// from 0, in key order), each placed after every element of equal key; leaves enter in
 // ascending symbol order, so ties keep symbol order.
 // Build (after the inserts): one merge per cycle for alphabet 0 (m0_i leaves), then alphabet 1
 // (m1_i); of cells 0, 1 and the newest internal node P the two smallest form a new node (P only
@@ -11,6 +11,7 @@
 // alphabet is finished; busy_o is high from build_i to the last alph_done_o.
 module amp_htb_pq #(
   parameter  int unsigned N      = 316,
+  parameter  int unsigned NINS   = 4,              // leaves inserted per cycle
   parameter  int unsigned WGT_W  = 24,
   parameter  int unsigned SYM_W  = 9,
   localparam int unsigned CNT_W  = $clog2(N + 1),
@@ -20,10 +21,10 @@ module amp_htb_pq #(
   input  logic                         rst_ni,
   // Control
   input  logic                         clear_i,        // empty the array
-  input  logic [       1:0]            ins_valid_i,    // insert leaves; slot 1 only with slot 0
-  input  logic [       1:0]            ins_alph_i,
-  input  logic [       1:0][WGT_W-1:0] ins_wgt_i,
-  input  logic [       1:0][SYM_W-1:0] ins_sym_i,
+  input  logic [  NINS-1:0]            ins_valid_i,    // insert leaves, valid slots from 0
+  input  logic [  NINS-1:0]            ins_alph_i,
+  input  logic [  NINS-1:0][WGT_W-1:0] ins_wgt_i,
+  input  logic [  NINS-1:0][SYM_W-1:0] ins_sym_i,
   input  logic                         build_i,        // start the merges
   input  logic [ CNT_W-1:0]            m0_i,           // leaves of alphabet 0, held while busy
   input  logic [ CNT_W-1:0]            m1_i,           // leaves of alphabet 1, held while busy
@@ -43,6 +44,9 @@ module amp_htb_pq #(
   // Parameter checks at elaboration
   if (N < 3) begin : g_param_check0
     $error("amp_htb_pq: N must be at least 3");
+  end
+  if (NINS < 1 || NINS > 4) begin : g_param_check2
+    $error("amp_htb_pq: NINS must be 1 to 4");
   end
   if (WGT_W < 2) begin : g_param_check1
     $error("amp_htb_pq: WGT_W must be at least 2");
@@ -73,41 +77,42 @@ module amp_htb_pq #(
     OP_POP2    // take cells 0 and 1, insert P when it is valid
   } op_e;
 
-  pq_state_e              state_q;
-  logic                   alph_q;  // alphabet being built
-  logic      [ CNT_W-1:0] left_q;  // merges left in the alphabet
-  logic      [ CNT_W-1:0] rank_q;  // leaves of the alphabet taken so far
-  logic      [NODE_W-1:0] node_q;  // next internal node index, over both alphabets
-  logic                   p_valid_q;
-  logic      [ WGT_W-1:0] p_wgt_q;
+  pq_state_e state_q;
+  logic alph_q;  // alphabet being built
+  logic [CNT_W-1:0] left_q;  // merges left in the alphabet
+  logic [CNT_W-1:0] rank_q;  // leaves of the alphabet taken so far
+  logic [NODE_W-1:0] node_q;  // next internal node index, over both alphabets
+  logic p_valid_q;
+  logic [WGT_W-1:0] p_wgt_q;
 
-  cell_t                  cell_q                                                             [N];
-  cell_t                  cell_d                                                             [N];
-  logic      [     N+1:0] gt;  // cell i has a larger key than the compared key (or is empty)
-  logic      [ KEY_W-1:0] cmp_key;
-  op_e                    op;
+  cell_t cell_q[N];
+  cell_t cell_d[N];
+  logic [N+1:0] gt;  // cell i has a larger key than the compared key (or is empty)
+  logic [KEY_W-1:0] cmp_key;
+  op_e op;
 
-  logic                   merging;
-  logic                   last_merge;
-  logic      [ KEY_W-1:0] key_p;
-  logic      [ KEY_W-1:0] key_h0;
-  logic      [ KEY_W-1:0] key_h1;
-  logic                   take_p0;  // P is the smaller of the two taken (P < cell 0)
-  logic                   take_p1;  // cell 0 and P (cell 0 <= P < cell 1)
-  logic                   take_p;
-  logic      [ WGT_W-1:0] sum_p0;
-  logic      [ WGT_W-1:0] sum_h;
-  logic      [ WGT_W-1:0] sum;
-  logic      [       1:0] n_int;
-  logic      [ CNT_W-1:0] cf_q;  // internal children of the alphabet's nodes so far
-  logic      [ CNT_W-1:0] m_cur;
-  logic                   leaf0;
-  logic                   leaf1;
-  cell_t                  ins_cell                                                           [2];
-  logic      [     N+1:0] gh;  // cell i has a larger key than insert slot 1 (or is empty)
-  logic      [ KEY_W-1:0] key_hi;
-  cell_t                  p_cell;
-  cell_t                  empty_cell;
+  logic merging;
+  logic last_merge;
+  logic [KEY_W-1:0] key_p;
+  logic [KEY_W-1:0] key_h0;
+  logic [KEY_W-1:0] key_h1;
+  logic take_p0;  // P is the smaller of the two taken (P < cell 0)
+  logic take_p1;  // cell 0 and P (cell 0 <= P < cell 1)
+  logic take_p;
+  logic [WGT_W-1:0] sum_p0;
+  logic [WGT_W-1:0] sum_h;
+  logic [WGT_W-1:0] sum;
+  logic [1:0] n_int;
+  logic [CNT_W-1:0] cf_q;  // internal children of the alphabet's nodes so far
+  logic [CNT_W-1:0] m_cur;
+  logic leaf0;
+  logic leaf1;
+  cell_t ins_cell[NINS];
+  // g[j][i]: cell i has a larger key than insert slot j (or is empty); g[0] is also the compare
+  // with P in a merge
+  logic [NINS-1:0][N-1:0] g;
+  cell_t p_cell;
+  cell_t empty_cell;
 
   assign merging = (state_q == PQ_MERGE);
   assign last_merge = (left_q == CNT_W'(1));
@@ -156,7 +161,7 @@ module amp_htb_pq #(
   end
 
   assign cmp_key = merging ? key_p : {ins_alph_i[0], ins_wgt_i[0]};
-  assign key_hi  = {ins_alph_i[1], ins_wgt_i[1]};
+
 
   always_comb begin
     gt = '1;
@@ -165,15 +170,29 @@ module amp_htb_pq #(
     end
   end
 
-  // Without a second leaf slot 1 is an empty cell placed behind the last valid cell.
+  // An empty slot is an empty cell placed behind the last valid cell.
   always_comb begin
-    gh = '1;
-    for (int unsigned i = 0; i < N; i++) begin
-      gh[i] = ~cell_q[i].valid | (ins_valid_i[1] & ({cell_q[i].alph, cell_q[i].wgt} > key_hi));
+    g[0] = gt[N-1:0];
+    for (int unsigned j = 1; j < NINS; j++) begin
+      for (int unsigned i = 0; i < N; i++) begin
+        g[j][i] = ~cell_q[i].valid |
+            (ins_valid_i[j] & ({cell_q[i].alph, cell_q[i].wgt} > {ins_alph_i[j], ins_wgt_i[j]}));
+      end
     end
   end
 
-  for (genvar k = 0; k < 2; k++) begin : g_ins_cell
+  // g[j] at any index: below the array no cell is larger, above it every one is
+  function automatic logic g_at(input logic [NINS-1:0][N-1:0] gv, input int j, input int idx);
+    if (j >= int'(NINS) || idx < 0) begin
+      g_at = 1'b0;
+    end else if (idx >= int'(N)) begin
+      g_at = 1'b1;
+    end else begin
+      g_at = gv[j][idx];
+    end
+  endfunction
+
+  for (genvar k = 0; k < NINS; k++) begin : g_ins_cell
     assign ins_cell[k] = '{
             valid: ins_valid_i[k],
             alph: ins_alph_i[k],
@@ -186,6 +205,8 @@ module amp_htb_pq #(
   assign empty_cell = '{valid: 1'b0, alph: 1'b0, wgt: '0, isint: 1'b0, sym: '0};
 
   always_comb begin
+    logic found;  // the source of a cell in an insert
+    found = 1'b0;
     for (int unsigned i = 0; i < N; i++) begin
       cell_t up1;  // cell i+1
       cell_t up2;  // cell i+2
@@ -195,18 +216,23 @@ module amp_htb_pq #(
       unique case (op)
         OP_CLEAR: cell_d[i].valid = 1'b0;
         OP_INS: begin
-          // Slot 0 goes to the first cell with a larger key, slot 1 one cell after the
-          // first cell with a key larger than its own; the cells between move up by one,
-          // the cells above by two.
+          // Slot j goes one cell past j cells after the first cell larger than it; an old
+          // cell with t slots before it moves up by t. Exactly one source matches.
+          found = 1'b0;
           if (gt[i]) begin
-            if (i == 0 || !gt[(i+N-1)%N]) begin
-              cell_d[i] = ins_cell[0];
-            end else if (!gh[(i+N-1)%N]) begin
-              cell_d[i] = cell_q[(i+N-1)%N];
-            end else if (i == 1 || !gh[(i+N-2)%N]) begin
-              cell_d[i] = ins_cell[1];
-            end else begin
-              cell_d[i] = cell_q[(i+N-2)%N];
+            for (int t = 1; t <= int'(NINS); t++) begin
+              if (!found && g_at(g, t - 1, int'(i) - t + 1) && !g_at(g, t - 1, int'(i) - t)) begin
+                cell_d[i] = ins_cell[(t-1)%NINS];
+                found     = 1'b1;
+              end
+              if (!found && (int'(i) - t >= 0) && g_at(
+                      g, t - 1, int'(i) - t
+                  ) && !g_at(
+                      g, t, int'(i) - t
+                  )) begin
+                cell_d[i] = cell_q[(int'(i)-t+int'(N))%N];
+                found     = 1'b1;
+              end
             end
           end
         end
