@@ -55,7 +55,7 @@ module amp_htb_blc #(
   logic      [ CNT_W-1:0]            nint_q;  // internal nodes, m - 1
   logic      [ CNT_W-1:0]            b_q;  // B(d+1): internal nodes at depths 0 .. d
   logic      [ CNT_W-1:0]            icur_q;  // I(d)
-  logic      [ CNT_W-1:0]            rd_idx_q;  // node of the next read, within the alphabet
+  logic      [NODE_W-1:0]            rd_idx_q;  // node of the next read, within the alphabet
   logic      [ LEV_W-1:0]            d_q;
   logic      [  NLEV-1:0][CNT_W-1:0] bl_q;
   logic      [  NLEV-1:0][CNT_W-1:0] bl_d;
@@ -78,7 +78,7 @@ module amp_htb_blc #(
 
   assign lvl_last = (b_q == nint_q);
   assign rd_en_o = (state_q == BL_LEVEL) && !lvl_last;
-  assign rd_addr_o = base_q + NODE_W'(rd_idx_q);
+  assign rd_addr_o = base_q + rd_idx_q;
   assign b_next = nint_q - rd_data_i;
   assign i_next = b_next - b_q;
   assign lvl_upd = (state_q == BL_LDATA) || ((state_q == BL_LEVEL) && lvl_last);
@@ -149,12 +149,12 @@ module amp_htb_blc #(
       nint_q   <= m_i - CNT_W'(1);
       b_q      <= CNT_W'(1);
       icur_q   <= CNT_W'(1);
-      rd_idx_q <= m_i - CNT_W'(2);
+      rd_idx_q <= NODE_W'(m_i - CNT_W'(2));
       d_q      <= '0;
     end else if (state_q == BL_LDATA) begin
       b_q      <= b_next;
       icur_q   <= i_next;
-      rd_idx_q <= rd_data_i;
+      rd_idx_q <= NODE_W'(rd_data_i);
       d_q      <= d_q + LEV_W'(1);
     end
   end

@@ -75,6 +75,7 @@ module amp_htb_cl
   logic      [           1:0][     SYM_W-1:0] leaf_sym;
   logic      [           1:0][      RK_W-1:0] leaf_rank;
   logic                                       node_we;
+  logic                                       node_alph;  // always 0: one alphabet
   logic      [    NODE_W-1:0]                 node_addr;
   logic      [      RK_W-1:0]                 node_cf;
   logic                                       alph_done;
@@ -142,6 +143,7 @@ module amp_htb_cl
     .leaf_rank_o   (leaf_rank),
     .node_we_o     (node_we),
     .node_addr_o   (node_addr),
+    .node_alph_o   (node_alph),
     .node_cf_o     (node_cf),
     .alph_done_o   (alph_done),
     .alph_done_id_o(alph_done_id)
@@ -160,7 +162,7 @@ module amp_htb_cl
     .WIDTH(RK_W)
   ) u_tree (
     .clk_i     (clk_i),
-    .we_i      (node_we),
+    .we_i      (node_we && !node_alph),
     .waddr_i   (node_addr),
     .wdata_i   (node_cf),
     .re_i      (tr_re),

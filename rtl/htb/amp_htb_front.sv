@@ -354,6 +354,7 @@ module amp_htb_front
     .leaf_rank_o   (leaf_rank),
     .node_we_o     (node_we),
     .node_addr_o   (node_addr),
+    .node_alph_o   (node_alph),
     .node_cf_o     (node_cf),
     .alph_done_o   (alph_done),
     .alph_done_id_o(alph_done_id)
@@ -375,16 +376,24 @@ module amp_htb_front
     .busy_o     (rank_busy)
   );
 
-  logic              tr_re;
-  logic [NODE_W-1:0] tr_raddr;
-  logic [ CNT_W-1:0] tr_rdata;
+  // One tree RAM and one length counter per alphabet, so that the distance alphabet's counts
+  // run while the literal/length alphabet's do.
+  localparam int unsigned DNODE_W = $clog2(DIST_SYMS);
+
+  logic               node_alph;
+  logic               tr_re;
+  logic [ NODE_W-1:0] tr_raddr;
+  logic [  CNT_W-1:0] tr_rdata;
+  logic               trd_re;
+  logic [DNODE_W-1:0] trd_raddr;
+  logic [  CNT_W-1:0] trd_rdata;
 
   amp_ram_1r1w #(
-    .DEPTH(HTB_SYMS),
+    .DEPTH(LITLEN_SYMS),
     .WIDTH(CNT_W)
-  ) u_tree (
+  ) u_tree_ll (
     .clk_i     (clk_i),
-    .we_i      (node_we),
+    .we_i      (node_we && !node_alph),
     .waddr_i   (node_addr),
     .wdata_i   (node_cf),
     .re_i      (tr_re),
@@ -394,56 +403,46 @@ module amp_htb_front
     .dbg_addr_i('0)
   );
 
+  amp_ram_1r1w #(
+    .DEPTH(DIST_SYMS),
+    .WIDTH(CNT_W)
+  ) u_tree_d (
+    .clk_i     (clk_i),
+    .we_i      (node_we && node_alph),
+    .waddr_i   (DNODE_W'(node_addr)),
+    .wdata_i   (node_cf),
+    .re_i      (trd_re),
+    .raddr_i   (trd_raddr),
+    .rdata_o   (trd_rdata),
+    .dbg_req_i (1'b0),
+    .dbg_addr_i('0)
+  );
+
   // ---------------------------------------------------------------------------------------------
-  // Length counts: literal/length alphabet first, the distance alphabet after both its tree and
-  // the literal/length counts are done
+  // Length counts, started when the alphabet's tree is done
   // ---------------------------------------------------------------------------------------------
-  logic                                      blc_start;
-  logic                                      blc_alph_q;  // alphabet the length counter works on
-  logic                                      blc_busy_q;
-  logic                                      d_tree_q;  // distance tree finished
   logic                                      ll_done_q;
   logic                                      d_done_q;
-  logic [      NODE_W-1:0]                   blc_base;
-  logic [       CNT_W-1:0]                   blc_m;
-  logic                                      blc_done;
-  logic [MAX_CODE_LEN-1:1][       CNT_W-1:0] blc_gt;
-  logic [  MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] blc_nc;
-
-  // The distance alphabet's first internal node follows the literal/length alphabet's.
-  assign blc_base = blc_alph_q ? ((m_ll_q >= CNT_W'(2)) ? NODE_W'(m_ll_q - CNT_W'(1)) : '0) : '0;
-  assign blc_m = blc_alph_q ? m_d_q : m_ll_q;
-  assign blc_start = !blc_busy_q && (state_q == FE_BUILD) &&
-      ((!blc_alph_q && alph_done && !alph_done_id) ||
-       (blc_alph_q && !d_done_q && d_tree_q && ll_done_q));
+  logic                                      blc_ll_done;
+  logic                                      blc_d_done;
+  logic [MAX_CODE_LEN-1:1][       CNT_W-1:0] gt_ll;
+  logic [  MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] nc_ll;
+  logic [MAX_CODE_LEN-1:1][       CNT_W-1:0] gt_d;
+  logic [  MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] nc_d;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      blc_busy_q <= 1'b0;
-      blc_alph_q <= 1'b0;
-      d_tree_q   <= 1'b0;
-      ll_done_q  <= 1'b0;
-      d_done_q   <= 1'b0;
+      ll_done_q <= 1'b0;
+      d_done_q  <= 1'b0;
     end else if (start_i) begin
-      blc_busy_q <= 1'b0;
-      blc_alph_q <= 1'b0;
-      d_tree_q   <= 1'b0;
-      ll_done_q  <= 1'b0;
-      d_done_q   <= 1'b0;
+      ll_done_q <= 1'b0;
+      d_done_q  <= 1'b0;
     end else begin
-      if (alph_done && alph_done_id) begin
-        d_tree_q <= 1'b1;
+      if (blc_ll_done) begin
+        ll_done_q <= 1'b1;
       end
-      if (blc_start) begin
-        blc_busy_q <= 1'b1;
-      end else if (blc_done) begin
-        blc_busy_q <= 1'b0;
-        if (blc_alph_q) begin
-          d_done_q <= 1'b1;
-        end else begin
-          ll_done_q  <= 1'b1;
-          blc_alph_q <= 1'b1;
-        end
+      if (blc_d_done) begin
+        d_done_q <= 1'b1;
       end
     end
   end
@@ -453,29 +452,38 @@ module amp_htb_front
     .CNT_W (CNT_W),
     .LMAX  (MAX_CODE_LEN),
     .NLEV  (40)
-  ) u_blc (
+  ) u_blc_ll (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .start_i  (blc_start),
-    .base_i   (blc_base),
-    .m_i      (blc_m),
+    .start_i  (alph_done && !alph_done_id),
+    .base_i   ('0),
+    .m_i      (m_ll_q),
     .rd_en_o  (tr_re),
     .rd_addr_o(tr_raddr),
     .rd_data_i(tr_rdata),
-    .done_o   (blc_done),
-    .gt_o     (blc_gt),
-    .nc_o     (blc_nc)
+    .done_o   (blc_ll_done),
+    .gt_o     (gt_ll),
+    .nc_o     (nc_ll)
   );
 
-  logic [MAX_CODE_LEN-1:1][       CNT_W-1:0] gt_ll_q;
-  logic [  MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] nc_ll_q;
-
-  always_ff @(posedge clk_i) begin
-    if (blc_done && !blc_alph_q) begin
-      gt_ll_q <= blc_gt;
-      nc_ll_q <= blc_nc;
-    end
-  end
+  amp_htb_blc #(
+    .NODE_W(DNODE_W),
+    .CNT_W (CNT_W),
+    .LMAX  (MAX_CODE_LEN),
+    .NLEV  (40)
+  ) u_blc_d (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .start_i  (alph_done && alph_done_id),
+    .base_i   ('0),
+    .m_i      (m_d_q),
+    .rd_en_o  (trd_re),
+    .rd_addr_o(trd_raddr),
+    .rd_data_i(trd_rdata),
+    .done_o   (blc_d_done),
+    .gt_o     (gt_d),
+    .nc_o     (nc_d)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Sequence
@@ -496,7 +504,7 @@ module amp_htb_front
           end
         end
         FE_BUILD: begin
-          if (d_done_q && !pq_busy) begin
+          if (ll_done_q && d_done_q && !pq_busy) begin
             state_q <= FE_DRAIN;
           end
         end
@@ -524,10 +532,10 @@ module amp_htb_front
       m_d_o    <= m_d_q;
       max_ll_o <= max_ll_q;
       max_d_o  <= max_d_q;
-      gt_ll_o  <= gt_ll_q;
-      nc_ll_o  <= nc_ll_q;
-      gt_d_o   <= blc_gt;
-      nc_d_o   <= blc_nc;
+      gt_ll_o  <= gt_ll;
+      nc_ll_o  <= nc_ll;
+      gt_d_o   <= gt_d;
+      nc_d_o   <= nc_d;
     end
   end
 

@@ -33,8 +33,10 @@ module amp_htb_pq #(
   output logic [       1:0]            leaf_vld_o,
   output logic [       1:0][SYM_W-1:0] leaf_sym_o,
   output logic [       1:0][CNT_W-1:0] leaf_rank_o,
-  // Tree RAM write: internal children of the alphabet's nodes before node_addr_o
+  // Tree RAM write: internal children of the alphabet's nodes before node_addr_o (node index
+  // within the alphabet node_alph_o)
   output logic                         node_we_o,
+  output logic                         node_alph_o,
   output logic [NODE_W-1:0]            node_addr_o,
   output logic [ CNT_W-1:0]            node_cf_o,
   // Alphabet finished
@@ -81,7 +83,7 @@ module amp_htb_pq #(
   logic alph_q;  // alphabet being built
   logic [CNT_W-1:0] left_q;  // merges left in the alphabet
   logic [CNT_W-1:0] rank_q;  // leaves of the alphabet taken so far
-  logic [NODE_W-1:0] node_q;  // next internal node index, over both alphabets
+  logic [NODE_W-1:0] node_q;  // next internal node index within the alphabet
   logic p_valid_q;
   logic [WGT_W-1:0] p_wgt_q;
 
@@ -293,6 +295,7 @@ module amp_htb_pq #(
           end
         end
         PQ_START: begin
+          node_q <= '0;
           rank_q <= '0;
           cf_q   <= '0;
           if (m_cur >= CNT_W'(2)) begin
@@ -345,5 +348,6 @@ module amp_htb_pq #(
 
   assign node_we_o = merging;
   assign node_addr_o = node_q;
+  assign node_alph_o = alph_q;
   assign node_cf_o = cf_q;
 endmodule : amp_htb_pq
