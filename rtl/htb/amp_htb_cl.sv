@@ -1,10 +1,11 @@
 // amp_htb_cl: code-length code of a block from f_cl (held from start_i to done_o). Inserts the
-// used code-length symbols, one per cycle in symbol order, into a 19-cell amp_htb_pq, builds the
-// tree, gets the length counts with the limit 7 (amp_htb_blc), then one loop over the 19
-// symbols gives each symbol's length (from its rank, or the two one-bit codes of fewer than two
-// used symbols), its canonical code and the bits f_cl * (len + extra) of the header. HCLEN is
-// taken from the lengths in the permuted order in the last cycle. done_o pulses when all
-// outputs are valid; they hold until the next start_i. About 19 + m + 2 m + 26 cycles.
+// used code-length symbols, four symbols per cycle (sorted by amp_htb_sort4), into a 19-cell
+// amp_htb_pq, builds the tree, gets the length counts with the limit 7 (amp_htb_blc), then in
+// three cycles: every symbol's length (from its rank, or the two one-bit codes of fewer than two
+// used symbols); its canonical code (the first code of its length plus the earlier symbols of
+// that length) and its header bits f_cl * (len + extra); the sum of those bits and HCLEN from
+// the lengths in the permuted order. done_o pulses when all outputs are valid; they hold until
+// the next start_i. About 5 + 2 + m + (2 depth + limit steps + 9) + 4 cycles.
 module amp_htb_cl
   import amp_pkg::*;
 #(
@@ -24,12 +25,18 @@ module amp_htb_cl
   output logic [        4:0]                 hclen_o,
   output logic [ BITS_W-1:0]                 cl_bits_o
 );
+  localparam int unsigned NINS = 4;
+  localparam int unsigned NGRP = (CL_SYMS + NINS - 1) / NINS;
+  localparam int unsigned WGT_W = CNT_W;  // sums of f_cl are at most the 316 items
+  localparam int unsigned PROD_W = CNT_W + 4;
+
   typedef enum logic [2:0] {
     CL_IDLE,
     CL_INS,
     CL_BUILD,
+    CL_LEN,
     CL_CODE,
-    CL_HCLEN,
+    CL_SUM,
     CL_DONE
   } cl_state_e;
 
@@ -56,84 +63,102 @@ module amp_htb_cl
     5'd16
   };
 
-  cl_state_e                                  state_q;
-  logic      [     SYM_W-1:0]                 s_q;
-  logic                                       ins_v_q;
-  logic      [           8:0]                 ins_wgt_q;
-  logic      [     SYM_W-1:0]                 ins_sym_q;
-  logic      [      RK_W-1:0]                 m_q;
-  logic      [   CL_SYMS-1:0][      RK_W-1:0] rank_q;
-  logic      [   CL_SYMS-1:0][           2:0] len_q;
-  logic      [   CL_SYMS-1:0][MAX_CL_LEN-1:0] code_q;
-  logic      [  MAX_CL_LEN:1][MAX_CL_LEN-1:0] nc_q;
-  logic      [    BITS_W-1:0]                 bits_q;
-  logic      [           4:0]                 hclen_q;
-
-  logic                                       pq_build;
-  logic                                       pq_busy;
-  logic      [           1:0]                 leaf_vld;
-  logic      [           1:0][     SYM_W-1:0] leaf_sym;
-  logic      [           1:0][      RK_W-1:0] leaf_rank;
-  logic                                       node_we;
-  logic                                       node_alph;  // always 0: one alphabet
-  logic      [    NODE_W-1:0]                 node_addr;
-  logic      [      RK_W-1:0]                 node_cf;
-  logic                                       alph_done;
-  logic                                       alph_done_id;
-  logic                                       blc_start;
-  logic                                       blc_done;
-  logic      [MAX_CL_LEN-1:1][      RK_W-1:0] blc_gt;
-  logic      [  MAX_CL_LEN:1][MAX_CL_LEN-1:0] blc_nc;
-  logic                                       tr_re;
-  logic      [    NODE_W-1:0]                 tr_raddr;
-  logic      [      RK_W-1:0]                 tr_rdata;
+  cl_state_e                                      state_q;
+  logic      [$clog2(NGRP+1)-1:0]                 grp_q;
+  logic      [          RK_W-1:0]                 m_q;
+  logic      [       CL_SYMS-1:0][      RK_W-1:0] rank_q;
+  logic      [       CL_SYMS-1:0][           2:0] len_q;
+  logic      [       CL_SYMS-1:0][MAX_CL_LEN-1:0] code_q;
+  logic      [       CL_SYMS-1:0][    PROD_W-1:0] prod_q;
+  logic      [        BITS_W-1:0]                 bits_q;
+  logic      [               4:0]                 hclen_q;
+  logic                                           build_seen_q;  // the tree of this request started
 
   // ---------------------------------------------------------------------------------------------
-  // Inserts and tree
+  // Inserts, four symbols per cycle
   // ---------------------------------------------------------------------------------------------
-  logic                                       ins_take;
-  logic                                       build_seen_q;  // the tree of this request was started
+  logic      [          NINS-1:0]                 g_v;
+  logic      [          NINS-1:0][     WGT_W-1:0] g_wgt;
+  logic      [          NINS-1:0][     SYM_W-1:0] g_sym;
+  logic      [          NINS-1:0]                 ins_v;
+  logic      [          NINS-1:0]                 ins_alph;
+  logic      [          NINS-1:0][     WGT_W-1:0] ins_wgt;
+  logic      [          NINS-1:0][     SYM_W-1:0] ins_sym;
 
-  assign ins_take = (state_q == CL_INS) && (f_cl_i[s_q] != '0);
-  // The last insert leaves the insert register in the first CL_BUILD cycle.
-  assign pq_build = (state_q == CL_BUILD) && !build_seen_q && !ins_v_q && !pq_busy;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      ins_v_q <= 1'b0;
-    end else begin
-      ins_v_q <= ins_take;
+  always_comb begin
+    for (int unsigned k = 0; k < NINS; k++) begin
+      g_sym[k] = SYM_W'(32'(grp_q) * NINS + k);
+      g_wgt[k] = '0;
+      g_v[k]   = 1'b0;
+      if ((state_q == CL_INS) && (32'(grp_q) * NINS + k < CL_SYMS)) begin
+        g_wgt[k] = f_cl_i[(32'(grp_q)*NINS+k)%CL_SYMS];
+        g_v[k]   = (g_wgt[k] != '0);
+      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (ins_take) begin
-      ins_wgt_q <= 9'(f_cl_i[s_q]);
-      ins_sym_q <= s_q;
-    end
-  end
+  amp_htb_sort4 #(
+    .NS   (NINS),
+    .WGT_W(WGT_W),
+    .SYM_W(SYM_W)
+  ) u_sort (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (g_v),
+    .in_alph_i  ('0),
+    .in_wgt_i   (g_wgt),
+    .in_sym_i   (g_sym),
+    .out_valid_o(ins_v),
+    .out_alph_o (ins_alph),
+    .out_wgt_o  (ins_wgt),
+    .out_sym_o  (ins_sym)
+  );
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       m_q <= '0;
-    end else if (ins_take) begin
-      m_q <= m_q + RK_W'(1);
+    end else begin
+      m_q <= m_q + RK_W'($countones(g_v));
     end
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Tree and length counts
+  // ---------------------------------------------------------------------------------------------
+  logic                                  pq_build;
+  logic                                  pq_busy;
+  logic [           1:0]                 leaf_vld;
+  logic [           1:0][     SYM_W-1:0] leaf_sym;
+  logic [           1:0][      RK_W-1:0] leaf_rank;
+  logic                                  node_we;
+  logic                                  node_alph;  // always 0: one alphabet
+  logic [    NODE_W-1:0]                 node_addr;
+  logic [      RK_W-1:0]                 node_cf;
+  logic                                  alph_done;
+  logic                                  alph_done_id;
+  logic                                  blc_done;
+  logic [MAX_CL_LEN-1:1][      RK_W-1:0] blc_gt;
+  logic [  MAX_CL_LEN:1][MAX_CL_LEN-1:0] blc_nc;
+  logic                                  tr_re;
+  logic [    NODE_W-1:0]                 tr_raddr;
+  logic [      RK_W-1:0]                 tr_rdata;
+
+  // The last group leaves the sort stage in the first CL_BUILD cycle.
+  assign pq_build = (state_q == CL_BUILD) && !build_seen_q && (ins_v == '0) && !pq_busy;
+
   amp_htb_pq #(
     .N    (CL_SYMS),
-    .NINS (1),
-    .WGT_W(9),
+    .NINS (NINS),
+    .WGT_W(WGT_W),
     .SYM_W(SYM_W)
   ) u_pq (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .clear_i       (start_i),
-    .ins_valid_i   (ins_v_q),
-    .ins_alph_i    (1'b0),
-    .ins_wgt_i     (ins_wgt_q),
-    .ins_sym_i     (ins_sym_q),
+    .ins_valid_i   (ins_v),
+    .ins_alph_i    (ins_alph),
+    .ins_wgt_i     (ins_wgt),
+    .ins_sym_i     (ins_sym),
     .build_i       (pq_build),
     .m0_i          (m_q),
     .m1_i          ('0),
@@ -142,8 +167,8 @@ module amp_htb_cl
     .leaf_sym_o    (leaf_sym),
     .leaf_rank_o   (leaf_rank),
     .node_we_o     (node_we),
-    .node_addr_o   (node_addr),
     .node_alph_o   (node_alph),
+    .node_addr_o   (node_addr),
     .node_cf_o     (node_cf),
     .alph_done_o   (alph_done),
     .alph_done_id_o(alph_done_id)
@@ -172,8 +197,6 @@ module amp_htb_cl
     .dbg_addr_i('0)
   );
 
-  assign blc_start = alph_done && !alph_done_id;
-
   amp_htb_blc #(
     .NODE_W(NODE_W),
     .CNT_W (RK_W),
@@ -182,7 +205,7 @@ module amp_htb_cl
   ) u_blc (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .start_i  (blc_start),
+    .start_i  (alph_done && !alph_done_id),
     .base_i   ('0),
     .m_i      (m_q),
     .rd_en_o  (tr_re),
@@ -194,58 +217,63 @@ module amp_htb_cl
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Lengths, codes and header bits, one symbol per cycle
+  // Lengths (CL_LEN), codes and bits (CL_CODE), sum and HCLEN (CL_SUM)
   // ---------------------------------------------------------------------------------------------
-  logic [2:0] len_s;  // length of symbol s_q
-  logic [2:0] len_rank;
-  logic       used_s;
-  logic [2:0] xc_s;
-
-  assign used_s = (f_cl_i[s_q] != '0);
+  logic [CL_SYMS-1:0][2:0] len_d;
 
   always_comb begin
-    len_rank = 3'd1;
-    for (int unsigned l = 1; l < MAX_CL_LEN; l++) begin
-      if (rank_q[s_q] < blc_gt[l]) begin
-        len_rank = len_rank + 3'd1;
+    for (int unsigned s = 0; s < CL_SYMS; s++) begin
+      logic [2:0] lr;
+      lr = 3'd1;
+      for (int unsigned l = 1; l < MAX_CL_LEN; l++) begin
+        if (rank_q[s] < blc_gt[l]) begin
+          lr = lr + 3'd1;
+        end
+      end
+      if (m_q >= RK_W'(2)) begin
+        len_d[s] = (f_cl_i[s] != '0) ? lr : 3'd0;
+      end else if (m_q == RK_W'(1)) begin
+        // The used symbol and symbol 0, or symbol 1 when symbol 0 is the used one
+        len_d[s] = ((f_cl_i[s] != '0) || (s == 0) || ((s == 1) && (f_cl_i[0] != '0))) ? 3'd1 : 3'd0;
+      end else begin
+        len_d[s] = (s < 2) ? 3'd1 : 3'd0;
       end
     end
-  end
-
-  always_comb begin
-    if (m_q >= RK_W'(2)) begin
-      len_s = used_s ? len_rank : 3'd0;
-    end else if (m_q == RK_W'(1)) begin
-      len_s = (used_s || (s_q == '0) || ((s_q == SYM_W'(1)) && (f_cl_i[0] != '0))) ? 3'd1 : 3'd0;
-    end else begin
-      len_s = (s_q < SYM_W'(2)) ? 3'd1 : 3'd0;
-    end
-  end
-
-  always_comb begin
-    unique case (s_q)
-      SYM_W'(16): xc_s = 3'd2;
-      SYM_W'(17): xc_s = 3'd3;
-      SYM_W'(18): xc_s = 3'd7;
-      default:    xc_s = 3'd0;
-    endcase
   end
 
   always_ff @(posedge clk_i) begin
-    if (blc_done) begin
-      nc_q   <= blc_nc;
-      bits_q <= '0;
-    end else if (state_q == CL_CODE) begin
-      len_q[s_q]  <= len_s;
-      code_q[s_q] <= (len_s == 3'd0) ? '0 : nc_q[len_s];
-      if (len_s != 3'd0) begin
-        nc_q[len_s] <= nc_q[len_s] + MAX_CL_LEN'(1);
-      end
-      bits_q <= bits_q + BITS_W'(f_cl_i[s_q]) * BITS_W'(4'(len_s) + 4'(xc_s));
+    if (state_q == CL_LEN) begin
+      len_q <= len_d;
     end
   end
 
-  logic [4:0] hclen_d;
+  always_ff @(posedge clk_i) begin
+    if (state_q == CL_CODE) begin
+      for (int unsigned s = 0; s < CL_SYMS; s++) begin
+        logic [MAX_CL_LEN-1:0] n_before;  // earlier symbols of the same length
+        logic [3:0] xc;
+        n_before = '0;
+        for (int unsigned o = 0; o < s; o++) begin
+          if (len_q[o] == len_q[s]) begin
+            n_before = n_before + MAX_CL_LEN'(1);
+          end
+        end
+        code_q[s] <= (len_q[s] == 3'd0) ? '0 : (blc_nc[len_q[s]] + n_before);
+        xc = (s == 16) ? 4'd2 : (s == 17) ? 4'd3 : (s == 18) ? 4'd7 : 4'd0;
+        prod_q[s] <= PROD_W'(f_cl_i[s]) * PROD_W'(4'(len_q[s]) + xc);
+      end
+    end
+  end
+
+  logic [BITS_W-1:0] bits_sum;
+  logic [       4:0] hclen_d;
+
+  always_comb begin
+    bits_sum = '0;
+    for (int unsigned s = 0; s < CL_SYMS; s++) begin
+      bits_sum = bits_sum + BITS_W'(prod_q[s]);
+    end
+  end
 
   always_comb begin
     hclen_d = 5'd4;
@@ -257,7 +285,8 @@ module amp_htb_cl
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == CL_HCLEN) begin
+    if (state_q == CL_SUM) begin
+      bits_q  <= bits_sum;
       hclen_q <= hclen_d;
     end
   end
@@ -278,7 +307,7 @@ module amp_htb_cl
           end
         end
         CL_INS: begin
-          if (s_q == SYM_W'(CL_SYMS - 1)) begin
+          if (32'(grp_q) == NGRP - 1) begin
             state_q <= CL_BUILD;
           end
         end
@@ -287,26 +316,23 @@ module amp_htb_cl
             build_seen_q <= 1'b1;
           end
           if (blc_done) begin
-            state_q <= CL_CODE;
+            state_q <= CL_LEN;
           end
         end
-        CL_CODE: begin
-          if (s_q == SYM_W'(CL_SYMS - 1)) begin
-            state_q <= CL_HCLEN;
-          end
-        end
-        CL_HCLEN: state_q <= CL_DONE;
-        CL_DONE:  state_q <= CL_IDLE;
-        default:  state_q <= CL_IDLE;
+        CL_LEN:  state_q <= CL_CODE;
+        CL_CODE: state_q <= CL_SUM;
+        CL_SUM:  state_q <= CL_DONE;
+        CL_DONE: state_q <= CL_IDLE;
+        default: state_q <= CL_IDLE;
       endcase
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (start_i || blc_done) begin
-      s_q <= '0;
-    end else if ((state_q == CL_INS) || (state_q == CL_CODE)) begin
-      s_q <= (s_q == SYM_W'(CL_SYMS - 1)) ? '0 : s_q + SYM_W'(1);
+    if (start_i) begin
+      grp_q <= '0;
+    end else if (state_q == CL_INS) begin
+      grp_q <= grp_q + 1'b1;
     end
   end
 

@@ -239,48 +239,28 @@ module amp_htb_front
     end
   end
 
-  // I: the slots sorted by key; a slot's rank counts the slots with a smaller key and the
-  // earlier slots with an equal key (equal keys stay in symbol order)
-  logic [NINS-1:0]                ins_v_q;
-  logic [NINS-1:0]                ins_alph_q;
-  logic [NINS-1:0][    WGT_W-1:0] ins_wgt_q;
-  logic [NINS-1:0][HTB_IDX_W-1:0] ins_sym_q;
-  logic [NINS-1:0][          2:0] c_rank;
+  // I: the slots sorted by key
+  logic [NINS-1:0]                ins_v;
+  logic [NINS-1:0]                ins_alph;
+  logic [NINS-1:0][    WGT_W-1:0] ins_wgt;
+  logic [NINS-1:0][HTB_IDX_W-1:0] ins_sym;
 
-  always_comb begin
-    for (int unsigned k = 0; k < NINS; k++) begin
-      c_rank[k] = '0;
-      for (int unsigned o = 0; o < NINS; o++) begin
-        if ((o != k) && c_v_q[o] &&
-            (({c_alph_q[o], c_wgt_q[o]} < {c_alph_q[k], c_wgt_q[k]}) ||
-             (({c_alph_q[o], c_wgt_q[o]} == {c_alph_q[k], c_wgt_q[k]}) && (o < k)))) begin
-          c_rank[k] = c_rank[k] + 3'd1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      ins_v_q <= '0;
-    end else begin
-      ins_v_q <= c_v_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (c_v_q[0]) begin
-      for (int unsigned r = 0; r < NINS; r++) begin
-        for (int unsigned k = 0; k < NINS; k++) begin
-          if (c_v_q[k] && (c_rank[k] == 3'(r))) begin
-            ins_alph_q[r] <= c_alph_q[k];
-            ins_wgt_q[r]  <= c_wgt_q[k];
-            ins_sym_q[r]  <= c_sym_q[k];
-          end
-        end
-      end
-    end
-  end
+  amp_htb_sort4 #(
+    .NS   (NINS),
+    .WGT_W(WGT_W),
+    .SYM_W(HTB_IDX_W)
+  ) u_sort (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (c_v_q),
+    .in_alph_i  (c_alph_q),
+    .in_wgt_i   (c_wgt_q),
+    .in_sym_i   (c_sym_q),
+    .out_valid_o(ins_v),
+    .out_alph_o (ins_alph),
+    .out_wgt_o  (ins_wgt),
+    .out_sym_o  (ins_sym)
+  );
 
   // Used-symbol counts and highest used symbols (symbols arrive in ascending order)
   logic [    CNT_W-1:0] m_ll_q;
@@ -329,7 +309,7 @@ module amp_htb_front
   logic                             alph_done_id;
 
   assign hist_idle = (rd_word_q == RD_W'(NRD)) && !rd_q && !hd_v_q && !q_valid && !cur_v_q &&
-      (c_v_q == '0) && (ins_v_q == '0);
+      (c_v_q == '0) && (ins_v == '0);
   assign pq_build = (state_q == FE_HIST) && hist_idle;
 
   amp_htb_pq #(
@@ -341,10 +321,10 @@ module amp_htb_front
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .clear_i       (start_i),
-    .ins_valid_i   (ins_v_q),
-    .ins_alph_i    (ins_alph_q),
-    .ins_wgt_i     (ins_wgt_q),
-    .ins_sym_i     (ins_sym_q),
+    .ins_valid_i   (ins_v),
+    .ins_alph_i    (ins_alph),
+    .ins_wgt_i     (ins_wgt),
+    .ins_sym_i     (ins_sym),
     .build_i       (pq_build),
     .m0_i          (m_ll_q),
     .m1_i          (m_d_q),

@@ -1,3 +1,4 @@
+rtl/htb/amp_htb_sort4.sv
 rtl/htb/amp_htb_pq.sv
 rtl/htb/amp_htb_blc.sv
 rtl/htb/amp_htb_rank.sv
