@@ -304,6 +304,7 @@ module amp_htb_front
   logic [       1:0][    CNT_W-1:0] leaf_rank;
   logic                             node_we;
   logic [NODE_W-1:0]                node_addr;
+  logic                             node_alph;
   logic [ CNT_W-1:0]                node_cf;
   logic                             alph_done;
   logic                             alph_done_id;
@@ -359,8 +360,6 @@ module amp_htb_front
   // One tree RAM and one length counter per alphabet, so that the distance alphabet's counts
   // run while the literal/length alphabet's do.
   localparam int unsigned DNODE_W = $clog2(DIST_SYMS);
-
-  logic               node_alph;
   logic               tr_re;
   logic [ NODE_W-1:0] tr_raddr;
   logic [  CNT_W-1:0] tr_rdata;
