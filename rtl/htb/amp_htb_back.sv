@@ -1,7 +1,8 @@
 // amp_htb_back: back end of the table builder for one request at a time, from the front end's
-// results (copied at start_i). huff = dynamic: the res beat, then one symbol scan that sends the
-// tbl beats and feeds the run-length coder and the cost sums, then the code-length code
-// (amp_htb_cl), the costs and pos, then the header (amp_htb_hdr). huff = auto: the scan without
+// results (copied at start_i). huff = dynamic: the res beat, and from the same cycle one symbol
+// scan that sends the tbl beats (once res is taken) and feeds the run-length coder and the cost
+// sums, then the code-length code (amp_htb_cl), then the header (amp_htb_hdr) beside the costs
+// and pos. huff = auto: the scan without
 // tbl beats, the code-length code and the costs, the block type, the res beat, and for a dynamic
 // block a second scan for the tbl beats, then the header. Costs: 3 cycles (sums, compares,
 // choice). Per lane pos register (0 at a segment's first block, then advanced by the chosen
@@ -123,39 +124,43 @@ module amp_htb_back
   // ---------------------------------------------------------------------------------------------
   // Scan, run-length coder, code-length code, header
   // ---------------------------------------------------------------------------------------------
-  logic                               res_sent_q;
-  logic                               stats_done_q;  // costs and header content are known
-  logic                               scan_start;
-  logic                               scan_done;
-  logic                               scan_done_q;
-  logic                               stat_en_q;
-  logic                               rle_valid;
-  logic                               rle_ready;
-  logic [        3:0]                 rle_len;
-  logic                               rle_last;
-  logic                               rle_done;
-  logic                               rle_done_q;
-  logic [  CNT_W-1:0]                 n_items;
-  logic [CL_SYMS-1:0][     CNT_W-1:0] f_cl;
-  logic                               hr_we;
-  logic [        6:0]                 hr_addr;
-  logic [       47:0]                 hr_wdata;
-  logic [       31:0]                 data_bits;
-  logic [       31:0]                 fixed_bits;
-  logic                               cl_start;
-  logic                               cl_done;
-  logic [CL_SYMS-1:0][           2:0] len_cl;
+  logic res_sent_q;
+  logic stats_done_q;  // costs and header content are known
+  logic scan_start;
+  logic scan_done;
+  logic scan_done_q;
+  logic stat_en_q;
+  logic rle_valid;
+  logic rle_ready;
+  logic [3:0] rle_len;
+  logic rle_last;
+  logic rle_done;
+  logic rle_done_q;
+  logic [CNT_W-1:0] n_items;
+  logic [CL_SYMS-1:0][CNT_W-1:0] f_cl;
+  logic hr_we;
+  logic [6:0] hr_addr;
+  logic [47:0] hr_wdata;
+  logic [31:0] data_bits;
+  logic [31:0] fixed_bits;
+  logic cl_start;
+  logic cl_done;
+  logic [CL_SYMS-1:0][2:0] len_cl;
   logic [CL_SYMS-1:0][MAX_CL_LEN-1:0] code_cl;
-  logic [        4:0]                 hclen;
-  logic [       15:0]                 cl_bits;
-  logic                               hdr_start;
-  logic                               hdr_done;
-  logic                               tbl_valid;
+  logic [4:0] hclen;
+  logic [15:0] cl_bits;
+  logic hdr_start;
+  logic hdr_done;
+  logic tbl_valid;
 
-  assign scan_start = (state_q == BK_SCAN_START);
+  logic scan_started_q;  // the scan of the dynamic path runs from the res beat's first cycle
+  logic hdr_done_q;
+
+  assign scan_start = (state_q == BK_SCAN_START) ||
+      ((state_q == BK_RES) && !stats_done_q && !scan_started_q);
   assign cl_start = (state_q == BK_SCAN) && scan_done_q && (rle_done_q || !stat_en_q) &&
       !stats_done_q;
-  assign hdr_start = (state_q == BK_HDR_START);
+  assign hdr_start = (state_q == BK_HDR_START) || ((state_q == BK_CL) && cl_done && res_sent_q);
 
   always_ff @(posedge clk_i) begin
     if (scan_start) begin
@@ -167,7 +172,8 @@ module amp_htb_back
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .start_i     (scan_start),
-    .tbl_en_i    (res_sent_q),
+    .tbl_en_i    (!auto_q || stats_done_q),
+    .tbl_go_i    (res_sent_q),
     .stat_en_i   (!stats_done_q),
     .buf_i       (buf_q),
     .m_ll_i      (m_ll_q),
@@ -248,6 +254,23 @@ module amp_htb_back
     .hdr_nbits_o(hdr_nbits_o),
     .hdr_last_o (hdr_last_o)
   );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      scan_started_q <= 1'b0;
+      hdr_done_q     <= 1'b0;
+    end else if (start_i) begin
+      scan_started_q <= 1'b0;
+      hdr_done_q     <= 1'b0;
+    end else begin
+      if (scan_start) begin
+        scan_started_q <= 1'b1;
+      end
+      if (hdr_done) begin
+        hdr_done_q <= 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -357,7 +380,9 @@ module amp_htb_back
         BK_RES: begin
           if (res_ready_i) begin
             res_sent_q <= 1'b1;
-            if (!stats_done_q || (btype_q == BT_DYNAMIC)) begin
+            if (!stats_done_q) begin
+              state_q <= BK_SCAN;
+            end else if (btype_q == BT_DYNAMIC) begin
               state_q <= BK_SCAN_START;
             end else begin
               state_q <= BK_DONE;
@@ -379,11 +404,11 @@ module amp_htb_back
         BK_COST1:      state_q <= BK_COST2;
         BK_COST2: begin
           stats_done_q <= 1'b1;
-          state_q      <= res_sent_q ? BK_HDR_START : BK_RES;
+          state_q      <= res_sent_q ? BK_HDR : BK_RES;
         end
         BK_HDR_START:  state_q <= BK_HDR;
         BK_HDR: begin
-          if (hdr_done) begin
+          if (hdr_done || hdr_done_q) begin
             state_q <= BK_DONE;
           end
         end

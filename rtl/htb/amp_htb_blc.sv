@@ -6,7 +6,8 @@
 // B(d+2) = m - 1 - CF(m - 1 - B(d+1)), B(0) = 0, B(1) = 1, so one RAM read per depth gives the
 // internal nodes per depth I(d) = B(d+1) - B(d) and the leaves bl_count[d+1] = 2 I(d) - I(d+1)
 // (two cycles per depth). Then the length limit (ITU-T T.81, Annex K, Figure K.3), one step per
-// cycle, and one loop over the lengths for cnt_gt[L] (leaves longer than L) and next_code[L].
+// cycle, and a loop over the lengths, two per cycle, for cnt_gt[L] (leaves longer than L) and
+// next_code[L].
 // Fewer than two used symbols: two leaves of length 1. done_o pulses when the outputs are valid;
 // they hold until the next start_i.
 module amp_htb_blc #(
@@ -39,7 +40,7 @@ module amp_htb_blc #(
     $error("amp_htb_blc: NODE_W and CNT_W too small");
   end
 
-  localparam int unsigned L_W = $clog2(LMAX + 1);
+  localparam int unsigned L_W = $clog2(LMAX + 3);
 
   typedef enum logic [2:0] {
     BL_IDLE,
@@ -73,7 +74,10 @@ module amp_htb_blc #(
   logic                              lim_step;
   logic      [  NLEV-1:0]            below;  // levels 1 .. i - 2 holding a leaf
   logic      [ LEV_W-1:0]            j_sel;
-  logic      [    LMAX:0]            code_next;
+  logic      [    LMAX:0]            code1;  // next_code[l]
+  logic      [    LMAX:0]            code2;  // next_code[l + 1]
+  logic      [ CNT_W-1:0]            acc1;  // cnt_gt[LMAX - l]
+  logic      [ CNT_W-1:0]            acc2;  // cnt_gt[LMAX - l - 1]
   logic      [   L_W-1:0]            l_down;  // LMAX - l
 
   assign lvl_last = (b_q == nint_q);
@@ -171,7 +175,10 @@ module amp_htb_blc #(
   // ---------------------------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------------------------
-  assign code_next = (code_q + (LMAX + 1)'(bl_q[l_q-L_W'(1)])) << 1;
+  assign code1  = (code_q + (LMAX + 1)'(bl_q[l_q-L_W'(1)])) << 1;
+  assign code2  = (code1 + (LMAX + 1)'(bl_q[l_q])) << 1;
+  assign acc1   = acc_q + bl_q[l_down+L_W'(1)];
+  assign acc2   = acc1 + bl_q[l_down];
   assign l_down = L_W'(LMAX) - l_q;
 
   always_ff @(posedge clk_i) begin
@@ -192,7 +199,7 @@ module amp_htb_blc #(
           end
         end
         BL_BOUND: begin
-          if (l_q == L_W'(LMAX)) begin
+          if (l_q + L_W'(1) >= L_W'(LMAX)) begin
             state_q <= BL_DONE;
           end
         end
@@ -202,20 +209,25 @@ module amp_htb_blc #(
     end
   end
 
-  // Length loop: next_code upwards, cnt_gt downwards
+  // Length loop, two lengths per cycle: next_code upwards (l, l + 1), cnt_gt downwards
+  // (LMAX - l, LMAX - l - 1)
   always_ff @(posedge clk_i) begin
     if (state_q != BL_BOUND) begin
       l_q    <= L_W'(1);
       code_q <= '0;
       acc_q  <= '0;
     end else begin
-      l_q       <= l_q + L_W'(1);
-      code_q    <= code_next;
-      nc_q[l_q] <= code_next[LMAX-1:0];
+      l_q       <= l_q + L_W'(2);
+      code_q    <= code2;
+      nc_q[l_q] <= code1[LMAX-1:0];
       if (l_q < L_W'(LMAX)) begin
-        gt_q[l_down] <= acc_q + bl_q[l_down+L_W'(1)];
-        acc_q        <= acc_q + bl_q[l_down+L_W'(1)];
+        nc_q[l_q+L_W'(1)] <= code2[LMAX-1:0];
+        gt_q[l_down]      <= acc1;
       end
+      if (l_q + L_W'(1) < L_W'(LMAX)) begin
+        gt_q[l_down-L_W'(1)] <= acc2;
+      end
+      acc_q <= acc2;
     end
   end
 

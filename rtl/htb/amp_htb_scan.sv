@@ -2,7 +2,8 @@
 // RAM read (and the frequency RAM read every 8 symbols); S1 has both RAMs' data and computes the
 // code length: 1 + #{L : rank < cnt_gt[L]} for a used symbol, the two one-bit codes of an
 // alphabet with fewer than two used symbols; S2 holds the symbol for its consumers: a tbl beat
-// (tbl_en_i; the canonical code from the first code of its length, incremented per symbol), the
+// (tbl_en_i, sent once tbl_go_i is high; the canonical code from the first code of its length,
+// incremented per symbol), the
 // run-length coder (stat_en_i; the entries of the code-length sequence, len_ll[0 .. HLIT-1]
 // then len_d[0 .. HDIST-1]) and the cost accumulators (stat_en_i; f * (len + extra) and the
 // fixed-code cost, multiplied in S3, summed in S4). A stage loads when empty or when its symbol
@@ -16,43 +17,44 @@ module amp_htb_scan
   localparam int unsigned RK_AW = $clog2(2 * HTB_SYMS),
   localparam int unsigned ACC_W = 32
 ) (
-  input  logic                                      clk_i,
-  input  logic                                      rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
   // Start; the context inputs hold during the scan
-  input  logic                                      start_i,
-  input  logic                                      tbl_en_i,
-  input  logic                                      stat_en_i,
-  input  logic                                      buf_i,
-  input  logic [       CNT_W-1:0]                   m_ll_i,
-  input  logic [       CNT_W-1:0]                   m_d_i,
-  input  logic [MAX_CODE_LEN-1:1][       CNT_W-1:0] gt_ll_i,
-  input  logic [  MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] nc_ll_i,
-  input  logic [MAX_CODE_LEN-1:1][       CNT_W-1:0] gt_d_i,
-  input  logic [  MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] nc_d_i,
-  input  logic [   HTB_IDX_W-1:0]                   hlit_i,
-  input  logic [             5:0]                   hdist_i,
-  output logic                                      done_o,
+  input logic start_i,
+  input logic tbl_en_i,
+  input logic tbl_go_i,  // tbl beats may leave (the res beat was taken)
+  input logic stat_en_i,
+  input logic buf_i,
+  input logic [CNT_W-1:0] m_ll_i,
+  input logic [CNT_W-1:0] m_d_i,
+  input logic [MAX_CODE_LEN-1:1][CNT_W-1:0] gt_ll_i,
+  input logic [MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] nc_ll_i,
+  input logic [MAX_CODE_LEN-1:1][CNT_W-1:0] gt_d_i,
+  input logic [MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] nc_d_i,
+  input logic [HTB_IDX_W-1:0] hlit_i,
+  input logic [5:0] hdist_i,
+  output logic done_o,
   // Frequency and rank RAM read ports
-  output logic                                      fq_re_o,
-  output logic [       FQ_AW-1:0]                   fq_raddr_o,
-  input  logic [   HIST_RD_N-1:0][      HIST_W-1:0] fq_rdata_i,
-  output logic                                      rk_re_o,
-  output logic [       RK_AW-1:0]                   rk_raddr_o,
-  input  logic [       CNT_W-1:0]                   rk_rdata_i,
+  output logic fq_re_o,
+  output logic [FQ_AW-1:0] fq_raddr_o,
+  input logic [HIST_RD_N-1:0][HIST_W-1:0] fq_rdata_i,
+  output logic rk_re_o,
+  output logic [RK_AW-1:0] rk_raddr_o,
+  input logic [CNT_W-1:0] rk_rdata_i,
   // Code table beats
-  output logic                                      tbl_valid_o,
-  input  logic                                      tbl_ready_i,
-  output logic [   HTB_IDX_W-1:0]                   tbl_sym_o,
-  output logic [MAX_CODE_LEN-1:0]                   tbl_code_o,
-  output logic [             3:0]                   tbl_len_o,
+  output logic tbl_valid_o,
+  input logic tbl_ready_i,
+  output logic [HTB_IDX_W-1:0] tbl_sym_o,
+  output logic [MAX_CODE_LEN-1:0] tbl_code_o,
+  output logic [3:0] tbl_len_o,
   // Code-length sequence to the run-length coder
-  output logic                                      rle_valid_o,
-  input  logic                                      rle_ready_i,
-  output logic [             3:0]                   rle_len_o,
-  output logic                                      rle_last_o,
+  output logic rle_valid_o,
+  input logic rle_ready_i,
+  output logic [3:0] rle_len_o,
+  output logic rle_last_o,
   // Sums, valid at done_o
-  output logic [       ACC_W-1:0]                   data_bits_o,  // sum f * (len + extra)
-  output logic [       ACC_W-1:0]                   fixed_bits_o  // sum f * (fixed len + extra)
+  output logic [ACC_W-1:0] data_bits_o,  // sum f * (len + extra)
+  output logic [ACC_W-1:0] fixed_bits_o  // sum f * (fixed len + extra)
 );
   localparam int unsigned XB_W = 5;  // len + extra bits, at most 15 + 13
 
@@ -186,7 +188,7 @@ module amp_htb_scan
   logic [MAX_CODE_LEN-1:0]                   code2;
 
   assign rle_need = stat_en_i && inc2_q;
-  assign tbl_ok = !tbl_en_i || tbl_ready_i;
+  assign tbl_ok = !tbl_en_i || (tbl_go_i && tbl_ready_i);
   assign rle_ok = !rle_need || rle_ready_i;
   assign adv2 = v2_q && tbl_ok && rle_ok;
   assign adv1 = v1_q && (!v2_q || adv2);
@@ -230,7 +232,7 @@ module amp_htb_scan
     end
   end
 
-  assign tbl_valid_o = v2_q && tbl_en_i && rle_ok;
+  assign tbl_valid_o = v2_q && tbl_en_i && tbl_go_i && rle_ok;
   assign tbl_sym_o   = s2_q;
   assign tbl_code_o  = code2;
   assign tbl_len_o   = len2_q;
