@@ -21,6 +21,7 @@ gzip in both directions, compress lanes with match search and Huffman coding, in
    units/seg
    units/mlane
    units/tokbuf
+   units/htb
    units/enc
    units/ilane
    testplan
