@@ -19,6 +19,7 @@ bind amp_seg_feeder amp_seg_feeder_chk #(
   .cmd_skip      (rd.cmd_skip),
   .rsp_valid     (rd.rsp_valid),
   .rsp_nbytes    (rd.rsp_nbytes),
+  .rd_idle       (rd.idle),
   .bytes_valid   (bytes_o.valid),
   .bytes_ready   (bytes_o.ready),
   .bytes_data    (bytes_o.data),
@@ -40,6 +41,11 @@ bind amp_seg_lane amp_seg_lane_chk u_seg_lane_chk (
   .enc_valid   (enc_seg.valid),
   .enc_ready   (enc_seg.ready),
   .enc_cmd     (enc_seg.cmd),
+  .pc_valid_o  (pc_valid_o),
+  .pc_ready_i  (pc_ready_i),
+  .pc_seg_o    (pc_seg_o),
+  .pc_dst_o    (pc_dst_o),
+  .pc_cap_o    (pc_cap_o),
   .feed_valid_o(feed_valid_o),
   .feed_ready_i(feed_ready_i),
   .cks_valid   (enc_cks.valid),
@@ -74,6 +80,20 @@ bind amp_seg_sched amp_seg_sched_chk #(
   .lane_res_ready_o(lane_res_ready_o)
 );
 
+bind amp_seg_sched amp_seg_issue_chk #(
+  .NUM_CLANES(NUM_CLANES),
+  .CWIN_BYTES(CWIN_BYTES)
+) u_seg_issue_chk (
+  .clk_i       (clk_i),
+  .rst_ni      (rst_ni),
+  .lane_idle_i (lane_idle_i),
+  .lane_start_o(lane_start_o),
+  .start_cmd_o (start_cmd_o),
+  .start_slot_o(start_slot_o),
+  .start_seg_o (start_seg_o),
+  .slot_start_o(slot_start_o)
+);
+
 bind amp_seg_cks amp_seg_cks_chk #(
   .NUM_CLANES(NUM_CLANES)
 ) u_seg_cks_chk (
@@ -81,4 +101,17 @@ bind amp_seg_cks amp_seg_cks_chk #(
   .rst_ni    (rst_ni),
   .beat_req_i(beat_req_i),
   .beat_gnt_o(beat_gnt_o)
+);
+
+bind amp_seg_comb amp_seg_comb_chk #(
+  .JOB_SLOTS(JOB_SLOTS)
+) u_seg_comb_chk (
+  .clk_i       (clk_i),
+  .rst_ni      (rst_ni),
+  .slot_start_i(slot_start_i),
+  .seg_cnt_i   (seg_cnt_i),
+  .in_valid_i  (in_valid_i),
+  .in_slot_i   (in_slot_i),
+  .done_o      (done_o),
+  .cnt_o       (cnt_o)
 );

@@ -1,7 +1,9 @@
 // amp_seg_feeder_chk: checker bound to every amp_seg_feeder. Lane beats held stable until
 // ready, nbytes at most CLANE_BYTES and equal to it on every beat but the last; the read
 // command (skip included) held stable until ready; read returns of at most DATA_BYTES; start
-// only while idle; no data beat to the lane before a job has started.
+// only while idle; no data beat to the lane before a job has started; a segment's first read
+// command only after the read port was seen idle since the segment's start (no beat of an
+// earlier, stopped segment can reach it).
 module amp_seg_feeder_chk
   import amp_pkg::*;
 #(
@@ -26,6 +28,7 @@ module amp_seg_feeder_chk
   input logic [        LEN_W-1:0] cmd_skip,
   input logic                     rsp_valid,
   input logic [        CNT_W-1:0] rsp_nbytes,
+  input logic                     rd_idle,
   // Lane beats
   input logic                     bytes_valid,
   input logic                     bytes_ready,
@@ -34,6 +37,20 @@ module amp_seg_feeder_chk
   input logic                     bytes_last
 );
   logic job_open_q;
+  logic need_idle_q;  // segment started, read port not yet seen idle
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      need_idle_q <= 1'b0;
+    end else if (start_valid_i && start_ready_o) begin
+      need_idle_q <= 1'b1;
+    end else if (rd_idle) begin
+      need_idle_q <= 1'b0;
+    end
+  end
+
+  a_cmd_after_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_valid |-> !need_idle_q);
 
   // A job is open from its start until its final lane beat.
   always_ff @(posedge clk_i) begin

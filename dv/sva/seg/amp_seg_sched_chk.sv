@@ -1,6 +1,7 @@
 // amp_seg_sched_chk: checker bound to amp_seg_sched. done held with stable tag and result
-// until ready; a lane start is one-hot, goes to an idle lane and only with a job handshake;
-// results are taken only from requesting lanes, one at a time.
+// until ready; a lane start is one-hot and goes to an idle lane (segments are issued after
+// their job is taken; the order of a job's segments is amp_seg_issue_chk's); results are taken
+// only from requesting lanes, one at a time.
 module amp_seg_sched_chk
   import amp_pkg::*;
 #(
@@ -29,15 +30,14 @@ module amp_seg_sched_chk
       done_result
   ));
 
+  a_job_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_valid && !job_ready |=> job_valid);
+
   a_start_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lane_start_o));
 
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (lane_start_o & ~lane_idle_i) == '0);
-
-  a_start_job :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (lane_start_o != '0) |-> job_valid && job_ready);
 
   a_res_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lane_res_ready_o));
