@@ -380,6 +380,23 @@ Assertions (``dv/sva/enc/``)
 Properties are disabled in reset and at time 0 (the simulator evaluates clocked properties once
 on the random initial values before any reset is applied).
 
+Verification
+------------
+
+- The top-level tests that exercise the dynamic and stored paths are ``tb_compress_dynamic``,
+  ``tb_compress_huff_corner``, ``tb_compress_htb_contend``, ``tb_compress_latency_dyn``,
+  ``tb_compress_early_stop`` and the split-job tests; they need the segment scheduler to
+  dispatch ``huff = dynamic`` and ``huff = auto`` jobs to the lanes.
+- Measured with ``tb_compress_latency_dyn`` (server, lanes=1, 100-cycle memory, whole-job
+  dispatch): 1768, 2160 and 2333 cycles from the doorbell to the record for the text, binary
+  and mixed 4 KiB inputs (target 2,400); bring-up 5183, 5745 and 6129 cycles (no target; its
+  huff = fixed figure on the same build is 3987 to 4081 cycles). ``tb_compress_latency``
+  (huff = fixed) stays at 931 to 933 cycles on the server configuration.
+- The code table RAMs are 5 fake-RAM macros (128 x 64) per literal/length copy under the
+  ASAP7 mapping, 40 per server lane, with 19 of 64 bits used; packing three entries per word
+  (written on every third ``tbl`` beat, which arrive in symbol order) would cut that to 2 per
+  copy.
+
 Limits
 ------
 

@@ -309,6 +309,17 @@ Assertions (``dv/sva/tokbuf/``)
 Properties are disabled in reset and at time 0 (the simulator evaluates clocked properties once
 on the random initial values before any reset is applied).
 
+Verification
+------------
+
+- The buffered path and the histograms are exercised by the top-level ``huff = dynamic`` and
+  ``huff = auto`` tests (``tb_compress_dynamic``, ``tb_compress_huff_corner``,
+  ``tb_compress_htb_contend``, ``tb_compress_latency_dyn`` and the split-job tests): the table
+  builder builds every block's codes and costs from the histogram it reads, so a count that
+  changes a code length or a block type shows as an output that differs from the model's; a
+  count error that changes neither is not seen there. They need the segment scheduler to
+  dispatch dynamic and auto jobs to the lanes.
+
 Limits
 ------
 
