@@ -298,9 +298,10 @@ the next job, so the next job's first source bit is stream bit ``8 * in_total``.
    * - 0x007
      - 1
      - ``flags``
-     - bit 0 ``BFINAL`` of the current block; bit 1 the current Huffman block is dynamic (its
-       codes are rebuilt from ``code_len``); bit 2 a length is decoded and its distance code is
-       next (``pend_len``); bits 7:3 zero
+     - bit 0 ``BFINAL`` of the current block (phases ``STORED_LEN`` to ``HUFF``); bit 1 the
+       current block is dynamic (phases ``DYN_COUNTS`` to ``HUFF``; in ``HUFF`` its codes are
+       rebuilt from ``code_len``); bit 2 a length is decoded and its distance code is next
+       (``pend_len``, phase ``HUFF``); bits 7:3 zero
    * - 0x008
      - 8
      - ``in_total``
@@ -342,15 +343,16 @@ the next job, so the next job's first source bit is stream bit ``8 * in_total``.
    * - 0x02E
      - 2
      - ``hlit``
-     - dynamic block: number of literal/length code lengths, ``HLIT + 257``
+     - phases ``DYN_CLCODE``, ``DYN_LENS`` and ``HUFF`` of a dynamic block: number of
+       literal/length code lengths, ``HLIT + 257``; else 0
    * - 0x030
      - 1
      - ``hdist``
-     - dynamic block: number of distance code lengths, ``HDIST + 1``
+     - as ``hlit``: number of distance code lengths, ``HDIST + 1``; else 0
    * - 0x031
      - 1
      - ``hclen``
-     - dynamic block: number of code-length code lengths, ``HCLEN + 4``
+     - as ``hlit``: number of code-length code lengths, ``HCLEN + 4``; else 0
    * - 0x032
      - 2
      - ``n_read``
@@ -363,7 +365,8 @@ the next job, so the next job's first source bit is stream bit ``8 * in_total``.
    * - 0x035
      - 1
      - ``gz_flg``
-     - gzip: the header's ``FLG`` once read; else 0
+     - gzip: the header's ``FLG`` from its read to the end of the stream (all later phases,
+       ``END`` included); else 0
    * - 0x036
      - 2
      - ``hdr_cnt``
@@ -444,6 +447,9 @@ the next job, so the next job's first source bit is stream bit ``8 * in_total``.
    * - 9
      - ``END``
      - nothing: the stream has ended
+
+In phase ``END`` every field after ``flags`` is 0 (no residue) except the totals, the
+checksums, ``gz_flg`` and the history.
 
 ``hdr_state``: 0 the zlib header's two bytes or the gzip ``ID1``; 1 ``ID2``; 2 ``CM``;
 3 ``FLG``; 4 ``MTIME``, ``XFL``, ``OS``; 5 the low byte of ``XLEN``; 6 its high byte; 7 the

@@ -16,3 +16,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ilane/amp_ilane_inbuf.sv" -match "*'half
 // The checker decodes the whole copy command but checks only its length and distance; the bit
 // offset field is the copy engine's to report.
 lint_off -rule UNUSEDSIGNAL -file "*dv/sva/ilane/amp_ilane_chk.sv" -match "*'cf'*"
+// The output stage gets only beats without the context flag (save beats go to amp_ilane_ctx).
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ilane/amp_ilane_out.sv" -match "*'beat_i'*"
+// The restored record carries every field of the decoder state; the framing parser and the
+// dynamic header decoder each take their own fields from it.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ilane/amp_ilane_frame.sv" -match "*'rs_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ilane/amp_ilane_dhdr.sv" -match "*'rs_i'*"

@@ -7,9 +7,8 @@ copy engine, writes it through its write DMA port, checks the trailer and report
 the queue manager. The top instantiates ``NUM_ILANES`` lanes. What a job produces and reports is
 fixed by the decompression semantics page; this page describes how the lane does it.
 
-Release scope: stored and fixed-Huffman blocks are decoded; a dynamic block completes with
-``UNSUPPORTED`` / ``UNSUP_DYN_BLOCK``; stateless jobs only (``UNSUP_STATEFUL`` otherwise). The
-lookup-table RAMs, their fill path and the symbol loop are the ones dynamic tables will use.
+Release scope: stored, fixed-Huffman and dynamic-Huffman blocks; stateless and stateful jobs
+(context record restore and save through the lane's own read and write DMA ports).
 
 Ports and parameters
 --------------------
@@ -36,6 +35,13 @@ Ports and parameters
    * - ``wr``
      - ``amp_wr_if.wr``
      - output stream opened at ``dst_addr`` with capacity ``dst_cap``
+   * - ``ctx_rd``
+     - ``amp_rd_if.req``
+     - context restore: 512 bytes at ``ctx_addr``, then the ``h`` history bytes at
+       ``ctx_addr + 512``
+   * - ``ctx_wr``
+     - ``amp_wr_if.wr``
+     - context save: one stream of ``512 + h`` bytes at ``ctx_addr``, capacity 33,280
    * - ``evt_out_bytes_o``
      - out, 8 bits
      - output bytes accepted by the write DMA in this cycle
@@ -51,45 +57,63 @@ Structure
    rd --> amp_ilane_inbuf --16 B chunks--> amp_ilane_bitrd (256-bit bit buffer)
                                                  |  window, bit count, position
                                                  v
-          amp_ilane_fill --writes--> amp_ilane_lut <--candidate reads-- amp_ilane_dec
-          (fixed code source,        (L1: LL x 4, D x 17,                | framing: amp_ilane_frame
-           entry expander)            L2 per table)                      v
-                                                        command FIFO (4 entries)
+          amp_ilane_build --writes--> amp_ilane_lut <--candidate reads-- amp_ilane_dec
+          (code-length store 320x4,   (L1: LL x 4, D x 17,     framing: amp_ilane_frame,
+           counts, canonical build)    L2 one entry per long   dynamic header: amp_ilane_dhdr
+                ^ lengths               code)                            v
+                +-- amp_ilane_dhdr / amp_ilane_ctx            command FIFO (4 entries)
                                                                          v
                                    amp_ilane_copy (history 16 x 2048 x 8, recent 48 bytes)
-                                                                         v 16 B beats
-                                   amp_ilane_out --> wr (capacity cut), packer --> amp_seg_cks
-   amp_ilane: job control, read command and abort, write open and status, result
+                                         v 16 B beats                    v save beats
+                                   amp_ilane_out --> wr      amp_ilane_ctx <--> ctx_rd, ctx_wr
+                                   (capacity cut), packer --> amp_seg_cks
+   amp_ilane: job control, read command and abort, write open and status, running checksums
+   (amp_ilane_ckcomb), result
 
 Job control (``amp_ilane``)
 ---------------------------
 
-States: ``IDLE`` (``job.ready`` high), ``RUN``, ``ABORT``, ``WAIT``, ``DONE``. A job taken in
-``IDLE`` with both ``flag_first`` and ``flag_last`` goes to ``RUN`` and raises a one-cycle start
-pulse to the decoder and the output stage. In ``RUN`` the read command (``src_len`` bytes from
-``src_addr``, gather flag and count passed on) and the write open (``dst_addr``, ``dst_cap``) are
-presented until each is taken; each is presented once per job. ``RUN`` ends when the output stage
-has its checksum result (``fin``): to ``ABORT`` when the read's last beat has not been taken yet,
-nor in that cycle (one cycle of ``rd.abort``), else to ``WAIT``. The stream's one write status is
-taken whenever it arrives in ``RUN``, ``ABORT`` or ``WAIT`` (it may come after the output stage has
-been cleared, when the last B response is slow). ``WAIT`` ends when the write status has been
-taken, ``rd.idle`` is high and the command FIFO is empty; ``DONE`` holds ``done.valid`` with the
-registered result until ``done.ready``. A job without both flags goes from ``IDLE`` to ``DONE``
-with ``UNSUPPORTED`` / ``UNSUP_STATEFUL`` and all counts and the checksum zero; it issues no read
-and opens no stream. Outside ``RUN`` the data path units are held cleared (``clr``: the input
-buffer takes and drops beats, the command FIFO drains, every control register returns to its reset
-value), so after any end, normal or error, the next job starts from a clean state. The fixed-code
-table fill is not cleared.
+States: ``IDLE`` (``job.ready`` high), ``RESTORE``, ``RUN``, ``COMB``, ``CHECK``, ``SAVE``,
+``ABORT``, ``WAIT``, ``DONE``.
 
-Result priority when the job ends: write error (``AXI_WR_ERR`` with ``sts_resp``), output
-overflow (``OUTPUT_OVERFLOW`` / ``OUTPUT_FULL``, bit offset 0), distance too far (detected in
-the copy engine), checksum mismatch, ISIZE mismatch, then the decoder's verdict (``OK``, a data
-error, ``UNSUPPORTED``, ``TRUNCATED`` or ``AXI_RD_ERR``). The output stage ends at the first
-end-of-output event in stream order (the copy engine's end beat, or the beat that passes the
-capacity) and ignores later beats, so stream order decides between errors of the stream and the
-capacity. For ``AXI_WR_ERR``, ``OUTPUT_OVERFLOW`` and ``AXI_RD_ERR``, ``bytes_consumed`` is the
-decoder's byte position when the output ended; for ``DIST_TOO_FAR`` and the trailer mismatches
-it is the error's bit offset divided by 8.
+- ``IDLE``: a job with ``flag_first`` goes to ``RUN`` with a one-cycle start pulse; one without
+  it goes to ``RESTORE``.
+- ``RESTORE``: ``amp_ilane_ctx`` reads the record (below). A failed record check ends the job
+  with ``UNSUPPORTED`` / ``UNSUP_STATEFUL``, a read error with ``AXI_RD_ERR``, both with counts
+  and checksum 0, no source read and no stream opened (to ``DONE``). Else the stream state
+  before the job (``in_total``, ``out_total``, CRC-32, Adler-32) is kept and the job goes to
+  ``RUN``: the start pulse loads the decoder, framing parser and dynamic header decoder from the
+  record's state and the bit reader with the residue bits, at stream bit
+  ``8 * in_total - residue_cnt``.
+- ``RUN``: the read command (``src_len`` bytes from ``src_addr``, gather flag and count passed
+  on) and the write open (``dst_addr``, ``dst_cap``) are presented until each is taken, once per
+  job. ``RUN`` ends when the output stage has its checksum result (``fin``); the decoder's end
+  record, state and the output counts are kept.
+- ``COMB`` (not ``first``): the running checksums of the stream from those before the job and
+  the job's own (``amp_ilane_ckcomb``, at most 134 cycles). A first job takes its own.
+- ``CHECK``: waits for the output stream's write status; the result is formed (priority below).
+  A job without ``last`` whose result is ``OK`` goes to ``SAVE``.
+- ``SAVE``: ``amp_ilane_ctx`` writes the record and takes its write status; a save error
+  makes the result ``AXI_WR_ERR``.
+- Then ``ABORT`` (one cycle of ``rd.abort``) when the read's last beat has not been taken, else
+  ``WAIT``; ``WAIT`` ends when ``rd.idle`` is high and the command FIFO is empty; ``DONE`` holds
+  ``done.valid`` with the registered result until ``done.ready``.
+
+The input side (input buffer, bit reader, decoder) is held cleared outside ``RUN`` (the input
+buffer takes and drops beats); the command FIFO, copy engine and output stage outside
+``RESTORE`` to ``SAVE``. So after any end the next job starts from a clean state; the tables
+and the code-length store are not cleared.
+
+Result priority: write error (``AXI_WR_ERR`` with ``sts_resp``), output overflow
+(``OUTPUT_OVERFLOW`` / ``OUTPUT_FULL``, bit offset 0), distance too far (detected in the copy
+engine), checksum mismatch (against the stream's running checksum), ISIZE mismatch (against
+the stream's output length), then the decoder's verdict (``OK``, a data error, ``UNSUPPORTED``,
+``TRUNCATED`` or ``AXI_RD_ERR``). The output stage ends at the first end-of-output event in
+stream order and ignores later beats. Offsets are stream bit positions (51 bits: the lane keeps
+48-bit stream byte counts); ``bytes_consumed`` is a stream byte count minus the job's
+``in_total`` (0 when smaller): for ``AXI_WR_ERR``, ``OUTPUT_OVERFLOW`` and ``AXI_RD_ERR`` the
+decoder's position when the output ended, for ``DIST_TOO_FAR`` and the trailer mismatches the
+error's bit offset divided by 8, for a suspended job the end of its source (``src_len``).
 
 Input: read beats to a bit window
 ---------------------------------
@@ -134,73 +158,157 @@ Byte-serial parser under the decoder's control, one byte per cycle:
 Block decoder (``amp_ilane_dec``)
 ---------------------------------
 
-Block header: 3 bits; ``BTYPE`` 11 ``BAD_BLOCK_TYPE`` and 10 ``UNSUP_DYN_BLOCK``, both at the
-block's first bit. Stored: alignment, ``LEN`` and ``NLEN`` (``BAD_STORED_LEN`` at ``LEN``), then
-the payload as literal commands of up to 16 bytes per cycle, as many as the buffer holds (a
-payload cut by the end of the source writes the bytes before the cut, then ``TRUNCATED``). Fixed:
-waits until the fixed code is in the tables, then runs the symbol loop.
+Block header: 3 bits; ``BTYPE`` 11 ``BAD_BLOCK_TYPE`` at the block's first bit. Stored:
+alignment, ``LEN`` and ``NLEN`` (``BAD_STORED_LEN`` at ``LEN``), then the payload as literal
+commands of up to 16 bytes per cycle, as many as the buffer holds. Fixed: waits until the
+tables hold the fixed code (built on demand, and once after reset), then runs the symbol loop.
+Dynamic: the dynamic header decoder runs (below), then the table build; its code errors end the
+job at the bit after the last code length; then the symbol loop.
 
-Symbol loop. One literal, one length with its distance, one lone length or distance, or the
-end of block is decoded per cycle when its table entry is at hand. Table RAM reads take one
-cycle and no RAM output may feed a RAM address in the same cycle, so the entries for the next
-step are prefetched from the registered bit window: every cycle the literal/length first-level
-table is read at the current position plus each offset ``{0, 7, 8, 9}`` (one RAM copy per
-offset) and the distance first-level table at ``{0, 7, 8, ..., 22}`` (17 copies). In the next
-cycle the literal/length entry of the copy whose offset equals the bits consumed is used
-(``esel``); when the consumption was 0 (stall) the offset-0 copy serves. A candidate read with
-fewer valid bits than it indexes is not used unless the input has ended (then the zero bits
-beyond the source make the entry's code length exceed the bits left, which is the
-``TRUNCATED`` test).
+Symbol loop. The loop itself needs only the number of bits each step consumes, so it runs on
+two *loop tables* held in flops next to the first-level RAMs and written with them by the build:
+for each first-level index of the literal/length table the kind of its code (literal, length,
+end of block, or *slow*: a long code or no code) and its bits (code length, plus the extra bits
+for a length), 512 x 7 bits; for each index of the distance table whether it is a first-level
+distance code and its bits with the extra bits, 64 x 6 bits. They are read in the cycle, at any
+offset of the registered window: entry ``e0`` at offset 0; ``e1`` at offset ``e0.t`` (the
+second literal); the distance entry ``ed`` at offset ``e0.t`` (the distance after a length) or
+at 0 (a pending distance). One step per cycle:
 
-Length and distance in one step. When the entry is a length, its distance code starts at the
-length entry's read offset plus the length's code and extra bits (7 to 13 bits for the fixed
-code, so 7 to 22 bits from the position at which the entries were read); the distance copy
-read at that offset holds the distance entry. If that offset is one of the distance copies,
-its bits were present at the read, the entry is a distance, and the whole pair (at most 31
-bits) is in the window, the step consumes the length code, its extra bits, the distance code
-and its extra bits and pushes one copy command (length, distance, and the distance symbol's
-bit offset). Otherwise the length is consumed alone and the distance follows in a step of its
-own, taking the distance copy whose offset equals the bits consumed (this is also how a bad
-distance symbol, a truncated distance or a dynamic code too long for the pair is handled, so
-errors keep their order and offsets). A consumption that is not a prefetch offset of the table
-needed next costs one cycle: the offset-0 read of that cycle serves the next step. A pair
-consumes 12 to 31 bits, never a literal/length offset, so every match is followed by one such
-cycle.
+- two literals, when ``e0`` and ``e1`` are literals and both fit in the bits present;
+- one literal;
+- a length with its distance, when ``ed`` is a first-level distance code and the pair fits;
+- a lone length (the distance is not a first-level code, or does not fit at the end of the
+  source), then the pending distance as a step of its own;
+- the end of block (once the value stages are empty);
+- else the single-step path (below).
 
-Consequence for fixed blocks: one literal per cycle; a match in two cycles (the pair step and
-the following re-read), independent of its length and distance. The requirements' one
-literal/length symbol with its distance per cycle holds for the pair step itself; the cycle
-after it is lost (see Limits).
+A step is taken when at least 48 bits are present (the longest first-level pair, 14 + 28 bits,
+fits) or the source has ended (then only steps whose bits are all present), and when the
+command FIFO has room for it after every push still in the value stages. The path from the
+registered window through the loop tables to the consumption and the bit reader's shift holds
+no RAM: a 512-to-1 multiplexer, a 10-to-1 offset multiplexer, a second table read, a 5-bit add
+and the 256-bit shift.
 
-Entry (26 bits): kind (literal, length, end of block, bad symbol, link to second level,
-distance), code length, extra bits, value (literal byte, length base, distance base, or
-second-level base). A link entry sends the decoder to the second-level RAM at
-``base + next bits`` (one read, two extra cycles); the fixed code never needs it.
+Value stages. The step's registered window (48 bits), kind, second offset and position go to
+``V1``, which reads the first-level RAMs from those registers: literal/length copy 0 at the
+step's position, copy 1 at the second literal, the distance RAM at the distance code. ``V2``
+forms the values (literal bytes; length base plus extra bits; distance base plus extra bits; the
+distance symbol's bit offset) and pushes the command (a literal pair is one 2-byte literal
+command). The RAM latency thus adds no bubble to the loop, and no RAM output feeds a RAM address
+(the V1 addresses come from registers). Two RAM copies of the literal/length first level and one
+of the distance first level remain.
+
+Single-step path. A step the loop does not take (slow entry, or the last step at the end of the
+source that does not fit) waits for the value stages to drain, reads the first-level RAMs at the
+current position (``SLOW``) and decodes one step from the entry (``SLOWU``) as a single-symbol
+decoder: literal, length, distance, end of block, a long code, or the errors and the truncation
+or suspend in stream order. Then the loop resumes.
+
+Long codes. A first-level entry of kind link marks a code longer than the first level (9 bits
+literal/length, 6 bits distance). The single-step path then spends three more cycles: ``L2A`` forms the code's
+rank among the table's long codes from the registered window (the 15 next bits, most
+significant first, compared with the limit of each long code length; the shortest length whose
+limit exceeds them is the code's length; rank = rank base of that length plus the code minus
+the first code of that length) and registers it; ``L2`` reads the second-level RAM at the rank;
+``L2W`` takes the entry (full code length) as a normal step.
+
+Entry (26 bits): kind (literal, length, end of block, bad symbol, link, distance), code length,
+extra bits, value (literal byte, length base, distance base).
 
 Per step: truncation when the code length (plus extra bits) exceeds the bits left at the end
-of the source; ``BAD_LITLEN_SYM`` / ``BAD_DIST_SYM`` at the symbol's first bit; a lone length
-stays in a register until its distance is decoded; the copy command carries the distance
-symbol's bit offset so that the copy engine can report ``DIST_TOO_FAR`` in stream order. The
-decoder stalls (no consumption) while fewer than 28 bits are present and the source has not
+of the source; ``BAD_LITLEN_SYM`` / ``BAD_DIST_SYM`` at the symbol's first bit (fixed symbols
+286, 287, 30, 31, and the no-code entries of a single one-bit code or an empty distance code);
+a lone length stays in a register until its distance is decoded; the copy command carries the
+distance symbol's bit offset so that the copy engine can report ``DIST_TOO_FAR`` in stream
+order. The single-step path stalls while fewer than 28 bits are present and the source has not
 ended, and while the command FIFO is full.
 
-Lookup tables (``amp_ilane_lut``, ``amp_ilane_fill``)
-------------------------------------------------------
+Suspend. In a job without ``last``, every truncation (a field cut by the end of the source, in
+the block decoder, the framing parser or the dynamic header decoder) ends the decoding with a
+suspend record (status ``OK``) instead of ``TRUNCATED``; nothing of the cut field is consumed.
+The decoder's state at that point (``sav``: phase, flags, pending length, stored remainder,
+dynamic header counts, framing state, the window's first 32 bits and the bit count as the
+residue, fewer than 32 bits by construction) is registered for the save. The end of the stream
+in such a job gives phase ``END``. A restore starts the decoder in the state of the record's
+phase (a dynamic Huffman block through a new table build from the restored code lengths).
 
-First level literal/length: 512 entries (9 bits) x 4 copies; distance: 64 entries (6 bits) x 17
-copies (1,664 bits each, below the wrapper's macro threshold); second level 1024 entries per
-table. All are ``amp_ram_1r1w``; one write port per RAM,
-the fill writes all copies of a first-level table in the same cycle. The fill path takes
-``(table, symbol, code length, code)`` and writes the entry at every index whose low bits are
-the bit-reversed code (one write per cycle). The fixed-code source feeds it the 288 literal/length
-and 32 distance codes (576 writes) after reset; ``fix_valid`` then stays set (no dynamic table
-overwrites the tables in this release), and a fixed block waits for it.
+Dynamic header (``amp_ilane_dhdr``)
+-----------------------------------
+
+One field per cycle, each taken when its bits are present (16 bits, or fewer once the source
+has ended): ``HLIT``, ``HDIST``, ``HCLEN`` (``BAD_CODE_LENGTHS`` when ``HLIT > 29`` or
+``HDIST > 29``, at the field; the code-length store is cleared); the ``HCLEN + 4`` code-length
+code lengths, 3 bits each, into flops in symbol order; the code-length code: the count of unused
+codes and the first code of each length over 7 cycles (``OVERSUBSCRIBED`` or
+``INCOMPLETE_CODE`` at the bit after the last length, also for all lengths 0), then the
+bit-reversed code of each of the 19 symbols, one per cycle; then one code-length symbol with its
+extra bits per cycle, found by comparing the window's first bits with all 19 codes in parallel
+(the one that matches; the code is complete). A length 0 .. 15 is written to the store (index
+``k``), symbol 16 writes the previous length 3 to 6 times (one write per cycle, the symbol
+consumed in the first), symbols 17 and 18 only advance ``k`` (lengths not written are 0).
+``BAD_CODE_LENGTHS`` at the symbol's first bit for a 16 at ``k = 0`` and for a repeat past
+``HLIT + HDIST``. Header time: 1 + (HCLEN + 4) + 26 cycles, then one cycle per code-length
+symbol plus 2 to 5 for each symbol 16.
+
+Code-length store and table build (``amp_ilane_build``)
+-------------------------------------------------------
+
+Code lengths arrive one per cycle (dynamic header decoder, or the context restore) into a
+320 x 4 ``amp_ram_1r1w`` with a valid bit per index in flops (cleared in one cycle) and, per
+table, a count per length (``bl_count``) incremented on each non-zero write. A build request
+(fixed: the counts and the lengths are those of RFC 1951, section 3.2.6; dynamic: the stored
+ones) runs:
+
+- ``K``, 15 cycles, both tables in parallel: ``left = 2 * left - bl_count[n]`` (oversubscribed
+  when negative), the first code of each length (``next = (next + bl_count[n]) << 1``), for
+  lengths above the first level the first code, the limit (first + count) and the rank base
+  (long codes of shorter lengths).
+- ``CHECK``, 1 cycle, in the semantics page's order: end of block without a code
+  (``BAD_CODE_LENGTHS``), literal/length oversubscribed, incomplete (unless one code of length
+  1), distance oversubscribed, incomplete (unless one code of length 1 or no code). An error
+  ends the build without writing the tables.
+- ``WALK``: the lengths in index order, literal/length then distance, read from the store one
+  cycle ahead (the read of the next length is issued in the cycle the current symbol finishes).
+  A symbol of length ``L`` takes the next code of its length; ``L <= root``: its entry is
+  written at every first-level index whose low ``L`` bits are the bit-reversed code,
+  ``2^(root - L)`` cycles, all copies and the loop table in the same cycle; ``L > root``: one cycle,
+  a link entry at its first-level prefix and its entry at its rank in the second level (two
+  write ports). A symbol without a code takes one cycle.
+- ``PAD``: for a single one-bit code, the no-code entry at the other one-bit pattern (256 or 32
+  writes); for an empty distance code, the no-code entry at all 64 indices.
+
+Build time per block: ``17 + sum over the symbols of max(1, 2^(root - L))`` cycles (``L = 0``
+counts 1) plus the pad; for a complete literal/length code this is at most
+``17 + 512 + HLIT`` plus at most ``64 + HDIST`` for the distances, about 900 cycles; the fixed
+code takes 593 cycles and is rebuilt only when a dynamic block has overwritten it. The build of
+a block overlaps the copy engine's and the output's drain of the previous block (the FIFO and
+up to 258-byte copies in the copy engine); it cannot overlap the previous block's decoding,
+which ends with the end-of-block symbol just before the new header, and there is one table set.
+The header decode and build of a typical zlib level-6 block (286 + 30 lengths, 100 to 200
+code-length symbols) take about 1,100 cycles; such a block carries 16,383 symbols.
+
+Lookup tables (``amp_ilane_lut``)
+---------------------------------
+
+First level literal/length: 512 entries (9 bits) x 2 copies (13,312 bits each); distance: 64
+entries (6 bits) x 1 copy; second level one entry per long code at its rank: 288
+literal/length, 32 distance entries. All are ``amp_ram_1r1w``. The loop tables (512 x 7 and
+64 x 6 bits) are flops with combinational reads, written with the first-level entries; they are
+the only arrays of the lane outside the RAM wrappers, because the loop reads them in the cycle
+at a data-dependent offset (a synchronous RAM cannot), and they replace the 17 distance copies
+and 2 literal/length copies of the prefetch design. The first-level write port writes all
+copies and the loop table of a table in the same cycle.
 
 Copy engine (``amp_ilane_copy``)
 --------------------------------
 
-Commands: literal (1 to 16 bytes), copy (length 3..258, distance 1..32768, bit offset), end.
-One beat of up to 16 bytes per cycle through three registered stages:
+Commands: literal (1 to 16 bytes), copy (length 3..258, distance 1..32768, bit offset), end;
+for the context record also history (1 to 16 restored bytes, written to the history like a
+literal but giving no beat) and save (up to 16 history bytes starting ``d`` bytes back: read
+like a copy, nothing written, no position or count moved, the beat marked ``ctx``; accepted
+also after the end beat). One beat of up to 16 bytes per cycle through three registered
+stages:
 
 - S1, beat generation: a copy is split into beats of up to 16 bytes (its first beat straight
   from the command, the rest from a length and distance register; the command is popped with
@@ -232,6 +340,10 @@ of 48 or more lies before them. The recent-output register holds every byte befo
 bypass. A copy whose length exceeds its distance reads bytes of its own earlier beats in the
 same way. The history RAM output goes only to the S3 register (no RAM-to-RAM path).
 
+A save beat reads ``n <= 16`` bytes starting ``d >= n`` bytes back, all at least 32 bytes
+behind the newest byte when ``d >= 48``, so the same hazard rule holds; it does not move the
+recent-output register.
+
 Output (``amp_ilane_out``) and checksum
 ---------------------------------------
 
@@ -242,6 +354,41 @@ that hands 32-byte beats to ``amp_seg_cks`` (one context, ``DATA_BYTES = 32``): 
 lane's beat every second cycle, which is 16 B/cycle, the lane's rate. The last beat flushes the
 packer; CRC-32, Adler-32 and the byte count come 14 cycles after it.
 
+Context record (``amp_ilane_ctx``)
+----------------------------------
+
+Restore, in ``RESTORE``: one read of the 512-byte fixed part at ``ctx_addr``, taken 16 bytes
+per cycle through an input buffer of its own; the control block into registers (magic,
+version, ``fmt`` and ``phase`` checked after the second 16 bytes), the code-length code lengths
+into the decoder state, and, when the phase uses them (``DYN_LENS``, dynamic ``HUFF``), the code
+lengths written to the code-length store one per cycle (16 cycles per 16 bytes, which also
+counts them); the store is cleared first. Then one read of ``h = min(out_total, 32768)`` bytes
+at ``ctx_addr + 512``, each chunk pushed as a history command (the FIFO and the copy engine
+write them to the history before any command of the job's own decoding, which follows in FIFO
+order). Restore time: about 32 cycles (or 352 with code lengths) plus ``h / 16`` cycles plus two
+read latencies.
+
+Save, in ``SAVE``: one write stream at ``ctx_addr``: 32 beats of 16 bytes formed from the
+registered decoder state, ``in_total + src_len``, ``out_total + bytes_produced`` and the running
+checksums (the code lengths, when the phase uses them, read from the store one per cycle, 18
+cycles per 16 bytes; other fields outside their phases are zero), then ``ceil(h / 16)`` save
+commands to the copy engine whose beats go straight to the stream, the last with ``dat_last``.
+The job's result follows the save's write status. Save time: 32 (or 392) plus ``h / 16`` cycles
+plus the write latency.
+
+Running checksums (``amp_ilane_ckcomb``)
+----------------------------------------
+
+A job without ``first`` combines the stream's CRC-32 and Adler-32 before it with those of its
+own output (``len`` bytes), as zlib's ``crc32_combine`` and ``adler32_combine`` define them: the
+CRC-32 of the stream so far is multiplied (GF(2), modulo the CRC polynomial) by ``x^(8 len)``,
+formed as the product of the constant powers ``x^(8 * 2^i)`` of the set bits of ``len`` (a
+table built at elaboration), 8 multiplier bits per cycle, 4 cycles per product, and added to
+the job's CRC; Adler-32 takes ``len mod 65521`` by a bit-serial remainder (32 cycles, one
+conditional subtraction per bit), its product with the low half (16 cycles), then the sums with
+conditional subtractions. At most 4 x 33 + 2 cycles. The trailer compares and the record use
+the combined values; ISIZE compares with ``out_total + bytes_produced`` modulo ``2^32``.
+
 Timing and rates
 ----------------
 
@@ -250,30 +397,44 @@ every beat:
 
 - Stored blocks: 16 bytes per cycle from the bit buffer through the copy engine to the write
   port, plus three cycles per block for the header, alignment and ``LEN``/``NLEN``.
-- Fixed blocks: one literal per decode cycle (one byte per cycle for literal runs); a match in
-  two decode cycles (the length-and-distance step and the re-read after it). The copy engine
-  spends ``ceil(length / 16)`` cycles on the match, overlapped with the decoding of the next
-  symbols through the 4-entry command FIFO. Literal-heavy streams therefore run near one byte
-  per cycle, match-heavy ones up to the copy engine's 16 bytes per cycle.
-- Fixed table fill: 576 cycles once after reset; a fixed block that starts earlier waits.
-- End of job: checksum result 14 cycles after the last beat, write status after the last B
-  response, then the result.
+- Huffman blocks: one loop step per cycle: two literals (both codes in the first level), one
+  literal, or a length with its distance (both first-level codes), so literal runs decode at up
+  to two literals and match runs at one match per cycle, sustained; a distance code longer than
+  the first level makes the length a step of its own (the distance then takes the single-step
+  path), and every long code or no-code pattern costs the drain of the value stages (2 cycles)
+  plus 2 (single-step) or 5 (long code) cycles. The copy engine spends ``ceil(length / 16)``
+  cycles on a match and one on each literal command, overlapped with the decoding of the next
+  steps through the 4-entry command FIFO; the loop takes a step only with a FIFO entry free for
+  it after the pushes still in the value stages.
+- Dynamic block header and table build: see the build section (about 1,100 cycles per
+  typical block); the fixed-code build once after reset and after each dynamic block that a
+  fixed block follows.
+- End of job: checksum result 14 cycles after the last beat, the running-checksum combine
+  (stateful jobs), the write status after the last B response, the context save, then the
+  result.
+
+Measured on the unit bench (``tb_ilane_rate_dynamic``, ``tb_ilane_rate_fixed``,
+``tb_ilane_rate_stored``, server configuration, read and write ports at full rate): dynamic
+blocks of 4-bit literal codes 2.00 symbols (2.00 B) per cycle; dynamic blocks of matches of 3 to
+6 bytes 1.00 match per cycle (4.50 B/cycle); zlib level 6 text 4.46 B/cycle, zlib level 6
+binary 3.44 B/cycle (64 KiB each, job to result); fixed code: text 6.28, literals 2.00, runs
+13.76 B/cycle; stored blocks 15.98 B/cycle. The top-level figure with both lanes busy and
+200-cycle memory is the test report's (``tb_inflate_throughput``).
 
 Limits of this release
 ----------------------
 
-- Dynamic blocks are not decoded (``UNSUP_DYN_BLOCK``); the second-level table path is built but
-  not exercised by any fixed block.
-- A match costs two decode cycles: the length-and-distance step, then one cycle in which the
-  next literal/length entry is read at the new position (no prefetch offset covers the 12 to
-  31 bits a pair consumes). Literals decode at one per cycle. The requirements' rate of one
-  literal/length symbol with its distance per cycle is therefore reached by the pair step but
-  not sustained across consecutive matches.
+- Codes longer than the first level (9 bits literal/length, 6 bits distance) leave the loop:
+  streams with many such codes (large alphabets with flat statistics) decode more slowly.
+- The loop's timing at 500 MHz (the path through the two table reads to the bit reader's
+  shift) is estimated from its structure only; no timing run of the lane was made here.
 - For ``OUTPUT_OVERFLOW`` and AXI errors ``bytes_consumed`` is the decoder's position when the
   job ended (the decoder runs ahead of the output by up to the command FIFO); the specification
   does not predict it.
 - A read error is seen when the decoder needs bytes of the failing beat; a read error beyond the
   end of the stream is not reported once the stream has ended.
+- A write error of the output stream that returns after ``CHECK`` cannot happen (``CHECK`` waits
+  for the status); a save is made only after it.
 
 Assertions (``dv/sva/ilane``)
 -----------------------------

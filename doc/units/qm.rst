@@ -395,6 +395,25 @@ One dispatch per cycle; a port register waiting for ``ready`` blocks only its ow
 whose predecessors have passed is offered on a free port 4 cycles after its allocation; the
 next job of the same queue follows at the earliest 4 cycles after the previous one's handshake.
 
+Stateful decompress streams
+---------------------------
+
+A decompress stream split over jobs (decompression semantics page, "Stateful jobs") runs its
+jobs on any inflate lane, one after the other: a DECOMPRESS descriptor without ``flag_first``
+sets the entry's stateful-continuation flag at allocation, and such an entry is dispatchable
+only when its order link is not valid, that is when every earlier job of its queue has been
+retired (its record written and durable, its MSI issued). The inflate lane sends its done only
+after the job's context save is durable, and the record follows the done, so the continuation's
+restore reads the record the previous job saved, whichever lane ran it. Jobs with
+``flag_first`` (including stateless ones) and jobs of other queues are not held. A stream must
+stay on one queue; two streams on one queue are serialized by this rule wherever a
+continuation follows.
+
+``ctx_addr`` is carried in the descriptor to the lane; the queue manager only checks its bits
+63:48 for DECOMPRESS (``BAD_ADDRESS``). A continuation that follows an invalid descriptor or a
+failed job of its stream is still dispatched; the lane then restores whatever record is at
+``ctx_addr`` (the previous save, or a record that fails the lane's checks).
+
 Completion engine
 -----------------
 

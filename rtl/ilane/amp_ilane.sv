@@ -35,9 +35,6 @@ module amp_ilane
   // Events
   output logic           [7:0] evt_out_bytes_o  // output bytes accepted in this cycle
 );
-  localparam int unsigned CMD_DEPTH = 4;
-  localparam int unsigned CMDL_W = $clog2(CMD_DEPTH + 1);
-
   if ((DATA_BYTES != 16) && (DATA_BYTES != 32)) begin : g_param_check
     $error("amp_ilane: DATA_BYTES must be 16 or 32");
   end
@@ -110,8 +107,6 @@ module amp_ilane
   logic                                       fix_valid;
   logic                                       req_fix;
   logic                                       req_dyn;
-  logic        [     NCAND-1:0][         3:0] cand_ofs;
-  logic        [           3:0]               dmin;
   logic        [  LL_NLONG-1:0][        15:0] ll_first;
   logic        [  LL_NLONG-1:0][        15:0] ll_lim;
   logic        [  LL_NLONG-1:0][   L2_AW-1:0] ll_rbase;
@@ -146,9 +141,15 @@ module amp_ilane
   lut_ent_t    [    NDCAND-1:0]               d1_ent;
   logic                                       l2_re;
   logic        [     L2_AW-1:0]               ll2_addr;
-  logic        [     L2_AW-1:0]               d2_addr;
+  logic        [     D2_AW-1:0]               d2_addr;
   lut_ent_t                                   ll2_ent;
   lut_ent_t                                   d2_ent;
+  logic        [  LL1_BITS-1:0]               tll0_addr;
+  logic        [  LL1_BITS-1:0]               tll1_addr;
+  logic        [   D1_BITS-1:0]               td_addr;
+  tll_t                                       tll0;
+  tll_t                                       tll1;
+  td_t                                        td;
   // Commands
   logic                                       dec_push;
   cmd_t                                       dec_cmd;
@@ -535,31 +536,35 @@ module amp_ilane
     .ll_rbase_o (ll_rbase),
     .d_first_o  (d_first),
     .d_lim_o    (d_lim),
-    .d_rbase_o  (d_rbase),
-    .cand_ofs_o (cand_ofs),
-    .dmin_o     (dmin)
+    .d_rbase_o  (d_rbase)
   );
 
   amp_ilane_lut u_lut (
-    .clk_i     (clk_i),
-    .w1_we_i   (w1_we),
-    .w1_dist_i (w1_dist),
-    .w1_addr_i (w1_addr),
-    .w1_data_i (w1_data),
-    .w2_we_i   (w2_we),
-    .w2_dist_i (w2_dist),
-    .w2_addr_i (w2_addr),
-    .w2_data_i (w2_data),
-    .re_i      (lut_re),
-    .ll1_addr_i(ll1_addr),
-    .d1_addr_i (d1_addr),
-    .ll1_ent_o (ll1_ent),
-    .d1_ent_o  (d1_ent),
-    .l2_re_i   (l2_re),
-    .ll2_addr_i(ll2_addr),
-    .d2_addr_i (d2_addr),
-    .ll2_ent_o (ll2_ent),
-    .d2_ent_o  (d2_ent)
+    .clk_i      (clk_i),
+    .w1_we_i    (w1_we),
+    .w1_dist_i  (w1_dist),
+    .w1_addr_i  (w1_addr),
+    .w1_data_i  (w1_data),
+    .w2_we_i    (w2_we),
+    .w2_dist_i  (w2_dist),
+    .w2_addr_i  (w2_addr),
+    .w2_data_i  (w2_data),
+    .re_i       (lut_re),
+    .ll1_addr_i (ll1_addr),
+    .d1_addr_i  (d1_addr),
+    .ll1_ent_o  (ll1_ent),
+    .d1_ent_o   (d1_ent),
+    .tll0_addr_i(tll0_addr),
+    .tll1_addr_i(tll1_addr),
+    .td_addr_i  (td_addr),
+    .tll0_o     (tll0),
+    .tll1_o     (tll1),
+    .td_o       (td),
+    .l2_re_i    (l2_re),
+    .ll2_addr_i (ll2_addr),
+    .d2_addr_i  (d2_addr),
+    .ll2_ent_o  (ll2_ent),
+    .d2_ent_o   (d2_ent)
   );
 
   amp_ilane_dec u_dec (
@@ -588,8 +593,6 @@ module amp_ilane
     .bld_done_i (bld_done),
     .bld_fail_i (bld_fail),
     .bld_err_i  (bld_err),
-    .cand_ofs_i (cand_ofs),
-    .dmin_i     (dmin),
     .ll_first_i (ll_first),
     .ll_lim_i   (ll_lim),
     .ll_rbase_i (ll_rbase),
@@ -607,12 +610,18 @@ module amp_ilane
     .d1_addr_o  (d1_addr),
     .ll1_ent_i  (ll1_ent),
     .d1_ent_i   (d1_ent),
+    .tll0_addr_o(tll0_addr),
+    .tll1_addr_o(tll1_addr),
+    .td_addr_o  (td_addr),
+    .tll0_i     (tll0),
+    .tll1_i     (tll1),
+    .td_i       (td),
     .l2_re_o    (l2_re),
     .ll2_addr_o (ll2_addr),
     .d2_addr_o  (d2_addr),
     .ll2_ent_i  (ll2_ent),
     .d2_ent_i   (d2_ent),
-    .cmd_room_i (cmd_room),
+    .cmd_level_i(cmd_level),
     .cmd_valid_o(dec_push),
     .cmd_o      (dec_cmd),
     .end_rec_o  (dec_end),

@@ -2,7 +2,7 @@
 // one per cycle (dynamic header decoder or context restore) into a 320 x 4 RAM with a valid bit
 // per index and per-table counts of each length. A build (fixed code, or the stored lengths of a
 // dynamic block) runs: K, 15 cycles, the unused-code count (oversubscribed, incomplete), the
-// first canonical code of each length, the long-code limits and ranks and the prefetch offsets;
+// first canonical code of each length, the long-code limits and ranks;
 // then W, one symbol per cycle in index order, each code written at every first-level index whose
 // low bits are its bit-reversed code (2^(root - length) cycles), or, for a code longer than the
 // first level, a link entry at its first-level prefix and its entry at its rank in the
@@ -51,15 +51,11 @@ module amp_ilane_build
   output logic     [LL_NLONG-1:0][L2_AW-1:0] ll_rbase_o,
   output logic     [ D_NLONG-1:0][     15:0] d_first_o,
   output logic     [ D_NLONG-1:0][     15:0] d_lim_o,
-  output logic     [ D_NLONG-1:0][L2_AW-1:0] d_rbase_o,
-  // Prefetch offsets of the built code
-  output logic     [   NCAND-1:0][      3:0] cand_ofs_o,
-  output logic     [         3:0]            dmin_o
+  output logic     [ D_NLONG-1:0][L2_AW-1:0] d_rbase_o
 );
   localparam int unsigned LDEPTH = 320;
   localparam int unsigned CNT_W = 9;
   localparam int unsigned J_W = LL1_BITS;
-  localparam int unsigned WT_W = CNT_W + LL1_BITS;  // first-level share of one code length
 
   typedef enum logic [2:0] {
     B_IDLE,
@@ -97,14 +93,10 @@ module amp_ilane_build
   logic         [ D_NLONG-1:0][     15:0] d_first_q;
   logic         [ D_NLONG-1:0][     15:0] d_lim_q;
   logic         [ D_NLONG-1:0][L2_AW-1:0] d_rbase_q;
-  logic         [         2:0][ WT_W-1:0] top_w_q;
-  logic         [         2:0][      3:0] top_n_q;
-  logic         [         3:0]            dmin_q;
   logic         [   CNT_W-1:0]            ll_cnt_n;
   logic         [   CNT_W-1:0]            d_cnt_n;
   logic signed  [        16:0]            ll_left_d;
   logic signed  [        16:0]            d_left_d;
-  logic         [    WT_W-1:0]            wt;
   logic         [         9:0]            ll_total_q;
   logic         [         5:0]            d_total_q;
   // Walk
@@ -120,14 +112,14 @@ module amp_ilane_build
   logic                                   cur_dist;
   logic         [         8:0]            cur_sym;
   logic         [        15:0]            code;
-  logic         [        14:0]            rev;
+  logic         [LL1_BITS-1:0]            rev;
   logic         [         3:0]            root;
   logic                                   is_long;
   logic         [     J_W-1:0]            j_last;
   logic                                   cur_fin;
   logic                                   adv;
   lut_ent_t                               ent;
-  logic         [        15:0]            rank_ofs;
+  logic         [   L2_AW-1:0]            rank_ofs;
   logic         [         3:0]            pad_len;
   logic         [     J_W-1:0]            pad_last;
   logic         [     K_W-1:0]            raddr;
@@ -197,11 +189,10 @@ module amp_ilane_build
   // -------------------------------------------------------------------------------------------
   // K: unused codes, first codes, long-code limits and ranks, prefetch offsets
   // -------------------------------------------------------------------------------------------
-  assign ll_cnt_n = ll_cnt_q[n_q];
-  assign d_cnt_n = d_cnt_q[n_q];
+  assign ll_cnt_n  = ll_cnt_q[n_q];
+  assign d_cnt_n   = d_cnt_q[n_q];
   assign ll_left_d = (ll_left_q <<< 1) - 17'(ll_cnt_n);
-  assign d_left_d = (d_left_q <<< 1) - 17'(d_cnt_n);
-  assign wt = WT_W'(ll_cnt_n) << (4'(LL1_BITS) - n_q);
+  assign d_left_d  = (d_left_q <<< 1) - 17'(d_cnt_n);
 
   always_ff @(posedge clk_i) begin
     if (state_q == B_IDLE) begin
@@ -216,8 +207,6 @@ module amp_ilane_build
       d_racc_q   <= '0;
       ll_total_q <= '0;
       d_total_q  <= '0;
-      top_w_q    <= '0;
-      top_n_q    <= {4'd9, 4'd8, 4'd7};
     end else if (state_q == B_KRAFT) begin
       n_q <= n_q + 1'b1;
       if (!ll_over_q) begin
@@ -245,19 +234,6 @@ module amp_ilane_build
         d_lim_q[n_q-4'(D1_BITS)-4'd1]   <= d_acc_q + 16'(d_cnt_n);
         d_rbase_q[n_q-4'(D1_BITS)-4'd1] <= d_racc_q;
         d_racc_q                        <= d_racc_q + L2_AW'(d_cnt_n);
-      end
-      // The three first-level code lengths with the largest share, kept sorted.
-      if (n_q <= 4'(LL1_BITS)) begin
-        if (wt > top_w_q[0]) begin
-          top_w_q <= {top_w_q[1], top_w_q[0], wt};
-          top_n_q <= {top_n_q[1], top_n_q[0], n_q};
-        end else if (wt > top_w_q[1]) begin
-          top_w_q[2:1] <= {top_w_q[1], wt};
-          top_n_q[2:1] <= {top_n_q[1], n_q};
-        end else if (wt > top_w_q[2]) begin
-          top_w_q[2] <= wt;
-          top_n_q[2] <= n_q;
-        end
       end
     end else if ((state_q == B_WALK) && cur_v_q && (cur_len != '0) && first_q) begin
       if (cur_dist) begin
@@ -312,10 +288,10 @@ module amp_ilane_build
   assign cur_fin = (cur_len == '0) | (j_q == j_last);
   assign adv = (state_q == B_WALK) & (~cur_v_q | cur_fin) & (k_q < nall_q);
 
-  // Bit-reversed code in the low cur_len bits
+  // Bit-reversed code in the low cur_len bits (the first LL1_BITS bits of a longer code)
   always_comb begin
     rev = '0;
-    for (int unsigned i = 0; i < MAX_CL; i++) begin
+    for (int unsigned i = 0; i < LL1_BITS; i++) begin
       if (4'(i) < cur_len) begin
         rev[i] = code[cur_len-4'(i)-4'd1];
       end
@@ -345,8 +321,8 @@ module amp_ilane_build
     end
   end
 
-  assign rank_ofs = cur_dist ? (code - d_first_q[cur_len-4'(D1_BITS)-4'd1]) :
-      (code - ll_first_q[cur_len-4'(LL1_BITS)-4'd1]);
+  assign rank_ofs = L2_AW'(cur_dist ? (code - d_first_q[cur_len-4'(D1_BITS)-4'd1]) :
+                                   (code - ll_first_q[cur_len-4'(LL1_BITS)-4'd1]));
 
   // No-code entries: code 1 of length 1 (single one-bit code), or all indices (no code).
   assign pad_len = ((state_q == B_PAD_D) && (d_total_q == '0)) ? 4'd0 : 4'd1;
@@ -367,7 +343,7 @@ module amp_ilane_build
       w1_we_o = 1'b1;
       if (is_long) begin
         w2_we_o        = 1'b1;
-        w1_addr_o      = LL1_BITS'(rev[LL1_BITS-1:0]);
+        w1_addr_o      = rev;
         w1_data_o      = '0;
         w1_data_o.kind = ENT_LINK;
         w1_data_o.cl   = root;
@@ -490,14 +466,9 @@ module amp_ilane_build
     if (start_dyn) begin
       nlit_q <= hlit_i;
       nall_q <= hlit_i + 9'(hdist_i);
-      dmin_q <= 4'd15;
     end else if (start_fix) begin
       nlit_q <= 9'(FIX_NLIT);
       nall_q <= 9'(FIX_NLIT + FIX_NDIST);
-      dmin_q <= 4'(FIX_DCAND_MIN);
-    end else if ((state_q == B_WALK) && cur_v_q && !cur_dist && (cur_sym > 9'd256) &&
-                 (cur_len != '0) && (cur_len < dmin_q) && !fixed_q) begin
-      dmin_q <= cur_len;
     end
   end
 
@@ -514,8 +485,6 @@ module amp_ilane_build
   assign d_first_o   = d_first_q;
   assign d_lim_o     = d_lim_q;
   assign d_rbase_o   = d_rbase_q;
-  assign cand_ofs_o  = fixed_q ? FIX_CAND_OFS : {top_n_q[2], top_n_q[1], top_n_q[0], 4'd0};
-  assign dmin_o      = dmin_q;
 
   always_ff @(posedge clk_i) begin
     if (state_q == B_CHECK) begin

@@ -90,7 +90,7 @@ module amp_ilane_ckcomb
   logic        [     17:0] s1;
   logic        [     18:0] s2;
   logic        [     31:0] adler_q;
-  logic        [     31:0] a_adler_q;
+  logic        [     15:0] a_adler_hi_q;
   logic        [     31:0] b_adler_q;
 
   // Eight multiplier bits per cycle; a product starts from pw (step 0) and takes four cycles.
@@ -141,14 +141,14 @@ module amp_ilane_ckcomb
   // bit_q 0 .. 31: pw = pw * x^(8 * 2^bit) when that bit of len is set; 32: a * pw.
   always_ff @(posedge clk_i) begin
     if (start_i && (state_q == C_IDLE)) begin
-      bit_q     <= '0;
-      step_q    <= '0;
-      pw_q      <= 32'h8000_0000;  // x^0
-      len_q     <= len_i;
-      a_crc_q   <= a_crc_i;
-      b_crc_q   <= b_crc_i;
-      a_adler_q <= a_adler_i;
-      b_adler_q <= b_adler_i;
+      bit_q        <= '0;
+      step_q       <= '0;
+      pw_q         <= 32'h8000_0000;  // x^0
+      len_q        <= len_i;
+      a_crc_q      <= a_crc_i;
+      b_crc_q      <= b_crc_i;
+      a_adler_hi_q <= a_adler_i[31:16];
+      b_adler_q    <= b_adler_i;
     end else if (state_q == C_POW) begin
       if (skip) begin
         bit_q <= bit_q + 6'd1;
@@ -216,7 +216,7 @@ module amp_ilane_ckcomb
     if (s1 >= 18'(BASE)) begin
       s1 = s1 - 18'(BASE);
     end
-    s2 = 19'(prod_q) + 19'(a_adler_q[31:16]) + 19'(b_adler_q[31:16]) + 19'(BASE) - 19'(rem_q);
+    s2 = 19'(prod_q) + 19'(a_adler_hi_q) + 19'(b_adler_q[31:16]) + 19'(BASE) - 19'(rem_q);
     if (s2 >= 19'({BASE, 1'b0})) begin
       s2 = s2 - 19'({BASE, 1'b0});
     end

@@ -227,12 +227,12 @@ module amp_ilane_ctx
         {sb[7], sb[6]} = st_q.hdr_cnt;
         {sb[11], sb[10], sb[9], sb[8]} = st_q.hdr_crc;
       end
-      5'd6: begin
+      5'(CTX_CL_OFS / LANE_BYTES): begin
         for (int unsigned s = 0; s < 16; s++) begin
           sb[s] = 8'(st_q.cl_len[s]);
         end
       end
-      5'd7: begin
+      5'(CTX_CL_OFS / LANE_BYTES + 1): begin
         for (int unsigned s = 16; s < NCLSYM; s++) begin
           sb[s-16] = 8'(st_q.cl_len[s]);
         end

@@ -2,19 +2,19 @@
 // block headers, dynamic block headers (amp_ilane_dhdr, then the table build of amp_ilane_build),
 // stored blocks (up to 16 payload bytes per cycle) and the Huffman symbol loop; pushes literal,
 // copy and end commands to the copy engine in stream order.
-// Symbol loop: one step per cycle when its table entry is at hand: a literal, a length with
-// its distance, a lone length or distance, or the end of block. The first-level tables are read
-// every cycle at the current position plus prefetch offsets (literal/length cand_ofs_i,
-// distance 0 and dmin_i .. dmin_i + 15, chosen per block by the build; one RAM copy each,
-// addresses from the registered window); the next cycle uses the copy whose offset equals the
-// bits consumed, so the RAM latency adds no bubble, and a length takes its distance from the
-// copy read at the length's end in the same step. Another consumption costs one cycle (the
-// offset-0 read serves). A code longer than the first level takes three cycles: its rank among
-// the long codes from the limits of its length (registered), the second-level read, the step.
+// Symbol loop: one step per cycle from the loop tables (flops, kind and bits of each
+// first-level code, read at any offset of the registered window in the same cycle): two
+// literals, one literal, a length with its distance, a lone length or distance, or the end of
+// block. The loop needs only the bits each step consumes; the symbol values follow two stages
+// behind (V1: first-level RAM reads at the step's offsets from the registered window of the
+// step; V2: values with their extra bits, the command pushed). A code longer than the first
+// level or a bit pattern with no code goes to the single-step path once the stages are empty:
+// one RAM read at the current position, then the step (a long code through its rank among the
+// long codes and a second-level read, three more cycles).
 // A job that is not the stream's last stops before the first field cut by the end of its
 // source (suspend); a restore starts at the phase of a context record. sav_o is the state at
 // the end of the job (valid with end_rec_o). Handshake: cmd_valid_o is a push, issued only
-// while cmd_room_i (FIFO not full, registered). end_rec_o holds the verdict from the END
+// while cmd_room (FIFO not full, registered). end_rec_o holds the verdict from the END
 // command on, until clr_i.
 module amp_ilane_dec
   import amp_pkg::*;
@@ -48,8 +48,6 @@ module amp_ilane_dec
   input  logic                                    bld_done_i,
   input  logic                                    bld_fail_i,
   input  logic       [         7:0]               bld_err_i,
-  input  logic       [   NCAND-1:0][         3:0] cand_ofs_i,
-  input  logic       [         3:0]               dmin_i,
   input  logic       [LL_NLONG-1:0][        15:0] ll_first_i,
   input  logic       [LL_NLONG-1:0][        15:0] ll_lim_i,
   input  logic       [LL_NLONG-1:0][   L2_AW-1:0] ll_rbase_i,
@@ -69,13 +67,19 @@ module amp_ilane_dec
   output logic       [  NDCAND-1:0][ D1_BITS-1:0] d1_addr_o,
   input  lut_ent_t   [   NCAND-1:0]               ll1_ent_i,
   input  lut_ent_t   [  NDCAND-1:0]               d1_ent_i,
+  output logic       [LL1_BITS-1:0]               tll0_addr_o,
+  output logic       [LL1_BITS-1:0]               tll1_addr_o,
+  output logic       [ D1_BITS-1:0]               td_addr_o,
+  input  tll_t                                    tll0_i,
+  input  tll_t                                    tll1_i,
+  input  td_t                                     td_i,
   output logic                                    l2_re_o,
   output logic       [   L2_AW-1:0]               ll2_addr_o,
-  output logic       [   L2_AW-1:0]               d2_addr_o,
+  output logic       [   D2_AW-1:0]               d2_addr_o,
   input  lut_ent_t                                ll2_ent_i,
   input  lut_ent_t                                d2_ent_i,
   // Commands to the copy engine
-  input  logic                                    cmd_room_i,
+  input  logic       [  CMDL_W-1:0]               cmd_level_i,
   output logic                                    cmd_valid_o,
   output cmd_t                                    cmd_o,
   output dec_end_t                                end_rec_o,
@@ -83,7 +87,7 @@ module amp_ilane_dec
   // Position of the decoder (for the counts of an early end)
   output logic       [   POS_W-1:0]               pos_o
 );
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     D_IDLE,
     D_HDR,
     D_BHDR,
@@ -94,6 +98,8 @@ module amp_ilane_dec
     D_DYN,
     D_DBUILD,
     D_SYM,
+    D_SLOW,
+    D_SLOWU,
     D_L2A,
     D_L2,
     D_L2W,
@@ -102,87 +108,108 @@ module amp_ilane_dec
     D_HALT
   } dec_state_e;
 
-  dec_state_e                      state_q;
-  dec_state_e                      state_d;
-  logic                            bfinal_q;
-  logic                            dyn_q;
-  logic                            want_dist_q;
-  logic                            want_dist_d;
-  logic         [        8:0]      len_q;
-  logic         [        8:0]      len_d;
-  logic                            len_we;
-  logic         [       15:0]      srem_q;
-  logic         [       15:0]      srem_d;
-  logic         [ CAND_W-1:0]      esel_q;
-  logic                            esel_valid_q;
-  logic         [  NCAND-1:0]      cv_q;
-  logic         [DCAND_W-1:0]      dsel_q;
-  logic                            dsel_valid_q;
-  logic         [ NDCAND-1:0]      dv_q;
-  logic         [  L2_AW-1:0]      l2_addr_q;
-  logic                            l2_bad_q;
-  logic                            breq_q;
-  dec_end_t                        end_q;
-  dec_end_t                        err_rec;
-  logic                            err_set;
-  logic         [        7:0]      err_st;
-  logic         [        7:0]      err_code;
-  logic         [  POS_W-1:0]      err_off;
-  logic                            susp;
-  ctx_state_t                      sav_q;
-  ctx_state_t                      sav_d;
+  // Steps of the symbol loop, carried through the value stages.
+  typedef enum logic [2:0] {
+    SK_NONE,
+    SK_LIT1,
+    SK_LIT2,
+    SK_PAIR,
+    SK_LEN,
+    SK_DIST,
+    SK_EOB,
+    SK_SLOW
+  } step_e;
+
+  dec_state_e                         state_q;
+  dec_state_e                         state_d;
+  logic                               bfinal_q;
+  logic                               dyn_q;
+  logic                               want_dist_q;
+  logic                               want_dist_d;
+  logic         [          8:0]       len_q;
+  logic         [          8:0]       len_d;
+  logic                               len_we;
+  logic         [         15:0]       srem_q;
+  logic         [         15:0]       srem_d;
+  logic         [    L2_AW-1:0]       l2_addr_q;
+  logic                               l2_bad_q;
+  logic                               breq_q;
+  dec_end_t                           end_q;
+  dec_end_t                           err_rec;
+  logic                               err_set;
+  logic         [          7:0]       err_st;
+  logic         [          7:0]       err_code;
+  logic         [    POS_W-1:0]       err_off;
+  logic                               susp;
+  ctx_state_t                         sav_q;
+  ctx_state_t                         sav_d;
   // Framing parser
-  logic                            fr_hdr_start;
-  logic                            fr_trl_start;
-  logic                            fr_hdr_done;
-  logic         [        5:0]      fr_cons;
-  logic                            fr_end;
-  dec_end_t                        fr_rec;
-  logic         [        4:0]      fr_state;
-  logic         [        7:0]      fr_flg;
-  logic         [       15:0]      fr_cnt;
-  logic         [       31:0]      fr_crc;
+  logic                               fr_hdr_start;
+  logic                               fr_trl_start;
+  logic                               fr_hdr_done;
+  logic         [          5:0]       fr_cons;
+  logic                               fr_end;
+  dec_end_t                           fr_rec;
+  logic         [          4:0]       fr_state;
+  logic         [          7:0]       fr_flg;
+  logic         [         15:0]       fr_cnt;
+  logic         [         31:0]       fr_crc;
   // Dynamic header
-  logic                            dh_start;
-  logic                            dh_rs;
-  logic         [        4:0]      dh_cons;
-  logic                            dh_done;
-  logic                            dh_fail;
-  logic         [        7:0]      dh_err;
-  logic                            dh_susp;
-  phase_e                          dh_phase;
-  logic         [        4:0]      dh_hclen;
-  logic         [        8:0]      dh_n_read;
-  logic         [        3:0]      dh_prev;
-  logic         [ NCLSYM-1:0][2:0] dh_cl_len;
+  logic                               dh_start;
+  logic                               dh_rs;
+  logic         [          4:0]       dh_cons;
+  logic                               dh_done;
+  logic                               dh_fail;
+  logic         [          7:0]       dh_err;
+  logic                               dh_susp;
+  phase_e                             dh_phase;
+  logic         [          4:0]       dh_hclen;
+  logic         [          8:0]       dh_n_read;
+  logic         [          3:0]       dh_prev;
+  logic         [   NCLSYM-1:0][ 2:0] dh_cl_len;
   // Symbol step
-  lut_ent_t                        ent;
-  logic                            ent_ok;
-  logic                            bits_ok;
-  logic                            has_xb;
-  logic         [        4:0]      need;
-  logic         [       12:0]      xval;
-  logic                            trunc;
-  logic         [ CONS_W-1:0]      cons;
-  copy_fields_t                    cf;
-  // Length with its distance in one step
-  logic         [        5:0]      p_ofs;
-  logic         [        4:0]      p_idx;
-  logic                            p_hit;
-  lut_ent_t                        p_ent;
-  logic         [        5:0]      p_dofs;
-  logic         [        5:0]      p_need;
-  logic         [       12:0]      p_dx;
-  logic                            pair;
-  copy_fields_t                    pf;
+  lut_ent_t                           ent;
+  logic                               bits_ok;
+  logic                               has_xb;
+  logic         [          4:0]       need;
+  logic         [         12:0]       xval;
+  logic                               trunc;
+  logic         [   CONS_W-1:0]       cons;
+  copy_fields_t                       cf;
   // Long codes
-  logic         [       14:0]      lv;
-  logic         [  L2_AW-1:0]      l2_rank;
-  logic                            l2_hit;
+  logic         [         14:0]       lv;
+  logic         [ LL_NLONG-1:0][15:0] lc_ll;
+  logic         [  D_NLONG-1:0][15:0] lc_d;
+  logic         [    L2_AW-1:0]       l2_rank;
+  logic                               l2_hit;
+  // Loop and value stages
+  tll_t                               e0;
+  tll_t                               e1;
+  td_t                                ed;
+  step_e                              lp_kind;
+  logic         [   CONS_W-1:0]       lp_cons;
+  logic         [          4:0]       lp_l1;
+  logic                               lp_go;
+  logic                               pipe_empty;
+  logic                               room_ok;
+  logic                               v1_valid_q;
+  step_e                              v1_kind_q;
+  logic         [LOOP_BITS-1:0]       v1_w_q;
+  logic         [          4:0]       v1_l1_q;
+  logic         [    POS_W-1:0]       v1_pos_q;
+  logic                               v2_valid_q;
+  step_e                              v2_kind_q;
+  logic         [LOOP_BITS-1:0]       v2_w_q;
+  logic         [          4:0]       v2_l1_q;
+  logic         [    POS_W-1:0]       v2_pos_q;
+  logic                               v2_push;
+  cmd_t                               v2_cmd;
+  logic         [          8:0]       v2_len;
+  logic                               cmd_room;
   // Stored blocks
-  logic         [        4:0]      s_nb;
-  logic         [       12:0]      s_avail;
-  logic         [        2:0]      pad_bits;
+  logic         [          4:0]       s_nb;
+  logic         [         12:0]       s_avail;
+  logic         [          2:0]       pad_bits;
 
   amp_ilane_frame u_frame (
     .clk_i      (clk_i),
@@ -244,22 +271,115 @@ module amp_ilane_dec
   assign dh_rs = start_i & rs_valid_i &
       ((rs_i.phase == PH_DYN_COUNTS) | (rs_i.phase == PH_DYN_CLCODE) | (rs_i.phase == PH_DYN_LENS));
 
-  // Read offset of distance copy k.
-  function automatic logic [5:0] dofs(input int unsigned k, input logic [3:0] dmin);
-    return (k == 0) ? 6'd0 : 6'(k) + 6'(dmin) - 6'd1;
-  endfunction
+  // -------------------------------------------------------------------------------------------
+  // Symbol loop: bits of the next step from the loop tables at the registered window
+  // -------------------------------------------------------------------------------------------
+  assign tll0_addr_o = bb_i[LL1_BITS-1:0];
+  assign tll1_addr_o = bb_i[8'(tll0_i.t)+:LL1_BITS];
+  assign td_addr_o = want_dist_q ? bb_i[D1_BITS-1:0] : bb_i[8'(tll0_i.t)+:D1_BITS];
+  assign e0 = tll0_i;
+  assign e1 = tll1_i;
+  assign ed = td_i;
+
+  always_comb begin
+    lp_kind = SK_SLOW;
+    lp_cons = '0;
+    lp_l1   = '0;
+    if (!want_dist_q) begin
+      if (BCNT_W'(e0.t) > bcnt_i) begin
+        lp_kind = SK_SLOW;
+      end else begin
+        case (e0.k)
+          TK_LIT: begin
+            lp_l1 = e0.t;
+            if ((e1.k == TK_LIT) && (BCNT_W'(e0.t) + BCNT_W'(e1.t) <= bcnt_i)) begin
+              lp_kind = SK_LIT2;
+              lp_cons = CONS_W'(e0.t) + CONS_W'(e1.t);
+            end else begin
+              lp_kind = SK_LIT1;
+              lp_cons = CONS_W'(e0.t);
+            end
+          end
+          TK_LEN: begin
+            lp_l1 = e0.t;
+            if (ed.ok && (BCNT_W'(e0.t) + BCNT_W'(ed.t) <= bcnt_i)) begin
+              lp_kind = SK_PAIR;
+              lp_cons = CONS_W'(e0.t) + CONS_W'(ed.t);
+            end else begin
+              lp_kind = SK_LEN;
+              lp_cons = CONS_W'(e0.t);
+            end
+          end
+          TK_EOB: begin
+            lp_kind = SK_EOB;
+            lp_cons = CONS_W'(e0.t);
+          end
+          default: lp_kind = SK_SLOW;
+        endcase
+      end
+    end else if (ed.ok && (BCNT_W'(ed.t) <= bcnt_i)) begin
+      lp_kind = SK_DIST;
+      lp_cons = CONS_W'(ed.t);
+    end
+  end
+
+  // A step is taken with its bits present (or at the end of the source) and room in the
+  // command FIFO for every push still in the value stages; the end of block and the
+  // single-step path wait until the value stages are empty (commands stay in stream order).
+  assign pipe_empty = ~v1_valid_q & ~v2_valid_q;
+  assign room_ok = (4'(cmd_level_i) + 4'(v1_valid_q) + 4'(v2_valid_q) + 4'd1) <= 4'(CMD_DEPTH);
+  assign lp_go = (state_q == D_SYM) & (end_i | (bcnt_i >= BCNT_W'(LOOP_BITS))) & room_ok &
+      (lp_kind != SK_SLOW) & ((lp_kind != SK_EOB) | pipe_empty);
 
   // -------------------------------------------------------------------------------------------
-  // Table reads: every cycle at the candidate offsets of the registered window
+  // Value stages. V1: first-level RAM reads at the step's offsets (copy 0 at the step, copy 1 at
+  // the second literal, the distance copy at the distance code); with the stages empty the
+  // reads serve the single-step path at the current position. V2: values and the command.
   // -------------------------------------------------------------------------------------------
   assign re_o = 1'b1;
   always_comb begin
-    for (int unsigned k = 0; k < NCAND; k++) begin
-      ll1_addr_o[k] = bb_i[8'(cand_ofs_i[k])+:LL1_BITS];
+    if (v1_valid_q) begin
+      ll1_addr_o[0] = v1_w_q[LL1_BITS-1:0];
+      ll1_addr_o[1] = v1_w_q[6'(v1_l1_q)+:LL1_BITS];
+      d1_addr_o[0]  = (v1_kind_q == SK_DIST) ? v1_w_q[D1_BITS-1:0] : v1_w_q[6'(v1_l1_q)+:D1_BITS];
+    end else begin
+      ll1_addr_o[0] = bb_i[LL1_BITS-1:0];
+      ll1_addr_o[1] = bb_i[LL1_BITS-1:0];
+      d1_addr_o[0]  = bb_i[D1_BITS-1:0];
     end
-    for (int unsigned k = 0; k < NDCAND; k++) begin
-      d1_addr_o[k] = bb_i[8'(dofs(k, dmin_i))+:D1_BITS];
-    end
+  end
+
+  always_comb begin
+    logic         [ 4:0] lx;
+    logic         [12:0] dx;
+    logic         [ 5:0] dofs;
+    copy_fields_t        vf;
+    lx = 5'((v2_w_q >> ll1_ent_i[0].cl) & ((LOOP_BITS'(1) << ll1_ent_i[0].xb) - 1'b1));
+    dofs = (v2_kind_q == SK_DIST) ? 6'd0 : 6'(v2_l1_q);
+    dx = 13'((v2_w_q >> (dofs + 6'(d1_ent_i[0].cl))) & ((LOOP_BITS'(1) << d1_ent_i[0].xb) - 1'b1));
+    v2_len = ll1_ent_i[0].val[8:0] + 9'(lx);
+    vf = '0;
+    vf.off = v2_pos_q + POS_W'(dofs);
+    vf.distance = 16'(d1_ent_i[0].val) + 16'(dx);
+    vf.len = (v2_kind_q == SK_DIST) ? len_q : v2_len;
+    v2_cmd = '0;
+    v2_push = v2_valid_q & (v2_kind_q != SK_LEN);
+    case (v2_kind_q)
+      SK_LIT1: begin
+        v2_cmd.kind = CMD_LIT;
+        v2_cmd.n    = 5'd1;
+        v2_cmd.data = LANE_W'(ll1_ent_i[0].val[7:0]);
+      end
+      SK_LIT2: begin
+        v2_cmd.kind = CMD_LIT;
+        v2_cmd.n    = 5'd2;
+        v2_cmd.data = LANE_W'({ll1_ent_i[1].val[7:0], ll1_ent_i[0].val[7:0]});
+      end
+      default: begin
+        v2_cmd.kind = CMD_COPY;
+        v2_cmd.data = LANE_W'(vf);
+      end
+    endcase
   end
 
   // Long code: the code length is the shortest length above the first level whose limit
@@ -269,6 +389,12 @@ module amp_ilane_dec
     for (int unsigned i = 0; i < 15; i++) begin
       lv[14-i] = bb_i[i];
     end
+    for (int unsigned k = 0; k < D_NLONG; k++) begin
+      lc_d[k] = 16'(lv >> (MAX_CL - D1_BITS - 1 - k));
+    end
+    for (int unsigned k = 0; k < LL_NLONG; k++) begin
+      lc_ll[k] = 16'(lv >> (MAX_CL - LL1_BITS - 1 - k));
+    end
   end
 
   always_comb begin
@@ -276,20 +402,16 @@ module amp_ilane_dec
     l2_rank = '0;
     if (want_dist_q) begin
       for (int k = D_NLONG - 1; k >= 0; k--) begin
-        logic [15:0] c;
-        c = 16'(lv >> (MAX_CL - D1_BITS - 1 - k));
-        if (c < d_lim_i[k]) begin
+        if (lc_d[k] < d_lim_i[k]) begin
           l2_hit  = 1'b1;
-          l2_rank = d_rbase_i[k] + L2_AW'(c - d_first_i[k]);
+          l2_rank = d_rbase_i[k] + L2_AW'(lc_d[k] - d_first_i[k]);
         end
       end
     end else begin
       for (int k = LL_NLONG - 1; k >= 0; k--) begin
-        logic [15:0] c;
-        c = 16'(lv >> (MAX_CL - LL1_BITS - 1 - k));
-        if (c < ll_lim_i[k]) begin
+        if (lc_ll[k] < ll_lim_i[k]) begin
           l2_hit  = 1'b1;
-          l2_rank = ll_rbase_i[k] + L2_AW'(c - ll_first_i[k]);
+          l2_rank = ll_rbase_i[k] + L2_AW'(lc_ll[k] - ll_first_i[k]);
         end
       end
     end
@@ -297,7 +419,7 @@ module amp_ilane_dec
 
   assign l2_re_o = (state_q == D_L2);
   assign ll2_addr_o = l2_addr_q;
-  assign d2_addr_o = l2_addr_q;
+  assign d2_addr_o = D2_AW'(l2_addr_q);
 
   // -------------------------------------------------------------------------------------------
   // Symbol step (the loop: entry -> consumption -> next entry select)
@@ -311,11 +433,10 @@ module amp_ilane_dec
         ent.cl   = 4'(MAX_CL);
       end
     end else begin
-      ent = want_dist_q ? d1_ent_i[dsel_q] : ll1_ent_i[esel_q];
+      ent = want_dist_q ? d1_ent_i[0] : ll1_ent_i[0];
     end
   end
 
-  assign ent_ok = (state_q == D_L2W) | (want_dist_q ? dsel_valid_q : esel_valid_q);
   assign bits_ok = end_i | (bcnt_i >= BCNT_W'(STEP_BITS));
   assign has_xb = (ent.kind == ENT_LEN) | (ent.kind == ENT_DIST);
   assign need = 5'(ent.cl) + (has_xb ? 5'(ent.xb) : 5'd0);
@@ -328,27 +449,6 @@ module amp_ilane_dec
     cf.off      = pos_i;
     cf.distance = 16'(ent.val) + 16'(xval);
     cf.len      = len_q;
-  end
-
-  // Length and distance in one step: the distance code starts at the length entry's read offset
-  // plus the length's code and extra bits; the distance copy read at that offset in the last
-  // cycle holds its entry when the offset is one of the copies and its bits were present. The
-  // step is taken only when the whole pair is in the window; otherwise the length goes alone.
-  assign p_ofs = 6'(cand_ofs_i[esel_q]) + 6'(need);
-  assign p_idx = 5'(p_ofs - 6'(dmin_i) + 6'd1);  // used only when p_ofs is a copy's offset
-  assign p_hit = (p_ofs >= 6'(dmin_i)) & (p_ofs <= 6'(dmin_i) + 6'(NDCAND - 2)) & dv_q[p_idx];
-  assign p_ent = d1_ent_i[p_idx];
-  assign p_dofs = 6'(need) + 6'(p_ent.cl);
-  assign p_need = p_dofs + 6'(p_ent.xb);
-  assign p_dx = 13'((bb_i[PAIR_BITS-1:0] >> p_dofs) & ((32'd1 << p_ent.xb) - 32'd1));
-  assign pair = (state_q == D_SYM) & ~want_dist_q & (ent.kind == ENT_LEN) & p_hit &
-      (p_ent.kind == ENT_DIST) & (p_need <= 6'(PAIR_BITS - 1)) & (BCNT_W'(p_need) <= bcnt_i);
-
-  always_comb begin
-    pf          = '0;
-    pf.off      = pos_i + POS_W'(need);
-    pf.distance = 16'(p_ent.val) + 16'(p_dx);
-    pf.len      = ent.val[8:0] + 9'(xval);
   end
 
   // Stored payload bytes this cycle: min(16, remaining, bytes in the buffer).
@@ -438,7 +538,7 @@ module amp_ilane_dec
           fr_trl_start = bfinal_q;
         end else if (s_nb == '0) begin
           err_set = end_i;
-        end else if (cmd_room_i) begin
+        end else if (cmd_room) begin
           cons        = CONS_W'({s_nb, 3'b000});
           cons_lb_o   = CONS_W'({s_nb, 3'b000});
           srem_d      = srem_q - 16'(s_nb);
@@ -476,10 +576,29 @@ module amp_ilane_dec
           end
         end
       end
-      D_SYM, D_L2W: begin
-        if (ent_ok && bits_ok) begin
+      D_SYM: begin
+        if (lp_go) begin
+          cons = lp_cons;
+          case (lp_kind)
+            SK_LEN:  want_dist_d = 1'b1;
+            SK_DIST: want_dist_d = 1'b0;
+            SK_EOB: begin
+              state_d      = bfinal_q ? D_TRL : D_BHDR;
+              fr_trl_start = bfinal_q;
+            end
+            default: ;
+          endcase
+        end else if ((lp_kind == SK_SLOW) && pipe_empty &&
+                     (end_i || (bcnt_i >= BCNT_W'(LOOP_BITS)))) begin
+          state_d = D_SLOW;
+        end
+      end
+      // Single-step path: the read of D_SLOW at the current position gives the entry.
+      D_SLOW:  state_d = D_SLOWU;
+      D_SLOWU, D_L2W: begin
+        if (bits_ok) begin
           if (ent.kind == ENT_LINK) begin
-            if (state_q == D_SYM) begin
+            if (state_q == D_SLOWU) begin
               state_d = D_L2A;
             end else begin
               err_set  = 1'b1;
@@ -489,21 +608,12 @@ module amp_ilane_dec
           end else if (trunc) begin
             err_set = 1'b1;
           end else if (!want_dist_q && (ent.kind == ENT_LIT)) begin
-            if (cmd_room_i) begin
+            if (cmd_room) begin
               cons        = CONS_W'(ent.cl);
               cmd_valid_o = 1'b1;
               cmd_o.kind  = CMD_LIT;
               cmd_o.n     = 5'd1;
               cmd_o.data  = LANE_W'(ent.val[7:0]);
-              state_d     = D_SYM;
-            end
-          end else if (pair) begin
-            if (cmd_room_i) begin
-              cons        = CONS_W'(p_need);
-              cmd_valid_o = 1'b1;
-              cmd_o.kind  = CMD_COPY;
-              cmd_o.n     = '0;
-              cmd_o.data  = LANE_W'(pf);
               state_d     = D_SYM;
             end
           end else if (!want_dist_q && (ent.kind == ENT_LEN)) begin
@@ -517,7 +627,7 @@ module amp_ilane_dec
             state_d      = bfinal_q ? D_TRL : D_BHDR;
             fr_trl_start = bfinal_q;
           end else if (want_dist_q && (ent.kind == ENT_DIST)) begin
-            if (cmd_room_i) begin
+            if (cmd_room) begin
               cons        = CONS_W'(need);
               want_dist_d = 1'b0;
               cmd_valid_o = 1'b1;
@@ -542,7 +652,7 @@ module amp_ilane_dec
         end
       end
       D_END: begin
-        if (cmd_room_i) begin
+        if (cmd_room) begin
           cmd_valid_o = 1'b1;
           cmd_o.kind  = CMD_END;
           state_d     = D_HALT;
@@ -550,6 +660,12 @@ module amp_ilane_dec
       end
       default: ;
     endcase
+    // The value stages push only while the decoder is in the loop (the direct pushes above
+    // happen only with the stages empty).
+    if (v2_push) begin
+      cmd_valid_o = 1'b1;
+      cmd_o       = v2_cmd;
+    end
     susp = 1'b0;
     if (err_set) begin
       cons    = '0;
@@ -580,6 +696,7 @@ module amp_ilane_dec
   end
 
   assign cons_o = cons;
+  assign cmd_room = (cmd_level_i < CMDL_W'(CMD_DEPTH));
   assign end_rec_o = end_q;
   assign pos_o = pos_i;
   assign req_fix_o = (state_q == D_FWAIT) & ~fix_valid_i;
@@ -596,7 +713,6 @@ module amp_ilane_dec
       D_HDR: begin
         sav_d.phase     = PH_STREAM_HDR;
         sav_d.hdr_state = fr_state;
-        sav_d.gz_flg    = (fr_state >= 5'd4) ? fr_flg : 8'h00;
         sav_d.hdr_cnt   = fr_cnt;
         sav_d.hdr_crc   = (fmt_i == FMT_GZIP) ? fr_crc : 32'h0;
       end
@@ -613,6 +729,7 @@ module amp_ilane_dec
       D_DYN: begin
         sav_d.phase  = dh_phase;
         sav_d.bfinal = bfinal_q;
+        sav_d.dyn    = 1'b1;
         if (dh_phase != PH_DYN_COUNTS) begin
           sav_d.hlit   = hlit_o;
           sav_d.hdist  = hdist_o;
@@ -622,7 +739,7 @@ module amp_ilane_dec
         sav_d.n_read   = dh_n_read;
         sav_d.prev_len = ((dh_phase == PH_DYN_LENS) && (dh_n_read != '0)) ? dh_prev : 4'd0;
       end
-      D_SYM, D_L2A, D_L2, D_L2W: begin
+      D_SYM, D_SLOW, D_SLOWU, D_L2A, D_L2, D_L2W: begin
         sav_d.phase    = PH_HUFF;
         sav_d.bfinal   = bfinal_q;
         sav_d.dyn      = dyn_q;
@@ -644,6 +761,9 @@ module amp_ilane_dec
       sav_d       = '0;
       sav_d.phase = PH_END;
     end
+    // The gzip FLG byte stays from its read to the end of the stream (0 before and for zlib
+    // and raw streams: the parser clears it at the start of a stream).
+    sav_d.gz_flg = fr_flg;
   end
 
   assign sav_o = sav_q;
@@ -653,13 +773,9 @@ module amp_ilane_dec
   // -------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clr_i) begin
-      state_q      <= D_IDLE;
-      want_dist_q  <= 1'b0;
-      esel_q       <= '0;
-      esel_valid_q <= 1'b0;
-      dsel_q       <= '0;
-      dsel_valid_q <= 1'b0;
-      breq_q       <= 1'b0;
+      state_q     <= D_IDLE;
+      want_dist_q <= 1'b0;
+      breq_q      <= 1'b0;
     end else begin
       if (start_i && rs_valid_i) begin
         case (rs_i.phase)
@@ -684,52 +800,47 @@ module amp_ilane_dec
           breq_q <= 1'b0;
         end
       end
-      // Entry of the next position: the candidate copy read at the consumed offset, if its
-      // bits were present when it was read.
-      esel_valid_q <= 1'b0;
-      esel_q       <= '0;
-      for (int unsigned k = 0; k < NCAND; k++) begin
-        if ((cons == CONS_W'(cand_ofs_i[k])) && cv_q[k]) begin
-          esel_valid_q <= 1'b1;
-          esel_q       <= CAND_W'(k);
-        end
-      end
-      dsel_valid_q <= 1'b0;
-      dsel_q       <= '0;
-      for (int unsigned k = 0; k < NDCAND; k++) begin
-        if ((cons == CONS_W'(dofs(k, dmin_i))) && dv_q[k]) begin
-          dsel_valid_q <= 1'b1;
-          dsel_q       <= DCAND_W'(k);
-        end
-      end
     end
   end
 
-  // Candidate k's bits were all present at its read (or the source has ended: zero bits beyond
-  // it make any entry that needs them too long, which the truncation test catches).
+  // Value stages: V1 takes the loop's step with the window it was decoded from, V2 follows.
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clr_i) begin
-      cv_q <= '0;
-      dv_q <= '0;
+      v1_valid_q <= 1'b0;
+      v2_valid_q <= 1'b0;
     end else begin
-      for (int unsigned k = 0; k < NCAND; k++) begin
-        cv_q[k] <= end_i | (bcnt_i >= BCNT_W'(cand_ofs_i[k]) + BCNT_W'(LL1_BITS));
-      end
-      for (int unsigned k = 0; k < NDCAND; k++) begin
-        dv_q[k] <= end_i | (bcnt_i >= BCNT_W'(dofs(k, dmin_i)) + BCNT_W'(D1_BITS));
-      end
+      v1_valid_q <= lp_go & (lp_kind != SK_EOB);
+      v2_valid_q <= v1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lp_go) begin
+      v1_kind_q <= lp_kind;
+      v1_w_q    <= bb_i[LOOP_BITS-1:0];
+      v1_l1_q   <= lp_l1;
+      v1_pos_q  <= pos_i;
+    end
+    if (v1_valid_q) begin
+      v2_kind_q <= v1_kind_q;
+      v2_w_q    <= v1_w_q;
+      v2_l1_q   <= v1_l1_q;
+      v2_pos_q  <= v1_pos_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (start_i && rs_valid_i) begin
-      len_q    <= rs_i.pend_len;
-      srem_q   <= rs_i.stored_rem;
+      len_q <= rs_i.pend_len;
+      srem_q <= rs_i.stored_rem;
       bfinal_q <= rs_i.bfinal;
-      dyn_q    <= rs_i.dyn;
+      dyn_q    <= rs_i.dyn | (rs_i.phase == PH_DYN_COUNTS) | (rs_i.phase == PH_DYN_CLCODE) |
+          (rs_i.phase == PH_DYN_LENS);
     end else begin
       if (len_we) begin
         len_q <= len_d;
+      end else if (v2_valid_q && (v2_kind_q == SK_LEN)) begin
+        len_q <= v2_len;
       end
       srem_q <= srem_d;
       if ((state_q == D_BHDR) && (bcnt_i >= BCNT_W'(3))) begin
@@ -748,6 +859,7 @@ module amp_ilane_dec
       end_q.ended    <= 1'b1;
       sav_q          <= '0;
       sav_q.phase    <= PH_END;
+      sav_q.gz_flg   <= rs_i.gz_flg;
     end else if ((state_q != D_END) && (state_d == D_END)) begin
       end_q <= (state_q == D_HDR || state_q == D_TRL) && fr_end ? fr_rec : err_rec;
       sav_q <= sav_d;

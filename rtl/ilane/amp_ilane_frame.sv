@@ -433,7 +433,9 @@ module amp_ilane_frame
       end else if (hcrc_upd) begin
         hcrc_q <= crc32_byte(hcrc_q, byte0);
       end
-      if (state_q == R_GFLG) begin
+      if (hdr_start_i) begin
+        flg_q <= 8'h00;
+      end else if (state_q == R_GFLG) begin
         flg_q <= byte0;
       end
       cnt_q <= cnt_d;

@@ -1,10 +1,13 @@
-// amp_ilane_lut: lookup-table RAMs of the inflate lane. First level literal/length (2^LL1_BITS
-// entries, NCAND copies) and distance (2^D1_BITS entries, NDCAND copies), each copy read at its
-// prefetch offset in every cycle; second level (one entry per long code, LL2_DEPTH and D2_DEPTH)
-// per table, one read port. Two write ports, first level and second level: a first-level write
-// goes to all copies of its table in the same cycle.
-// Latency: read data one cycle after re_i (held until the next read); a read of an entry written
-// in the same cycle returns the old entry. No handshake.
+// amp_ilane_lut: lookup tables of the inflate lane. First level literal/length (2^LL1_BITS
+// entries, NCAND RAM copies) and distance (2^D1_BITS entries, NDCAND copies), each copy read at
+// its own address in every cycle; second level (one entry per long code, LL2_DEPTH and
+// D2_DEPTH) per table, one read port. Loop tables in flops, one per first-level table (kind
+// and bits of each entry, tll_t and td_t), with three combinational read ports for the symbol
+// loop. Two write ports, first level and second level: a first-level write goes to all copies
+// of its table and to its loop table in the same cycle.
+// Latency: RAM read data one cycle after re_i (held until the next read); a read of an entry
+// written in the same cycle returns the old entry; loop-table reads in the same cycle. No
+// handshake.
 module amp_ilane_lut
   import amp_pkg::*;
   import amp_ilane_pkg::*;
@@ -19,19 +22,31 @@ module amp_ilane_lut
   input  logic                                  w2_dist_i,
   input  logic     [   L2_AW-1:0]               w2_addr_i,
   input  lut_ent_t                              w2_data_i,
-  // First-level reads, one per candidate
+  // First-level reads, one per copy
   input  logic                                  re_i,
   input  logic     [   NCAND-1:0][LL1_BITS-1:0] ll1_addr_i,
   input  logic     [  NDCAND-1:0][ D1_BITS-1:0] d1_addr_i,
   output lut_ent_t [   NCAND-1:0]               ll1_ent_o,
   output lut_ent_t [  NDCAND-1:0]               d1_ent_o,
+  // Loop-table reads (combinational)
+  input  logic     [LL1_BITS-1:0]               tll0_addr_i,
+  input  logic     [LL1_BITS-1:0]               tll1_addr_i,
+  input  logic     [ D1_BITS-1:0]               td_addr_i,
+  output tll_t                                  tll0_o,
+  output tll_t                                  tll1_o,
+  output td_t                                   td_o,
   // Second-level reads
   input  logic                                  l2_re_i,
   input  logic     [   L2_AW-1:0]               ll2_addr_i,
-  input  logic     [   L2_AW-1:0]               d2_addr_i,
+  input  logic     [   D2_AW-1:0]               d2_addr_i,
   output lut_ent_t                              ll2_ent_o,
   output lut_ent_t                              d2_ent_o
 );
+  tll_t tll_q [2**LL1_BITS];
+  td_t  td_q  [ 2**D1_BITS];
+  tll_t tll_w;
+  td_t  td_w;
+
   for (genvar c = 0; c < NCAND; c++) begin : g_cand
     amp_ram_1r1w #(
       .DEPTH(2 ** LL1_BITS),
@@ -47,7 +62,6 @@ module amp_ilane_lut
       .dbg_req_i (1'b0),
       .dbg_addr_i('0)
     );
-
   end
 
   for (genvar c = 0; c < NDCAND; c++) begin : g_dcand
@@ -66,6 +80,32 @@ module amp_ilane_lut
       .dbg_addr_i('0)
     );
   end
+
+  // Loop-table entries of a first-level write: the bits a step consumes with the entry.
+  always_comb begin
+    tll_w.t = w1_data_i.cl + ((w1_data_i.kind == ENT_LEN) ? 5'(w1_data_i.xb) : 5'd0);
+    case (w1_data_i.kind)
+      ENT_LIT: tll_w.k = TK_LIT;
+      ENT_LEN: tll_w.k = TK_LEN;
+      ENT_EOB: tll_w.k = TK_EOB;
+      default: tll_w.k = TK_SLOW;
+    endcase
+    td_w.ok = (w1_data_i.kind == ENT_DIST);
+    td_w.t  = 5'(w1_data_i.cl) + 5'(w1_data_i.xb);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w1_we_i && !w1_dist_i) begin
+      tll_q[w1_addr_i] <= tll_w;
+    end
+    if (w1_we_i && w1_dist_i) begin
+      td_q[w1_addr_i[D1_BITS-1:0]] <= td_w;
+    end
+  end
+
+  assign tll0_o = tll_q[tll0_addr_i];
+  assign tll1_o = tll_q[tll1_addr_i];
+  assign td_o   = td_q[td_addr_i];
 
   amp_ram_1r1w #(
     .DEPTH(LL2_DEPTH),
@@ -88,10 +128,10 @@ module amp_ilane_lut
   ) u_d2 (
     .clk_i     (clk_i),
     .we_i      (w2_we_i && w2_dist_i),
-    .waddr_i   (w2_addr_i[$clog2(D2_DEPTH)-1:0]),
+    .waddr_i   (w2_addr_i[D2_AW-1:0]),
     .wdata_i   (w2_data_i),
     .re_i      (l2_re_i),
-    .raddr_i   (d2_addr_i[$clog2(D2_DEPTH)-1:0]),
+    .raddr_i   (d2_addr_i),
     .rdata_o   (d2_ent_o),
     .dbg_req_i (1'b0),
     .dbg_addr_i('0)

@@ -24,22 +24,38 @@ package amp_ilane_pkg;
   localparam int unsigned LL2_DEPTH = 288;
   localparam int unsigned D2_DEPTH = 32;
   localparam int unsigned L2_AW = 9;
+  localparam int unsigned D2_AW = $clog2(D2_DEPTH);
   localparam int unsigned MAX_CL = 15;  // longest literal/length or distance code
   localparam int unsigned LL_NLONG = MAX_CL - LL1_BITS;  // long literal/length code lengths
   localparam int unsigned D_NLONG = MAX_CL - D1_BITS;  // long distance code lengths
-  localparam int unsigned NCAND = 4;
-  localparam int unsigned CAND_W = 2;
-  // Literal/length prefetch offsets in bits: copy 0 reads at offset 0 (the current position),
-  // copies 1 .. NCAND-1 at offsets chosen per block by the table build (the code lengths of the
-  // block that carry the largest share of the first-level table). Fixed code: 7, 8, 9.
-  localparam logic [NCAND-1:0][3:0] FIX_CAND_OFS = {4'd9, 4'd8, 4'd7, 4'd0};
-  // Distance first-level copies: offset 0 and dmin .. dmin + NDCAND - 2 (copy k >= 1 at offset
-  // k + dmin - 1). They cover a distance after a length decoded in the same cycle; dmin is set
-  // per block (fixed code: 7, so the copies cover 7 .. 22).
-  localparam int unsigned NDCAND = 17;
-  localparam int unsigned DCAND_W = 5;
-  localparam int unsigned FIX_DCAND_MIN = 7;
-  localparam int unsigned PAIR_BITS = 32;  // window of a length with its distance
+  // First-level RAM copies read by the symbol values stage: literal/length copy 0 at the step's
+  // position, copy 1 at the second literal of a literal pair; one distance copy.
+  localparam int unsigned NCAND = 2;
+  localparam int unsigned NDCAND = 1;
+  localparam int unsigned LOOP_BITS = 48;
+  localparam int unsigned CMD_DEPTH = 4;  // decoder-to-copy-engine command FIFO
+  localparam int unsigned CMDL_W = $clog2(
+      CMD_DEPTH + 1
+  );  // most bits of one step (a length with its distance)
+
+  // Loop tables (flops, read at any offset of the window in the cycle): for each first-level
+  // index the kind of the code and its bits with extra bits; the symbol loop needs no more.
+  typedef enum logic [1:0] {
+    TK_LIT  = 2'd0,  // literal, t = code length
+    TK_LEN  = 2'd1,  // length, t = code length + extra bits
+    TK_EOB  = 2'd2,  // end of block, t = code length
+    TK_SLOW = 2'd3   // long code (link) or no code: decoded by the single-step path
+  } tk_e;
+
+  typedef struct packed {
+    tk_e        k;
+    logic [4:0] t;
+  } tll_t;
+
+  typedef struct packed {
+    logic       ok;  // a distance code of the first level
+    logic [4:0] t;   // code length + extra bits
+  } td_t;
 
   // Number of code lengths of a dynamic header (literal/length then distance) and of the
   // code-length alphabet.
