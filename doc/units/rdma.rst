@@ -5,9 +5,10 @@ The read DMA serves an array of requester ports (queue manager, compression lane
 inflate lanes, context restore, compaction reads) on the AXI4 manager read channels. Each port
 takes commands (byte address, byte length, job tag, optional gather list) and returns, in
 command order, a byte stream realigned so that the first byte of a command sits in byte 0 of a
-beat. The DMA splits commands into INCR bursts, allocates AXI IDs, keeps a reorder buffer keyed
-by ID and beat, and gives each port a fixed share of IDs and reorder-buffer space, so that a
-port that stops taking data never slows another port.
+beat. The DMA splits commands into INCR bursts, allocates AXI IDs and keeps a reorder buffer keyed
+by ID and beat. IDs (each with its eight reorder-buffer beats) come from a shared credit pool:
+every port has a reserved minimum and a cap, the rest is shared, so that a port that stops
+taking data holds at most its cap and never blocks another port's returns.
 
 This page is the unit's specification: the external behaviour (sections *Parameters* to
 *Timing*) binds the RTL and is what the unit testbench checks; the later sections describe the
@@ -22,17 +23,63 @@ parameter          default                      legal values (checked at elabora
 ``NUM_PORTS``      4                            1 .. 16
 ``DATA_BYTES``     32                           16 or 32 (AXI data width / 8)
 ``OUTSTANDING``    64                           ``NUM_PORTS`` .. 64 (AXI IDs, bursts in flight)
-``PORT_BURSTS``    ``'{default:                 array of ``NUM_PORTS``; each entry >= 1, sum of
+``PORT_MIN``       ``'{default:                 array of ``NUM_PORTS``; each entry >= 0, sum of
                    OUTSTANDING/NUM_PORTS}``     all entries <= ``OUTSTANDING``
+``PORT_CAP``       ``'{default:                 array of ``NUM_PORTS``; entry ``p`` from
+                   OUTSTANDING/NUM_PORTS}``     ``max(1, PORT_MIN[p])`` to
+                                                ``PORT_MIN[p] + POOL``
 =================  ===========================  ==================================================
 
-``PORT_BURSTS`` is declared ``parameter int unsigned PORT_BURSTS [NUM_PORTS]``. Entry ``p`` is
-port ``p``'s share: the number of bursts it may have allocated at once (an ID and its eight
-reorder-buffer beats). When ``NUM_PORTS`` differs from its default, pass ``PORT_BURSTS`` as a
-named array ``localparam``: Verilator 5.052 sizes an assignment-pattern literal in the
-instance's parameter list by the default ``NUM_PORTS`` and rejects it. The server
-configuration uses ``DATA_BYTES = 32``, ``OUTSTANDING = 64``; bring-up uses
-``DATA_BYTES = 16``, ``OUTSTANDING = 8``.
+A *credit* is one allocated burst: an AXI ID and its eight reorder-buffer beats. ``PORT_MIN[p]``
+credits are reserved for port ``p``; the remaining ``POOL = OUTSTANDING - sum(PORT_MIN)`` are
+shared. Port ``p`` may allocate a burst when it holds fewer than ``PORT_MIN[p]`` credits, or when
+it holds fewer than ``PORT_CAP[p]`` and a shared credit is free. A port's shared use is the
+number of its credits above its minimum (``max(0, in_use[p] - PORT_MIN[p])``); the shared
+credits in use are the sum of these. So at most ``sum(PORT_MIN) + POOL = OUTSTANDING`` credits
+are ever held, and a port that may allocate always finds a free ID. With ``PORT_MIN =
+PORT_CAP`` (no pool) every port has a fixed share.
+
+``PORT_MIN`` and ``PORT_CAP`` are declared ``parameter int unsigned PORT_MIN [NUM_PORTS]``.
+When ``NUM_PORTS`` differs from its default, pass them as named array ``localparam``\ s:
+Verilator 5.052 sizes an assignment-pattern literal in the instance's parameter list by the
+default ``NUM_PORTS`` and rejects it. The server configuration uses ``DATA_BYTES = 32``,
+``OUTSTANDING = 64``; bring-up uses ``DATA_BYTES = 16``, ``OUTSTANDING = 8``.
+
+A port with ``PORT_MIN[p] = 0`` waits for a shared credit, so it can wait as long as other ports
+hold the pool; the integrator gives a minimum of at least one to every port whose data another
+port's progress may depend on. The top level's values and their reasons:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - server minimum
+     - bring-up minimum
+     - reason
+   * - descriptor fetch
+     - 2
+     - 1
+     - fetch never waits for the pool
+   * - compress feeders
+     - 7
+     - 1
+     - 7 bursts stream 8 B/cycle at 200-cycle memory on the feeder's own credits
+   * - inflate lanes
+     - 4
+     - 0
+     - nothing an inflate lane waits for depends on a compress port
+   * - encoders' stored-block re-reads
+     - 2
+     - 1
+     - a feeder that waits behind its own encoder may hold the pool while the encoder needs
+       its source bytes
+   * - inflate context restores
+     - 1
+     - 0
+     - as the inflate lanes
+
+Every cap is the port's minimum plus the pool (server: 64 - 48 = 16 shared; bring-up:
+8 - 5 = 3 shared, so a bring-up feeder may hold 4 bursts, its 4 B/cycle at 100-cycle memory).
 
 Ports
 -----
@@ -83,8 +130,12 @@ Commands
   port may drop ``cmd_ready`` at any time (queue full, or after an abort, see below).
 - Commands of one port are served strictly in order: the beats of command ``n+1`` follow the
   last beat of command ``n``. Ports are independent.
-- ``cmd_gather = 0``: the command reads ``cmd_len`` bytes from ``cmd_addr``. Any alignment and
-  any length up to ``2^32 - 1`` are legal. ``cmd_gather_cnt`` is ignored.
+- ``cmd_gather = 0``: the command reads ``cmd_len`` bytes from ``cmd_addr + cmd_skip``. Any
+  alignment and any length up to ``2^32 - 1`` are legal; ``cmd_addr + cmd_skip`` must be below
+  ``2^48``. ``cmd_gather_cnt`` is ignored.
+- ``cmd_skip`` (both kinds): the returned stream starts ``cmd_skip`` bytes into the source, so a
+  command with skip ``s`` and length ``n`` returns source bytes ``s .. s+n-1``; skipped bytes
+  are not read.
 - ``cmd_gather = 1``: see *Gather* below.
 
 Return stream
@@ -134,6 +185,12 @@ boundaries are invisible in the stream).
 - Entries are walked in order. Entry lengths and addresses may be odd; zero-length entries are
   skipped. The entry that reaches ``cmd_len`` bytes is read only up to that point; the data of
   later entries is never read.
+- ``cmd_skip``: the stream is the concatenation of the entries from byte ``cmd_skip`` on. An
+  entry that lies wholly inside the skip is passed over without reading its data (its list
+  entry is still read and checked as below); the entry that holds byte ``cmd_skip`` is read from
+  that byte. The entries must cover ``cmd_skip + cmd_len`` bytes. The walker spends one cycle
+  on each entry that lies in the skip or holds its end (a skip across many short entries is
+  bound by the list reads, as below); the prefix rule of *Errors* counts only returned bytes.
 - The list itself is read ahead in pieces of up to two entries (at most four entries fetched
   but not yet walked), never past entry ``cmd_gather_cnt - 1``. List entries after the one
   that completes ``cmd_len`` may therefore be read; their data is not.
@@ -143,7 +200,7 @@ boundaries are invisible in the stream).
 
   - ``cmd_addr`` not a multiple of 16: SLVERR, nothing is read;
   - the entries end (all ``cmd_gather_cnt`` walked, or ``cmd_gather_cnt = 0``) before
-    ``cmd_len`` bytes: SLVERR;
+    ``cmd_skip + cmd_len`` bytes: SLVERR;
   - an entry whose address has bits 63..48 not zero (also a zero-length entry), when the walk
     reaches it: DECERR;
   - SLVERR or DECERR on a list read or a data read: that response.
@@ -177,7 +234,7 @@ AXI behaviour
   an unaligned range starts with a short burst up to that boundary.
 - IDs come from a free list; an ID is reused only after every beat of its previous burst has
   returned and been read out of (or discarded from) the reorder buffer. At most
-  ``OUTSTANDING`` bursts, and at most ``PORT_BURSTS[p]`` bursts of port ``p``, are allocated at
+  ``OUTSTANDING`` bursts, and at most ``PORT_CAP[p]`` bursts of port ``p``, are allocated at
   once.
 - R beats may return in any order across IDs; beats of one ID return in order (AXI rule).
   ``m_axi_rready`` is always high: space for every beat of every outstanding burst is reserved.
@@ -187,21 +244,25 @@ AXI behaviour
 Credits and throughput
 ----------------------
 
-A port's share covers both its outstanding bursts and its reorder-buffer space (an ID owns
-eight beats of the buffer), plus its own output buffer. A port that stops taking data fills
-only its own share and its own output buffer; other ports keep their full rate, bounded only
-by the AXI bandwidth, which the ports share (one R beat per cycle in, one reorder-buffer read
-per cycle out).
+A credit covers both an outstanding burst and its reorder-buffer space (an ID owns eight beats
+of the buffer); each port also has its own output buffer. A port that stops taking data holds
+at most ``PORT_CAP[p]`` credits and its own output buffer; its beats wait in its own credits'
+reorder-buffer rows, so R is never refused and other ports' returns never wait behind it. The
+other ports keep at least their reserved minimum and share what is left of the pool; their
+rate is bounded by their credits and by the AXI bandwidth, which the ports share (one R beat per
+cycle in, one reorder-buffer read per cycle out).
 
 An ID is held from one AR handshake to the next AR handshake that reuses it: about
 ``L + 7 + T`` cycles for an 8-beat burst, with ``L`` the read latency (AR handshake to first R
 beat), 7 more beats, and ``T`` about 6 cycles of DMA pipeline (R capture, arrival table, head
 row, read grant, registered release, allocation into the AR register). A port streams at the
-full ``DATA_BYTES`` per cycle when ``8 * PORT_BURSTS[p] >= L + 7 + T``. With ``L = 200``:
-``(200 + 13) / 8`` gives 27 bursts for full rate; 26 bursts give about 97 %, above the 95 %
-target (design figures; the unit testbench measures them). The shares are chosen by the
-integrator; the sum may not exceed ``OUTSTANDING`` (64 in the server configuration, 8 in
-bring-up, where no port reaches full rate at 200 cycles).
+full ``DATA_BYTES`` per cycle when it holds ``c`` credits with ``8 * c >= L + 7 + T``; a port
+that consumes ``r`` bytes per cycle needs ``c >= r * (L + 7 + T) / (8 * DATA_BYTES)``. With
+``L = 200``: ``(200 + 13) / 8`` gives 27 credits for full rate; 26 give about 97 %, above the
+95 % target (design figures; the unit testbench measures them). A compress feeder of the
+server (8 B/cycle, 32-byte beats) needs 7 credits at ``L = 200``; one of bring-up (4 B/cycle,
+16-byte beats) needs 4 at ``L = 100`` (``4 * 113 / 128 = 3.5``). Minimums and caps are chosen by
+the integrator (*Parameters*).
 
 Timing
 ------
@@ -210,7 +271,7 @@ Timing
   cycles when the port's output FIFO is empty and the read arbiter is free.
 - Command handshake to ``ARVALID`` of its first burst, idle port: about 5 cycles.
 - Zero-length command, idle port: ``rsp_valid`` 13 cycles after the command handshake.
-- Port throughput, when the share suffices and ``rsp_ready`` stays high: one beat per cycle,
+- Port throughput, when its credits suffice and ``rsp_ready`` stays high: one beat per cycle,
   except one bubble cycle at the end of a command whose last AXI beat produces two output
   beats.
 
@@ -247,7 +308,12 @@ Submodules (``rtl/rdma/``):
   an older command (read ahead, then not needed) are dropped. A failed list read arrives as
   one error entry in the entry buffer (no more list fetches after it); the walk ends there with
   an EMPTY entry carrying the response, after the data of every earlier entry, which gives the
-  exact prefix rule without a search.
+  exact prefix rule without a search. Skip: a plain command's address is ``cmd_addr +
+  cmd_skip``, added when the command enters the FIFO. A gather walk keeps the bytes still to
+  skip; while it is not zero, the head entry is trimmed in its own cycle (compare, the two
+  subtractions and the 48-bit address add in parallel from registers): an entry within the
+  skip leaves the buffer without a sub-command, the entry that holds the skip's end is
+  rewritten in place to start at that byte, and the next cycle walks it as usual.
 
 ``amp_rdma_split`` (per port)
   Turns a sub-command into bursts: it computes the first and last beat addresses once (one
@@ -258,11 +324,14 @@ Submodules (``rtl/rdma/``):
 
 ``amp_rdma_issue`` and ``amp_rdma_idfree`` (shared)
   A round-robin arbiter picks one burst request per cycle among ports that have a burst, a free
-  credit (``in_use[p] < PORT_BURSTS[p]``) and room in their burst queue. The lowest free ID is
+  credit (see *Parameters*) and room in their burst queue. The lowest free ID is
   taken from a bitmap free list (several IDs may be freed per cycle, one per port; frees take
   effect one cycle later), the burst enters a two-entry AR register slice, its entry enters
-  the port's burst queue and its row of the arrival table is cleared. Because the shares sum to
-  at most ``OUTSTANDING``, a port with a credit always finds a free ID.
+  the port's burst queue and its row of the arrival table is cleared. The credit counters
+  (``in_use[p]`` per port, and the shared credits in use) are updated from the allocation and
+  the registered releases; an allocation above the port's minimum takes a shared credit, a
+  release above it returns one. Because at most ``OUTSTANDING`` credits are ever held, a port
+  with a credit always finds a free ID.
 
 ``amp_rdma_rob`` (shared)
   R capture register; arrival table of ``OUTSTANDING`` rows (beats arrived OK, error seen,
@@ -274,7 +343,7 @@ Submodules (``rtl/rdma/``):
   next cycle.
 
 ``amp_rdma_retctl`` (per port)
-  Burst queue (``amp_rdma_fifo`` on ``amp_ram_1r1w``, ``PORT_BURSTS[p] + 1`` words plus the
+  Burst queue (``amp_rdma_fifo`` on ``amp_ram_1r1w``, ``PORT_CAP[p] + 1`` words plus the
   RAM output register) and the head burst register, with its arrival-table row registered
   (refreshed every cycle, loaded with the next entry's row when the head pops, so that
   consecutive bursts stream without a bubble). Each cycle the head either: issues a read of
@@ -336,8 +405,9 @@ at compilation-unit scope):
   Covers: ``OUTSTANDING`` bursts outstanding, SLVERR and DECERR beats.
 - ``amp_rdma_idfree_sva``: allocation of a free ID for a port with a credit; release of an
   allocated ID, never one ID twice in a cycle; per-port credit counters within
-  ``0 .. PORT_BURSTS[p]``; held plus free IDs equal ``OUTSTANDING``. Covers: a port at its
-  share, all shares in use.
+  ``0 .. PORT_CAP[p]``; shared credits in use at most ``POOL`` and equal to the sum of the
+  ports' use above their minimums; held plus free IDs equal ``OUTSTANDING``. Covers: a port at its
+  cap, the pool fully in use.
 - ``amp_rdma_fifo_sva`` (every burst queue and output FIFO): no push without room, no pop of an
   empty FIFO, count within capacity. Covers: full.
 - ``amp_rdma_walker_sva``: command FIFO popped only when not empty; gather entry buffer never
@@ -360,8 +430,8 @@ Notes for the unit testbench
   ``rsp_nbytes``.
 - Check AR rules on every burst (size, INCR, length <= 8 beats, no 4 KiB crossing, alignment,
   ID not in use), that every ID's burst gets all its beats before the ID reappears on AR, and
-  the per-port share: ``evt_burst_o`` names the port of each AR handshake (one cycle later);
-  bursts of port ``p`` between AR handshake and ``rlast`` never exceed ``PORT_BURSTS[p]`` (a
+  the per-port cap: ``evt_burst_o`` names the port of each AR handshake (one cycle later);
+  bursts of port ``p`` between AR handshake and ``rlast`` never exceed ``PORT_CAP[p]`` (a
   lower bound of what the DMA holds, since an ID is released only after its beats leave the
   buffer).
 - Errors: expect the full-beat prefix rule above (exact in every case), then the single error
@@ -370,5 +440,8 @@ Notes for the unit testbench
   ``idle``, and all the port's IDs back (no ID reused while a beat of its old burst is still to
   come).
 - Independence: with one port's ``rsp_ready`` held low, the other ports keep their rate.
-- Throughput: one port with ``PORT_BURSTS >= 26``, 200-cycle latency, no backpressure, long
+- Credit pool: with one port's ``rsp_ready`` held low, it holds at most ``PORT_CAP[p]`` bursts;
+  every other port still gets its ``PORT_MIN`` and returns its data.
+- Throughput: one port with ``PORT_CAP >= 26`` (and the pool free), 200-cycle latency, no
+  backpressure, long
   command: at least ``0.95 * DATA_BYTES`` bytes per cycle.

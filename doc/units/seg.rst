@@ -1,11 +1,13 @@
 Segment scheduler, feeder and checksum (seg)
 ============================================
 
-The ``seg`` unit takes compress jobs from the queue manager, runs each one on a compression lane,
-feeds the lane its source bytes, computes the checksums of those bytes, and reports the job's
-result. In the current release every compress job runs whole as one segment on one free lane
-(the compression page, "Segments"): ``seg_start = 0``, ``seg_len = src_len``, ``prime_len = 0``,
-first and last segment; the ``lanes`` and ``prime`` descriptor fields are not used.
+The ``seg`` unit takes compress jobs from the queue manager, splits each one into segments
+(compression page, "Segment split"), runs every segment on a free compression lane, feeds the
+lane its prime and segment bytes, computes the checksums of the segment bytes, combines them
+into the job's checksum, and reports the job's result once every segment is done and all its
+output is durable. The output placement block (``amp_seg_place``, its own page: *Output
+placement*) sits between the encoders and the write DMA and makes the segments' outputs one
+contiguous stream at the destination.
 
 Ports
 -----
@@ -31,7 +33,7 @@ Ports
      - segment command to the match-search lane
    * - ``mlane_bytes[NUM_CLANES]``
      - ``amp_bs_if.src``
-     - the segment's bytes, ``CLANE_BYTES`` wide
+     - the lane's prime and segment bytes, ``CLANE_BYTES`` wide
    * - ``tokbuf_seg[NUM_CLANES]``
      - ``amp_seg_if.src``
      - segment command to the token buffer
@@ -40,191 +42,290 @@ Ports
      - segment command to the encoder
    * - ``enc_cks[NUM_CLANES]``
      - ``amp_cks_if.src``
-     - CRC-32, Adler-32 and byte count of the segment's bytes, for the trailer
+     - checksums for the trailer: the job's combined values on the last segment
    * - ``enc_done[NUM_CLANES]``
      - ``amp_done_if.dst``
-     - segment done from the lane's encoder
+     - segment done from the lane's encoder (after its output is durable)
+   * - ``enc_wr[NUM_CLANES]``
+     - ``amp_wr_if.dma``
+     - the encoder's writer port; the output placement block serves it
+   * - ``wr[NUM_CLANES]``
+     - ``amp_wr_if.wr``
+     - lane ``l``'s writer port of the write DMA (``DATA_BYTES`` wide)
 
 Parameters: ``NUM_CLANES`` (1 to 4), ``CLANE_BYTES`` (4 or 8), ``DATA_BYTES`` (AXI bytes per
-beat, 16 or 32, a multiple of ``CLANE_BYTES``), ``CWIN_BYTES`` (a power of two from 256 to 32768;
-not used by the logic of this release). They are checked at elaboration.
+beat, 16 or 32, a multiple of ``CLANE_BYTES``), ``CWIN_BYTES`` (a power of two from 256 to 32768:
+the prime clamp), ``HOLD_WORDS`` (holding buffer of the output placement, words of
+``DATA_BYTES`` per lane, a power of two). They are checked at elaboration. The placement block
+is instantiated inside the unit (``u_place``), between ``enc_wr`` and ``wr``.
 
 Structure
 ---------
 
 .. code-block:: text
 
-   job --> amp_seg_sched --start--> amp_seg_lane[l] --> mlane_seg[l], tokbuf_seg[l], enc_seg[l]
-   done <-- (result register,        |   ^   ^  <-- enc_done[l]
-             round robin)  <--result-+   |   +----> enc_cks[l]
-                                     |   | cks result (lane l)
-                              start  v   |
-                            amp_seg_feeder[l] --rd[l]--> read DMA
-                              |  beats --> mlane_bytes[l]
-                              +--beat copy (request/grant)--> amp_seg_cks (one engine)
+   job --> amp_seg_sched: split (amp_seg_split), job slots, segment issue, job results --> done
+             | start (segment command)            ^ segment results      | slot start, stop
+             v                                     |                      v  ^ overflow
+           amp_seg_lane[l] --> mlane_seg[l], tokbuf_seg[l], enc_seg[l]   amp_seg_place:
+             |  placement command ------------------------------------>  enc_wr[l] --> wr[l]
+             |   ^  <-- enc_done[l]   --> enc_cks[l] (own or combined)
+             v   | feeder end, read error
+           amp_seg_feeder[l] --rd[l]--> read DMA (prime command, segment command)
+             |  lane packer --> mlane_bytes[l]
+             +--segment beats (request/grant)--> amp_seg_cks (one engine, context per lane)
+                                                    | per-segment CRC-32, Adler-32
+                                                    v
+                                                 amp_seg_comb: checksum combine per job slot
 
 - ``amp_seg``: unit top; checks the parameters and connects the parts.
-- ``amp_seg_sched``: takes jobs, picks the lane, answers unsupported jobs, returns results.
-- ``amp_seg_lane`` (one per lane): the lane's job: segment commands, feeder start, checksum and
-  encoder results, and the job result.
-- ``amp_seg_feeder`` (one per lane): source read and width conversion.
-- ``amp_seg_cks``: the checksum engine, ``DATA_BYTES`` per cycle, one context per lane;
-  ``amp_seg_cks_fin`` completes a stream's last beat (registers F0 to F5 below).
-- ``amp_seg_pkg``: the CRC-32 constants and constant functions (zero-advance matrices, matrix
-  product as XOR trees) and the Adler-32 folding and reduction shared by the two.
+- ``amp_seg_sched``: takes jobs, allocates a job slot, splits, issues segments in order to free
+  lanes, answers unsupported jobs, stops jobs, collects the segment results into job results.
+- ``amp_seg_split``: the split rule as a short pipeline (segment count, prime, stagger step,
+  length of segment 0) and the per-segment sequence (start, length, bytes after the segment).
+- ``amp_seg_lane`` (one per lane): one segment: commands, feeder start, checksums to the
+  encoder, encoder done, the segment result.
+- ``amp_seg_feeder`` (one per lane): prime and segment reads, width conversion, lane packer,
+  early end on a read error or a stop.
+- ``amp_seg_cks``, ``amp_seg_cks_fin``: the checksum engine (unchanged from the previous
+  release; below).
+- ``amp_seg_comb``: combines the segment checksums of a job slot in any arrival order.
+- ``amp_seg_pack``: the lane packer of a feeder.
+- ``amp_seg_place``, ``amp_seg_place_ch``: output placement (its own page).
+- ``amp_seg_pkg``: CRC-32 constants and constant functions (zero-advance matrices, matrix
+  product as XOR trees), Adler-32 folding and reduction.
 
 Scheduler (amp_seg_sched)
 -------------------------
 
-- A job with ``huff = dynamic`` or ``huff = auto`` is taken when the unsupported-result register
-  is empty and completes at once: status ``UNSUPPORTED``, error ``UNSUP_HUFF``, byte counts,
-  checksum and bit offset 0. It reads nothing, writes nothing and uses no lane.
-- A job with ``huff = fixed`` is taken when a lane is idle and goes to the idle lane with the
-  lowest index. Jobs are taken in dispatch order, one per cycle at most; ``job.ready`` is low
-  while every lane is busy (and, for an unsupported job, while its register is full). With
-  ``NUM_CLANES`` jobs in flight every lane is in use.
-- Results of the lanes and of unsupported jobs are selected round robin (``amp_rr_arb``) into a
-  ``done`` output register, which holds tag and result stable until ``done.ready``. A lane is
-  idle again in the cycle after its result is moved into that register.
+Job slots
+~~~~~~~~~
+
+A job in flight holds one of ``JOB_SLOTS = NUM_CLANES`` slots from the cycle it is taken to the
+cycle its result enters the ``done`` register. A slot holds the job tag, format, source length
+``N``, segment count ``n``, the count of segments issued and of segments done, the stop flag with
+its cause, the sum of the segments' written bytes, and the checksum accumulators
+(``amp_seg_comb``). A job is taken (``job.ready``) when a slot is free and the split pipeline is
+empty.
+
+A job with ``huff = dynamic`` or ``huff = auto`` is still answered at once, as in the previous
+release, while the table builder and the dynamic encoder are not in the tree: status
+``UNSUPPORTED``, error ``UNSUP_HUFF``, byte counts, checksum and bit offset 0, from the
+unsupported-result register (taken when that register is empty); it reads and writes nothing
+and uses no slot or lane. The selection is one comparison in ``amp_seg_sched``
+(``HUFF_SUPPORTED``) and goes when those units land.
+
+Split and issue
+~~~~~~~~~~~~~~~
+
+``amp_seg_split`` computes, from ``src_len``, ``lanes``, ``prime``, ``NUM_CLANES`` and
+``CWIN_BYTES``, exactly the rule of the compression page: ``r`` (clamped to ``NUM_CLANES``),
+``n``, ``p``, ``D = N >> STAGGER_SHIFT``, ``T``, ``W``. Pipeline: cycle 1 ``n``, ``p`` and ``D``
+(comparisons of ``N`` with ``2 * SEG_MIN`` and ``4 * SEG_MIN``); cycle 2 ``(n - 1) * p`` and
+``D * n(n-1)/2`` (shifts and one add: ``n(n-1)/2`` is 0, 1 or 6); cycle 3 ``T``; cycle 4 ``W``.
+Segments are then produced one at a time, in order ``k = 0 .. n-1``, each with one add:
+``seg_start[k+1] = seg_start[k] + seg_len[k]``, ``seg_len[1] = W + D - p``,
+``seg_len[k+1] = seg_len[k] + D`` for ``1 <= k < n - 2``, ``seg_len[n-1] = N - seg_start[n-1]``,
+and ``after[k] = N - seg_start[k] - seg_len[k]`` (the bytes that follow the segment, for the
+checksum combine). No multiply or divide is used.
+
+The next pending segment goes to the idle lane with the lowest index, one segment per cycle at
+most. A job never waits for ``n`` lanes at once: each segment takes the first lane that is idle.
+After the job's last segment is issued the scheduler takes the next job, so whole small jobs run
+on the lanes that free up while a large job's segments still run. A stopped job's segments that
+were not yet issued are not issued; they count as done with no output.
+
+Segment command of segment ``k`` (``seg_cmd_t``): ``tag``, ``fmt``, ``level``, ``huff``;
+``first_seg = (k = 0)``, ``last_seg = (k = n - 1)``; ``gather``, ``gather_cnt``, ``src_addr``
+from the descriptor; ``job_len = N``; ``seg_start``, ``seg_len``; ``prime_len = p`` for
+``k > 0``, 0 for ``k = 0``; ``dst_addr``, ``dst_cap`` from the descriptor (the placement block
+decides where the segment's bytes land; the encoder's open address and capacity are not used).
+
+Stop
+~~~~
+
+A job is stopped, at most once, by the first of: the placement block reports that its output
+certainly passes ``dst_cap`` (cause ``OUTPUT_OVERFLOW``); a feeder of the job ends its stream on
+a read error (``AXI_RD_ERR`` with the response); an encoder of the job reports ``AXI_WR_ERR``.
+A stop:
+
+- raises the slot's stop line to the placement block, which holds ``dat_full`` high to every
+  encoder of the job, so the encoders stop producing output and drain their tokens (encoder
+  page, early stop);
+- raises ``stop`` to the feeders of the job's running segments: each aborts its read port (the
+  read DMA drops its commands, drains the outstanding bursts and frees their IDs only after
+  their last beats) and ends the lane's byte stream early (compression page, "Early end of a
+  segment"), so the lane and the token buffer finish at once;
+- cancels the job's segments not yet issued.
+
+The job result is formed when every issued segment is done and the combine unit has
+accumulated the checksum of every issued segment (also for a stopped job, so that no
+contribution of it is still in the combine pipeline when the slot is reused):
+
+- status: the stop cause when stopped, else ``OK``; error code ``OUTPUT_FULL``, or
+  ``AXI_SLVERR`` / ``AXI_DECERR`` from the response;
+- ``bytes_consumed = N``; ``bytes_produced`` = ``dst_cap`` for ``OUTPUT_OVERFLOW``, else the sum
+  of the segments' written bytes (the write DMA's ``sts_bytes`` of every stream of the
+  segment, passed through the encoder's done);
+- ``checksum``: the combined Adler-32 (zlib) or CRC-32 (raw, gzip) of ``S``;
+  ``err_bit_offset = 0``.
+
+Results of the slots are selected round robin into the ``done`` register (``amp_rr_arb``), which
+holds tag and result until ``done.ready``; the slot is free the next cycle. Since a segment is
+done only after its encoder's done, which follows the write DMA status of every stream of the
+segment, the record is written only after every data write of every segment is durable.
 
 Lane control (amp_seg_lane)
 ---------------------------
 
-States (``lane_state_e``): ``LANE_IDLE``, ``LANE_RUN``, ``LANE_RESULT``.
-
-- On start the lane loads the segment command (``seg_cmd_t``): ``tag``, ``fmt``, ``level``,
-  ``huff`` from the descriptor; ``first_seg = last_seg = 1``; ``gather`` and ``gather_cnt`` from
-  ``flag_gather`` and ``gather_cnt``; ``src_addr``; ``job_len = seg_len = src_len``;
-  ``seg_start = prime_len = 0``; ``dst_addr`` and ``dst_cap`` from the descriptor. It presents
-  the command on ``mlane_seg``, ``tokbuf_seg`` and ``enc_seg`` (each valid until its own ready,
-  command stable) and starts the feeder.
-- The checksum engine's result for the lane is held and presented on ``enc_cks`` with the job
-  tag until taken. The encoder takes exactly one ``enc_cks`` per segment, in every format (raw
-  too); the lane also keeps the values for the job result. ``enc_cks`` may become valid before
-  the match-search lane has taken the last bytes of the segment (the engine works on the DMA
-  beats, which run ahead of the lane by up to two beats).
-- ``enc_done`` is taken once per segment, while the lane runs (``ready`` high until then). Its
-  result gives ``bytes_produced`` and the encoder's status (``OK``, ``OUTPUT_OVERFLOW`` with
-  ``OUTPUT_FULL``, or ``AXI_WR_ERR`` with ``AXI_SLVERR``/``AXI_DECERR``) and error code.
-- When all three commands and the feeder start were taken, the feeder has ended the byte
-  stream, ``enc_cks`` was taken and ``enc_done`` was received, the lane forms the job result and
-  holds it (``LANE_RESULT``) until the scheduler takes it:
-
-  - ``bytes_consumed = src_len``; ``bytes_produced`` from the encoder; ``err_bit_offset = 0``;
-  - ``checksum`` = Adler-32 for zlib, CRC-32 for raw and gzip (of the bytes fed to the lane);
-  - status, first match wins: a source read error (``AXI_RD_ERR``, ``AXI_DECERR`` for a DECERR
-    response, else ``AXI_SLVERR``); the encoder's ``AXI_WR_ERR`` (its error code); the
-    encoder's ``OUTPUT_OVERFLOW`` (its error code); else ``OK`` / ``NONE``.
+States ``LANE_IDLE``, ``LANE_RUN``, ``LANE_RESULT``. On start the lane loads the segment
+command and its slot index, presents the command on ``mlane_seg``, ``tokbuf_seg``, ``enc_seg``
+and the placement command (each valid until its own ready) and starts the feeder. The checksum
+engine's result for the lane goes to the combine unit (one contribution per segment) and, for a
+segment that is not the job's last, to ``enc_cks`` (the encoder takes exactly one ``enc_cks``
+per segment in every format; only the last segment's trailer uses it). For the job's last
+segment ``enc_cks`` carries the slot's combined CRC-32 and Adler-32 and ``isize = N mod 2^32``,
+and becomes valid only when the combine unit has every segment's contribution; the trailer waits
+for it. ``enc_done`` is taken once per segment. When the commands and the feeder start were
+taken, the feeder has ended the stream, the checksum result arrived, ``enc_cks`` was taken and
+``enc_done`` received, the lane holds the segment result (written bytes, encoder status, read
+error) until the scheduler takes it.
 
 Feeder (amp_seg_feeder)
 -----------------------
 
-States (``feed_state_e``): ``FEED_IDLE``, ``FEED_CMD``, ``FEED_DATA``, ``FEED_ZERO``,
-``FEED_DRAIN``.
+States ``FEED_IDLE``, ``FEED_PCMD`` (prime command), ``FEED_SCMD`` (segment command),
+``FEED_DATA``, ``FEED_ZERO``, ``FEED_STOP``, ``FEED_DRAIN``.
 
-- ``src_len > 0``: one read command on ``rd`` (``cmd_addr`` = source address bits 47:0,
-  ``cmd_len = src_len``, ``cmd_tag`` = job tag, ``cmd_gather`` and ``cmd_gather_cnt`` from the
-  descriptor, so the DMA walks a gather list itself). ``src_len = 0``: no read.
-- Each returned beat (bytes from byte 0; every beat but the last is full) enters a two-entry
-  beat FIFO (``amp_fifo_sync``) and, in the same cycle, the checksum engine. A beat is taken from
-  the DMA only when the FIFO holds fewer than two entries (a registered condition, so there is
-  no combinational path from the lane's ready to the DMA) and the checksum engine grants the
-  lane. Two entries cover the engine's round-robin wait at the lane's full rate.
-- The FIFO head is cut into ``DATA_BYTES / CLANE_BYTES`` lane beats, byte 0 first: every lane
-  beat is full (``CLANE_BYTES``) except the stream's last, which has ``last`` and 0 to
-  ``CLANE_BYTES`` bytes. Full rate: one lane beat per cycle.
-- ``src_len = 0``: the feeder sends one beat with ``nbytes = 0`` and ``last`` (and an empty beat
-  to the checksum engine).
-- A read error beat (``rsp_err``) ends the command: the full beats before it have been fed; the
-  error beat becomes a final lane beat with ``nbytes = 0`` and ``last``; the lane reports
-  ``AXI_RD_ERR`` with the beat's response. The checksums then cover the bytes fed.
-- The feeder reports the end of the stream when the final lane beat is taken. ``rd.abort`` is
-  not used (held low) in this release.
+- Prime command (``prime_len > 0``): ``cmd_addr`` = source or gather-list address,
+  ``cmd_skip = seg_start - prime_len``, ``cmd_len = prime_len``. Segment command
+  (``seg_len > 0``): ``cmd_skip = seg_start``, ``cmd_len = seg_len``. Both carry the job tag and
+  the gather flag and count; the read DMA walks a gather list itself from the skip. The two
+  commands are issued back to back, so the read DMA streams the segment right after the prime.
+  A job of zero bytes issues no command.
+- The returned beats enter a two-entry beat FIFO. Segment beats also go to the checksum engine
+  in the same cycle (request/grant, as before); prime beats do not, so the checksums cover the
+  segment's own bytes only. A beat is taken from the DMA only when the FIFO holds fewer than two
+  entries (registered condition) and, for a segment beat, the engine grants.
+- Width conversion cuts the FIFO head into ``CLANE_BYTES`` pieces. The lane packer then joins
+  the prime stream and the segment stream into one stream of full ``CLANE_BYTES`` beats: with
+  ``r = prime_len mod CLANE_BYTES`` the prime's last piece leaves ``r`` bytes in a residue
+  register and every later piece is shifted by ``r`` bytes behind it (a ``2 * CLANE_BYTES`` byte
+  window, one beat per cycle); the stream's last beat may take one more cycle when the residue
+  and the last piece together exceed ``CLANE_BYTES``. With ``r = 0`` the pieces pass unshifted.
+- A read error beat (``rsp_err``) on either command ends the stream: the feeder aborts its read
+  port (the other command, if queued, is dropped; outstanding bursts drain in the DMA), the
+  packer flushes its residue and sends the final beat with ``last``, the checksum engine gets an
+  empty last beat if the segment stream had not ended, and the lane reports ``AXI_RD_ERR`` with
+  the beat's response.
+- ``stop`` (the job was stopped) in ``FEED_PCMD``, ``FEED_SCMD`` or ``FEED_DATA``: the same early
+  end without an error.
+- The feeder starts its next segment only when the read port is idle again (``rd.idle``), so no
+  beat of a stopped segment reaches the next one.
 
 Checksum engine (amp_seg_cks)
 -----------------------------
 
-One engine for all lanes. It takes one beat of up to ``DATA_BYTES`` bytes per cycle from the
-feeders, round robin, with one rule: a lane granted in one cycle is not granted in the next, so
-the context update of a lane may take two cycles (a lane needs one beat every
-``DATA_BYTES / CLANE_BYTES`` cycles). Per lane a context holds the CRC-32 register, the Adler-32
-sums ``a`` and ``b`` and the byte count; it resets to CRC ``0xFFFFFFFF``, ``a = 1``, ``b = 0``,
-count 0, and again after each stream's last beat.
+Unchanged: one engine for all lanes, one beat of up to ``DATA_BYTES`` bytes per cycle, round
+robin with no lane granted in two consecutive cycles; per lane a context with the CRC-32
+register, the Adler-32 sums and the byte count; result 14 cycles after the grant of the last
+beat (CRC-32 final value, Adler-32 ``b << 16 | a``, count). Its pipeline registers C0 to C7 and
+F0 to F5 are as in the previous release: masks and shifts of the beat, ``G`` and the zero-advance
+matrices ``Z_n`` as XOR trees of constant matrices, Adler-32 by folding (``2^16 = 15 mod
+65521``) and conditional subtraction.
 
-For a beat of ``n`` bytes (``n = DATA_BYTES`` except on the last beat), with the bytes placed at
-the end of a ``DATA_BYTES`` block after ``DATA_BYTES - n`` zero bytes:
+Checksum combine (amp_seg_comb)
+-------------------------------
 
-- CRC-32 (reflected, polynomial 0xEDB88320): ``crc' = Z_n(crc) ^ G(block)``, where ``G`` is the
-  CRC register change of the block from a zero register (leading zeros do not change it) and
-  ``Z_n`` the change of the register by ``n`` zero bytes. Both are XOR matrices computed at
-  elaboration by constant functions from the polynomial and applied as balanced XOR trees.
-- Adler-32: ``a' = a + S``, ``b' = b + n * a + W`` (mod 65521) with ``S`` the byte sum and
-  ``W = sum over the block's positions p of (DATA_BYTES - p) * byte[p]``; the leading zeros
-  contribute nothing. ``W`` is formed from the sums ``T_j`` of the bytes whose weight has bit
-  ``j`` set: ``W = sum_j T_j << j``. ``a`` and ``b`` are kept below 2^17 (not fully reduced) by
-  folding, ``x = hi * 2^16 + lo`` becomes ``lo + 15 * hi`` (``2^16 = 15 mod 65521``); the final
-  values are reduced by one conditional subtraction of 65521. No modulo operator is used.
+For segments ``k`` of lengths ``l_k`` with values ``crc_k``, ``a_k``, ``b_k`` and
+``after_k = N - seg_start_k - l_k`` bytes after them (known from the split, so the combine does
+not wait for earlier segments and takes the segments in any order):
 
-Pipeline (one beat per cycle). Each row names the register a stage loads and the logic in
-front of it:
+.. code-block:: text
 
-.. list-table::
-   :header-rows: 1
-   :widths: 10 90
+   CRC-32:   crc(S) = XOR over k of  Z_after_k (crc_k)
+   Adler-32: A = 1 + sum over k of (a_k - 1)                       (mod 65521)
+             B =     sum over k of (b_k + after_k * (a_k - 1))     (mod 65521)
 
-   * - Register
-     - Logic in front of it
-   * - C0
-     - arbitration; input register (lane, data, ``n``, last)
-   * - C1
-     - mask the bytes at and above ``n`` (the DMA leaves them undefined); shift the bytes up by
-       the upper bits of ``DATA_BYTES - n``
-   * - C2
-     - shift by the lower three bits of ``DATA_BYTES - n``
-   * - C3
-     - ``G`` (XOR trees); byte sums of each group of 8 bytes for ``S`` and every ``T_j``
-   * - C4
-     - ``S`` and ``T_j`` over the groups
-   * - C5
-     - pair sums of ``T_j << j``
-   * - C6
-     - ``W``
-   * - C7
-     - read the lane context; full beat: ``Z_DATA_BYTES(crc) ^ G``, ``a + S``,
-       ``b + DATA_BYTES * a + W``, count ``+ n``; last beat: ``a + S``, ``b + W``, count ``+ n``
-   * - F0
-     - fold ``a`` and ``b``; in the same cycle a full beat writes the lane context and a last
-       beat resets it (the lane's next beat reads it in C7 two or more cycles later)
-   * - F1
-     - last beat: ``Z_1``, ``Z_2``, ``Z_4`` by bits 0 to 2 of ``n``; ``n * a`` partial products
-       added in pairs
-   * - F2
-     - ``Z_8`` up to ``Z_DATA_BYTES`` by the upper bits of ``n``, then ``^ G ^ 0xFFFFFFFF``;
-       ``n * a``
-   * - F3
-     - ``b + n * a``; ``a`` reduced by one conditional subtraction
-   * - F4
-     - ``b`` folded
-   * - F5
-     - ``b`` reduced; result register (lane, CRC-32, Adler-32 = ``b << 16 | a``, count)
+``Z_m`` is the change of a CRC register by ``m`` zero bytes (linear; the final XOR of the CRC
+cancels, as in the usual combine). The ``B`` form follows from the definition of Adler-32: a
+byte at job position ``i`` weighs ``N - i``, which is its weight in its segment plus
+``after_k``, and the segment lengths add up to ``N``. With one segment both give the segment's
+own values.
 
-Latency from the grant to the result: 14 cycles. The engine never stalls: a lane's result is a
-one-cycle pulse that its lane control registers.
+Pipeline (one contribution per cycle, 33 cycles):
+
+- CRC-32: stage ``j`` (``j = 0 .. 31``) applies ``Z_(2^j)`` when bit ``j`` of ``after_k`` is set:
+  a constant 32 x 32 XOR matrix (``crc_zero_pow(j)`` in ``amp_seg_pkg``, from the polynomial
+  at elaboration), applied as 32 XOR trees of at most 32 inputs and a 2:1 mux, one stage per
+  bit. There is no loop over bytes.
+- Adler-32 in parallel: ``c = a_k - 1`` (``65520`` when ``a_k = 0``); ``after_k mod 65521`` by
+  two folds (``x = hi * 2^16 + lo`` becomes ``lo + 15 * hi``) and one conditional subtraction;
+  the 16 x 16 product ``after * c`` in its own stage; the product folded twice and reduced;
+  ``+ b_k`` and one conditional subtraction. The Adler-32 result is delayed to the CRC-32
+  result's stage.
+- Accumulate: the slot's accumulators ``crc ^= v``, ``A += c``, ``B += x`` with one conditional
+  subtraction each (values below ``2 * 65521``); at slot start ``crc = 0``, ``A = 1``,
+  ``B = 0``. The slot counts its contributions; when the count equals ``n`` the combined values
+  are valid for the last segment's ``enc_cks`` and for the job result.
+
+No modulo or divide operator is used.
+
+Throughput and the stagger
+--------------------------
+
+This section gives the design figure of the requirements' compression target job (512 KiB
+text-and-binary mix, level fast, prime 8K, lanes 4, server, 200-cycle memory) and why the split
+rule staggers the segments. It is an analysis, not a measurement; the measured figure is in the
+top-level rate test's output.
+
+With ``N = 524288``, ``n = 4``, ``p = 8192``: ``D = 16384``, ``T = 450560``, ``W = 112640``;
+segment lengths 112640, 120832, 137216, 153600; work (prime plus own bytes) 112640, 129024,
+145408, 161792 bytes, i.e. 14080, 16128, 18176 and 20224 cycles at 8 B/cycle. The reads
+(``N + 3p`` bytes) need 17152 cycles at 32 B/cycle: the four lanes together ask for 32 B/cycle
+until segment 0 ends, so the read channel and the lanes are balanced, and the job cannot end
+before the last segment's 20224 cycles. The split rule's own bound is therefore
+``N / 20224 = 25.9`` B/cycle plus the start (descriptor fetch, first read, about 600 cycles) and
+the end (last write and its B, the record), about ``524288 / 21100 = 24.8`` B/cycle with no
+write tail.
+
+The write tail: segment ``k``'s offset is known when segment ``k - 1`` ends (its size is then
+final); until then its output waits in its lane's holding buffer and then drains at up to
+32 B/cycle. The model gives the fixed-Huffman outputs of the four segments of this job as
+71024, 75663, 86205 and 97173 bytes (ratio 0.63; a throw-away script on the reference model,
+not committed). Segment 3 has produced about 89 % of its output (87 KB) when segment 2 ends at
+18176 cycles; with the rest of segment 2's drain (about 11 KB) that is about 98 KB to write
+while segment 3 still runs for 2048 cycles (65 KB at 32 B/cycle), leaving a tail of about
+1300 cycles after segment 3 ends. Expected figure for ``huff = fixed``: about
+``524288 / (20224 + 1300 + 900) = 23.4`` B/cycle. With ``huff = dynamic`` the outputs are
+smaller (a ratio near 0.45 would hold about 62 KB for segment 3 and leave a tail of a few
+hundred cycles): about 24.5 B/cycle.
+
+Equal segments (no stagger) would end all four lanes together at 16640 cycles and leave about
+240 KB held (7500 cycles of writes): about 21 B/cycle. The stagger ``D = N / 32`` trades
+2048 more cycles of the last lane for a drain of each held output while the next segment still
+runs; it is near the best step for ratios 0.4 to 0.6. The requirements' 27 B/cycle cannot be
+reached under this split rule: its last segment alone takes ``N / 25.9`` cycles. A smaller
+stagger (``STAGGER_SHIFT = 6`` or 7) raises that bound to 28.0 or 29.3 B/cycle but leaves a
+longer tail; the rule belongs to the compression page and is not changed here.
 
 Resets and errors
 -----------------
 
-``rst_ni`` resets every control flop (lane states, flags, FIFOs, valid bits of the checksum
-pipeline and the contexts); datapath registers are not reset. A read error is reported in the
-job result; the stream still ends with ``last`` and the encoder's done is still awaited, so no
-unit is left waiting.
+``rst_ni`` resets every control flop (slot and lane states, counters, flags, FIFOs, valid bits
+of the checksum and combine pipelines and the contexts); datapath registers are not reset. Every
+segment ends with ``last`` on its byte stream and a done from its encoder, also after a read
+error or a stop, so no unit is left waiting.
 
 Assertions
 ----------
 
-Bound checkers (``dv/sva/seg``): ``mlane_bytes`` beats stable until ready, ``nbytes`` at most
-``CLANE_BYTES`` and equal to it on every beat but the last; read commands and segment commands
-stable until ready; one job per lane (no start while a lane is busy, each segment command,
-``enc_cks`` and ``enc_done`` once per job, ``enc_done`` tag equal to the lane's tag); ``done``
-stable until ready; at most one checksum grant per cycle and never to the lane granted in the
-previous cycle; the read return ``rsp_nbytes`` at most ``DATA_BYTES``.
+Bound checkers (``dv/sva/seg``), to be written from this page: ``mlane_bytes`` beats stable until
+ready, ``nbytes`` at most ``CLANE_BYTES`` and equal to it on every beat but the last; read
+commands and segment commands stable until ready; one segment per lane (no start while a lane
+is busy, each segment command, ``enc_cks`` and ``enc_done`` once per segment, ``enc_done`` tag
+equal to the lane's tag); ``done`` stable until ready; at most one checksum grant per cycle and
+never to the lane granted in the previous cycle; the read return ``rsp_nbytes`` at most
+``DATA_BYTES``; segments of a job issued in order (``seg_start`` increasing, the first with
+``first_seg``, the last with ``last_seg``, lengths adding up to ``src_len``); a job slot's
+combine count at most its segment count; no feeder command while its read port is not idle.

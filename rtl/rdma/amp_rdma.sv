@@ -5,8 +5,9 @@
 // per-port credits (amp_rdma_idfree), reorder buffer with the arrival table and the read
 // arbiter (amp_rdma_rob), byte rotator (amp_rdma_rot).
 // Each port returns its commands' bytes in order, realigned to byte 0, while AXI returns bursts
-// out of order across IDs. Port p holds at most PORT_BURSTS[p] bursts (ID plus eight
-// reorder-buffer beats), so a port that stops taking data never blocks another.
+// out of order across IDs. Credits (an ID plus its eight reorder-buffer beats) come from a
+// pool: port p has PORT_MIN[p] reserved and may hold up to PORT_CAP[p], the rest is shared, so
+// a port that stops taking data holds at most its cap and never blocks another's returns.
 // Latency: R beat that completes an output beat to rsp_valid 9 cycles; command to ARVALID
 // about 5 cycles.
 // Handshakes: valid/ready on cmd_* and rsp_*; abort is a one-cycle pulse, after which cmd_ready
@@ -18,7 +19,8 @@ module amp_rdma
   parameter int unsigned NUM_PORTS              = 4,
   parameter int unsigned DATA_BYTES             = 32,
   parameter int unsigned OUTSTANDING            = 64,
-  parameter int unsigned PORT_BURSTS[NUM_PORTS] = '{default: OUTSTANDING / NUM_PORTS}
+  parameter int unsigned PORT_MIN   [NUM_PORTS] = '{default: OUTSTANDING / NUM_PORTS},
+  parameter int unsigned PORT_CAP   [NUM_PORTS] = '{default: OUTSTANDING / NUM_PORTS}
 ) (
   // Clock and reset
   input  logic                            clk_i,
@@ -49,20 +51,22 @@ module amp_rdma
 );
   localparam int unsigned PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
 
-  function automatic int unsigned bursts_sum();
+  function automatic int unsigned min_sum();
     int unsigned s = 0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      s += PORT_BURSTS[p];
+      s += PORT_MIN[p];
     end
     return s;
   endfunction
 
-  function automatic int unsigned bursts_min();
-    int unsigned m = PORT_BURSTS[0];
-    for (int unsigned p = 1; p < NUM_PORTS; p++) begin
-      if (PORT_BURSTS[p] < m) m = PORT_BURSTS[p];
+  // Every cap covers at least one burst and the port's minimum, and at most minimum + pool.
+  function automatic bit caps_ok();
+    bit ok = 1'b1;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (PORT_CAP[p] < 1 || PORT_CAP[p] < PORT_MIN[p]) ok = 1'b0;
+      if (PORT_CAP[p] > PORT_MIN[p] + OUTSTANDING - min_sum()) ok = 1'b0;
     end
-    return m;
+    return ok;
   endfunction
 
   initial begin
@@ -70,8 +74,8 @@ module amp_rdma
     if (DATA_BYTES != 16 && DATA_BYTES != 32) $error("amp_rdma: DATA_BYTES must be 16 or 32");
     if (OUTSTANDING < 2 || OUTSTANDING > 64) $error("amp_rdma: OUTSTANDING must be 2..64");
     if (OUTSTANDING < NUM_PORTS) $error("amp_rdma: OUTSTANDING must be >= NUM_PORTS");
-    if (bursts_min() < 1) $error("amp_rdma: every PORT_BURSTS entry must be >= 1");
-    if (bursts_sum() > OUTSTANDING) $error("amp_rdma: sum of PORT_BURSTS exceeds OUTSTANDING");
+    if (min_sum() > OUTSTANDING) $error("amp_rdma: sum of PORT_MIN exceeds OUTSTANDING");
+    else if (!caps_ok()) $error("amp_rdma: PORT_CAP[p] must be max(1, PORT_MIN[p]) .. MIN + pool");
   end
 
   // Shared
@@ -143,7 +147,8 @@ module amp_rdma
   amp_rdma_idfree #(
     .NUM_PORTS  (NUM_PORTS),
     .OUTSTANDING(OUTSTANDING),
-    .PORT_BURSTS(PORT_BURSTS)
+    .PORT_MIN   (PORT_MIN),
+    .PORT_CAP   (PORT_CAP)
   ) u_idfree (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -256,6 +261,7 @@ module amp_rdma
       .cmd_len_i       (port[p].cmd_len),
       .cmd_gather_i    (port[p].cmd_gather),
       .cmd_gather_cnt_i(port[p].cmd_gather_cnt),
+      .cmd_skip_i      (port[p].cmd_skip),
       .sub_valid_o     (sub_valid),
       .sub_ready_i     (sub_ready),
       .sub_o           (sub),
@@ -314,7 +320,7 @@ module amp_rdma
     amp_rdma_retctl #(
       .DATA_BYTES (DATA_BYTES),
       .OUTSTANDING(OUTSTANDING),
-      .BURSTS     (PORT_BURSTS[p])
+      .BURSTS     (PORT_CAP[p])
     ) u_retctl (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

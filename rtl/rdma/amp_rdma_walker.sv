@@ -4,7 +4,9 @@
 // sub-command (or one EMPTY sub-command when its length is zero). A gather command becomes LIST
 // sub-commands (list pieces of up to RD_GATHER_CHUNK entries, issued only when the entry buffer
 // has room for them) and one DATA sub-command per non-empty entry; the entry that reaches the
-// command's length is cut there and carries cmd_last. Errors (unaligned list, list too short,
+// command's length is cut there and carries cmd_last. cmd_skip: a plain command starts at
+// cmd_addr + cmd_skip (added at the FIFO input); a gather walk trims the head entry in its own
+// cycle while bytes remain to skip (entries inside the skip are dropped). Errors (unaligned list, list too short,
 // entry address above 48 bits, failed list read) and cancelled commands end with one EMPTY
 // cmd_last sub-command. List beats return from the reorder buffer in port order, tagged with
 // the command sequence number; beats of an older command (read ahead and no longer needed) are
@@ -26,6 +28,7 @@ module amp_rdma_walker
   input  logic    [       LEN_W-1:0] cmd_len_i,
   input  logic                       cmd_gather_i,
   input  logic    [            15:0] cmd_gather_cnt_i,
+  input  logic    [       LEN_W-1:0] cmd_skip_i,
   // Sub-commands to the splitter
   output logic                       sub_valid_o,
   input  logic                       sub_ready_i,
@@ -44,7 +47,7 @@ module amp_rdma_walker
   output logic                       idle_o
 );
   localparam int unsigned EPB = DATA_BYTES / GATHER_ENTRY_BYTES;  // list entries per beat
-  localparam int unsigned CMD_W = AXI_ADDR_W + LEN_W + 1 + 16;
+  localparam int unsigned CMD_W = AXI_ADDR_W + LEN_W + 1 + 16 + LEN_W;
   localparam int unsigned LPTR_W = AXI_ADDR_W - 4;  // list pointer in 16-byte units
   localparam int unsigned ENT_PTR_W = $clog2(RD_GATHER_DEPTH);
 
@@ -58,6 +61,7 @@ module amp_rdma_walker
     logic [LEN_W-1:0]      len;
     logic                  gather;
     logic [15:0]           gather_cnt;
+    logic [LEN_W-1:0]      skip;        // gather: bytes of the entries to skip
   } cmd_t;
 
   typedef struct packed {
@@ -86,6 +90,7 @@ module amp_rdma_walker
   logic [LPTR_W-1:0] list_ptr_q;
   logic [15:0] fetch_left_q;  // list entries not yet fetched
   logic [LEN_W-1:0] bytes_left_q;
+  logic [LEN_W-1:0] skip_left_q;  // gather: entry bytes still to skip
   logic [2:0] reserved_q;  // entries fetched, not yet returned
   entry_t ent_q[RD_GATHER_DEPTH];
   logic [ENT_PTR_W-1:0] ent_wr_q;
@@ -107,6 +112,12 @@ module amp_rdma_walker
   logic ent_last;  // the head entry reaches the command length
   logic [LEN_W-1:0] ent_take;
   logic [LEN_W-1:0] bytes_rest;
+  logic skipping;  // the head entry is trimmed this cycle
+  logic trim_drop;  // ... and lies wholly inside the skip
+  logic [LEN_W-1:0] trim_skip_rest;  // skip left after a dropped entry
+  logic [LEN_W-1:0] trim_len;  // length of the entry from the skip's end
+  logic [AXI_ADDR_W-1:0] trim_addr;  // address of the skip's end in the entry
+  logic do_trim;  // the head entry is rewritten in place
   logic do_fetch;
   logic do_entry;  // head entry leaves the buffer
   logic do_end;  // the gather walk ends this cycle
@@ -123,10 +134,12 @@ module amp_rdma_walker
   // -----------------------------------------------------------------------------------------
   // Command FIFO (flushed by abort)
   // -----------------------------------------------------------------------------------------
-  assign cmd_push.addr       = cmd_addr_i;
+  // A plain command's skip is added here, so the walker's start needs no adder.
+  assign cmd_push.addr       = cmd_gather_i ? cmd_addr_i : cmd_addr_i + AXI_ADDR_W'(cmd_skip_i);
   assign cmd_push.len        = cmd_len_i;
   assign cmd_push.gather     = cmd_gather_i;
   assign cmd_push.gather_cnt = cmd_gather_cnt_i;
+  assign cmd_push.skip       = cmd_gather_i ? cmd_skip_i : '0;
 
   amp_fifo_sync #(
     .WIDTH(CMD_W),
@@ -162,11 +175,18 @@ module amp_rdma_walker
   assign ent_last = (ent_head.len >= bytes_left_q);
   assign ent_take = ent_last ? bytes_left_q : ent_head.len;
   assign bytes_rest = bytes_left_q - ent_head.len;  // used only when not ent_last
+  // Skip: compare, both subtractions and the address add in parallel from registers.
+  assign skipping = (skip_left_q != '0);
+  assign trim_drop = (ent_head.len <= skip_left_q);
+  assign trim_skip_rest = skip_left_q - ent_head.len;
+  assign trim_len = ent_head.len - skip_left_q;
+  assign trim_addr = ent_head.addr + AXI_ADDR_W'(skip_left_q);
 
   // One sub-command per cycle; cancel first, then list prefetch, then entries, then the end.
   always_comb begin
     do_fetch = 1'b0;
     do_entry = 1'b0;
+    do_trim = 1'b0;
     do_end = 1'b0;
     out_load = 1'b0;
     out_next = '0;
@@ -208,6 +228,10 @@ module amp_rdma_walker
           do_end = 1'b1;
           out_load = 1'b1;
           out_next.resp = AXI_RESP_DECERR;
+        end else if (skipping) begin
+          // The entry is dropped (inside the skip) or rewritten to start at the skip's end.
+          do_entry = trim_drop;
+          do_trim  = ~trim_drop;
         end else if (ent_head.len != '0) begin
           do_end = ent_last;
           out_load = 1'b1;
@@ -294,7 +318,13 @@ module amp_rdma_walker
       list_ptr_q   <= cmd_head.addr[AXI_ADDR_W-1:4];
       fetch_left_q <= cmd_head.gather_cnt;
       bytes_left_q <= cmd_head.len;
+      skip_left_q  <= cmd_head.skip;
     end else begin
+      if (do_entry && skipping) begin
+        skip_left_q <= trim_skip_rest;
+      end else if (do_trim) begin
+        skip_left_q <= '0;
+      end
       if (do_fetch) begin
         list_ptr_q   <= list_ptr_q + LPTR_W'(chunk);
         fetch_left_q <= fetch_left_q - 16'(chunk);
@@ -312,7 +342,13 @@ module amp_rdma_walker
     end
   end
 
+  // A list beat writes slots from the write pointer, a trim rewrites the head slot; the head
+  // slot holds an entry, so it is never one the beat writes in the same cycle.
   always_ff @(posedge clk_i) begin
+    if (do_trim) begin
+      ent_q[ent_rd_q].addr <= trim_addr;
+      ent_q[ent_rd_q].len  <= trim_len;
+    end
     if (list_take && list_err) begin
       ent_q[ent_wr_q] <= '{addr: '0, len: '0, addr_hi_nz: 1'b0, err: 1'b1, resp: list_resp_i};
     end else if (list_take) begin

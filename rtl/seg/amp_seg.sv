@@ -1,21 +1,26 @@
 // amp_seg: segment scheduler, feeder and checksum unit top. Takes compress jobs from the queue
-// manager (job), runs each whole as one segment on a free compression lane (amp_seg_sched,
-// amp_seg_lane per lane), reads its source through the lane's read DMA port and feeds the
-// match-search lane CLANE_BYTES per cycle (amp_seg_feeder per lane), computes CRC-32 and
-// Adler-32 of the bytes in one engine at DATA_BYTES per cycle with a context per lane
-// (amp_seg_cks), gives the checksums to the lane's encoder, and returns the job result (done)
-// after the encoder's segment done. huff=dynamic and huff=auto jobs complete at once with
+// manager (job), splits each into segments (amp_seg_sched with amp_seg_split) and runs every
+// segment on a free compression lane (amp_seg_lane per lane): the lane's feeder
+// (amp_seg_feeder) reads the prime and segment bytes through the lane's read DMA port and feeds
+// the match-search lane CLANE_BYTES per cycle; one engine (amp_seg_cks) computes CRC-32 and
+// Adler-32 of the segment bytes at DATA_BYTES per cycle with a context per lane, and the combine
+// unit (amp_seg_comb) adds the segments' values into the job's. The placement block
+// (amp_seg_place) sits between the encoders' writer ports (enc_wr) and the lanes' write DMA
+// ports (wr) and places each segment's output at its offset in the destination. The job result
+// (done) follows the last segment's done. huff=dynamic and huff=auto jobs complete at once with
 // UNSUPPORTED / UNSUP_HUFF.
-// Handshakes: valid/ready on every interface; one job per lane at a time; one done per job.
-// Latency: segment commands the cycle after the job is taken; checksums 14 cycles after the
-// stream's last beat entered the engine; done 2 cycles after the last of the lane's results.
+// Handshakes: valid/ready on every interface; one segment per lane at a time; one done per job.
+// Latency: first segment command 7 cycles after the job is taken; checksums 14 cycles after the
+// stream's last beat entered the engine, combined 34 cycles later; done 2 cycles after the last
+// of the lanes' results.
 module amp_seg
   import amp_pkg::*;
 #(
   parameter int unsigned NUM_CLANES  = SRV_NUM_CLANES,
   parameter int unsigned CLANE_BYTES = SRV_CLANE_BYTES,
   parameter int unsigned DATA_BYTES  = SRV_AXI_DATA_W / 8,
-  parameter int unsigned CWIN_BYTES  = SRV_CWIN_BYTES
+  parameter int unsigned CWIN_BYTES  = SRV_CWIN_BYTES,
+  parameter int unsigned HOLD_WORDS  = 256
 ) (
   input logic           clk_i,
   input logic           rst_ni,
@@ -32,10 +37,15 @@ module amp_seg
   // Per lane: segment command, checksums and segment done of the encoder
         amp_seg_if.src  enc_seg    [NUM_CLANES],
         amp_cks_if.src  enc_cks    [NUM_CLANES],
-        amp_done_if.dst enc_done   [NUM_CLANES]
+        amp_done_if.dst enc_done   [NUM_CLANES],
+  // Per lane: the encoder's writer port, and the lane's write DMA port
+        amp_wr_if.dma   enc_wr     [NUM_CLANES],
+        amp_wr_if.wr    wr         [NUM_CLANES]
 );
   localparam int unsigned LANE_W = (NUM_CLANES > 1) ? $clog2(NUM_CLANES) : 1;
   localparam int unsigned CNT_W = $clog2(DATA_BYTES + 1);
+  localparam int unsigned JOB_SLOTS = NUM_CLANES;
+  localparam int unsigned SLOT_W = (JOB_SLOTS > 1) ? $clog2(JOB_SLOTS) : 1;
 
   // Elaboration-time checks.
   localparam bit NUM_CLANES_OK = (NUM_CLANES >= 1) && (NUM_CLANES <= 4);
@@ -61,34 +71,73 @@ module amp_seg
   // -------------------------------------------------------------------------------------------
   // Scheduler
   // -------------------------------------------------------------------------------------------
-  logic        [NUM_CLANES-1:0]            lane_idle;
-  logic        [NUM_CLANES-1:0]            lane_start;
-  logic        [     TAG_W-1:0]            start_tag;
-  desc_t                                   start_desc;
-  logic        [NUM_CLANES-1:0]            lane_res_valid;
-  logic        [NUM_CLANES-1:0]            lane_res_ready;
-  logic        [NUM_CLANES-1:0][TAG_W-1:0] lane_res_tag;
-  job_result_t [NUM_CLANES-1:0]            lane_res;
+  logic        [NUM_CLANES-1:0]             lane_idle;
+  logic        [NUM_CLANES-1:0]             lane_start;
+  seg_cmd_t                                 start_cmd;
+  logic        [    SLOT_W-1:0]             start_slot;
+  logic        [     LEN_W-1:0]             start_after;
+  logic        [           1:0]             start_seg;
+  logic        [NUM_CLANES-1:0]             lane_res_valid;
+  logic        [NUM_CLANES-1:0]             lane_res_ready;
+  logic        [NUM_CLANES-1:0][SLOT_W-1:0] lane_slot;
+  logic        [NUM_CLANES-1:0][ TAG_W-1:0] lane_res_tag;
+  job_result_t [NUM_CLANES-1:0]             lane_res;
+  logic        [NUM_CLANES-1:0][ LEN_W-1:0] lane_res_bytes;
+  logic        [NUM_CLANES-1:0][       7:0] lane_res_status;
+  logic        [NUM_CLANES-1:0][       7:0] lane_res_err;
+  logic        [NUM_CLANES-1:0]             lane_rderr;
+  logic        [NUM_CLANES-1:0][       1:0] lane_rderr_resp;
+  logic        [ JOB_SLOTS-1:0]             slot_start;
+  logic        [           2:0]             slot_seg_cnt;
+  logic        [ JOB_SLOTS-1:0]             slot_stop;
+  logic        [ JOB_SLOTS-1:0]             slot_full;
+  logic        [ JOB_SLOTS-1:0]             comb_done;
+  logic        [ JOB_SLOTS-1:0][       2:0] comb_cnt;
+  logic        [ JOB_SLOTS-1:0][      31:0] comb_crc32;
+  logic        [ JOB_SLOTS-1:0][      31:0] comb_adler32;
+
+  for (genvar l = 0; l < NUM_CLANES; l++) begin : g_res
+    assign lane_res_bytes[l]  = lane_res[l].bytes_produced;
+    assign lane_res_status[l] = lane_res[l].status;
+    assign lane_res_err[l]    = lane_res[l].err;
+  end
+
+  logic unused_res;
+  assign unused_res = ^{lane_res_tag, lane_res};
 
   amp_seg_sched #(
-    .NUM_CLANES(NUM_CLANES)
+    .NUM_CLANES(NUM_CLANES),
+    .CWIN_BYTES(CWIN_BYTES)
   ) u_sched (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .job             (job),
-    .done            (done),
-    .lane_idle_i     (lane_idle),
-    .lane_start_o    (lane_start),
-    .start_tag_o     (start_tag),
-    .start_desc_o    (start_desc),
-    .lane_res_valid_i(lane_res_valid),
-    .lane_res_ready_o(lane_res_ready),
-    .lane_res_tag_i  (lane_res_tag),
-    .lane_res_i      (lane_res)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .job              (job),
+    .done             (done),
+    .lane_idle_i      (lane_idle),
+    .lane_start_o     (lane_start),
+    .start_cmd_o      (start_cmd),
+    .start_slot_o     (start_slot),
+    .start_after_o    (start_after),
+    .start_seg_o      (start_seg),
+    .lane_res_valid_i (lane_res_valid),
+    .lane_res_ready_o (lane_res_ready),
+    .lane_slot_i      (lane_slot),
+    .lane_res_bytes_i (lane_res_bytes),
+    .lane_res_status_i(lane_res_status),
+    .lane_res_err_i   (lane_res_err),
+    .lane_rderr_i     (lane_rderr),
+    .lane_rderr_resp_i(lane_rderr_resp),
+    .slot_start_o     (slot_start),
+    .slot_seg_cnt_o   (slot_seg_cnt),
+    .slot_stop_o      (slot_stop),
+    .slot_full_i      (slot_full),
+    .comb_cnt_i       (comb_cnt),
+    .comb_crc32_i     (comb_crc32),
+    .comb_adler32_i   (comb_adler32)
   );
 
   // -------------------------------------------------------------------------------------------
-  // Checksum engine
+  // Checksum engine and combine
   // -------------------------------------------------------------------------------------------
   logic [NUM_CLANES-1:0]                   cks_req;
   logic [NUM_CLANES-1:0]                   cks_gnt;
@@ -100,6 +149,8 @@ module amp_seg
   logic [          31:0]                   cks_res_crc32;
   logic [          31:0]                   cks_res_adler32;
   logic [          31:0]                   cks_res_isize;
+  logic [NUM_CLANES-1:0]                   cks_contrib;
+  logic [NUM_CLANES-1:0][       LEN_W-1:0] cks_after;
 
   amp_seg_cks #(
     .NUM_CLANES(NUM_CLANES),
@@ -119,79 +170,153 @@ module amp_seg
     .res_isize_o  (cks_res_isize)
   );
 
+  // The engine's result is a one-cycle pulse of one lane: its contribution enters the combine.
+  logic              comb_in_valid;
+  logic [SLOT_W-1:0] comb_in_slot;
+  logic [ LEN_W-1:0] comb_in_after;
+
+  always_comb begin
+    comb_in_valid = 1'b0;
+    comb_in_slot  = '0;
+    comb_in_after = '0;
+    for (int unsigned l = 0; l < NUM_CLANES; l++) begin
+      if (cks_contrib[l]) begin
+        comb_in_valid = 1'b1;
+        comb_in_slot  = lane_slot[l];
+        comb_in_after = cks_after[l];
+      end
+    end
+  end
+
+  amp_seg_comb #(
+    .JOB_SLOTS(JOB_SLOTS)
+  ) u_comb (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .slot_start_i(slot_start),
+    .seg_cnt_i   (slot_seg_cnt),
+    .in_valid_i  (comb_in_valid),
+    .in_slot_i   (comb_in_slot),
+    .in_crc32_i  (cks_res_crc32),
+    .in_adler32_i(cks_res_adler32),
+    .in_after_i  (comb_in_after),
+    .done_o      (comb_done),
+    .cnt_o       (comb_cnt),
+    .crc32_o     (comb_crc32),
+    .adler32_o   (comb_adler32)
+  );
+
   // -------------------------------------------------------------------------------------------
-  // Lanes: job control and feeder
+  // Output placement
+  // -------------------------------------------------------------------------------------------
+  logic [NUM_CLANES-1:0]                 pc_valid;
+  logic [NUM_CLANES-1:0]                 pc_ready;
+  logic [NUM_CLANES-1:0][           1:0] pc_seg;
+  logic [NUM_CLANES-1:0][AXI_ADDR_W-1:0] pc_dst;
+  logic [NUM_CLANES-1:0][     LEN_W-1:0] pc_cap;
+
+  amp_seg_place #(
+    .NUM_CLANES(NUM_CLANES),
+    .DATA_BYTES(DATA_BYTES),
+    .HOLD_WORDS(HOLD_WORDS)
+  ) u_place (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .pc_valid_i  (pc_valid),
+    .pc_ready_o  (pc_ready),
+    .pc_slot_i   (lane_slot),
+    .pc_seg_i    (pc_seg),
+    .pc_dst_i    (pc_dst),
+    .pc_cap_i    (pc_cap),
+    .slot_start_i(slot_start),
+    .slot_stop_i (slot_stop),
+    .slot_full_o (slot_full),
+    .enc_wr      (enc_wr),
+    .dma_wr      (wr)
+  );
+
+  // -------------------------------------------------------------------------------------------
+  // Lanes: segment control and feeder
   // -------------------------------------------------------------------------------------------
   for (genvar l = 0; l < NUM_CLANES; l++) begin : g_lane
-    logic                  feed_valid;
-    logic                  feed_ready;
-    logic [AXI_ADDR_W-1:0] feed_addr;
-    logic [     LEN_W-1:0] feed_len;
-    logic [     TAG_W-1:0] feed_tag;
-    logic                  feed_gather;
-    logic [          15:0] feed_gather_cnt;
-    logic                  feed_fin;
-    logic                  feed_err;
-    logic [           1:0] feed_resp;
-    logic                  cks_valid;
+    seg_cmd_t       feed_cmd;
+    logic           feed_valid;
+    logic           feed_ready;
+    logic           feed_stop;
+    logic           feed_fin;
+    logic           feed_err;
+    logic     [1:0] feed_resp;
+    logic           cks_valid;
 
     assign cks_valid = cks_res_valid & (cks_res_lane == LANE_W'(l));
 
-    amp_seg_lane u_lane (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .idle_o           (lane_idle[l]),
-      .start_i          (lane_start[l]),
-      .start_tag_i      (start_tag),
-      .start_desc_i     (start_desc),
-      .mlane_seg        (mlane_seg[l]),
-      .tokbuf_seg       (tokbuf_seg[l]),
-      .enc_seg          (enc_seg[l]),
-      .enc_cks          (enc_cks[l]),
-      .enc_done         (enc_done[l]),
-      .feed_valid_o     (feed_valid),
-      .feed_ready_i     (feed_ready),
-      .feed_addr_o      (feed_addr),
-      .feed_len_o       (feed_len),
-      .feed_tag_o       (feed_tag),
-      .feed_gather_o    (feed_gather),
-      .feed_gather_cnt_o(feed_gather_cnt),
-      .feed_fin_i       (feed_fin),
-      .feed_err_i       (feed_err),
-      .feed_resp_i      (feed_resp),
-      .cks_valid_i      (cks_valid),
-      .cks_crc32_i      (cks_res_crc32),
-      .cks_adler32_i    (cks_res_adler32),
-      .cks_isize_i      (cks_res_isize),
-      .res_valid_o      (lane_res_valid[l]),
-      .res_ready_i      (lane_res_ready[l]),
-      .res_tag_o        (lane_res_tag[l]),
-      .res_result_o     (lane_res[l])
+    amp_seg_lane #(
+      .JOB_SLOTS(JOB_SLOTS)
+    ) u_lane (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .idle_o        (lane_idle[l]),
+      .start_i       (lane_start[l]),
+      .start_cmd_i   (start_cmd),
+      .start_slot_i  (start_slot),
+      .start_after_i (start_after),
+      .start_seg_i   (start_seg),
+      .slot_o        (lane_slot[l]),
+      .stop_i        (slot_stop[lane_slot[l]]),
+      .mlane_seg     (mlane_seg[l]),
+      .tokbuf_seg    (tokbuf_seg[l]),
+      .enc_seg       (enc_seg[l]),
+      .pc_valid_o    (pc_valid[l]),
+      .pc_ready_i    (pc_ready[l]),
+      .pc_seg_o      (pc_seg[l]),
+      .pc_dst_o      (pc_dst[l]),
+      .pc_cap_o      (pc_cap[l]),
+      .enc_cks       (enc_cks[l]),
+      .enc_done      (enc_done[l]),
+      .feed_valid_o  (feed_valid),
+      .feed_ready_i  (feed_ready),
+      .feed_cmd_o    (feed_cmd),
+      .feed_stop_o   (feed_stop),
+      .feed_fin_i    (feed_fin),
+      .feed_err_i    (feed_err),
+      .feed_resp_i   (feed_resp),
+      .cks_valid_i   (cks_valid),
+      .cks_crc32_i   (cks_res_crc32),
+      .cks_adler32_i (cks_res_adler32),
+      .cks_isize_i   (cks_res_isize),
+      .cks_contrib_o (cks_contrib[l]),
+      .cks_after_o   (cks_after[l]),
+      .comb_done_i   (comb_done[lane_slot[l]]),
+      .comb_crc32_i  (comb_crc32[lane_slot[l]]),
+      .comb_adler32_i(comb_adler32[lane_slot[l]]),
+      .rderr_o       (lane_rderr[l]),
+      .rderr_resp_o  (lane_rderr_resp[l]),
+      .res_valid_o   (lane_res_valid[l]),
+      .res_ready_i   (lane_res_ready[l]),
+      .res_tag_o     (lane_res_tag[l]),
+      .res_result_o  (lane_res[l])
     );
 
     amp_seg_feeder #(
       .CLANE_BYTES(CLANE_BYTES),
       .DATA_BYTES (DATA_BYTES)
     ) u_feeder (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .start_valid_i     (feed_valid),
-      .start_ready_o     (feed_ready),
-      .start_addr_i      (feed_addr),
-      .start_len_i       (feed_len),
-      .start_tag_i       (feed_tag),
-      .start_gather_i    (feed_gather),
-      .start_gather_cnt_i(feed_gather_cnt),
-      .rd                (rd[l]),
-      .bytes_o           (mlane_bytes[l]),
-      .cks_req_o         (cks_req[l]),
-      .cks_gnt_i         (cks_gnt[l]),
-      .cks_data_o        (cks_data[l]),
-      .cks_nbytes_o      (cks_nbytes[l]),
-      .cks_last_o        (cks_last[l]),
-      .fin_o             (feed_fin),
-      .fin_err_o         (feed_err),
-      .fin_resp_o        (feed_resp)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_valid_i(feed_valid),
+      .start_ready_o(feed_ready),
+      .start_cmd_i  (feed_cmd),
+      .stop_i       (feed_stop),
+      .rd           (rd[l]),
+      .bytes_o      (mlane_bytes[l]),
+      .cks_req_o    (cks_req[l]),
+      .cks_gnt_i    (cks_gnt[l]),
+      .cks_data_o   (cks_data[l]),
+      .cks_nbytes_o (cks_nbytes[l]),
+      .cks_last_o   (cks_last[l]),
+      .fin_o        (feed_fin),
+      .fin_err_o    (feed_err),
+      .fin_resp_o   (feed_resp)
     );
   end
 endmodule : amp_seg

@@ -1,14 +1,20 @@
-// amp_seg_feeder: source feeder of one compression lane. On start it issues one read command
-// on its read DMA port (none for a zero-length job), takes the returned DATA_BYTES beats into a
-// two-entry beat FIFO and, in the same cycle, hands each beat to the checksum engine (request/
-// grant), and cuts the FIFO head into CLANE_BYTES beats for the match-search lane: byte 0
-// first, every beat full but the stream's last, which has last and 0 to CLANE_BYTES bytes.
-// A zero-length job gets one beat with nbytes 0 and last. A read error beat ends the stream
-// with a beat of nbytes 0 and last; fin_err_o / fin_resp_o report it with fin_o.
+// amp_seg_feeder: source feeder of one compression lane. On start it waits until its read port
+// is idle, then issues the prime read (cmd_skip = seg_start - prime_len, prime_len bytes; none
+// without a prime) and the segment read (cmd_skip = seg_start, seg_len bytes) back to back; a
+// zero-length segment issues none. Returned beats enter a two-entry beat FIFO; segment beats are
+// also handed to the checksum engine in the same cycle (request/grant), prime beats are not. The
+// FIFO head is cut into CLANE_BYTES pieces and the lane packer (amp_seg_pack) joins the prime and
+// the segment into one stream of full lane beats, the last partial. A read error beat, or stop_i
+// (the job was stopped), ends the stream early: the read port is aborted (queued commands are
+// dropped, outstanding bursts drain in the read DMA), a final empty beat follows what was fed,
+// and the checksum engine gets an empty last beat if the segment's beats had not ended.
+// fin_err_o / fin_resp_o report a read error with fin_o.
 // Handshakes: start valid/ready (ready while idle); rd command valid/ready; rd return taken when
-// the FIFO holds fewer than two beats and the checksum engine grants; lane beats valid/ready.
-// Latency: a returned beat reaches the lane the cycle after it is taken; one lane beat per
-// cycle. fin_o pulses in the cycle the final lane beat is taken. rd.abort is held low.
+// the FIFO holds fewer than two beats and, for a segment beat, the checksum engine grants; lane
+// beats valid/ready.
+// Latency: a returned beat reaches the lane the cycle after it is taken; one lane beat per cycle
+// (one more cycle at a stream end whose residue and last piece exceed a beat). fin_o pulses in
+// the cycle the final lane beat is taken.
 module amp_seg_feeder
   import amp_pkg::*;
 #(
@@ -18,14 +24,11 @@ module amp_seg_feeder
 ) (
   input  logic                            clk_i,
   input  logic                            rst_ni,
-  // Start of a job (valid/ready)
+  // Start of a segment (valid/ready) and stop of its job
   input  logic                            start_valid_i,
   output logic                            start_ready_o,
-  input  logic         [  AXI_ADDR_W-1:0] start_addr_i,
-  input  logic         [       LEN_W-1:0] start_len_i,
-  input  logic         [       TAG_W-1:0] start_tag_i,
-  input  logic                            start_gather_i,
-  input  logic         [            15:0] start_gather_cnt_i,
+  input  seg_cmd_t                        start_cmd_i,
+  input  logic                            stop_i,
   // Read DMA requester port
          amp_rd_if.req                    rd,
   // Byte stream to the match-search lane
@@ -48,20 +51,27 @@ module amp_seg_feeder
   localparam int unsigned LCLANE_BITS = LCLANE + 3;  // log2 of the lane beat in bits
   localparam int unsigned FIFO_DEPTH = 2;
   localparam int unsigned FIFO_LEVEL_W = $clog2(FIFO_DEPTH + 1);
-  localparam int unsigned ENTRY_W = DATA_BYTES * 8 + CNT_W + 1;
+  // FIFO entry: data, byte count, last beat of its read command, end of the lane stream
+  localparam int unsigned ENTRY_W = DATA_BYTES * 8 + CNT_W + 2;
 
   typedef enum logic [2:0] {
-    FEED_IDLE  = 3'd0,  // no job
-    FEED_CMD   = 3'd1,  // read command presented
-    FEED_DATA  = 3'd2,  // taking returned beats until the last
-    FEED_ZERO  = 3'd3,  // zero-length job: the empty final beat
-    FEED_DRAIN = 3'd4   // final beat in the FIFO; waiting for the lane to take it
+    FEED_IDLE  = 3'd0,  // no segment
+    FEED_WAIT  = 3'd1,  // waiting for the read port to be idle
+    FEED_PCMD  = 3'd2,  // prime read command presented
+    FEED_SCMD  = 3'd3,  // segment read command presented (prime beats may arrive)
+    FEED_DATA  = 3'd4,  // taking returned beats until the stream's end
+    FEED_END   = 3'd5,  // early end or zero length: final empty beat, checksum last beat
+    FEED_DRAIN = 3'd6   // final beat in the FIFO; waiting for the lane to take it
   } feed_state_e;
 
   feed_state_e                    state_q;
   feed_state_e                    state_d;
+  seg_cmd_t                       cmd_q;
   logic                           err_q;
   logic        [             1:0] resp_q;
+  logic                           in_seg_q;  // returned beats belong to the segment read
+  logic                           cks_end_q;  // the checksum engine has had its last beat
+  logic                           fin_pushed_q;  // the stream's final beat is in the FIFO
   // Beat FIFO
   logic                           push;
   logic                           push_ready;
@@ -73,55 +83,88 @@ module amp_seg_feeder
   logic                           has_space;
   logic        [DATA_BYTES*8-1:0] head_data;
   logic        [       CNT_W-1:0] head_nbytes;
-  logic                           head_last;
+  logic                           head_cmd_last;
+  logic                           head_final;
   // Width conversion
   logic        [       SUB_W-1:0] sub_q;
   logic        [       CNT_W-1:0] sub_offset;
   logic        [       CNT_W-1:0] sub_remaining;
-  logic                           sub_final;
-  logic                           lane_fire;
-  // Beat offered to the FIFO and the checksum engine
-  logic                           offer;
-  logic        [       CNT_W-1:0] offer_nbytes;
-  logic                           offer_last;
+  logic                           sub_end;
+  logic                           piece_ready;
+  logic                           piece_fire;
+  // Returned beats
+  logic                           taking;  // a return beat may be taken this cycle
+  logic                           take;
   logic                           rsp_err_beat;
-  logic                           rsp_last_beat;
-  logic                           unused_rd;
+  logic                           rsp_seg_last;
+  logic                           early_end;  // stop while reading
+  logic                           end_push;  // FEED_END pushes the final empty beat
+  logic                           end_cks;  // FEED_END gives the engine its empty last beat
+  logic                           beat_cks;  // a returned beat goes to the engine
   logic                           unused_push_ready;
 
-  assign unused_rd = rd.idle;
   assign unused_push_ready = push_ready;
+  // Command fields the feeder does not use (format, level, flags, job length, destination).
+  logic unused_cmd;
+  assign unused_cmd = ^{cmd_q.fmt, cmd_q.level, cmd_q.huff, cmd_q.first_seg, cmd_q.last_seg,
+                        cmd_q.job_len, cmd_q.dst_addr, cmd_q.dst_cap, cmd_q.src_addr[ADDR_W-1:AXI_ADDR_W]};
 
   // -------------------------------------------------------------------------------------------
   // Control
   // -------------------------------------------------------------------------------------------
   assign start_ready_o = (state_q == FEED_IDLE);
+  assign early_end = stop_i & ((state_q == FEED_PCMD) | (state_q == FEED_SCMD) |
+      (state_q == FEED_DATA));
 
   always_comb begin
     state_d = state_q;
     unique case (state_q)
       FEED_IDLE: begin
         if (start_valid_i) begin
-          state_d = (start_len_i == '0) ? FEED_ZERO : FEED_CMD;
+          state_d = FEED_WAIT;
         end
       end
-      FEED_CMD: begin
-        if (rd.cmd_ready) begin
+      FEED_WAIT: begin
+        if (rd.idle) begin
+          if (cmd_q.prime_len != '0) begin
+            state_d = FEED_PCMD;
+          end else if (cmd_q.seg_len != '0) begin
+            state_d = FEED_SCMD;
+          end else begin
+            state_d = FEED_END;
+          end
+        end
+      end
+      FEED_PCMD: begin
+        if (early_end) begin
+          state_d = FEED_END;
+        end else if (rd.cmd_ready) begin
+          state_d = (cmd_q.seg_len != '0) ? FEED_SCMD : FEED_DATA;
+        end
+      end
+      FEED_SCMD: begin
+        if (early_end) begin
+          state_d = FEED_END;
+        end else if (take && rsp_err_beat) begin
+          state_d = FEED_END;
+        end else if (rd.cmd_ready) begin
           state_d = FEED_DATA;
         end
       end
       FEED_DATA: begin
-        if (push && offer_last) begin
-          state_d = FEED_DRAIN;
+        if (early_end) begin
+          state_d = FEED_END;
+        end else if (take && (rsp_err_beat || rsp_seg_last)) begin
+          state_d = rsp_err_beat ? FEED_END : FEED_DRAIN;
         end
       end
-      FEED_ZERO: begin
-        if (push) begin
+      FEED_END: begin
+        if ((fin_pushed_q || end_push) && (cks_end_q || end_cks)) begin
           state_d = FEED_DRAIN;
         end
       end
       FEED_DRAIN: begin
-        if (lane_fire && bytes_o.last) begin
+        if (piece_fire && bytes_o.last) begin
           state_d = FEED_IDLE;
         end
       end
@@ -133,68 +176,96 @@ module amp_seg_feeder
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      state_q <= FEED_IDLE;
-      err_q   <= 1'b0;
-      resp_q  <= AXI_RESP_OKAY;
+      state_q      <= FEED_IDLE;
+      err_q        <= 1'b0;
+      resp_q       <= AXI_RESP_OKAY;
+      in_seg_q     <= 1'b0;
+      cks_end_q    <= 1'b0;
+      fin_pushed_q <= 1'b0;
     end else begin
       state_q <= state_d;
       if (start_valid_i && start_ready_o) begin
-        err_q  <= 1'b0;
-        resp_q <= AXI_RESP_OKAY;
-      end else if (push && rsp_err_beat) begin
-        err_q  <= 1'b1;
-        resp_q <= rd.rsp_resp;
+        err_q        <= 1'b0;
+        resp_q       <= AXI_RESP_OKAY;
+        in_seg_q     <= (start_cmd_i.prime_len == '0);
+        cks_end_q    <= 1'b0;
+        fin_pushed_q <= 1'b0;
+      end else begin
+        if (take && rsp_err_beat) begin
+          err_q  <= 1'b1;
+          resp_q <= rd.rsp_resp;
+        end
+        // The prime read's last beat: later beats belong to the segment.
+        if (take && rd.rsp_last && !rsp_err_beat) begin
+          in_seg_q <= 1'b1;
+        end
+        if ((take && beat_cks && (rd.rsp_last || rsp_err_beat)) || end_cks) begin
+          cks_end_q <= 1'b1;
+        end
+        if ((take && (rsp_err_beat || rsp_seg_last)) || end_push) begin
+          fin_pushed_q <= 1'b1;
+        end
       end
     end
   end
 
-  // Read command fields are held in flops while the command is presented.
-  logic [AXI_ADDR_W-1:0] cmd_addr_q;
-  logic [     LEN_W-1:0] cmd_len_q;
-  logic [     TAG_W-1:0] cmd_tag_q;
-  logic                  cmd_gather_q;
-  logic [          15:0] cmd_gather_cnt_q;
-
   always_ff @(posedge clk_i) begin
     if (start_valid_i && start_ready_o) begin
-      cmd_addr_q       <= start_addr_i;
-      cmd_len_q        <= start_len_i;
-      cmd_tag_q        <= start_tag_i;
-      cmd_gather_q     <= start_gather_i;
-      cmd_gather_cnt_q <= start_gather_cnt_i;
+      cmd_q <= start_cmd_i;
     end
   end
 
-  assign rd.cmd_valid = (state_q == FEED_CMD);
-  assign rd.cmd_addr = cmd_addr_q;
-  assign rd.cmd_len = cmd_len_q;
-  assign rd.cmd_tag = cmd_tag_q;
-  assign rd.cmd_gather = cmd_gather_q;
-  assign rd.cmd_gather_cnt = cmd_gather_cnt_q;
-  assign rd.cmd_skip = '0;
-  assign rd.abort = 1'b0;
+  // Read commands: prime, then segment; the command fields are registered.
+  assign rd.cmd_valid = ((state_q == FEED_PCMD) | (state_q == FEED_SCMD)) & ~early_end;
+  assign rd.cmd_addr = cmd_q.src_addr[AXI_ADDR_W-1:0];
+  assign rd.cmd_len = (state_q == FEED_PCMD) ? cmd_q.prime_len : cmd_q.seg_len;
+  assign rd.cmd_skip = (state_q == FEED_PCMD) ? cmd_q.seg_start - cmd_q.prime_len : cmd_q.seg_start;
+  assign rd.cmd_tag = cmd_q.tag;
+  assign rd.cmd_gather = cmd_q.gather;
+  assign rd.cmd_gather_cnt = cmd_q.gather_cnt;
+  // Abort on a stop while reading, and with a read error beat (the other command may be queued).
+  assign rd.abort = early_end | (take & rsp_err_beat);
 
   // -------------------------------------------------------------------------------------------
-  // Beats into the FIFO and the checksum engine
+  // Returned beats into the FIFO and the checksum engine
   // -------------------------------------------------------------------------------------------
   // The FIFO level is registered, so the DMA's ready does not depend on the lane's ready.
   assign has_space = (level < FIFO_LEVEL_W'(FIFO_DEPTH));
-  assign rsp_err_beat = (state_q == FEED_DATA) & rd.rsp_err;
-  assign offer = has_space & ((state_q == FEED_DATA) & rd.rsp_valid | (state_q == FEED_ZERO));
-  // An error beat carries no data and ends the stream. The return fields count only in
-  // FEED_DATA.
-  assign offer_nbytes = ((state_q == FEED_DATA) && !rsp_err_beat) ? rd.rsp_nbytes : '0;
-  assign rsp_last_beat = (state_q == FEED_DATA) & rd.rsp_last;
-  assign offer_last = (state_q == FEED_ZERO) | rsp_last_beat | rsp_err_beat;
+  assign taking = ((state_q == FEED_SCMD) | (state_q == FEED_DATA)) & ~early_end & has_space;
+  assign rsp_err_beat = rd.rsp_err;
+  assign rsp_seg_last = rd.rsp_last & in_seg_q;
+  // Segment beats (and an error beat, which ends the engine's stream) go to the engine.
+  assign beat_cks = (in_seg_q | rsp_err_beat) & ~cks_end_q;
+  assign take = taking & rd.rsp_valid & (~beat_cks | cks_gnt_i);
+  assign rd.rsp_ready = taking & (~beat_cks | cks_gnt_i);
 
-  assign cks_req_o = offer;
+  // FEED_END: one empty final beat for the lane, and one empty last beat for the engine when
+  // its stream had not ended.
+  assign end_push = (state_q == FEED_END) & ~fin_pushed_q & has_space;
+  assign end_cks = (state_q == FEED_END) & ~cks_end_q & cks_gnt_i;
+
+  always_comb begin
+    cks_req_o    = 1'b0;
+    cks_nbytes_o = '0;
+    cks_last_o   = 1'b1;
+    if (state_q == FEED_END) begin
+      cks_req_o = ~cks_end_q;
+    end else if (taking && rd.rsp_valid && beat_cks) begin
+      cks_req_o    = 1'b1;
+      cks_nbytes_o = rsp_err_beat ? '0 : rd.rsp_nbytes;
+      cks_last_o   = rd.rsp_last | rsp_err_beat;
+    end
+  end
   assign cks_data_o = rd.rsp_data;
-  assign cks_nbytes_o = offer_nbytes;
-  assign cks_last_o = offer_last;
 
-  assign push = offer & cks_gnt_i;
-  assign rd.rsp_ready = (state_q == FEED_DATA) & has_space & cks_gnt_i;
-  assign push_entry = {rd.rsp_data, offer_nbytes, offer_last};
+  assign push = (take | end_push);
+  always_comb begin
+    if (end_push || (take && rsp_err_beat)) begin
+      push_entry = {rd.rsp_data, CNT_W'(0), 1'b1, 1'b1};
+    end else begin
+      push_entry = {rd.rsp_data, rd.rsp_nbytes, rd.rsp_last, rsp_seg_last};
+    end
+  end
 
   amp_fifo_sync #(
     .WIDTH(ENTRY_W),
@@ -211,36 +282,49 @@ module amp_seg_feeder
     .level_o     (level)
   );
 
-  assign {head_data, head_nbytes, head_last} = head_entry;
+  assign {head_data, head_nbytes, head_cmd_last, head_final} = head_entry;
 
   // -------------------------------------------------------------------------------------------
-  // Width conversion: the FIFO head in CLANE_BYTES pieces
+  // Width conversion: the FIFO head in CLANE_BYTES pieces, then the lane packer
   // -------------------------------------------------------------------------------------------
   assign sub_offset = CNT_W'(sub_q) << LCLANE;
   assign sub_remaining = head_nbytes - sub_offset;
-  // The last piece of a beat: the last slot, or, on the final beat, the piece that reaches nbytes.
-  assign sub_final = head_last ? (sub_remaining <= CNT_W'(CLANE_BYTES))
-                               : (sub_q == SUB_W'(SUB_BEATS - 1));
+  // The last piece of a beat: the last slot, or, on a command's last beat, the piece that
+  // reaches nbytes.
+  assign sub_end = head_cmd_last ? (sub_remaining <= CNT_W'(CLANE_BYTES))
+                                 : (sub_q == SUB_W'(SUB_BEATS - 1));
+  assign piece_fire = head_valid & piece_ready;
+  assign pop = piece_fire & sub_end;
 
-  assign bytes_o.valid = head_valid;
-  assign bytes_o.data = head_data[{sub_q, LCLANE_BITS'(0)}+:CLANE_BYTES*8];
-  assign bytes_o.nbytes = (sub_remaining >= CNT_W'(CLANE_BYTES)) ? LCNT_W'(CLANE_BYTES)
-                                                                   : LCNT_W'(sub_remaining);
-  assign bytes_o.last = head_last & sub_final;
-  assign lane_fire = head_valid & bytes_o.ready;
-  assign pop = lane_fire & sub_final;
+  amp_seg_pack #(
+    .W(CLANE_BYTES)
+  ) u_pack (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .in_valid_i(head_valid),
+    .in_ready_o(piece_ready),
+    .in_data_i(head_data[{sub_q, LCLANE_BITS'(0)}+:CLANE_BYTES*8]),
+    .in_nbytes_i ((sub_remaining >= CNT_W'(CLANE_BYTES)) ? LCNT_W'(CLANE_BYTES)
+                                                         : LCNT_W'(sub_remaining)),
+    .in_final_i(head_final & sub_end),
+    .out_valid_o(bytes_o.valid),
+    .out_ready_i(bytes_o.ready),
+    .out_data_o(bytes_o.data),
+    .out_nbytes_o(bytes_o.nbytes),
+    .out_last_o(bytes_o.last)
+  );
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       sub_q <= '0;
     end else if (pop) begin
       sub_q <= '0;
-    end else if (lane_fire) begin
+    end else if (piece_fire) begin
       sub_q <= sub_q + 1'b1;
     end
   end
 
-  assign fin_o      = lane_fire & bytes_o.last;
+  assign fin_o      = bytes_o.valid & bytes_o.ready & bytes_o.last;
   assign fin_err_o  = err_q;
   assign fin_resp_o = resp_q;
 endmodule : amp_seg_feeder

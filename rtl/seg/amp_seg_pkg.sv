@@ -1,6 +1,8 @@
-// amp_seg_pkg: definitions shared by the checksum engine of the segment unit: CRC-32 constants
-// and the constant functions that build its zero-advance matrices, the matrix-vector product as
-// balanced XOR trees, and the Adler-32 folding and reduction (no modulo operator).
+// amp_seg_pkg: definitions shared by the checksum engine and the checksum combine of the segment
+// unit: CRC-32 constants and the constant functions that build its zero-advance matrices (for
+// 2^j bytes, j up to 5 for the engine and up to 31 for the combine, by repeated squaring), the
+// matrix-vector product as balanced XOR trees, and the Adler-32 folding and reduction (no
+// modulo operator).
 // No logic of its own; no latency.
 package amp_seg_pkg;
 
@@ -46,6 +48,50 @@ package amp_seg_pkg;
     end
     return r;
   endfunction
+
+  localparam int unsigned CRC_POW_N = 32;  // zero-advance powers 2^0 .. 2^31 bytes
+
+  // Matrix j advances the register by 2^j zero bytes, j = 0 .. 31: matrix 0 by eight zero bits,
+  // each next one the square of the previous (column i of the square is M(M(e_i))).
+  function automatic crc_mat_t [CRC_POW_N-1:0] crc_zero_pows();
+    crc_mat_t [CRC_POW_N-1:0] m;
+    logic     [         31:0] c;
+    for (int unsigned i = 0; i < 32; i++) begin
+      c = 32'h1 << i;
+      for (int unsigned t = 0; t < 8; t++) begin
+        c = crc_zero_bit(c);
+      end
+      for (int unsigned r = 0; r < 32; r++) begin
+        m[0][r][i] = c[r];
+      end
+    end
+    for (int unsigned j = 1; j < CRC_POW_N; j++) begin
+      for (int unsigned i = 0; i < 32; i++) begin
+        c = crc_mul(m[j-1], crc_mul(m[j-1], 32'h1 << i));
+        for (int unsigned r = 0; r < 32; r++) begin
+          m[j][r][i] = c[r];
+        end
+      end
+    end
+    return m;
+  endfunction
+
+  // x = hi * 2^16 + lo of a 32-bit value is congruent to lo + 15 * hi, below 2^21.
+  function automatic logic [20:0] adler_fold32(input logic [31:0] x);
+    logic [20:0] hi;
+    hi = 21'(x[31:16]);
+    return 21'(x[15:0]) + (hi << 4) - hi;
+  endfunction
+
+  // Second fold of a value below 2^21: below 65536 + 15 * 31, so one conditional subtraction
+  // reduces it.
+  function automatic logic [ADLER_A_W-1:0] adler_fold21(input logic [20:0] x);
+    logic [ADLER_A_W-1:0] hi;
+    hi = ADLER_A_W'(x[20:16]);
+    return ADLER_A_W'(x[15:0]) + (hi << 4) - hi;
+  endfunction
+
+
 
   // x = hi * 2^16 + lo is congruent to lo + 15 * hi; below 2^17 for x below 2^24.
   function automatic logic [ADLER_A_W-1:0] adler_fold(input logic [ADLER_X_W-1:0] x);

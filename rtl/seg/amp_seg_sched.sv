@@ -1,73 +1,163 @@
-// amp_seg_sched: job scheduler of the segment unit. Takes compress jobs in dispatch order, one
-// per cycle at most: a huff=fixed job goes whole to the idle lane with the lowest index (start
-// pulse with the job on a shared bus); a huff=dynamic or huff=auto job completes at once with
-// UNSUPPORTED / UNSUP_HUFF from its own result register, without a lane. job.ready is high
-// when the job can be placed. Lane results and the unsupported result are selected round
-// robin into the done output register, which holds tag and result stable until done.ready.
-// Latency: start the cycle a job is taken; a result reaches done one cycle after its request.
+// amp_seg_sched: job scheduler of the segment unit. Takes compress jobs in dispatch order into
+// job slots (JOB_SLOTS = NUM_CLANES), splits each (amp_seg_split) and issues its segments in
+// order, one per cycle at most, each to the idle lane with the lowest index (start pulse with
+// the segment command on a shared bus). Collects the lanes' segment results and stop events per
+// slot (read error, write error, overflow from the placement block): a stop is raised to the
+// lanes and the placement block and cancels the job's segments not yet issued. A job's result
+// (status by priority read error, write error, overflow; byte counts; combined checksum) is
+// formed when all its issued segments are done; results of the slots and of unsupported jobs
+// (huff=dynamic/auto: UNSUPPORTED / UNSUP_HUFF at once) go round robin into the done register,
+// which holds tag and result until done.ready. job.ready is high when the job can be taken.
+// Latency: segment 0 six cycles after the job is taken, each next one four cycles after the
+// previous issue; a result reaches done one cycle after it is complete.
 module amp_seg_sched
   import amp_pkg::*;
 #(
-  parameter int unsigned NUM_CLANES = 4
+  parameter  int unsigned NUM_CLANES = 4,
+  parameter  int unsigned CWIN_BYTES = 32768,
+  localparam int unsigned JOB_SLOTS  = NUM_CLANES,
+  localparam int unsigned SLOT_W     = (JOB_SLOTS > 1) ? $clog2(JOB_SLOTS) : 1
 ) (
-  input  logic                                       clk_i,
-  input  logic                                       rst_ni,
+  input  logic                                        clk_i,
+  input  logic                                        rst_ni,
   // Jobs from the queue manager
-         amp_job_if.dst                              job,
+         amp_job_if.dst                               job,
   // Results to the queue manager
-         amp_done_if.src                             done,
-  // Lane start
-  input  logic           [NUM_CLANES-1:0]            lane_idle_i,
-  output logic           [NUM_CLANES-1:0]            lane_start_o,
-  output logic           [     TAG_W-1:0]            start_tag_o,
-  output desc_t                                      start_desc_o,
-  // Lane results (valid/ready)
-  input  logic           [NUM_CLANES-1:0]            lane_res_valid_i,
-  output logic           [NUM_CLANES-1:0]            lane_res_ready_o,
-  input  logic           [NUM_CLANES-1:0][TAG_W-1:0] lane_res_tag_i,
-  input  job_result_t    [NUM_CLANES-1:0]            lane_res_i
+         amp_done_if.src                              done,
+  // Segment start
+  input  logic           [NUM_CLANES-1:0]             lane_idle_i,
+  output logic           [NUM_CLANES-1:0]             lane_start_o,
+  output seg_cmd_t                                    start_cmd_o,
+  output logic           [    SLOT_W-1:0]             start_slot_o,
+  output logic           [     LEN_W-1:0]             start_after_o,
+  output logic           [           1:0]             start_seg_o,
+  // Segment results (valid/ready) and read errors (pulse) of the lanes
+  input  logic           [NUM_CLANES-1:0]             lane_res_valid_i,
+  output logic           [NUM_CLANES-1:0]             lane_res_ready_o,
+  input  logic           [NUM_CLANES-1:0][SLOT_W-1:0] lane_slot_i,
+  input  logic           [NUM_CLANES-1:0][ LEN_W-1:0] lane_res_bytes_i,
+  input  logic           [NUM_CLANES-1:0][       7:0] lane_res_status_i,
+  input  logic           [NUM_CLANES-1:0][       7:0] lane_res_err_i,
+  input  logic           [NUM_CLANES-1:0]             lane_rderr_i,
+  input  logic           [NUM_CLANES-1:0][       1:0] lane_rderr_resp_i,
+  // Job slots: start (segment count to the combine unit), stop, overflow, combined checksums
+  output logic           [ JOB_SLOTS-1:0]             slot_start_o,
+  output logic           [           2:0]             slot_seg_cnt_o,
+  output logic           [ JOB_SLOTS-1:0]             slot_stop_o,
+  input  logic           [ JOB_SLOTS-1:0]             slot_full_i,
+  input  logic           [ JOB_SLOTS-1:0][       2:0] comb_cnt_i,
+  input  logic           [ JOB_SLOTS-1:0][      31:0] comb_crc32_i,
+  input  logic           [ JOB_SLOTS-1:0][      31:0] comb_adler32_i
 );
-  localparam int unsigned NUM_SRC = NUM_CLANES + 1;  // lanes, then the unsupported result
+  localparam int unsigned NUM_SRC = JOB_SLOTS + 1;  // slots, then the unsupported result
   localparam int unsigned SRC_W = $clog2(NUM_SRC);
-  localparam int unsigned UNSUP_SRC = NUM_CLANES;
+  localparam int unsigned UNSUP_SRC = JOB_SLOTS;
+  localparam int unsigned LANE_W = (NUM_CLANES > 1) ? $clog2(NUM_CLANES) : 1;
+  // Jobs the lanes run: huff=fixed until the table builder and the dynamic encoder are built.
+  localparam logic [1:0] HUFF_SUPPORTED = HUFF_FIXED;
 
-  logic                         job_unsup;
-  logic                         any_idle;
-  logic        [NUM_CLANES-1:0] first_idle;
-  logic                         take_fixed;
-  logic                         take_unsup;
-  logic                         unsup_valid_q;
-  logic        [     TAG_W-1:0] unsup_tag_q;
+  // Job slots
+  logic        [ JOB_SLOTS-1:0]            slot_valid_q;
+  logic        [ JOB_SLOTS-1:0]            slot_split_q;  // first segment issued: n is known
+  logic        [ JOB_SLOTS-1:0][TAG_W-1:0] slot_tag_q;
+  logic        [ JOB_SLOTS-1:0][      1:0] slot_fmt_q;
+  logic        [ JOB_SLOTS-1:0][LEN_W-1:0] slot_len_q;
+  logic        [ JOB_SLOTS-1:0][LEN_W-1:0] slot_cap_q;
+  logic        [ JOB_SLOTS-1:0][      2:0] slot_n_q;
+  logic        [ JOB_SLOTS-1:0][      2:0] slot_issued_q;
+  logic        [ JOB_SLOTS-1:0][      2:0] slot_done_q;
+  logic        [ JOB_SLOTS-1:0]            slot_rderr_q;
+  logic        [ JOB_SLOTS-1:0][      1:0] slot_rdresp_q;
+  logic        [ JOB_SLOTS-1:0]            slot_wrerr_q;
+  logic        [ JOB_SLOTS-1:0][      7:0] slot_wrcode_q;
+  logic        [ JOB_SLOTS-1:0]            slot_ovf_q;
+  logic        [ JOB_SLOTS-1:0][LEN_W-1:0] slot_bytes_q;
+  logic        [ JOB_SLOTS-1:0]            slot_stop;
+  logic        [ JOB_SLOTS-1:0]            slot_complete;
+  logic        [ JOB_SLOTS-1:0]            slot_free;
+  logic        [ JOB_SLOTS-1:0]            slot_first_free;
+  logic        [    SLOT_W-1:0]            slot_first_idx;
+  // Current job (being split and issued)
+  logic        [    SLOT_W-1:0]            cur_slot_q;
+  desc_t                                   cur_desc_q;
+  logic        [     TAG_W-1:0]            cur_tag_q;
+  // Split
+  logic                                    split_busy;
+  logic        [           2:0]            split_cnt;
+  logic                                    seg_valid;
+  logic                                    seg_next;
+  logic                                    seg_cancel;
+  logic        [     LEN_W-1:0]            seg_start;
+  logic        [     LEN_W-1:0]            seg_len;
+  logic        [     LEN_W-1:0]            seg_prime;
+  logic        [     LEN_W-1:0]            seg_after;
+  logic        [           1:0]            seg_idx;
+  logic                                    seg_first;
+  logic                                    seg_last;
+  // Job intake
+  logic                                    job_unsup;
+  logic                                    take_job;
+  logic                                    take_unsup;
+  logic                                    unsup_valid_q;
+  logic        [     TAG_W-1:0]            unsup_tag_q;
+  job_result_t                             unsup_result;
+  logic        [NUM_CLANES-1:0]            first_idle;
+  // Lane results
+  logic        [NUM_CLANES-1:0]            res_gnt;
+  logic        [    LANE_W-1:0]            res_idx;
+  logic                                    res_valid;
+  logic        [    SLOT_W-1:0]            res_slot;
   // Result selection
-  logic        [   NUM_SRC-1:0] src_req;
-  logic        [   NUM_SRC-1:0] src_gnt;
-  logic        [     SRC_W-1:0] src_idx;
-  logic                         src_valid;
-  logic                         load_done;
-  logic                         done_valid_q;
-  logic        [     TAG_W-1:0] done_tag_q;
-  job_result_t                  done_result_q;
-  logic        [     TAG_W-1:0] sel_tag;
-  job_result_t                  sel_result;
-  job_result_t                  unsup_result;
-  logic        [     QID_W-1:0] unused_qid;
+  logic        [   NUM_SRC-1:0]            src_req;
+  logic        [   NUM_SRC-1:0]            src_gnt;
+  logic        [     SRC_W-1:0]            src_idx;
+  logic                                    src_valid;
+  logic                                    load_done;
+  logic                                    done_valid_q;
+  logic        [     TAG_W-1:0]            done_tag_q;
+  job_result_t                             done_result_q;
+  logic        [     TAG_W-1:0]            sel_tag;
+  job_result_t                             sel_result;
+  job_result_t [ JOB_SLOTS-1:0]            slot_result;
+  logic        [     QID_W-1:0]            unused_qid;
 
   assign unused_qid = job.qid;
+  // Descriptor fields that do not enter the segment command (job id, completion and context
+  // addresses, prime and lanes after the split, flags of decompress jobs, reserved).
+  logic unused_desc;
+  assign unused_desc = ^{cur_desc_q.rsvd, cur_desc_q.prime, cur_desc_q.ctx_addr,
+                         cur_desc_q.cmpl_addr, cur_desc_q.job_id, cur_desc_q.ctrl.rsvd_hi,
+                         cur_desc_q.ctrl.flag_irq, cur_desc_q.ctrl.flag_last,
+                         cur_desc_q.ctrl.flag_first, cur_desc_q.ctrl.rsvd_lo,
+                         cur_desc_q.ctrl.lanes, cur_desc_q.ctrl.opcode};
 
   // -------------------------------------------------------------------------------------------
-  // Job placement
+  // Job intake
   // -------------------------------------------------------------------------------------------
-  assign job_unsup = (job.desc.ctrl.huff != HUFF_FIXED);
-  assign any_idle = (lane_idle_i != '0);
-  assign first_idle = lane_idle_i & (~lane_idle_i + 1'b1);
+  assign job_unsup = (job.desc.ctrl.huff != HUFF_SUPPORTED);
+  assign slot_free = ~slot_valid_q;
+  assign slot_first_free = slot_free & (~slot_free + 1'b1);
 
-  assign job.ready = job_unsup ? ~unsup_valid_q : any_idle;
-  assign take_fixed = job.valid & ~job_unsup & any_idle;
+  always_comb begin
+    slot_first_idx = '0;
+    for (int s = JOB_SLOTS - 1; s >= 0; s--) begin
+      if (slot_free[s]) begin
+        slot_first_idx = SLOT_W'(s);
+      end
+    end
+  end
+
+  assign job.ready  = job_unsup ? ~unsup_valid_q : (~split_busy & (slot_free != '0));
+  assign take_job   = job.valid & ~job_unsup & ~split_busy & (slot_free != '0);
   assign take_unsup = job.valid & job_unsup & ~unsup_valid_q;
 
-  assign lane_start_o = take_fixed ? first_idle : '0;
-  assign start_tag_o = job.tag;
-  assign start_desc_o = job.desc;
+  always_ff @(posedge clk_i) begin
+    if (take_job) begin
+      cur_slot_q <= slot_first_idx;
+      cur_desc_q <= job.desc;
+      cur_tag_q  <= job.tag;
+    end
+  end
 
   always_comb begin
     unsup_result        = '0;
@@ -76,9 +166,218 @@ module amp_seg_sched
   end
 
   // -------------------------------------------------------------------------------------------
+  // Split and segment issue
+  // -------------------------------------------------------------------------------------------
+  amp_seg_split #(
+    .NUM_CLANES(NUM_CLANES),
+    .CWIN_BYTES(CWIN_BYTES)
+  ) u_split (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .load_i     (take_job),
+    .src_len_i  (job.desc.src_len),
+    .lanes_i    (job.desc.ctrl.lanes),
+    .prime_i    (job.desc.prime),
+    .busy_o     (split_busy),
+    .seg_cnt_o  (split_cnt),
+    .seg_valid_o(seg_valid),
+    .seg_next_i (seg_next),
+    .cancel_i   (seg_cancel),
+    .seg_start_o(seg_start),
+    .seg_len_o  (seg_len),
+    .seg_prime_o(seg_prime),
+    .seg_after_o(seg_after),
+    .seg_idx_o  (seg_idx),
+    .seg_first_o(seg_first),
+    .seg_last_o (seg_last)
+  );
+
+  assign first_idle = lane_idle_i & (~lane_idle_i + 1'b1);
+  // A stopped job issues no more segments; the rest of its split is dropped.
+  assign seg_cancel = seg_valid & slot_stop[cur_slot_q];
+  assign seg_next = seg_valid & ~slot_stop[cur_slot_q] & (lane_idle_i != '0);
+  assign lane_start_o = seg_next ? first_idle : '0;
+
+  always_comb begin
+    start_cmd_o            = '0;
+    start_cmd_o.tag        = cur_tag_q;
+    start_cmd_o.fmt        = cur_desc_q.ctrl.fmt;
+    start_cmd_o.level      = cur_desc_q.ctrl.level;
+    start_cmd_o.huff       = cur_desc_q.ctrl.huff;
+    start_cmd_o.first_seg  = seg_first;
+    start_cmd_o.last_seg   = seg_last;
+    start_cmd_o.gather     = cur_desc_q.ctrl.flag_gather;
+    start_cmd_o.gather_cnt = cur_desc_q.gather_cnt;
+    start_cmd_o.src_addr   = cur_desc_q.src_addr;
+    start_cmd_o.job_len    = cur_desc_q.src_len;
+    start_cmd_o.seg_start  = seg_start;
+    start_cmd_o.seg_len    = seg_len;
+    start_cmd_o.prime_len  = seg_prime;
+    start_cmd_o.dst_addr   = cur_desc_q.dst_addr;
+    start_cmd_o.dst_cap    = cur_desc_q.dst_cap;
+  end
+
+  assign start_slot_o  = cur_slot_q;
+  assign start_after_o = seg_after;
+  assign start_seg_o   = seg_idx;
+
+  // The slot starts with its first segment: the combine unit and the placement block clear it.
+  always_comb begin
+    slot_start_o = '0;
+    if (seg_next && seg_first) begin
+      slot_start_o[cur_slot_q] = 1'b1;
+    end
+  end
+  assign slot_seg_cnt_o = split_cnt;
+
+  // -------------------------------------------------------------------------------------------
+  // Lane results, one per cycle
+  // -------------------------------------------------------------------------------------------
+  amp_rr_arb #(
+    .N(NUM_CLANES)
+  ) u_res_arb (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (lane_res_valid_i),
+    .advance_i  (res_valid),
+    .gnt_o      (res_gnt),
+    .gnt_idx_o  (res_idx),
+    .gnt_valid_o(res_valid)
+  );
+
+  assign lane_res_ready_o = res_gnt;
+  assign res_slot = lane_slot_i[res_idx];
+
+  // -------------------------------------------------------------------------------------------
+  // Slot state
+  // -------------------------------------------------------------------------------------------
+  for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_slot
+    logic rderr_evt;
+    logic [1:0] rderr_resp;
+    logic res_here;
+    logic issue_here;
+
+    assign slot_stop[s] = slot_rderr_q[s] | slot_wrerr_q[s] | slot_ovf_q[s];
+    assign res_here = res_valid & (res_slot == SLOT_W'(s));
+    assign issue_here = seg_next & (cur_slot_q == SLOT_W'(s));
+
+    always_comb begin
+      rderr_evt  = 1'b0;
+      rderr_resp = AXI_RESP_SLVERR;
+      for (int unsigned l = 0; l < NUM_CLANES; l++) begin
+        if (lane_rderr_i[l] && lane_slot_i[l] == SLOT_W'(s) && !rderr_evt) begin
+          rderr_evt  = 1'b1;
+          rderr_resp = lane_rderr_resp_i[l];
+        end
+      end
+    end
+
+    // Every issued segment's checksum has been accumulated (also for a stopped job, so that no
+    // contribution of this job is still in the combine pipeline when the slot is reused).
+    assign slot_complete[s] = slot_valid_q[s] & slot_split_q[s] &
+        (slot_issued_q[s] == slot_n_q[s]) & (slot_done_q[s] == slot_issued_q[s]) &
+        (comb_cnt_i[s] == slot_issued_q[s]);
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        slot_valid_q[s]  <= 1'b0;
+        slot_split_q[s]  <= 1'b0;
+        slot_issued_q[s] <= '0;
+        slot_done_q[s]   <= '0;
+        slot_rderr_q[s]  <= 1'b0;
+        slot_wrerr_q[s]  <= 1'b0;
+        slot_ovf_q[s]    <= 1'b0;
+        slot_n_q[s]      <= '0;
+      end else if (take_job && slot_first_free[s]) begin
+        slot_valid_q[s]  <= 1'b1;
+        slot_split_q[s]  <= 1'b0;
+        slot_issued_q[s] <= '0;
+        slot_done_q[s]   <= '0;
+        slot_rderr_q[s]  <= 1'b0;
+        slot_wrerr_q[s]  <= 1'b0;
+        slot_ovf_q[s]    <= 1'b0;
+      end else begin
+        if (load_done && src_gnt[s]) begin
+          slot_valid_q[s] <= 1'b0;
+        end
+        if (issue_here) begin
+          slot_issued_q[s] <= slot_issued_q[s] + 3'd1;
+          if (seg_first) begin
+            slot_split_q[s] <= 1'b1;
+            slot_n_q[s]     <= split_cnt;
+          end
+        end
+        // A cancelled job's count becomes the number of segments it issued.
+        if (seg_cancel && cur_slot_q == SLOT_W'(s)) begin
+          slot_n_q[s] <= slot_issued_q[s];
+        end
+        if (res_here) begin
+          slot_done_q[s] <= slot_done_q[s] + 3'd1;
+        end
+        if (rderr_evt || (res_here && lane_res_status_i[res_idx] == ST_AXI_RD_ERR)) begin
+          slot_rderr_q[s] <= 1'b1;
+        end
+        if (res_here && lane_res_status_i[res_idx] == ST_AXI_WR_ERR) begin
+          slot_wrerr_q[s] <= 1'b1;
+        end
+        if (slot_full_i[s] || (res_here && lane_res_status_i[res_idx] == ST_OUTPUT_OVERFLOW)) begin
+          slot_ovf_q[s] <= 1'b1;
+        end
+      end
+    end
+
+    // Datapath of the slot
+    always_ff @(posedge clk_i) begin
+      if (take_job && slot_first_free[s]) begin
+        slot_tag_q[s]   <= job.tag;
+        slot_fmt_q[s]   <= job.desc.ctrl.fmt;
+        slot_len_q[s]   <= job.desc.src_len;
+        slot_cap_q[s]   <= job.desc.dst_cap;
+        slot_bytes_q[s] <= '0;
+      end else if (res_here) begin
+        slot_bytes_q[s] <= slot_bytes_q[s] + lane_res_bytes_i[res_idx];
+      end
+      if (rderr_evt && !slot_rderr_q[s]) begin
+        slot_rdresp_q[s] <= rderr_resp;
+      end else if (res_here && lane_res_status_i[res_idx] == ST_AXI_RD_ERR && !slot_rderr_q[s])
+      begin
+        slot_rdresp_q[s] <= (lane_res_err_i[res_idx] == ERR_AXI_DECERR) ? AXI_RESP_DECERR
+                                                                           : AXI_RESP_SLVERR;
+      end
+      if (res_here && lane_res_status_i[res_idx] == ST_AXI_WR_ERR && !slot_wrerr_q[s]) begin
+        slot_wrcode_q[s] <= lane_res_err_i[res_idx];
+      end
+    end
+
+    always_comb begin
+      slot_result[s] = '0;
+      slot_result[s].bytes_consumed = slot_len_q[s];
+      slot_result[s].bytes_produced = slot_bytes_q[s];
+      slot_result[s].checksum = (slot_fmt_q[s] == FMT_ZLIB) ? comb_adler32_i[s] : comb_crc32_i[s];
+      if (slot_rderr_q[s]) begin
+        slot_result[s].status = ST_AXI_RD_ERR;
+        slot_result[s].err    = (slot_rdresp_q[s] == AXI_RESP_DECERR) ? ERR_AXI_DECERR
+                                                                      : ERR_AXI_SLVERR;
+      end else if (slot_wrerr_q[s]) begin
+        slot_result[s].status = ST_AXI_WR_ERR;
+        slot_result[s].err    = slot_wrcode_q[s];
+      end else if (slot_ovf_q[s]) begin
+        slot_result[s].status         = ST_OUTPUT_OVERFLOW;
+        slot_result[s].err            = ERR_OUTPUT_FULL;
+        slot_result[s].bytes_produced = slot_cap_q[s];
+      end else begin
+        slot_result[s].status = ST_OK;
+        slot_result[s].err    = ERR_NONE;
+      end
+    end
+  end
+
+  assign slot_stop_o = slot_stop;
+
+  // -------------------------------------------------------------------------------------------
   // Result selection into the done register
   // -------------------------------------------------------------------------------------------
-  assign src_req   = {unsup_valid_q, lane_res_valid_i};
+  assign src_req = {unsup_valid_q, slot_complete};
   assign load_done = src_valid & (~done_valid_q | done.ready);
 
   amp_rr_arb #(
@@ -98,12 +397,10 @@ module amp_seg_sched
       sel_tag    = unsup_tag_q;
       sel_result = unsup_result;
     end else begin
-      sel_tag    = lane_res_tag_i[src_idx];
-      sel_result = lane_res_i[src_idx];
+      sel_tag    = slot_tag_q[SLOT_W'(src_idx)];
+      sel_result = slot_result[SLOT_W'(src_idx)];
     end
   end
-
-  assign lane_res_ready_o = load_done ? src_gnt[NUM_CLANES-1:0] : '0;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -114,24 +114,55 @@ module amp_top #(
   localparam int unsigned NUM_WR = WR_CTX0 + NUM_ILANES;
   localparam logic [NUM_WR-1:0] WR_PRIORITY = NUM_WR'((1 << WR_CMPL) | (1 << WR_MSI));
 
-  // Read-burst shares: the descriptor fetch gets a sixteenth (at least one burst); the lanes
-  // share the rest equally; the remainder goes to the descriptor fetch.
+  // Read credits (read DMA credit pool): reserved minimum and cap per port.
+  // - Feeders: a minimum that streams a lane at its rate on its own credits (server: 7 bursts
+  //   at 200-cycle memory), cap = minimum + pool (bring-up: 4, the 4 B/cycle at 100 cycles).
+  // - Encoder re-reads: a minimum of one, since a feeder that stalls behind its own encoder
+  //   may hold the whole pool while the encoder waits for its source bytes.
+  // - Descriptor fetch: a minimum of one (two on server), so fetch never waits for the pool.
+  // - Inflate lanes and context restores: a minimum on server; none on bring-up, where they
+  //   wait for the pool (nothing they wait for depends on a compress port's progress).
   typedef int unsigned rd_share_t[NUM_RD];
 
-  function automatic rd_share_t rd_shares();
-    rd_share_t   shares;
-    int unsigned qm_share;
-    int unsigned lane_share;
-    qm_share   = (RD_OUTSTANDING / 16 > 0) ? RD_OUTSTANDING / 16 : 1;
-    lane_share = (RD_OUTSTANDING - qm_share) / (NUM_RD - 1);
+  localparam bit RD_LARGE = (RD_OUTSTANDING >= 32);
+  localparam int unsigned RD_MIN_QM = RD_LARGE ? 2 : 1;
+  localparam int unsigned RD_MIN_FEED = (RD_OUTSTANDING / 9 > 0) ? RD_OUTSTANDING / 9 : 1;
+  localparam int unsigned RD_MIN_ILANE = RD_LARGE ? RD_OUTSTANDING / 16 : 0;
+  localparam int unsigned RD_MIN_ENC = RD_LARGE ? 2 : 1;
+  localparam int unsigned RD_MIN_CTX = RD_LARGE ? 1 : 0;
+  localparam int unsigned RD_MIN_SUM = RD_MIN_QM + NUM_CLANES * (RD_MIN_FEED + RD_MIN_ENC) +
+      NUM_ILANES * (RD_MIN_ILANE + RD_MIN_CTX);
+  localparam int unsigned RD_POOL = (RD_MIN_SUM < RD_OUTSTANDING) ? RD_OUTSTANDING - RD_MIN_SUM : 0;
+
+  function automatic rd_share_t rd_mins();
+    rd_share_t m;
     for (int unsigned p = 0; p < NUM_RD; p++) begin
-      shares[p] = lane_share;
+      if (p == RD_QM) m[p] = RD_MIN_QM;
+      else if (p < RD_ILANE0) m[p] = RD_MIN_FEED;
+      else if (p < RD_ENC0) m[p] = RD_MIN_ILANE;
+      else if (p < RD_CTX0) m[p] = RD_MIN_ENC;
+      else m[p] = RD_MIN_CTX;
     end
-    shares[RD_QM] = RD_OUTSTANDING - lane_share * (NUM_RD - 1);
-    return shares;
+    return m;
   endfunction
 
-  localparam rd_share_t RD_BURSTS = rd_shares();
+  function automatic rd_share_t rd_caps();
+    rd_share_t m;
+    rd_share_t c;
+    m = rd_mins();
+    for (int unsigned p = 0; p < NUM_RD; p++) begin
+      c[p] = m[p] + RD_POOL;
+    end
+    return c;
+  endfunction
+
+  localparam rd_share_t RD_MIN = rd_mins();
+  localparam rd_share_t RD_CAP = rd_caps();
+
+  // Output holding buffer per compression lane: four windows (server 128 KiB, bring-up 16 KiB),
+  // which holds what each later segment of the 512 KiB target job writes before its offset is
+  // known (segment unit and placement pages).
+  localparam int unsigned HOLD_WORDS = 4 * CWIN_BYTES / DATA_BYTES;
 
   // Parameter checks at elaboration
   if (AXI_DATA_W != 128 && AXI_DATA_W != 256) begin : g_check_axi_w
@@ -150,7 +181,11 @@ module amp_top #(
     $error("amp_top: NUM_QUEUES must be 1 to 64");
   end
   if (RD_OUTSTANDING < NUM_RD || RD_OUTSTANDING > 64) begin : g_check_rd_out
-    $error("amp_top: RD_OUTSTANDING must cover one burst per read port and be at most 64");
+    $error("amp_top: RD_OUTSTANDING must be NUM_RD to 64");
+  end
+  // A feeder's cap must cover its lane's rate at 100-cycle memory (bring-up: 4 bursts).
+  if (RD_MIN_SUM > RD_OUTSTANDING || RD_MIN_FEED + RD_POOL < 4) begin : g_check_rd_credits
+    $error("amp_top: read credits: minimums exceed RD_OUTSTANDING or a feeder cap is below 4");
   end
   if (WR_OUTSTANDING < 2 || WR_OUTSTANDING > 32) begin : g_check_wr_out
     $error("amp_top: WR_OUTSTANDING must be 2 to 32");
@@ -277,7 +312,8 @@ module amp_top #(
     .NUM_PORTS  (NUM_RD),
     .DATA_BYTES (DATA_BYTES),
     .OUTSTANDING(RD_OUTSTANDING),
-    .PORT_BURSTS(RD_BURSTS)
+    .PORT_MIN   (RD_MIN),
+    .PORT_CAP   (RD_CAP)
   ) u_rdma (
     .clk_i        (core_clk_i),
     .rst_ni       (core_rst_n),
@@ -347,6 +383,8 @@ module amp_top #(
   amp_tok_if #(.N_TOK(CLANE_BYTES)) sel_tok[NUM_CLANES] (.clk_i(core_clk_i));
   amp_tok_if #(.N_TOK(CLANE_BYTES)) blk_tok[NUM_CLANES] (.clk_i(core_clk_i));
   amp_htb_if htb_lane[NUM_CLANES] (.clk_i(core_clk_i));
+  // Encoders' writer ports: through the output placement (in the segment unit) to the write DMA.
+  amp_wr_if #(.DATA_BYTES(DATA_BYTES)) enc_wr[NUM_CLANES] (.clk_i(core_clk_i));
 
   logic [NUM_CLANES-1:0][7:0] mlane_evt_drop;
   logic [NUM_CLANES-1:0][7:0] mlane_evt_lit;
@@ -356,7 +394,8 @@ module amp_top #(
     .NUM_CLANES (NUM_CLANES),
     .CLANE_BYTES(CLANE_BYTES),
     .DATA_BYTES (DATA_BYTES),
-    .CWIN_BYTES (CWIN_BYTES)
+    .CWIN_BYTES (CWIN_BYTES),
+    .HOLD_WORDS (HOLD_WORDS)
   ) u_seg (
     .clk_i      (core_clk_i),
     .rst_ni     (core_rst_n),
@@ -368,7 +407,9 @@ module amp_top #(
     .tokbuf_seg (tokbuf_seg),
     .enc_seg    (enc_seg),
     .enc_cks    (enc_cks),
-    .enc_done   (enc_done)
+    .enc_done   (enc_done),
+    .enc_wr     (enc_wr),
+    .wr         (wr[WR_ENC0:WR_ILANE0-1])
   );
 
   for (genvar l = 0; l < NUM_CLANES; l++) begin : g_clane
@@ -412,22 +453,11 @@ module amp_top #(
       .cks   (enc_cks[l]),
       .htb   (htb_lane[l]),
       .src_rd(rd[RD_ENC0+l]),
-      .wr    (wr[WR_ENC0+l]),
+      .wr    (enc_wr[l]),
       .done  (enc_done[l])
     );
   end
 
-  // Huffman table builder, shared by the compression lanes
-  logic htb_evt_block;
-
-  amp_htb #(
-    .NUM_CLANES(NUM_CLANES)
-  ) u_htb (
-    .clk_i      (core_clk_i),
-    .rst_ni     (core_rst_n),
-    .lane       (htb_lane),
-    .evt_block_o(htb_evt_block)
-  );
 
   // Inflate path: one inflate lane (with its copy engine) per dispatch port of the queue manager.
   logic [NUM_ILANES-1:0][7:0] ilane_evt_out;
@@ -451,6 +481,6 @@ module amp_top #(
   // Event outputs feed the debug and performance unit, which is not built yet.
   logic unused_evt;
   assign unused_evt = ^{rd_evt_burst, wr_evt_burst, mlane_evt_drop, mlane_evt_lit, mlane_evt_match,
-                        ilane_evt_out, htb_evt_block,
+                        ilane_evt_out,
                         test_en_i};
 endmodule : amp_top

@@ -2,7 +2,9 @@
 // Instantiates one amp_rd_if per requester port and the DUT, and exposes every port as flat
 // packed vectors: port p occupies bits [p*W +: W] of a vector whose per-port field is W bits
 // wide. The AXI4 read channels pass through under their AMBA names. PORT_BURSTS_V carries the
-// per-port share of outstanding bursts, 8 bits per port, port 0 in the low bits.
+// per-port cap of outstanding bursts, PORT_MIN_V the reserved minimum (default: the cap, a fixed
+// share per port), 8 bits per port, port 0 in the low bits. cmd_skip_i reaches the ports only
+// with SKIP_EN = 1 (a bench that does not drive it leaves SKIP_EN at 0 and the skip at zero).
 // The AXI4 manager protocol checker (amp_axi4_mgr_chk) watches the read channels, with the
 // unused write channels tied idle. No logic of its own: every signal is a wire between the flat
 // ports and the interfaces, so the wrapper adds no latency and no handshake of its own.
@@ -12,7 +14,9 @@ module amp_rdma_tb
   parameter int unsigned                   NUM_PORTS     = 4,
   parameter int unsigned                   DATA_BYTES    = 32,
   parameter int unsigned                   OUTSTANDING   = 64,
-  parameter logic        [NUM_PORTS*8-1:0] PORT_BURSTS_V = {8'd8, 8'd8, 8'd16, 8'd32}
+  parameter logic        [NUM_PORTS*8-1:0] PORT_BURSTS_V = {8'd8, 8'd8, 8'd16, 8'd32},
+  parameter logic        [NUM_PORTS*8-1:0] PORT_MIN_V    = PORT_BURSTS_V,
+  parameter bit                            SKIP_EN       = 1'b0
 ) (
   input  logic                                      clk_i,
   input  logic                                      rst_ni,
@@ -24,6 +28,7 @@ module amp_rdma_tb
   input  logic [               NUM_PORTS*TAG_W-1:0] cmd_tag_i,
   input  logic [                     NUM_PORTS-1:0] cmd_gather_i,
   input  logic [                  NUM_PORTS*16-1:0] cmd_gather_cnt_i,
+  input  logic [               NUM_PORTS*LEN_W-1:0] cmd_skip_i,
   // Requester ports: in-order return
   output logic [                     NUM_PORTS-1:0] rsp_valid_o,
   input  logic [                     NUM_PORTS-1:0] rsp_ready_i,
@@ -62,15 +67,16 @@ module amp_rdma_tb
 
   typedef int unsigned port_bursts_t[NUM_PORTS];
 
-  function automatic port_bursts_t unpack_port_bursts();
+  function automatic port_bursts_t unpack_bursts(input logic [NUM_PORTS*8-1:0] v);
     port_bursts_t shares;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      shares[p] = int'(PORT_BURSTS_V[p*8+:8]);
+      shares[p] = int'(v[p*8+:8]);
     end
     return shares;
   endfunction
 
-  localparam port_bursts_t PORT_BURSTS = unpack_port_bursts();
+  localparam port_bursts_t PORT_CAP = unpack_bursts(PORT_BURSTS_V);
+  localparam port_bursts_t PORT_MIN = unpack_bursts(PORT_MIN_V);
 
   amp_rd_if #(.DATA_BYTES(DATA_BYTES)) rd_port[NUM_PORTS] (.clk_i(clk_i));
 
@@ -82,7 +88,7 @@ module amp_rdma_tb
     assign rd_port[p].cmd_tag = cmd_tag_i[p*TAG_W+:TAG_W];
     assign rd_port[p].cmd_gather = cmd_gather_i[p];
     assign rd_port[p].cmd_gather_cnt = cmd_gather_cnt_i[p*16+:16];
-    assign rd_port[p].cmd_skip = '0;
+    assign rd_port[p].cmd_skip = SKIP_EN ? cmd_skip_i[p*LEN_W+:LEN_W] : '0;
     assign rsp_valid_o[p] = rd_port[p].rsp_valid;
     assign rd_port[p].rsp_ready = rsp_ready_i[p];
     assign rsp_data_o[p*DATA_W+:DATA_W] = rd_port[p].rsp_data;
@@ -98,7 +104,8 @@ module amp_rdma_tb
     .NUM_PORTS  (NUM_PORTS),
     .DATA_BYTES (DATA_BYTES),
     .OUTSTANDING(OUTSTANDING),
-    .PORT_BURSTS(PORT_BURSTS)
+    .PORT_MIN   (PORT_MIN),
+    .PORT_CAP   (PORT_CAP)
   ) u_dut (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
