@@ -3,6 +3,7 @@
 // record and reads only the fields it needs.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mlane/amp_mlane_*.sv" -match "*'rec_in'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mlane/amp_mlane_*.sv" -match "*'ra_rec'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mlane/amp_mlane_*.sv" -match "*'rd_rec'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mlane/amp_mlane_*.sv" -match "*'cs_rec'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mlane/amp_mlane_*.sv" -match "*'c1_rec'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mlane/amp_mlane_*.sv" -match "*'pr_rec'*"

@@ -52,13 +52,11 @@ Segment command
 ~~~~~~~~~~~~~~~
 
 - One command per segment, before its bytes. The lane takes a command (``seg.ready`` high)
-  only when it is idle: the previous segment's last token beat has been taken and no clearing
-  pass is running (see *Invalidation*). ``seg.ready`` is low for about ``H/B`` cycles after
-  reset (clearing pass).
+  only when it is idle: the previous segment's last token beat has been taken. ``seg.ready``
+  is high from the first cycle after reset.
 - Lane positions are counted from ``P0 = seg_start - prime_len``; the lane sees at most
   ``span = prime_len + seg_len`` bytes (fewer after an early end of the byte stream). It uses
-  ``prime_len`` and ``seg_len`` only: tokens carry distances, never positions. ``span`` must be
-  below ``2^32``.
+  ``prime_len`` and ``seg_len`` only: tokens carry distances, never positions.
 - ``level = LVL_FAST`` selects greedy selection; any other value selects one-position lazy
   evaluation (the queue manager passes only ``LVL_FAST`` and ``LVL_DEFAULT``).
 
@@ -109,8 +107,7 @@ Timing
   when the later of those beats is taken in cycle ``c``, the token beat of window ``y`` can be taken
   in cycle ``c + 18`` (or one cycle after the previous window's beat, whichever is later).
 - After the last token beat of a segment the lane is idle in the next cycle. ``bytes_in.ready``
-  can rise in the fourth cycle after the one in which the command is taken; a clearing pass
-  (see *Invalidation*) adds ``H/B + 1`` cycles.
+  can rise in the third cycle after the one in which the command is taken.
 
 Microarchitecture
 -----------------
@@ -135,16 +132,16 @@ register   cycle   work
 ``HS``     c+2     per position the hash, bank and bucket index, hashability
                    (``p + 3 <= seg_end``), from the record's ``3W`` bytes
 ``AR``     c+3     bank arbitration: per bank the lowest hashable position of the bank
-                   (one-hot), its position and bucket index; per position the lowest usable
-                   candidate position
+                   (one-hot), its position and bucket index
 ``RA``     c+4     hash RAM read issued at the end of ``c+3`` from ``AR`` (address = winner's
                    bucket index, copy = newest-copy bit); forwarding selects; served and
                    dropped positions
 ``RD``     c+5     RAM data, forwarding multiplexer: the bucket as the sequential definition
-                   sees it; the new bucket, written at the end of ``c+5``
+                   sees it, with its live bit; the new bucket, written at the end of ``c+5``
 ``CS``     c+6     per served position its bank's bucket
-``C1``     c+7     per candidate: usable (valid and ``c >= max(base, p - WIN)``), ``SB`` byte
-                   equalities, distance
+``C1``     c+7     per candidate: distance ``d = p - c`` modulo ``2^POS_W``, usable (live
+                   bucket and ``d <= WIN``; slot 1 also valid, slot 0 usable and at most
+                   ``WIN`` after it), ``SB`` byte equalities, distance
 ``C2``     c+8     per candidate ``LS`` (leading equal bytes limited to ``min(SB, R)``) and
                    ``L8 = min(LS, 8)``; best candidate (larger ``L8``, slot 0 on a tie); has a
                    match; the best candidate's ``L8``, ``LS`` and distance
@@ -188,16 +185,48 @@ candidate.
 Hash table RAMs
 ~~~~~~~~~~~~~~~
 
-A slot is ``1 + 32 + 8*SB`` bits: valid, a 32-bit global position, and the ``SB = 2W`` bytes
-that start there (zero past ``seg_end``); a bucket is two slots: 322 bits server, 194 bits
-bring-up. The architecture's bucket has a 16-bit position and eight bytes; the 32-bit position
-tells a candidate at distance ``d`` from one at ``d + 65536`` in a segment longer than 64 KiB
-(see *Invalidation*), and the ``2W`` bytes keep the selector loop free of RAM data (see *Stored
-bytes and the selector loop*). Each logical bank is two single-port copies
-(``amp_ram_1p``, ``NBKT`` x bucket, copy 0 and copy 1) and a flop array ``newest[NBKT]`` that
-names, per bucket, the copy holding its latest value. Server: 32 RAMs of 256 x 322 bits
-(2.64 Mbit) and 4,096 newest-copy flops per lane; bring-up: 8 RAMs of 128 x 194 bits
-(0.20 Mbit) and 512 flops.
+A bucket is two slots. A slot holds a position ``c`` (the lane position modulo ``2^POS_W``,
+``POS_W = log2(WIN) + 2``: 17 bits server, 14 bring-up) and the ``SB = 2W`` bytes that start
+there (zero past ``seg_end``) less byte 2; slot 1 also has a valid bit, slot 0 is valid
+whenever the bucket is live (see *Invalidation*). Byte 2 is not stored: a served position and
+every candidate of its bucket have the same bucket index ``h``, and for ``HASH_W >= 8`` the
+hash fixes byte 2 once bytes 0 and 1 are equal (``h12[11:8]`` depends on bytes 0 and 1 only,
+so ``h`` and bytes 0 and 1 give ``h12[7:0]`` and with it byte 2). The compare counts byte 2
+as equal: when byte 0 or 1 differs the count has stopped before it. The lane keeps the
+architecture's two-slot bucket with ``2W`` bytes instead of eight so that the selector loop is
+free of RAM data (see *Stored bytes and the selector loop*).
+
+==============================  ====================  ====================
+per lane                        server                bring-up
+==============================  ====================  ====================
+slot 0: position + bytes        17 + 120 = 137 bits   14 + 56 = 70 bits
+slot 1: valid + position +      1 + 17 + 120 = 138    1 + 14 + 56 = 71
+bytes
+bucket                          275 bits              141 bits
+RAMs (``amp_ram_1p``)           32 x 256 x 275        8 x 128 x 141
+hash table RAM bits             2,252,800 (2.25 Mb)   144,384 (0.14 Mb)
+flops per bucket                3 (newest, live,      3
+                                epoch parity)
+flops                           12,288                1,536
+==============================  ====================  ====================
+
+Before this layout a slot held a valid bit, a 32-bit global position and all ``2W`` bytes
+(322-bit buckets server, 194 bring-up: 2.64 Mbit and 0.20 Mbit per lane, with 4,096 and 512
+newest-copy flops and a clearing pass of ``H/B`` cycles). The cut is 385,024 bits per lane
+server (15 %) and 54,272 bring-up (27 %), for 8,192 and 1,024 more flops and no clearing
+pass; the three pipeline registers of the 32-bit lowest-usable position per position
+(``AR``, ``RD``, ``CS``: 768 flops server, 384 bring-up) are gone. Each logical bank is two
+single-port copies (``amp_ram_1p``, ``NBKT`` x bucket, copy 0 and copy 1) and, per bucket in
+flops, ``newest`` (the copy holding its latest value), ``live`` and the epoch parity of its
+last write.
+
+The position needs ``log2(WIN) + 2`` bits and no more: with the epoch rule below a live slot 0
+is less than ``3*WIN + 3W`` positions old, so its distance modulo ``2^POS_W`` is exact; with
+``log2(WIN) + 1`` bits a slot 0 at distance ``2*WIN + d`` would read as ``d``. The bytes need
+``2W`` (less the implied byte): a match opening at offset 0 of window ``y`` must have its
+length known, without history data, through the end of window ``y + 1`` (see *Stored bytes
+and the selector loop*); the history read it issues serves window ``y + 2`` onwards. Fewer
+bytes would put history RAM data into the selector's decision of the same cycle.
 
 Port use per cycle and bank (one enabled cycle of the front):
 
@@ -236,24 +265,39 @@ covered; in a window only the winner updates a bank.
 Invalidation
 ~~~~~~~~~~~~
 
-Slots hold global positions: the lane counts positions across segments. A segment gets the
-base ``base = align_up(previous base + previous span, W)`` (the command's span, also after an
-early end: the positions between ``P0 + D`` and it are never used); its lane position ``p`` has
-global position ``base + p`` (a multiple of ``W`` plus the offset in the window, so no adder). A
-candidate with global position ``c`` is usable when its slot is valid and
-``c >= max(base, base + p - WIN)``: ``c >= base`` means "written in this segment", and the
-distance ``base + p - c`` is exact. Candidates always come from earlier windows, so
-``c < base + p``.
+The algorithm page's table is empty at the start of each segment and a candidate is usable at
+distances 1 .. ``WIN``. The lane keeps this without a clearing pass of the RAMs, with the
+per-bucket flops:
 
-Why this never aliases: between two clearing passes the global position only grows, and every
-segment uses the range ``[base, base + span)`` above all earlier segments' ranges. A slot
-holds either valid = 0 (cleared) or a position written since the last clearing pass, which is
-in the current segment exactly when it is ``>= base``. Positions are 32 bits and the lane
-takes a segment only if ``base + span <= 2^32``; otherwise it runs a clearing pass first and
-uses ``base = 0``. A clearing pass writes valid = 0 to every bucket of both copies and clears
-``newest``, ``NBKT`` cycles (all banks and both copies in parallel). It runs after reset (the
-RAMs hold unknown values) and otherwise only before a segment whose positions would pass
-``2^32 - 1``: with segments of ``S`` bytes, once per about ``2^32 / S`` segments.
+- Every ``live`` bit is cleared in the cycle the segment starts (the pipeline is empty then);
+  reset clears them too, so the RAMs' unknown contents after reset are never used. Positions
+  are lane positions, 0 at ``P0``, counted modulo ``2^32`` in the window records.
+- A write makes its bucket live and stores the epoch parity of the written window,
+  ``E = floor(p / WIN) mod 2``. Windows reach ``RD`` in position order and ``WIN`` is a
+  multiple of ``W``, so the epoch of the written window steps by at most one per window. When
+  it steps to ``E``, every bucket whose last write has the parity of ``E`` (written in
+  ``E - 2`` or earlier, already cleared then) and that is not written in that cycle loses
+  ``live``: each later window is more than ``WIN`` past all of its positions, so none of them
+  is usable any more.
+- The read at ``AR`` takes the winner bucket's ``live`` bit with its ``newest`` bit; a
+  forwarded bucket (``y - 1`` or ``y - 2``) is live. The new bucket's slot 1 gets valid = the
+  old bucket's ``live``.
+- In ``C1`` slot 0 is usable when the bucket is live and ``1 <= d0 <= WIN``; slot 1 when the
+  bucket is live, slot 1 is valid, slot 0 is usable, slot 0 is at most ``WIN`` positions after
+  slot 1 (the gap) and ``1 <= d1 <= WIN``.
+
+Why this is the sequential definition: a live bucket was written in this segment, in epoch
+``E - 1`` or ``E`` of the latest written window (``E - 2`` when it is read in the cycle that
+clears it), and the read window is at most three windows ahead of the written one. So slot 0
+is less than ``3*WIN + 3W`` positions old and ``d0`` is exact; slot 1, when it moved to slot 1,
+came from a live bucket of the same kind, so the gap is also below ``3*WIN + 3W`` and exact,
+and with ``d0 <= WIN`` and the gap at most ``WIN``, ``d1 <= 2*WIN`` is exact too (all below
+``4*WIN = 2^POS_W``). A slot 1 that is usable by the definition (``d1 <= WIN``) has a newer,
+therefore usable, slot 0 and a gap below ``WIN``, a live bucket, and was valid when it moved
+(it was in the segment and within ``WIN`` of the writer), so every test passes; one that is
+not usable fails a test: from an earlier segment it is not valid, and otherwise its exact
+``d1`` exceeds ``WIN`` or slot 0 is already out of the window. Cleared buckets hold only
+unusable slots, as shown above.
 
 History RAM and bypass
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -367,9 +411,9 @@ less than two windows. Options weighed:
   first history compare moves to the window after next, as it was for ``W = 4`` with eight
   bytes. The loop has no RAM data in it and never waits, on any data.
 
-Cost of the choice for ``W = 8`` (bring-up, ``W = 4``, is unchanged: 8 bytes, 194-bit
-buckets): hash table buckets 322 bits instead of 194, 2.64 Mbit instead of 1.59 Mbit per lane
-(+1.05 Mbit, +66 %; the position and valid bits do not double); ``2W`` byte compares per
+Cost of the choice for ``W = 8`` (bring-up, ``W = 4``, keeps 8 bytes): 15 stored bytes per
+slot instead of 7 (byte 2 implied in both), 275-bit buckets instead of 147, 2.25 Mbit instead
+of 1.20 Mbit per lane (+1.05 Mbit); ``2W`` byte compares per
 candidate in ``C1`` (256 instead of 128 per window); the bucket registers of ``RD``, the
 write-back hold and ``CS`` 128 bits wider per bucket (about 7,200 flops); one more look-ahead
 beat (``LAW = 2``, records of ``3W`` bytes through ``ASM`` .. ``T3``, about 1,000 flops). The

@@ -45,7 +45,9 @@ module amp_mlane
   localparam int unsigned BANK_W = $clog2(B);
   localparam int unsigned HASH_W = $clog2(H);
   localparam int unsigned IDX_W = HASH_W - BANK_W;
-  localparam int unsigned BKT_W = 2 * (1 + 32 + 8 * SB);
+  localparam int unsigned POS_W = $clog2(WIN) + 2;  // slot position width
+  localparam int unsigned SD_W = 8 * ((HASH_W >= 8) ? SB - 1 : SB);  // stored bytes per slot
+  localparam int unsigned BKT_W = (1 + POS_W + SD_W) + (POS_W + SD_W);
   localparam int unsigned EX_W = W + 1 + (LW + 1) + 16 + 1 + 9 + 4 + 9 + 2 + 2 * ROW_W + LW;
   localparam int unsigned SREC_W = RB * 8 + 3 + LW + W + W * TOKEN_W + (W - 1) * W + W * EX_W;
   localparam int unsigned GRP_W = 2 + TOKEN_W + W + W * TOKEN_W;
@@ -68,13 +70,10 @@ module amp_mlane
   end
 
   // Segment control
-  logic                          clear_start;
-  logic                          clear_busy;
   logic                          seg_start;
   logic                          seg_run;
   logic [      31:0]             span;
   logic [      31:0]             prime;
-  logic [      31:0]             gbase;
   logic                          lazy;
   logic                          seg_done;
   // Assembler and history writes
@@ -91,7 +90,6 @@ module amp_mlane
   logic [     W-1:0]             ar_hashable;
   logic [     W-1:0][BANK_W-1:0] ar_bank;
   logic [     W-1:0][ IDX_W-1:0] ar_idx;
-  logic [     W-1:0][      31:0] ar_lo;
   logic [     B-1:0]             ar_win_v;
   logic [     B-1:0][     W-1:0] ar_win_oh;
   logic [     B-1:0][    LW-1:0] ar_win_pos;
@@ -100,9 +98,8 @@ module amp_mlane
   logic                          rd_valid;
   logic [ REC_W-1:0]             rd_rec;
   logic [     W-1:0][BANK_W-1:0] rd_bank;
-  logic [     W-1:0][      31:0] rd_lo;
   logic [     W-1:0]             rd_served;
-  logic [     B-1:0][ BKT_W-1:0] rd_bucket;
+  logic [     B-1:0][   BKT_W:0] rd_bucket;
   // C2 stage
   logic                          c2_valid;
   logic [ REC_W-1:0]             c2_rec;
@@ -124,23 +121,18 @@ module amp_mlane
   logic [ GRP_W-1:0]             grp;
   logic [ CNT_W-1:0]             tok_count;
 
-  amp_mlane_ctrl #(
-    .W(W)
-  ) u_ctrl (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .seg_valid_i  (seg.valid),
-    .seg_ready_o  (seg.ready),
-    .seg_cmd_i    (seg.cmd),
-    .clear_start_o(clear_start),
-    .clear_busy_i (clear_busy),
-    .start_o      (seg_start),
-    .run_o        (seg_run),
-    .span_o       (span),
-    .prime_o      (prime),
-    .gbase_o      (gbase),
-    .lazy_o       (lazy),
-    .seg_done_i   (seg_done)
+  amp_mlane_ctrl u_ctrl (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .seg_valid_i(seg.valid),
+    .seg_ready_o(seg.ready),
+    .seg_cmd_i  (seg.cmd),
+    .start_o    (seg_start),
+    .run_o      (seg_run),
+    .span_o     (span),
+    .prime_o    (prime),
+    .lazy_o     (lazy),
+    .seg_done_i (seg_done)
   );
 
   amp_mlane_asm #(
@@ -153,7 +145,6 @@ module amp_mlane
     .run_i      (seg_run),
     .span_i     (span),
     .prime_i    (prime),
-    .gbase_i    (gbase),
     .consume_i  (consume),
     .in_valid_i (bytes_in.valid),
     .in_ready_o (bytes_in.ready),
@@ -177,7 +168,6 @@ module amp_mlane
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .en_i         (fe_en),
-    .gbase_i      (gbase),
     .rec_valid_i  (asm_valid),
     .rec_i        (asm_rec),
     .ar_valid_o   (ar_valid),
@@ -185,7 +175,6 @@ module amp_mlane
     .ar_hashable_o(ar_hashable),
     .ar_bank_o    (ar_bank),
     .ar_idx_o     (ar_idx),
-    .ar_lo_o      (ar_lo),
     .ar_win_v_o   (ar_win_v),
     .ar_win_oh_o  (ar_win_oh),
     .ar_win_pos_o (ar_win_pos),
@@ -201,14 +190,12 @@ module amp_mlane
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .en_i         (fe_en),
-    .clear_start_i(clear_start),
-    .clear_busy_o (clear_busy),
+    .seg_start_i  (seg_start),
     .ar_valid_i   (ar_valid),
     .ar_rec_i     (ar_rec),
     .ar_hashable_i(ar_hashable),
     .ar_bank_i    (ar_bank),
     .ar_idx_i     (ar_idx),
-    .ar_lo_i      (ar_lo),
     .ar_win_v_i   (ar_win_v),
     .ar_win_oh_i  (ar_win_oh),
     .ar_win_pos_i (ar_win_pos),
@@ -216,7 +203,6 @@ module amp_mlane
     .rd_valid_o   (rd_valid),
     .rd_rec_o     (rd_rec),
     .rd_bank_o    (rd_bank),
-    .rd_lo_o      (rd_lo),
     .rd_served_o  (rd_served),
     .rd_bucket_o  (rd_bucket),
     .evt_drop_o   (evt_drop_o)
@@ -225,6 +211,7 @@ module amp_mlane
   amp_mlane_cmp #(
     .W  (W),
     .B  (B),
+    .H  (H),
     .WIN(WIN)
   ) u_cmp (
     .clk_i      (clk_i),
@@ -233,7 +220,6 @@ module amp_mlane
     .rd_valid_i (rd_valid),
     .rd_rec_i   (rd_rec),
     .rd_bank_i  (rd_bank),
-    .rd_lo_i    (rd_lo),
     .rd_served_i(rd_served),
     .rd_bucket_i(rd_bucket),
     .c2_valid_o (c2_valid),

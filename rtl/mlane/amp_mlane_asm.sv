@@ -28,7 +28,6 @@ module amp_mlane_asm #(
   input  logic             run_i,        // segment running: beats may be taken
   input  logic [     31:0] span_i,       // lane bytes of the segment (prime + seg_len)
   input  logic [     31:0] prime_i,      // prime bytes
-  input  logic [     31:0] gbase_i,      // global position of lane position 0
   input  logic             consume_i,    // the selector consumed one window
   // Byte stream (amp_bs_if.dst fields)
   input  logic             in_valid_i,
@@ -57,7 +56,7 @@ module amp_mlane_asm #(
     logic               prime_all;  // every position of the window is in the prime
     logic               has_start;  // the window holds seg_start
     logic [LW-1:0]      start_off;  // offset of seg_start in the window
-    logic [31:0]        gpos;       // global position of the window start
+    logic [31:0]        gpos;       // lane position of the window start
     logic [HWI_W-1:0]   wy;         // history word index of the window
   } rec_t;
 
@@ -174,7 +173,7 @@ module amp_mlane_asm #(
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       prime_rem_q <= {1'b0, prime_i};
-      gpos_q      <= gbase_i;
+      gpos_q      <= '0;
       rec_wy_q    <= '0;
     end else if (emit) begin
       prime_rem_q <= prime_rem_q - 33'(W);

@@ -9,6 +9,7 @@
 module amp_mlane_cmp #(
   parameter  int unsigned W      = 8,
   parameter  int unsigned B      = 16,
+  parameter  int unsigned H      = 4096,
   parameter  int unsigned WIN    = 32768,
   localparam int unsigned LW     = $clog2(W),
   localparam int unsigned SB     = 2 * W,
@@ -19,7 +20,12 @@ module amp_mlane_cmp #(
   localparam int unsigned HWI_W  = $clog2(HWORDS),
   localparam int unsigned REC_W  = RB * 8 + 9 + 3 + LW + 32 + HWI_W,
   localparam int unsigned BANK_W = $clog2(B),
-  localparam int unsigned BKT_W  = 2 * (1 + 32 + 8 * SB)
+  localparam int unsigned HASH_W = $clog2(H),
+  localparam int unsigned LWIN   = $clog2(WIN),
+  localparam int unsigned POS_W  = LWIN + 2,
+  localparam bit          IMPL2  = (HASH_W >= 8),
+  localparam int unsigned SD_W   = 8 * (IMPL2 ? SB - 1 : SB),
+  localparam int unsigned BKT_W  = (1 + POS_W + SD_W) + (POS_W + SD_W)
 ) (
   input  logic                         clk_i,
   input  logic                         rst_ni,
@@ -28,9 +34,8 @@ module amp_mlane_cmp #(
   input  logic                         rd_valid_i,
   input  logic [REC_W-1:0]             rd_rec_i,
   input  logic [    W-1:0][BANK_W-1:0] rd_bank_i,
-  input  logic [    W-1:0][      31:0] rd_lo_i,
   input  logic [    W-1:0]             rd_served_i,
-  input  logic [    B-1:0][ BKT_W-1:0] rd_bucket_i,
+  input  logic [    B-1:0][   BKT_W:0] rd_bucket_i,  // {live, bucket}
   // C2 stage register
   output logic                         c2_valid_o,
   output logic [REC_W-1:0]             c2_rec_o,
@@ -50,39 +55,45 @@ module amp_mlane_cmp #(
     logic [HWI_W-1:0]   wy;
   } rec_t;
 
+  // Bucket layout as in amp_mlane_htab, with the live bit of its flops.
   typedef struct packed {
-    logic               valid;
-    logic [31:0]        pos;
-    logic [SB-1:0][7:0] data;
-  } slot_t;
+    logic             valid;
+    logic [POS_W-1:0] pos;
+    logic [SD_W-1:0]  data;
+  } slot1_t;
 
   typedef struct packed {
-    slot_t s1;
-    slot_t s0;
-  } bucket_t;
+    logic [POS_W-1:0] pos;
+    logic [SD_W-1:0]  data;
+  } slot0_t;
+
+  typedef struct packed {
+    logic   live;
+    slot1_t s1;
+    slot0_t s0;
+  } rbucket_t;
 
   // CS stage
-  logic                              cs_valid_q;
-  logic    [REC_W-1:0]               cs_rec_q;
-  logic    [    W-1:0][31:0]         cs_lo_q;
-  bucket_t [    W-1:0]               cs_cand_q;
+  logic                               cs_valid_q;
+  logic     [REC_W-1:0]               cs_rec_q;
+  rbucket_t [    W-1:0]               cs_cand_q;
   // C1 stage
-  logic                              c1_valid_q;
-  logic    [REC_W-1:0]               c1_rec_q;
-  logic    [    W-1:0][ 1:0]         c1_use_q;
-  logic    [    W-1:0][ 1:0][SB-1:0] c1_eq_q;
-  logic    [    W-1:0][ 1:0][  15:0] c1_dist_q;
+  logic                               c1_valid_q;
+  logic     [REC_W-1:0]               c1_rec_q;
+  logic     [    W-1:0][ 1:0]         c1_use_q;
+  logic     [    W-1:0][ 1:0][SB-1:0] c1_eq_q;
+  logic     [    W-1:0][ 1:0][  15:0] c1_dist_q;
 
-  bucket_t [    W-1:0]               cand;
-  logic    [    W-1:0][ 1:0]         use_c;
-  logic    [    W-1:0][ 1:0][SB-1:0] eq_c;
-  logic    [    W-1:0][ 1:0][  15:0] dist_c;
-  logic    [    W-1:0]               hm;
-  logic    [    W-1:0][ 3:0]         l8;
-  logic    [    W-1:0][ 4:0]         ls;
-  logic    [    W-1:0][15:0]         best_dist;
-  rec_t                              cs_rec;
-  rec_t                              c1_rec;
+  rbucket_t [    W-1:0]               cand;
+  logic     [    W-1:0][ 1:0]         use_c;
+  logic     [    W-1:0][ 1:0][SB-1:0] eq_c;
+  logic     [    W-1:0][ 1:0][  15:0] dist_c;
+  logic     [    W-1:0]               hm;
+  logic     [    W-1:0][ 3:0]         l8;
+  logic     [    W-1:0][ 4:0]         ls;
+  logic     [    W-1:0][15:0]         best_dist;
+  rec_t                               cs_rec;
+  rec_t                               c1_rec;
 
   assign cs_rec = rec_t'(cs_rec_q);
   assign c1_rec = rec_t'(c1_rec_q);
@@ -92,7 +103,7 @@ module amp_mlane_cmp #(
   // -----------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned i = 0; i < W; i++) begin
-      cand[i] = rd_served_i[i] ? bucket_t'(rd_bucket_i[rd_bank_i[i]]) : '0;
+      cand[i] = rd_served_i[i] ? rbucket_t'(rd_bucket_i[rd_bank_i[i]]) : '0;
     end
   end
 
@@ -107,7 +118,6 @@ module amp_mlane_cmp #(
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       cs_rec_q  <= rd_rec_i;
-      cs_lo_q   <= rd_lo_i;
       cs_cand_q <= cand;
     end
   end
@@ -115,18 +125,43 @@ module amp_mlane_cmp #(
   // -----------------------------------------------------------------------------------------
   // C1: usable, byte equalities, distance
   // -----------------------------------------------------------------------------------------
+  // Distance d = p - c modulo 2^POS_W. For a live bucket slot 0 is less than 3*WIN + 3*W old
+  // (amp_mlane_htab), so d0 is exact, and slot 1 less than 3*WIN + 3*W older than slot 0, so
+  // the gap is exact. A candidate is usable when 1 <= d <= WIN (it always comes from an
+  // earlier window, so d >= 1). Slot 1 is older than slot 0: it is tested only when slot 0 is
+  // within WIN and the gap is at most WIN, which makes d1 < 2*WIN and exact.
+  function automatic logic in_win(logic [POS_W-1:0] d);
+    return (d[POS_W-1:LWIN] == '0) || (d == POS_W'(WIN));
+  endfunction
+
   always_comb begin
     for (int unsigned i = 0; i < W; i++) begin
-      logic [15:0] gp;
-      gp = {cs_rec.gpos[15:LW], LW'(i)};
-      for (int unsigned k = 0; k < 2; k++) begin
-        slot_t sl;
-        sl = (k == 0) ? cs_cand_q[i].s0 : cs_cand_q[i].s1;
-        use_c[i][k] = sl.valid & (sl.pos >= cs_lo_q[i]);
-        dist_c[i][k] = gp - sl.pos[15:0];
-        for (int unsigned j = 0; j < SB; j++) begin
-          eq_c[i][k][j] = (sl.data[j] == cs_rec.bytes[i+j]);
-        end
+      logic [POS_W-1:0] gp;
+      logic [POS_W-1:0] d0;
+      logic [POS_W-1:0] d1;
+      logic [POS_W-1:0] gap;
+      logic [SB-1:0][7:0] sd0;
+      logic [SB-1:0][7:0] sd1;
+      gp = {cs_rec.gpos[POS_W-1:LW], LW'(i)};
+      d0 = gp - cs_cand_q[i].s0.pos;
+      d1 = gp - cs_cand_q[i].s1.pos;
+      gap = cs_cand_q[i].s0.pos - cs_cand_q[i].s1.pos;
+      use_c[i][0] = cs_cand_q[i].live & in_win(d0);
+      use_c[i][1] = cs_cand_q[i].live & cs_cand_q[i].s1.valid & in_win(d0) & in_win(gap) &
+          in_win(d1);
+      dist_c[i][0] = 16'(d0);
+      dist_c[i][1] = 16'(d1);
+      // Stored bytes back at their offsets; byte 2 is not compared when it is implied.
+      if (IMPL2) begin
+        sd0 = {cs_cand_q[i].s0.data[SD_W-1:16], 8'h00, cs_cand_q[i].s0.data[15:0]};
+        sd1 = {cs_cand_q[i].s1.data[SD_W-1:16], 8'h00, cs_cand_q[i].s1.data[15:0]};
+      end else begin
+        sd0 = (8 * SB)'(cs_cand_q[i].s0.data);
+        sd1 = (8 * SB)'(cs_cand_q[i].s1.data);
+      end
+      for (int unsigned j = 0; j < SB; j++) begin
+        eq_c[i][0][j] = (IMPL2 && (j == 2)) || (sd0[j] == cs_rec.bytes[i+j]);
+        eq_c[i][1][j] = (IMPL2 && (j == 2)) || (sd1[j] == cs_rec.bytes[i+j]);
       end
     end
   end

@@ -2,8 +2,7 @@
 // HS: per position of the window the 12-bit hash of its three bytes, the folded hash, the bank
 // and the bucket index, and hashability (p + 3 <= seg_end).
 // AR: per bank the winner, the lowest hashable position of the bank (one-hot grant), its
-// position and bucket index; per position the lowest usable candidate position
-// max(base, p - WIN) in global positions.
+// position and bucket index.
 // Both registers load on en_i (front enable; bubbles are kept). Latency 2 cycles.
 module amp_mlane_hash #(
   parameter  int unsigned W      = 8,
@@ -25,7 +24,6 @@ module amp_mlane_hash #(
   input  logic                         clk_i,
   input  logic                         rst_ni,
   input  logic                         en_i,           // front enable
-  input  logic [     31:0]             gbase_i,        // global position of lane position 0
   // Window record from the assembler
   input  logic                         rec_valid_i,
   input  logic [REC_W-1:0]             rec_i,
@@ -35,7 +33,6 @@ module amp_mlane_hash #(
   output logic [    W-1:0]             ar_hashable_o,  // per position
   output logic [    W-1:0][BANK_W-1:0] ar_bank_o,
   output logic [    W-1:0][ IDX_W-1:0] ar_idx_o,
-  output logic [    W-1:0][      31:0] ar_lo_o,        // lowest usable candidate position
   output logic [    B-1:0]             ar_win_v_o,     // per bank: a winner exists
   output logic [    B-1:0][     W-1:0] ar_win_oh_o,    // one-hot winner position
   output logic [    B-1:0][    LW-1:0] ar_win_pos_o,
@@ -55,19 +52,16 @@ module amp_mlane_hash #(
   rec_t                         rec_in;
   logic [    W-1:0]             hashable;
   logic [    W-1:0][HASH_W-1:0] hval;
-  logic [    32:LW]             lbase;
 
   logic                         hs_valid_q;
   logic [REC_W-1:0]             hs_rec_q;
   logic [    W-1:0]             hs_hashable_q;
   logic [    W-1:0][HASH_W-1:0] hs_hval_q;
-  logic [    32:LW]             hs_lbase_q;
 
   logic [    B-1:0][     W-1:0] win_oh;
   logic [    B-1:0]             win_v;
   logic [    B-1:0][    LW-1:0] win_pos;
   logic [    B-1:0][ IDX_W-1:0] win_idx;
-  logic [    W-1:0][      31:0] lo;
 
   assign rec_in = rec_t'(rec_i);
 
@@ -89,9 +83,6 @@ module amp_mlane_hash #(
     end
   end
 
-  // Global position of the window start minus the window (negative: no lower bound but base).
-  assign lbase = {1'b0, rec_in.gpos[31:LW]} - (33 - LW)'(WIN / W);
-
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       hs_valid_q <= 1'b0;
@@ -105,7 +96,6 @@ module amp_mlane_hash #(
       hs_rec_q      <= rec_i;
       hs_hashable_q <= hashable & {W{rec_valid_i}};
       hs_hval_q     <= hval;
-      hs_lbase_q    <= lbase;
     end
   end
 
@@ -135,15 +125,6 @@ module amp_mlane_hash #(
     end
   end
 
-  // Lowest usable candidate: max(base, p - WIN); the window start and WIN are multiples of W.
-  always_comb begin
-    for (int unsigned i = 0; i < W; i++) begin
-      logic [31:0] pw;
-      pw = {hs_lbase_q[31:LW], LW'(i)};
-      lo[i] = (hs_lbase_q[32] || (gbase_i > pw)) ? gbase_i : pw;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       ar_valid_o <= 1'b0;
@@ -156,7 +137,6 @@ module amp_mlane_hash #(
     if (en_i) begin
       ar_rec_o      <= hs_rec_q;
       ar_hashable_o <= hs_hashable_q;
-      ar_lo_o       <= lo;
       ar_win_v_o    <= win_v;
       ar_win_oh_o   <= win_oh;
       ar_win_pos_o  <= win_pos;

@@ -1,12 +1,15 @@
 // amp_mlane_htab: hash table of the match-search lane (stages RA, RD and the write-back hold).
-// B logical banks; each is two single-port copies (amp_ram_1p, NBKT x BKT_W) and a newest-copy
-// bit per bucket in flops. Per enabled cycle and bank: the window in AR reads its winner's
-// bucket from the newest copy; the window in RD writes its new bucket to the other copy (copy 0
-// when the bank has no read) and names it newest. The read of window y misses the writes of
-// y-1 and y-2, so RD forwards their new buckets (index compares made at AR, registered).
-// RD holds the bucket as the sequential definition sees it and the new bucket
-// {winner slot, old slot 0}. Stages move on en_i only (RAM accesses too); RAM read data holds
-// while stalled. Clearing pass: NBKT cycles writing empty buckets to both copies of all banks.
+// B logical banks; each is two single-port copies (amp_ram_1p, NBKT x BKT_W) and, per bucket in
+// flops, the newest-copy bit, the live bit and the epoch parity of its last write. Per enabled
+// cycle and bank: the window in AR reads its winner's bucket from the newest copy; the window
+// in RD writes its new bucket to the other copy (copy 0 when the bank has no read) and names it
+// newest. The read of window y misses the writes of y-1 and y-2, so RD forwards their new
+// buckets (index compares made at AR, registered). RD holds the bucket as the sequential
+// definition sees it, with its live bit, and the new bucket {winner slot, old slot 0}.
+// Invalidation without a clearing pass: every live bit is cleared at the start of a segment,
+// and when the written window enters a new epoch (WIN positions) the buckets last written two
+// epochs back are cleared, so a live bucket's positions are exact modulo 2^POS_W.
+// Stages move on en_i only (RAM accesses too); RAM read data holds while stalled.
 // Latency: AR -> RA -> RD, 2 cycles.
 module amp_mlane_htab #(
   parameter  int unsigned W      = 8,
@@ -25,21 +28,22 @@ module amp_mlane_htab #(
   localparam int unsigned HASH_W = $clog2(H),
   localparam int unsigned IDX_W  = HASH_W - BANK_W,
   localparam int unsigned NBKT   = H / B,
-  localparam int unsigned BKT_W  = 2 * (1 + 32 + 8 * SB)
+  localparam int unsigned LWIN   = $clog2(WIN),
+  localparam int unsigned POS_W  = LWIN + 2,
+  localparam bit          IMPL2  = (HASH_W >= 8),
+  localparam int unsigned SD_W   = 8 * (IMPL2 ? SB - 1 : SB),
+  localparam int unsigned BKT_W  = (1 + POS_W + SD_W) + (POS_W + SD_W)
 ) (
   input  logic                         clk_i,
   input  logic                         rst_ni,
   input  logic                         en_i,           // front enable
-  // Clearing pass
-  input  logic                         clear_start_i,  // start a clearing pass
-  output logic                         clear_busy_o,
+  input  logic                         seg_start_i,    // segment starts: table empty
   // AR stage register
   input  logic                         ar_valid_i,
   input  logic [REC_W-1:0]             ar_rec_i,
   input  logic [    W-1:0]             ar_hashable_i,
   input  logic [    W-1:0][BANK_W-1:0] ar_bank_i,
   input  logic [    W-1:0][ IDX_W-1:0] ar_idx_i,
-  input  logic [    W-1:0][      31:0] ar_lo_i,
   input  logic [    B-1:0]             ar_win_v_i,
   input  logic [    B-1:0][     W-1:0] ar_win_oh_i,
   input  logic [    B-1:0][    LW-1:0] ar_win_pos_i,
@@ -48,9 +52,8 @@ module amp_mlane_htab #(
   output logic                         rd_valid_o,
   output logic [REC_W-1:0]             rd_rec_o,
   output logic [    W-1:0][BANK_W-1:0] rd_bank_o,
-  output logic [    W-1:0][      31:0] rd_lo_o,
   output logic [    W-1:0]             rd_served_o,
-  output logic [    B-1:0][ BKT_W-1:0] rd_bucket_o,
+  output logic [    B-1:0][   BKT_W:0] rd_bucket_o,    // {live, bucket}
   // Event
   output logic [      7:0]             evt_drop_o      // dropped positions, one cycle after AR
 );
@@ -65,16 +68,29 @@ module amp_mlane_htab #(
     logic [HWI_W-1:0]   wy;
   } rec_t;
 
+  // Slot 1 has a valid bit; slot 0 is valid whenever the bucket is live. A position is the
+  // lane position modulo 2^POS_W. The stored bytes are S[pos + j], j = 0 .. SB-1, zero past
+  // seg_end; with IMPL2 byte 2 is left out: the bucket index fixes it once bytes 0 and 1 match.
   typedef struct packed {
-    logic               valid;
-    logic [31:0]        pos;    // global position of the candidate
-    logic [SB-1:0][7:0] data;   // data[j] = S[pos + j], zero past seg_end
-  } slot_t;
+    logic             valid;
+    logic [POS_W-1:0] pos;
+    logic [SD_W-1:0]  data;
+  } slot1_t;
 
   typedef struct packed {
-    slot_t s1;  // older
-    slot_t s0;  // newer
+    logic [POS_W-1:0] pos;
+    logic [SD_W-1:0]  data;
+  } slot0_t;
+
+  typedef struct packed {
+    slot1_t s1;  // older
+    slot0_t s0;  // newer
   } bucket_t;
+
+  typedef struct packed {
+    logic    live;
+    bucket_t bkt;
+  } rbucket_t;
 
   localparam int unsigned NB_W = $clog2(NBKT);
 
@@ -87,13 +103,13 @@ module amp_mlane_htab #(
   logic                                       ra_valid_q;
   logic    [REC_W-1:0]                        ra_rec_q;
   logic    [    W-1:0][BANK_W-1:0]            ra_bank_q;
-  logic    [    W-1:0][      31:0]            ra_lo_q;
   logic    [    W-1:0]                        ra_served_q;
   logic    [    B-1:0]                        ra_win_v_q;
   logic    [    B-1:0][     W-1:0]            ra_win_oh_q;
   logic    [    B-1:0][    LW-1:0]            ra_win_pos_q;
   logic    [    B-1:0][ IDX_W-1:0]            ra_win_idx_q;
   logic    [    B-1:0]                        ra_rcopy_q;
+  logic    [    B-1:0]                        ra_live_q;
   logic    [    B-1:0]                        ra_fwd1_q;
   logic    [    B-1:0]                        ra_fwd2_q;
   // RD stage and write-back hold
@@ -101,14 +117,18 @@ module amp_mlane_htab #(
   logic    [    B-1:0][ IDX_W-1:0]            rd_win_idx_q;
   bucket_t [    B-1:0]                        rd_nb_q;
   bucket_t [    B-1:0]                        wb_nb_q;
-  // Newest copy per bucket
+  // Per bucket: newest copy, live, epoch parity of the last write
   logic    [    B-1:0][  NBKT-1:0]            newest_q;
-  // Clearing pass
-  logic                                       clr_busy_q;
-  logic    [IDX_W-1:0]                        clr_idx_q;
+  logic    [    B-1:0][  NBKT-1:0]            live_q;
+  logic    [    B-1:0][  NBKT-1:0]            ep_q;
+  logic                                       last_ep_q;
 
   logic    [    W-1:0]                        served;
   logic    [    B-1:0]                        rcopy;
+  logic    [    B-1:0]                        rlive;
+  logic    [    B-1:0]                        bkt_live;
+  logic                                       wr_ep;
+  logic                                       ep_step;
   logic    [    B-1:0]                        wcopy;
   logic    [    B-1:0]                        rd_has;
   logic    [    B-1:0]                        wr_has;
@@ -122,10 +142,11 @@ module amp_mlane_htab #(
   bucket_t [    B-1:0]                        bucket;
   bucket_t [    B-1:0]                        nb;
   rec_t                                       ra_rec;
+  rec_t                                       rd_rec;
   logic    [      3:0]                        drop_cnt;
 
   assign ra_rec = rec_t'(ra_rec_q);
-  assign clear_busy_o = clr_busy_q;
+  assign rd_rec = rec_t'(rd_rec_o);
 
   // -----------------------------------------------------------------------------------------
   // Served positions: same bucket index as the bank winner (combinational from AR)
@@ -146,6 +167,7 @@ module amp_mlane_htab #(
       rd_has[b] = ar_valid_i & ar_win_v_i[b];
       wr_has[b] = rd_valid_o & rd_win_v_q[b];
       rcopy[b]  = newest_q[b][ar_win_idx_i[b]];
+      rlive[b]  = live_q[b][ar_win_idx_i[b]];
       wcopy[b]  = rd_has[b] ? ~rcopy[b] : 1'b0;
       // Forwarding selects for the window now in AR: y-1 is in RA, y-2 is in RD.
       fwd1[b]   = rd_has[b] & ra_valid_q & ra_win_v_q[b] & (ar_win_idx_i[b] == ra_win_idx_q[b]);
@@ -160,17 +182,10 @@ module amp_mlane_htab #(
         logic wr_here;
         rd_here = rd_has[b] & (rcopy[b] == 1'(c));
         wr_here = wr_has[b] & (wcopy[b] == 1'(c));
-        if (clr_busy_q) begin
-          ram_req[b][c]   = 1'b1;
-          ram_we[b][c]    = 1'b1;
-          ram_addr[b][c]  = clr_idx_q;
-          ram_wdata[b][c] = '0;
-        end else begin
-          ram_req[b][c]   = en_i & (rd_here | wr_here);
-          ram_we[b][c]    = wr_here;
-          ram_addr[b][c]  = rd_here ? ar_win_idx_i[b] : rd_win_idx_q[b];
-          ram_wdata[b][c] = rd_nb_q[b];
-        end
+        ram_req[b][c]   = en_i & (rd_here | wr_here);
+        ram_we[b][c]    = wr_here;
+        ram_addr[b][c]  = rd_here ? ar_win_idx_i[b] : rd_win_idx_q[b];
+        ram_wdata[b][c] = rd_nb_q[b];
       end
     end
   end
@@ -193,29 +208,64 @@ module amp_mlane_htab #(
     end
   end
 
-  // Newest-copy bits: set by every write; cleared by the clearing pass.
+  // Newest-copy bits: set by every write. Without a live bucket the copy read does not matter,
+  // so the bits are not cleared at a segment start.
   always_ff @(posedge clk_i) begin
-    for (int unsigned b = 0; b < B; b++) begin
-      if (clr_busy_q) begin
-        newest_q[b][clr_idx_q] <= 1'b0;
-      end else if (en_i && wr_has[b]) begin
-        newest_q[b][rd_win_idx_q[b]] <= wcopy[b];
+    if (!rst_ni) begin
+      newest_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < B; b++) begin
+        if (en_i && wr_has[b]) begin
+          newest_q[b][rd_win_idx_q[b]] <= wcopy[b];
+        end
       end
     end
   end
 
-  // Clearing pass counter.
+  // Epoch of the window in RD: its lane position divided by WIN, parity only. Windows reach RD
+  // in position order, W positions apart, so the epoch steps by at most one per window.
+  assign wr_ep   = rd_rec.gpos[LWIN];
+  assign ep_step = en_i & rd_valid_o & (wr_ep != last_ep_q);
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      clr_busy_q <= 1'b0;
-      clr_idx_q  <= '0;
-    end else if (clear_start_i) begin
-      clr_busy_q <= 1'b1;
-      clr_idx_q  <= '0;
-    end else if (clr_busy_q) begin
-      clr_idx_q <= clr_idx_q + 1'b1;
-      if (clr_idx_q == IDX_W'(NBKT - 1)) begin
-        clr_busy_q <= 1'b0;
+      last_ep_q <= 1'b0;
+    end else if (seg_start_i) begin
+      last_ep_q <= 1'b0;
+    end else if (en_i && rd_valid_o) begin
+      last_ep_q <= wr_ep;
+    end
+  end
+
+  // Live bits. A write makes its bucket live in the window's epoch E. When the written window
+  // enters epoch E, the buckets last written in E-2 (same parity) are cleared: every later
+  // window is more than WIN past their positions, so no candidate of them is usable. A live
+  // bucket was therefore written in E-1 or E (E-2 when read in the cycle of its clear), and
+  // the read window is at most three windows ahead of the written one: slot 0 is less than
+  // 3*WIN + 3*W positions old and slot 1 less than that older than slot 0, which
+  // POS_W = log2(WIN) + 2 bits resolve exactly (amp_mlane_cmp).
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+    end else if (seg_start_i) begin
+      live_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < B; b++) begin
+        for (int unsigned k = 0; k < NBKT; k++) begin
+          if (en_i && wr_has[b] && (rd_win_idx_q[b] == IDX_W'(k))) begin
+            live_q[b][k] <= 1'b1;
+          end else if (ep_step && (ep_q[b][k] == wr_ep)) begin
+            live_q[b][k] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned b = 0; b < B; b++) begin
+      if (en_i && wr_has[b]) begin
+        ep_q[b][rd_win_idx_q[b]] <= wr_ep;
       end
     end
   end
@@ -235,13 +285,13 @@ module amp_mlane_htab #(
     if (en_i) begin
       ra_rec_q     <= ar_rec_i;
       ra_bank_q    <= ar_bank_i;
-      ra_lo_q      <= ar_lo_i;
       ra_served_q  <= served;
       ra_win_v_q   <= ar_win_v_i & {B{ar_valid_i}};
       ra_win_oh_q  <= ar_win_oh_i;
       ra_win_pos_q <= ar_win_pos_i;
       ra_win_idx_q <= ar_win_idx_i;
       ra_rcopy_q   <= rcopy;
+      ra_live_q    <= rlive;
       ra_fwd1_q    <= fwd1;
       ra_fwd2_q    <= fwd2;
     end
@@ -269,6 +319,8 @@ module amp_mlane_htab #(
       end else begin
         bucket[b] = ram_bkt;
       end
+      // A forwarded bucket was written by this segment one or two windows ago.
+      bkt_live[b] = ra_fwd1_q[b] | ra_fwd2_q[b] | ra_live_q[b];
     end
   end
 
@@ -281,10 +333,11 @@ module amp_mlane_htab #(
           wdat[j] = wdat[j] | ({8{ra_win_oh_q[b][i]}} & ra_rec.bytes[i+j]);
         end
       end
-      nb[b].s0.valid = 1'b1;
-      nb[b].s0.pos   = {ra_rec.gpos[31:LW], ra_win_pos_q[b]};
-      nb[b].s0.data  = wdat;
-      nb[b].s1       = bucket[b].s0;
+      nb[b].s0.pos   = {ra_rec.gpos[POS_W-1:LW], ra_win_pos_q[b]};
+      nb[b].s0.data  = IMPL2 ? SD_W'({wdat[SB-1:3], wdat[1:0]}) : SD_W'(wdat);
+      nb[b].s1.valid = bkt_live[b];
+      nb[b].s1.pos   = bucket[b].s0.pos;
+      nb[b].s1.data  = bucket[b].s0.data;
     end
   end
 
@@ -302,13 +355,12 @@ module amp_mlane_htab #(
     if (en_i) begin
       rd_rec_o     <= ra_rec_q;
       rd_bank_o    <= ra_bank_q;
-      rd_lo_o      <= ra_lo_q;
       rd_served_o  <= ra_served_q;
       rd_win_idx_q <= ra_win_idx_q;
       rd_nb_q      <= nb;
       wb_nb_q      <= rd_nb_q;
       for (int unsigned b = 0; b < B; b++) begin
-        rd_bucket_o[b] <= bucket[b];
+        rd_bucket_o[b] <= rbucket_t'{live: bkt_live[b], bkt: bucket[b]};
       end
     end
   end
