@@ -318,5 +318,7 @@ Completion of a compress job
 - Output longer than ``dst_cap`` (the whole job's stream, all segments together): the job stops
   early once the overflow is certain (its lanes stop and its reads drain); nothing is written
   at or past ``dst + dst_cap``; status ``OUTPUT_OVERFLOW`` with error ``OUTPUT_FULL`` and
-  ``bytes_produced = dst_cap``. A job of one segment writes exactly the first ``dst_cap``
-  bytes of its stream; for a split job the content below ``dst + dst_cap`` is not defined.
+  ``bytes_produced = dst_cap``, ``bytes_consumed = N``; ``checksum`` is not defined (the
+  job may stop before it has read all of ``S``). A job of one segment writes exactly the first
+  ``dst_cap`` bytes of its stream; for a split job the content below ``dst + dst_cap`` is not
+  defined.

@@ -154,6 +154,8 @@ def expected_result(desc: Descriptor, read_mem: ReadMem, cfg: Config,
             res.status = Status.OUTPUT_OVERFLOW
             res.err = Err.OUTPUT_FULL
             res.bytes_produced = desc.dst_cap
+            # The job may stop before it has read all of S: its checksum is not defined.
+            res.checksum = None
             # One segment: exactly the first dst_cap bytes of the stream; a split job's bytes
             # below dst + dst_cap are not defined.
             res.output = stream[:desc.dst_cap] if len(segs) == 1 else None
