@@ -3,9 +3,9 @@
 // amp_htb_pq, builds the tree, gets the length counts with the limit 7 (amp_htb_blc), then in
 // three cycles: every symbol's length (from its rank, or the two one-bit codes of fewer than two
 // used symbols); its canonical code (the first code of its length plus the earlier symbols of
-// that length) and its header bits f_cl * (len + extra); the sum of those bits and HCLEN from
-// the lengths in the permuted order. done_o pulses when all outputs are valid; they hold until
-// the next start_i. About 5 + 2 + m + (2 depth + limit steps + 9) + 4 cycles.
+// that length) and its header bits f_cl * (len + extra); four partial sums of those bits; their
+// sum and HCLEN from the lengths in the permuted order. done_o pulses when all outputs are valid; they hold until
+// the next start_i. About 5 + 2 + m + (2 depth + limit steps + 9) + 5 cycles.
 module amp_htb_cl
   import amp_pkg::*;
 #(
@@ -36,6 +36,7 @@ module amp_htb_cl
     CL_BUILD,
     CL_LEN,
     CL_CODE,
+    CL_PSUM,   // four partial sums of the header bits
     CL_SUM,
     CL_DONE
   } cl_state_e;
@@ -217,7 +218,7 @@ module amp_htb_cl
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Lengths (CL_LEN), codes and bits (CL_CODE), sum and HCLEN (CL_SUM)
+  // Lengths (CL_LEN), codes and bits (CL_CODE), partial sums (CL_PSUM), sum and HCLEN (CL_SUM)
   // ---------------------------------------------------------------------------------------------
   logic [CL_SYMS-1:0][2:0] len_d;
 
@@ -265,15 +266,27 @@ module amp_htb_cl
     end
   end
 
-  logic [BITS_W-1:0] bits_sum;
-  logic [       4:0] hclen_d;
+  localparam int unsigned NPS = 4;  // partial sums, of at most 5 products each
+
+  logic [   NPS-1:0][BITS_W-1:0] psum_d;
+  logic [   NPS-1:0][BITS_W-1:0] psum_q;
+  logic [BITS_W-1:0]             bits_sum;
+  logic [       4:0]             hclen_d;
 
   always_comb begin
-    bits_sum = '0;
+    psum_d = '0;
     for (int unsigned s = 0; s < CL_SYMS; s++) begin
-      bits_sum = bits_sum + BITS_W'(prod_q[s]);
+      psum_d[s%NPS] = psum_d[s%NPS] + BITS_W'(prod_q[s]);
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == CL_PSUM) begin
+      psum_q <= psum_d;
+    end
+  end
+
+  assign bits_sum = psum_q[0] + psum_q[1] + psum_q[2] + psum_q[3];
 
   always_comb begin
     hclen_d = 5'd4;
@@ -320,7 +333,8 @@ module amp_htb_cl
           end
         end
         CL_LEN:  state_q <= CL_CODE;
-        CL_CODE: state_q <= CL_SUM;
+        CL_CODE: state_q <= CL_PSUM;
+        CL_PSUM: state_q <= CL_SUM;
         CL_SUM:  state_q <= CL_DONE;
         CL_DONE: state_q <= CL_IDLE;
         default: state_q <= CL_IDLE;
