@@ -2,6 +2,7 @@
 
 import logging
 
+from ampmodel.decompress import ContextStore
 from ampmodel.job import expected_result
 from cocotb.utils import get_sim_time
 from pyuvm import uvm_component
@@ -34,6 +35,7 @@ class AmpScoreboard(uvm_component):
         self.msis = 0
         self.lost_to_reset = 0
         self.record_listeners = []
+        self.streams = ContextStore()  # context records of stateful decompress streams
 
     def bind(self, mem, model_cfg) -> None:
         self.mem = mem
@@ -49,7 +51,7 @@ class AmpScoreboard(uvm_component):
         self.queues[qs.q] = qs
 
     def expect(self, qs, desc, slot: int, monitor) -> AmpJobEntry:
-        exp = expected_result(desc, self.mem.read, self.model_cfg)
+        exp = expected_result(desc, self.mem.read, self.model_cfg, streams=self.streams)
         msi = bool(desc.flag_irq) and qs.msi_enable
         e = AmpJobEntry(q=qs.q, slot=slot, desc=desc, expected=exp, msi_expected=msi,
                         seq=qs.posted)

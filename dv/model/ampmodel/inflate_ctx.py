@@ -201,13 +201,15 @@ FIELD_SPANS = (("magic", 0x000, 4), ("version", 0x004, 1), ("fmt", 0x005, 1),
 
 
 def record_diff(want: bytes, got: bytes) -> Optional[str]:
-    """First difference between two records by field name, or None when they are equal."""
+    """Differences between two records by field name (every differing header field, then the
+    first differing history byte), or None when they are equal."""
+    out = []
     for name, off, n in FIELD_SPANS:
         a, b = want[off:off + n], got[off:off + n]
         if a != b:
-            return (f"field {name} (byte {off:#x}): expected {a.hex()}, got {b.hex()}")
+            out.append(f"{name} (byte {off:#x}) expected {a.hex()}, got {b.hex()}")
     if want[HEADER_BYTES:] != got[HEADER_BYTES:len(want)]:
         i = next((k for k in range(HEADER_BYTES, min(len(want), len(got)))
                   if want[k] != got[k]), min(len(want), len(got)))
-        return f"history byte {i - HEADER_BYTES} differs (of {len(want) - HEADER_BYTES})"
-    return None
+        out.append(f"history byte {i - HEADER_BYTES} differs (of {len(want) - HEADER_BYTES})")
+    return "; ".join(out) if out else None

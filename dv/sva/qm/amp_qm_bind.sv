@@ -186,3 +186,23 @@ bind amp_qm_regs amp_qm_regs_chk #(
   .issue_q(issue_q_i),
   .elig   (elig_o)
 );
+
+bind amp_qm amp_qm_stateful_chk #(
+  .NUM_QUEUES(NUM_QUEUES),
+  .NPORT     (NPORT)
+) u_amp_qm_stateful_chk (
+  .clk_i     (clk_i),
+  .rst_ni    (rst_ni),
+  .alloc_do  (u_dcache.alloc_do),
+  .alloc_tag (u_dcache.alloc_tag),
+  .alloc_q   (alloc_q),
+  .retire    (retire),
+  .retire_tag(retire_tag),
+  .cerr      (cerr),
+  .cerr_q    (cerr_q),
+  .q_busy    (q_busy),
+  .job_valid (job_valid),
+  .job_ready (job_ready),
+  .job_tag   (job_tag),
+  .job_desc  (job_desc)
+);

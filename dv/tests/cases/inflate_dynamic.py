@@ -616,3 +616,14 @@ def dynamic_fault_cases(prefixes=(-1, 0, 3, 5)):
         extra = before.get(c[0].split("/")[0], b"")
         cases[i] = c[:4] + (c[4] + extra,)
     return cases
+
+
+def gzip_with_fields(plain: bytes, raw: bytes, extra: bytes = b"AB\x05\x00vwxyz",
+                     name: bytes = b"stream.bin", comment: bytes = b"split over jobs") -> bytes:
+    """A gzip member (RFC 1952) with FTEXT, FHCRC, FEXTRA, FNAME and FCOMMENT around ``raw``."""
+    flg = 0x1F
+    hdr = bytearray([0x1F, 0x8B, 8, flg]) + struct.pack("<I", 0x5EED1234) + bytes([2, 3])
+    hdr += struct.pack("<H", len(extra)) + extra + name + b"\x00" + comment + b"\x00"
+    hdr += struct.pack("<H", zlib.crc32(bytes(hdr)) & 0xFFFF)
+    return bytes(hdr) + bytes(raw) + struct.pack("<II", zlib.crc32(plain),
+                                                 len(plain) & 0xFFFFFFFF)

@@ -96,3 +96,161 @@ def wait_cycles(cases, per_byte: int = 4, base: int = 20_000) -> int:
             out = max(out, c.entry.expected.bytes_produced)
         n += len(c.data) + out
     return base + per_byte * n
+
+
+# ------------------------------------------------------------------------------------------------
+# Stateful streams (decompression semantics page, stateful jobs; formats page, context record)
+# ------------------------------------------------------------------------------------------------
+CTX_BYTES = 33280  # context record size software allocates
+CTX_HEADER = 0x200
+
+
+class StatefulStream:
+    """One stream split into stateful decompress jobs of one queue at the byte positions
+    ``cuts``, with its context record buffer (guard pattern around it, open to reads and
+    writes of the lane)."""
+
+    def __init__(self, jobs, qs, stream: bytes, fmt, cuts, plain=None, name="stream",
+                 cap=None, ctx_offset=0, dst_offset=0, src_offset=0, flags=None):
+        from compress_jobs import guard_pattern
+        self.jobs = jobs
+        self.qs = qs
+        self.stream = bytes(stream)
+        self.fmt = fmt
+        self.plain = plain
+        self.name = name
+        self.bounds = [0] + sorted(cuts) + [len(stream)]
+        n = len(self.bounds) - 1
+        self.ctx = jobs.map.alloc(CTX_BYTES + 2 * GUARD_CTX, align=64, offset=ctx_offset)
+        self.ctx += GUARD_CTX
+        jobs.mem.write(self.ctx - GUARD_CTX, guard_pattern(self.ctx - GUARD_CTX,
+                                                           CTX_BYTES + 2 * GUARD_CTX))
+        jobs.mem.allow_read(self.ctx, CTX_BYTES, f"{name} context record")
+        jobs.mem.allow_write(self.ctx, CTX_BYTES, f"{name} context record")
+        if cap is None:
+            cap = (len(plain) if plain is not None else 8 * len(stream)) + 256
+        self.cases = []
+        for k in range(n):
+            first, last = (int(k == 0), int(k == n - 1)) if flags is None else flags[k]
+            piece = self.stream[self.bounds[k]:self.bounds[k + 1]]
+            c = jobs.decompress(qs, piece, fmt, cap=cap, name=f"{name}/job{k}",
+                                src_offset=(src_offset + 13 * k) % 64,
+                                dst_offset=(dst_offset + 7 * k) % 64,
+                                first=first, last=last, ctx_addr=self.ctx)
+            c.stream = self
+            self.cases.append(c)
+
+    def outputs(self):
+        """The destination bytes of every job, concatenated in job order."""
+        out = b""
+        for c in self.cases:
+            out += self.jobs.mem.read(c.dst, c.entry.record.bytes_produced)
+        return out
+
+
+GUARD_CTX = 64  # guard bytes on each side of a context record buffer
+
+
+class ContextMonitor:
+    """Checks, as each record of a stream's job is captured: the context record in memory is the
+    model's (``expected.ctx_record``, field by field), nothing is written past it or outside the
+    buffer, its writes are durable (B) before the completion record's first AW, a job that
+    saves nothing writes no context byte, a continuing job reads the record (only the bytes of
+    its header and history) and a first job reads none; and the queue manager's rule: the first
+    read of a continuing job (context or source) comes after every earlier job of its queue
+    has its record durable and its MSI issued."""
+
+    def __init__(self, test):
+        self.t = test
+        self.mem = test.env.mem
+        self.sb = test.env.sb
+        self.problems = []
+        self.checked = 0
+        self.restores = 0
+        self.saves = 0
+        self._prev_rec = {}  # ctx_addr -> time of the stream's previous record
+        self._prev_len = {}  # ctx_addr -> length of the record in memory
+        self.sb.record_listeners.append(self.on_record)
+
+    def problem(self, msg):
+        self.t.log.error("%s", msg)
+        self.problems.append(msg)
+
+    def on_record(self, e):
+        from ampmodel.inflate_ctx import record_diff
+        from compress_jobs import guard_pattern
+        d = e.desc
+        exp = e.expected
+        if d.opcode != 2 or (d.flag_first and d.flag_last):
+            return
+        self.checked += 1
+        ctx = d.ctx_addr
+        name = f"job {d.job_id:#x} (q{e.q} slot {e.slot})"
+        t_rec = min(b.t_addr for b in e.record_bursts)
+        since = self._prev_rec.get(ctx, 0)
+        lo, hi = ctx - GUARD_CTX, ctx + CTX_BYTES + GUARD_CTX
+        writes = [b for b in self.mem.writes_in(lo, hi, since) if b.t_addr < t_rec]
+        reads = [b for b in self.mem.reads_in(lo, hi, since) if b.t_addr < t_rec]
+        rec = getattr(exp, "ctx_record", None)
+        ok = e.record.status == 0
+        if rec is not None and ok:
+            self.saves += 1
+            got = self.mem.read(ctx, len(rec))
+            diff = record_diff(rec, got)
+            if diff:
+                self.problem(f"{name}: context record: {diff}")
+            rest = CTX_BYTES + GUARD_CTX - len(rec)
+            if self.mem.read(ctx + len(rec), rest) != guard_pattern(ctx + len(rec), rest):
+                self.problem(f"{name}: bytes written past the {len(rec)}-byte context record")
+            if not writes:
+                self.problem(f"{name}: no write of the context record")
+            for b in writes:
+                if b.t_resp is None or b.t_resp >= t_rec:
+                    self.problem(f"{name}: context write (AW at {b.t_addr} ps) not durable "
+                                 f"before the completion record's AW at {t_rec} ps")
+                    break
+            self._prev_len[ctx] = len(rec)
+        elif writes:
+            self.problem(f"{name}: {len(writes)} context write burst(s) by a job that saves "
+                         f"no record (status {e.record.status:#x})")
+        if self.mem.read(lo, GUARD_CTX) != guard_pattern(lo, GUARD_CTX):
+            self.problem(f"{name}: bytes written before the context record buffer")
+        if not d.flag_first:
+            self.restores += 1
+            if not reads:
+                self.problem(f"{name}: continuing job read no context record")
+            n = CTX_HEADER + self._expected_history(ctx)
+            for b in reads:
+                if b.start < ctx - ctx % b.size or b.end > -(-(ctx + n) // b.size) * b.size:
+                    self.problem(f"{name}: context read {b.start:#x}..{b.end:#x} outside the "
+                                 f"record's {n} bytes at {ctx:#x}")
+                    break
+            # Queue order (queue manager page, stateful streams): every earlier job of the
+            # queue is retired, its record durable (B) and its MSI issued, before this job
+            # starts (its first read of the context or of its source).
+            qs = self.sb.queues.get(e.q)
+            earlier = [p for p in (qs.done if qs else []) if p.seq < e.seq and p.record_bursts]
+            if earlier:
+                bound = max(max([p.record_durable_ps() or 0] +
+                                ([p.t_msi_ps] if p.msi_expected and p.t_msi_ps else []))
+                            for p in earlier)
+                src = [b for b in self.mem.reads_in(d.src_addr, d.src_addr + max(d.src_len, 1))
+                       if b.t_addr < t_rec]
+                starts = [b.t_addr for b in reads + src if b.t_addr >= since]
+                if starts and min(starts) <= bound:
+                    self.problem(f"{name}: continuing job started (read at {min(starts)} ps) "
+                                 f"before an earlier job of its queue completed (record at "
+                                 f"{bound} ps)")
+        elif reads:
+            self.problem(f"{name}: a first job read the context record buffer")
+        self._prev_rec[ctx] = max(b.t_addr for b in e.record_bursts)
+
+    def _expected_history(self, ctx):
+        n = self._prev_len.get(ctx)
+        return (n - CTX_HEADER) if n is not None else 0
+
+    def check(self):
+        for p in self.problems[:10]:
+            self.t.log.error("%s", p)
+        assert not self.problems, (f"{len(self.problems)} context problem(s); first: "
+                                   f"{self.problems[0]}")
