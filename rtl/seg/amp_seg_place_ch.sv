@@ -181,7 +181,12 @@ module amp_seg_place_ch
       open_addr_q <= dst_q + AXI_ADDR_W'(off_q);
       open_cap_q  <= (off_q >= cap_q) ? '0 : cap_q - off_q;
     end
-    sum_q <= (known_q ? off_q : base_i) + cnt_q;
+    // Cleared while idle, so the first test of a segment never sees the previous one's count.
+    if (state_q == CH_IDLE) begin
+      sum_q <= '0;
+    end else begin
+      sum_q <= (known_q ? off_q : base_i) + cnt_q;
+    end
   end
 
   assign active_o      = (state_q != CH_IDLE);
