@@ -400,7 +400,4 @@ Verification
 Limits
 ------
 
-- Source re-reads use ``cmd_skip`` only for gather sources; a plain source is read at
-  ``src_addr + seg_start + O`` with ``cmd_skip = 0`` until the read DMA implements
-  ``cmd_skip``.
 - The checker (``dv/sva/enc``) does not yet cover the ``htb`` and ``src_rd`` ports.

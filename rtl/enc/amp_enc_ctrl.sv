@@ -257,11 +257,10 @@ module amp_enc_ctrl
   assign hdr_re_o = (state_q == ENC_DRD) || ((state_q == ENC_DHDR) && pipe_en_i && !hword_last);
   assign hdr_word_o = (state_q == ENC_DRD) ? '0 : (hword_q + HWORD_W'(1));
 
-  // Stored-block re-read. A plain source is read at the block's address with no skip until the
-  // read DMA implements cmd_skip; a gather source uses the skip.
+  // Stored-block re-read: the job's source (plain or gather list) from the block's first byte.
   assign rd_cmd_valid_o = (state_q == ENC_SCMD);
-  assign rd_cmd_addr_o = gather_q ? src_addr_q : (src_addr_q + AXI_ADDR_W'(cnt_src_i));
-  assign rd_cmd_skip_o = gather_q ? cnt_src_i : '0;
+  assign rd_cmd_addr_o = src_addr_q;
+  assign rd_cmd_skip_o = cnt_src_i;
   assign rd_cmd_len_o = LEN_W'(cnt_bytes_i);
   assign rd_cmd_tag_o = tag_q;
   assign rd_cmd_gather_o = gather_q;
