@@ -7,11 +7,13 @@ RFC 1951, section 3.2.7). Streams, each checked valid with Python's zlib before 
 - hand-built blocks (dv/tests/cases/inflate_dynamic.py): random complete tables, codes of 15
   bits, a single one-bit distance code, no distance code (literals only), a block of only the
   end-of-block code, the largest header (HLIT 286, HDIST 30, HCLEN 19), repeats that cross from
-  the literal/length into the distance lengths, and 100 short blocks in one stream;
+  the literal/length into the distance lengths, and 24 short blocks in one stream;
 - a dynamic block after a stored block and after fixed blocks that end off a byte boundary.
 
 Records and outputs against the model; every job must complete with OK and its output equal
-the bytes the stream was made from."""
+the bytes the stream was made from. Each dynamic block costs its table build (about 900 cycles,
+inflate lane page) and the top level simulates about 170 core cycles per second, so the blocks
+are few and short; the inflate-lane bench runs the long and many-block cases."""
 
 import os
 import random
@@ -105,10 +107,10 @@ def edge_streams(rng):
     cross = [("L", 0x41), ("L", 0x42), ("M", 4, 2), ("M", 3, 1), ("L", 0x44), ("L", 0x43)]
     D.DynBlock(cross, lit_lens=lit, dist_lens=[3] * 8).write(w, final=True)
     out.append(("repeat_across", w.value(), D.plain_of(cross)))
-    # 100 short blocks of mixed kinds.
+    # 24 short blocks of mixed kinds.
     w = D.BitOut()
     plain = bytearray()
-    for k in range(100):
+    for k in range(24):
         its = [("L", rng.getrandbits(8)) for _ in range(rng.randint(1, 4))]
         if plain and k % 2:
             its.append(("M", rng.randint(3, 40), rng.randint(1, min(len(plain), 32768))))
@@ -121,7 +123,7 @@ def edge_streams(rng):
         plain += p
     D.DynBlock([("L", 0x5A)]).write(w, final=True)
     plain += b"\x5a"
-    out.append(("short_blocks100", w.value(), bytes(plain)))
+    out.append(("short_blocks24", w.value(), bytes(plain)))
     return out
 
 
@@ -145,7 +147,7 @@ class TbInflateDynblock(AmpBaseTest):
                 cases.append((f"zlib/L{level}/{fmt.name}", fmt,
                               zlib_stream(plain, level, zlib.Z_DEFAULT_STRATEGY, fmt), plain))
         for memlevel, wbits in ((1, 9), (2, 10), (1, 15)):
-            plain = casegen.mixed(4190 + memlevel + wbits, 2500)
+            plain = casegen.mixed(4190 + memlevel + wbits, 700)
             for fmt in (Fmt.RAW, Fmt.GZIP)[memlevel % 2:][:1]:
                 w = {Fmt.RAW: -wbits, Fmt.GZIP: 16 + wbits}[fmt]
                 c = zlib.compressobj(6, zlib.DEFLATED, w, memlevel)

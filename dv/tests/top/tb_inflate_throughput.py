@@ -9,8 +9,9 @@ to the last record's last W beat, divided by the number of inflate lanes; it is 
 3.0 on the server configuration and printed on both (the bring-up configuration has one lane
 and no target). Then, printed beside it and not checked: the same measurement on a stream of
 literals only (random bytes in hand-built dynamic blocks) and on a stream of matches only (one
-run of repeated short patterns), 4 KiB per lane (the top level simulates about 150 core
-cycles per second). Records and outputs against the model."""
+run of repeated short patterns), 4 KiB per lane (the top level simulates about 170 core
+cycles per second, so this test runs about 4 minutes). Records and outputs against the
+model."""
 
 import os
 import random

@@ -3,8 +3,9 @@ levels 0 to 9 with the default, filtered, Huffman-only, RLE and fixed strategies
 and gzip form, inflates to its input). Server: all 150 combinations of level, strategy and
 format; bring-up: levels 0, 1, 6 and 9 with every strategy and format (60). Inputs rotate over
 text, binary, runs, mixed and overlapping data of 0 to 600 bytes (zlib's dynamic blocks from
-level 1 up, stored blocks at level 0; the top level simulates about 150 core cycles per second,
-so the streams are short; the inflate-lane bench runs the same combinations on longer data). Every record and
+level 1 up, stored blocks at level 0; the top level simulates about 170 core cycles per second
+and a dynamic block costs its table build, so the streams are short; the inflate-lane bench
+runs the same combinations on longer data). Every record and
 output is checked against the model, every output against zlib's input, and the test asserts
 that every job completed with OK (the stimulus is valid by construction)."""
 
