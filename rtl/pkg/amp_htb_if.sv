@@ -2,7 +2,8 @@
 // Three parties: the lane's token buffer (modport tb), the builder (htb) and the lane's encoder
 // (enc). Per lane, requests are served and their results delivered in request order.
 // Request (tb -> htb, valid/ready): a block closed in the token buffer; its histogram stays
-// readable and unchanged from the request handshake until the builder pulses hist_done.
+// readable and unchanged from the request handshake until the builder pulses hist_done; reads
+// address the oldest taken request whose hist_done has not been pulsed.
 // Histogram read (htb -> tb): hist_rd_en with hist_rd_idx (a multiple of HIST_RD_N) returns
 // counters idx .. idx+HIST_RD_N-1 on hist_rd_data in the next cycle; index s < 286 is
 // literal/length symbol s, index 286 + d is distance symbol d, indices >= 316 read zero. The
