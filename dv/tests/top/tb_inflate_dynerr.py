@@ -56,7 +56,9 @@ class TbInflateDynerr(AmpBaseTest):
             part = jc[k:k + 2 * 30]
             for q, qs in enumerate(queues):
                 await jobs.post(qs, part[q::nq])
-            await d.wait_idle(queues, timeout_cycles=wait_cycles(part))
+            # A faulty job still costs its descriptor fetch, reads and record (about 500
+            # cycles on one lane): time-out per job on top of the byte count.
+            await d.wait_idle(queues, timeout_cycles=wait_cycles(part) + 1500 * len(part))
         jobs.check_all(jc)
         for c in jc:
             exp = c.entry.expected
