@@ -8,7 +8,8 @@ restore reads only the record's bytes, a first job reads none, a last job saves 
 stream that ends inside a job without last and the jobs after it; a distance into the previous
 job's output and one beyond the stream (DIST_TOO_FAR across jobs); a faulty field cut by a job
 boundary; records refused by the restore checks (magic, version, fmt, phase); a read error on
-the restore and a write error on the save; a stateless job between two streams."""
+the restore and a write error on the save; stateless jobs between streams, and five streams
+whose jobs are interleaved (the restore after another stream's job)."""
 
 import random
 import zlib
@@ -79,13 +80,23 @@ class IlaneStatefulTest(IlaneBaseTest):
         streams.append(("writer_gzip_fields", D.gzip_with_fields(text[:9000], raw), "gzip",
                         text[:9000]))
         jobs = []
+        per_stream = []
         for k, (name, s, fmt, plain) in enumerate(streams):
             n = (2, 20, 5, 3, 12, 7, 9)[k]
             cuts = cut_points(rng, s, fmt, n)
             js = self.stream_jobs(s, fmt, cuts, plain, name, ctx_base + 0x10000 * k)
-            jobs += js
-            jobs.append(Job(C.zstream(plain[:500], 6, zlib.Z_FIXED, "raw"), "raw",
-                            plain=plain[:500], name=f"stateless_after/{name}"))
+            js.append(Job(C.zstream(plain[:500], 6, zlib.Z_FIXED, "raw"), "raw",
+                          plain=plain[:500], name=f"stateless_after/{name}"))
+            per_stream.append(js)
+        # The first two streams one after the other; the others interleaved job by job, so
+        # that jobs of other streams (other tables and history) run between two jobs of a
+        # stream and the restore must rebuild everything from the record.
+        jobs += per_stream[0] + per_stream[1]
+        rest = per_stream[2:]
+        for k in range(max(len(js) for js in rest)):
+            for js in rest:
+                if k < len(js):
+                    jobs.append(js[k])
         # The stream ends inside a job without last: an empty job and unread bytes after it.
         p = casegen.text(62, 2000)
         s = C.zstream(p, 6, zlib.Z_DEFAULT_STRATEGY, "zlib")
