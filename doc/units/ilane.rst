@@ -347,12 +347,16 @@ recent-output register.
 Output (``amp_ilane_out``) and checksum
 ---------------------------------------
 
-Beats go to the write DMA unchanged (``dat_nbytes`` up to 16) until the capacity: a beat that
-passes ``dst_cap`` is cut at it, closes the stream and ends the job with ``OUTPUT_OVERFLOW``.
-The end beat closes the stream (zero bytes, ``dat_last``). The same bytes go to a 64-byte packer
-that hands 32-byte beats to ``amp_seg_cks`` (one context, ``DATA_BYTES = 32``): that engine takes a
+Beats are taken until the capacity: a beat that passes ``dst_cap`` is cut at it and ends the
+output with ``OUTPUT_OVERFLOW``; the end beat ends it with no bytes. Taken bytes go to a 48-byte
+write packer that hands the write DMA 16-byte beats (so literal commands of 1 or 2 bytes cost
+the write port one beat per 16 bytes, not one beat each) and, once the output has ended, the
+rest (0 to 15 bytes) with ``dat_last``; a beat is taken while the packer holds at most 32 bytes,
+which sustains 16 B/cycle with beats of any length. The same bytes go to a 64-byte packer that
+hands 32-byte beats to ``amp_seg_cks`` (one context, ``DATA_BYTES = 32``): that engine takes a
 lane's beat every second cycle, which is 16 B/cycle, the lane's rate. The last beat flushes the
-packer; CRC-32, Adler-32 and the byte count come 14 cycles after it.
+packer; CRC-32, Adler-32 and the byte count come 14 cycles after it. ``fin`` rises when the
+checksum result is in and the stream is closed.
 
 Context record (``amp_ilane_ctx``)
 ----------------------------------

@@ -245,6 +245,7 @@ module amp_ilane_dec
     .clr_i     (clr_i),
     .start_i   (dh_start),
     .rs_valid_i(dh_rs),
+    .ld_i      (start_i & rs_valid_i),
     .rs_i      (rs_i),
     .last_i    (last_i),
     .bits_i    (bb_i[15:0]),

@@ -8,8 +8,9 @@
 // and 18 write nothing (unwritten lengths are 0). done_o pulses when all HLIT + HDIST lengths
 // are written. Errors of the decompression semantics pulse fail_o with code and bit offset.
 // susp_o: the field in progress is cut by the end of a source that is not the stream's last.
-// A restore (rs_valid_i) resumes at the phase and counts of a context record. Each step needs
-// its bits present (16, or fewer at the end of the source); cons_o is the consumption.
+// A restore loads the counts of a context record (ld_i) and, in a header phase (rs_valid_i),
+// resumes the header there. Each step needs its bits present (16, or fewer at the end of the
+// source); cons_o is the consumption.
 module amp_ilane_dhdr
   import amp_pkg::*;
   import amp_ilane_pkg::*;
@@ -20,6 +21,7 @@ module amp_ilane_dhdr
   // Control from the block decoder
   input  logic                         start_i,
   input  logic                         rs_valid_i,
+  input  logic                         ld_i,
   input  ctx_state_t                   rs_i,
   input  logic                         last_i,
   // Bit reader window
@@ -265,7 +267,9 @@ module amp_ilane_dhdr
   end
 
   always_ff @(posedge clk_i) begin
-    if (rs_valid_i) begin
+    // Every restore loads the counts (a Huffman block restored on another lane builds its
+    // tables with them); rs_valid_i (dynamic header phases) also resumes the header.
+    if (rs_valid_i || ld_i) begin
       hlit_q   <= rs_i.hlit;
       hdist_q  <= rs_i.hdist;
       hclen_q  <= rs_i.hclen;

@@ -1,12 +1,13 @@
 // amp_ilane_out: output stage of the inflate lane. Beats of the copy engine (up to 16 bytes)
-// go to the write DMA port unchanged until the capacity: the beat that passes it is cut at the
-// capacity, closes the stream and ends the job as an overflow; the end beat closes the stream
-// with no bytes. The same bytes enter a 64-byte packer that gives full 32-byte beats to the
-// checksum engine (amp_seg_cks, one context, a beat at most every second cycle: 16 B/cycle);
-// after the close the packer is flushed with a last beat. fin_o rises when the checksum result
-// is in (14 cycles after the last beat) and holds with the counts until clr_i.
-// Handshakes: beat valid/ready in (taken when the write port and the packer both take it),
-// write port data valid/ready out, checksum beats by request/grant.
+// are taken until the capacity: the beat that passes it is cut at the capacity and ends the
+// output as an overflow; the end beat ends it with no bytes. Taken bytes enter a 48-byte write
+// packer that gives the write DMA port 16-byte beats (the rest, 0 to 15 bytes, with dat_last
+// at the end) and a 64-byte packer that gives full 32-byte beats to the checksum engine
+// (amp_seg_cks, one context, a beat at most every second cycle: 16 B/cycle), flushed with a
+// last beat. fin_o rises when the checksum result is in (14 cycles after the last beat) and the
+// stream is closed, and holds with the counts until clr_i.
+// Handshakes: beat valid/ready in (taken when both packers have room), write port data
+// valid/ready out, checksum beats by request/grant.
 module amp_ilane_out
   import amp_pkg::*;
   import amp_ilane_pkg::*;
@@ -43,6 +44,8 @@ module amp_ilane_out
   localparam int unsigned CKS_BYTES = 32;
   localparam int unsigned PK_BYTES = 64;
   localparam int unsigned PKL_W = 7;
+  localparam int unsigned OP_BYTES = 3 * LANE_BYTES;  // write packer
+  localparam int unsigned OPL_W = 6;
 
   typedef enum logic [1:0] {
     O_RUN,
@@ -65,6 +68,15 @@ module amp_ilane_out
   logic       [   PKL_W-1:0]      out_n;
   logic       [   PKL_W-1:0]      base;
   logic       [    NB_W-1:0]      push_n;
+  logic                           op_room;
+  logic                           op_full;
+  logic       [OP_BYTES-1:0][7:0] op_q;
+  logic       [   OPL_W-1:0]      op_lvl_q;
+  logic       [   OPL_W-1:0]      op_n;
+  logic       [   OPL_W-1:0]      op_base;
+  logic       [   OPL_W-1:0]      op_push;
+  logic                           op_pop;
+  logic                           closed_q;
   logic                           cks_req;
   logic                           cks_gnt;
   logic                           cks_last;
@@ -83,13 +95,49 @@ module amp_ilane_out
   assign cut = ~beat_i.is_end & (rem_q < LEN_W'(beat_i.n));
   assign n_out = cut ? NB_W'(rem_q) : beat_i.n;
   assign pk_room = (lvl_q <= PKL_W'(PK_BYTES - LANE_BYTES));
-  assign dat_valid_o = beat_valid_i & open_done_i & pk_room & (state_q == O_RUN);
-  assign take = dat_valid_o & dat_ready_i;
+  assign op_room = (op_lvl_q <= OPL_W'(OP_BYTES - LANE_BYTES));
+  assign take = beat_valid_i & pk_room & op_room & (state_q == O_RUN);
   assign beat_ready_o = take | (beat_valid_i & (state_q != O_RUN));
-  assign dat_data_o = (DATA_BYTES * 8)'(beat_i.data);
-  assign dat_nbytes_o = CNT_W'(n_out);
-  assign dat_last_o = beat_i.is_end | cut;
-  assign evt_bytes_o = take ? 8'(n_out) : 8'h00;
+
+  // Write packer: a 16-byte beat when 16 bytes are in, the rest (0 to 15 bytes) with dat_last
+  // once the output has ended.
+  assign op_full = (op_lvl_q >= OPL_W'(LANE_BYTES));
+  assign dat_valid_o = open_done_i & ~closed_q & (op_full | (state_q != O_RUN));
+  assign op_n = op_full ? OPL_W'(LANE_BYTES) : op_lvl_q;
+  assign dat_data_o = (DATA_BYTES * 8)'(op_q[LANE_BYTES-1:0]);
+  assign dat_nbytes_o = CNT_W'(op_n);
+  // A full beat never carries dat_last (so a beat presented before the end stays the same); the
+  // last beat has fewer than 16 bytes.
+  assign dat_last_o = (state_q != O_RUN) & ~op_full;
+  assign op_pop = dat_valid_o & dat_ready_i;
+  assign evt_bytes_o = op_pop ? 8'(op_n) : 8'h00;
+  assign op_base = op_lvl_q - (op_pop ? op_n : '0);
+  assign op_push = take ? OPL_W'(n_out) : '0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clr_i) begin
+      op_lvl_q <= '0;
+      closed_q <= 1'b0;
+    end else begin
+      op_lvl_q <= op_base + op_push;
+      if (op_pop && dat_last_o) begin
+        closed_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned j = 0; j < OP_BYTES; j++) begin
+      logic [OPL_W-1:0] idx;
+      idx = OPL_W'(j) - op_base;
+      if (OPL_W'(j) < op_base) begin
+        // A kept byte after a 16-byte pop sits at j + 16 (op_base <= 32 then).
+        op_q[j] <= op_pop ? op_q[(j+LANE_BYTES<OP_BYTES)?j+LANE_BYTES : j] : op_q[j];
+      end else if (idx < op_push) begin
+        op_q[j] <= beat_i.data[8*idx[3:0]+:8];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clr_i) begin
@@ -99,7 +147,7 @@ module amp_ilane_out
     end else begin
       case (state_q)
         O_RUN: begin
-          if (take && dat_last_o) begin
+          if (take && (beat_i.is_end || cut)) begin
             state_q <= O_FLUSH;
             ovf_q   <= cut;
             derr_q  <= beat_i.dist_err;
@@ -183,7 +231,7 @@ module amp_ilane_out
     .res_isize_o  (res_isize)
   );
 
-  assign fin_o      = (state_q == O_FIN);
+  assign fin_o      = (state_q == O_FIN) & closed_q;
   assign ovf_o      = ovf_q;
   assign derr_o     = derr_q;
   assign produced_o = prod_q;
