@@ -126,8 +126,8 @@ that uses provisional space only when ``dst_cap`` exceeds such a bound):
 Until it is built, a full holding buffer makes the lane wait (step 4), and the output of a job
 is the same either way.
 
-Assertions (to be written in ``dv/sva/seg``)
---------------------------------------------
+Assertions (``dv/sva/seg``)
+--------------------------
 
 Holding FIFO: no push when full, no pop when empty, count within ``HOLD_WORDS``; a channel
 opens at most one write DMA stream per segment, and only with its offset known; the stream

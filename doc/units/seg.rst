@@ -301,6 +301,11 @@ while segment 3 still runs for 2048 cycles (65 KB at 32 B/cycle), leaving a tail
 smaller (a ratio near 0.45 would hold about 62 KB for segment 3 and leave a tail of a few
 hundred cycles): about 24.5 B/cycle.
 
+Measured (top-level test of the 512 KiB target job with ``huff = fixed``, server, 200-cycle
+memory, on a snapshot of this release; the test prints the figure): 22984 cycles from doorbell
+to record, 22.81 input B/cycle, 332394 output bytes, against the 23.4 B/cycle of the analysis
+above. ``huff = dynamic`` was not measured: the dynamic encoder is not in this release.
+
 Equal segments (no stagger) would end all four lanes together at 16640 cycles and leave about
 240 KB held (7500 cycles of writes): about 21 B/cycle. The stagger ``D = N / 32`` trades
 2048 more cycles of the last lane for a drain of each held output while the next segment still
@@ -320,7 +325,7 @@ error or a stop, so no unit is left waiting.
 Assertions
 ----------
 
-Bound checkers (``dv/sva/seg``), to be written from this page: ``mlane_bytes`` beats stable until
+Bound checkers (``dv/sva/seg``): ``mlane_bytes`` beats stable until
 ready, ``nbytes`` at most ``CLANE_BYTES`` and equal to it on every beat but the last; read
 commands and segment commands stable until ready; one segment per lane (no start while a lane
 is busy, each segment command, ``enc_cks`` and ``enc_done`` once per segment, ``enc_done`` tag
