@@ -1,7 +1,8 @@
 """The split matrix of the top-level tests tb_compress_split and tb_compress_split_24: compress
 jobs for a set of lanes values, each with every prime (0, 8K, 32K), over the test mixes, all
 formats and both levels, random lengths (some below the split minimum) and alignments, plain and
-gather sources, huff=fixed; posted on two queues, checked against the model byte for byte and by
+gather sources, huff=fixed (jobs long enough for four segments only where the configuration has
+four lanes); posted on two queues, checked against the model byte for byte and by
 Python's zlib, and per job the model's segments against this project's own reading of the split
 rule (compress_split).
 """
@@ -31,7 +32,7 @@ async def run_split_matrix(test, lanes_values, seed):
             kind = MIXES[(i + seed) % len(MIXES)]
             if lanes == 1 or i % 6 == 5:
                 n = rng.randint(1000, 2 * SEG_MIN - 1)  # runs whole
-            elif lanes in (0, 4) and i % 2 == 0:
+            elif lanes in (0, 4) and i % 2 == 0 and cfg.num_clanes >= 4:
                 n = rng.randint(4 * SEG_MIN, 4 * SEG_MIN + 12_000)
             else:
                 n = rng.randint(2 * SEG_MIN, 2 * SEG_MIN + 20_000)

@@ -30,6 +30,7 @@ import os
 import sys
 
 import pyuvm
+from cocotb.triggers import Timer
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "cases"))
 
@@ -63,7 +64,13 @@ class TbCompressEarlyStop(AmpBaseTest):
         await jobs.post(qs, [big])
         e = big.entry
         assert (e.expected.status, e.expected.err) == (Status.OUTPUT_OVERFLOW, Err.OUTPUT_FULL)
-        await d.wait_jobs([qs], timeout_cycles=400_000)
+        # Wait for the record without failing on a scoreboard mismatch first, so that the figure
+        # is printed in any case; the mismatch fails the test below.
+        for _ in range(400_000 // 64):
+            if e.record is not None:
+                break
+            await Timer(64 * self.clocks.core_period_ps, unit="ps")
+        assert e.record is not None, "no record of the overflowing job"
         cycles = self.clocks.core_cycles(e.t_record_ps - self.reg.accept_ps(e.doorbell))
         n = segment_count(cfg, JOB_BYTES, 4)
         bound = JOB_BYTES / (n * cfg.clane_bytes)
@@ -75,6 +82,7 @@ class TbCompressEarlyStop(AmpBaseTest):
                 f"source bytes read {read_bytes} of {JOB_BYTES}")
         self.log.info("%s", line)
         print(f"[{cfg.name}] {line}", flush=True)
+        self.env.fail_on_errors()
         await jobs.post(qs, [after])
         await d.wait_idle([qs], timeout_cycles=100_000)
         jobs.check_all([big, after])
