@@ -13,7 +13,6 @@ from .codes import Err, Fmt, Huff, Level, Opcode, Status
 from .config import Config
 from .descriptor import Descriptor
 from .gather import unpack_gather_list
-from .inflate import inflate
 
 ReadMem = Callable[[int, int], bytes]
 
