@@ -244,20 +244,16 @@ module amp_mlane_htab #(
   // the read window is at most three windows ahead of the written one: slot 0 is less than
   // 3*WIN + 3*W positions old and slot 1 less than that older than slot 0, which
   // POS_W = log2(WIN) + 2 bits resolve exactly (amp_mlane_cmp).
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      live_q <= '0;
-    end else if (seg_start_i) begin
-      live_q <= '0;
-    end else begin
-      for (int unsigned b = 0; b < B; b++) begin
-        for (int unsigned k = 0; k < NBKT; k++) begin
-          if (en_i && wr_has[b] && (rd_win_idx_q[b] == IDX_W'(k))) begin
-            live_q[b][k] <= 1'b1;
-          end else if (ep_step && (ep_q[b][k] == wr_ep)) begin
-            live_q[b][k] <= 1'b0;
-          end
-        end
+  for (genvar b = 0; b < B; b++) begin : g_live
+    logic [NBKT-1:0] live_set;  // the bucket written in this cycle
+    logic [NBKT-1:0] live_clr;  // buckets last written two epochs back
+    assign live_set = (en_i && wr_has[b]) ? (NBKT'(1) << rd_win_idx_q[b]) : '0;
+    assign live_clr = {NBKT{ep_step}} & ~(ep_q[b] ^{NBKT{wr_ep}});
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || seg_start_i) begin
+        live_q[b] <= '0;
+      end else begin
+        live_q[b] <= live_set | (live_q[b] & ~live_clr);
       end
     end
   end
