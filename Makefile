@@ -5,6 +5,7 @@
 #               combinational loop, no undriven or multiply driven net
 #   make test   self-checking model, unit and top-level tests (pytest over cocotb/Verilator)
 #   make ci     lint, elab and test
+#   make synth  ASAP7 synthesis and slow-corner timing of the server configuration (not in ci)
 
 SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
@@ -21,7 +22,7 @@ PYTEST_JOBS ?= $(shell nproc)
 
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format elab test clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format elab test clean synth
 
 all: ci
 
@@ -71,6 +72,9 @@ elab:
 
 test:
 	python3 -m pytest -n $(PYTEST_JOBS) --dist loadgroup -q -rfE dv
+
+synth:
+	syn/run_synth.sh $(BUILD)/synth
 
 clean:
 	rm -rf $(BUILD)

@@ -2,33 +2,92 @@
 # core_clk_i: core and AXI4 manager, 500 MHz. reg_clk_i: AXI4-Lite, 200 MHz, asynchronous.
 set core_period 2000
 set reg_period  5000
-
-create_clock -name core_clk -period $core_period [get_ports core_clk_i]
-create_clock -name reg_clk  -period $reg_period  [get_ports reg_clk_i]
-
-# The domains meet only in amp_cdc_sync / amp_cdc_handshake (bundled data held stable from the
-# toggle until its acknowledge) and amp_cdc_rst_sync.
-set_clock_groups -asynchronous -group {core_clk} -group {reg_clk}
-
-# I/O delays: 40% of the period on each side of the block boundary.
 set core_io [expr {0.4 * $core_period}]
 set reg_io  [expr {0.4 * $reg_period}]
-set core_in  [get_ports {m_axi_awready m_axi_wready m_axi_arready m_axi_bid m_axi_bresp
-  m_axi_bvalid m_axi_rid m_axi_rdata m_axi_rresp m_axi_rlast m_axi_rvalid test_en_i}]
-set core_out [get_ports {m_axi_awid m_axi_awaddr m_axi_awlen m_axi_awsize m_axi_awburst
-  m_axi_awlock m_axi_awcache m_axi_awprot m_axi_awqos m_axi_awvalid m_axi_wdata m_axi_wstrb
-  m_axi_wlast m_axi_wvalid m_axi_bready m_axi_arid m_axi_araddr m_axi_arlen m_axi_arsize
-  m_axi_arburst m_axi_arlock m_axi_arcache m_axi_arprot m_axi_arqos m_axi_arvalid
-  m_axi_rready irq_o}]
-set reg_in   [get_ports {s_axil_awaddr s_axil_awprot s_axil_awvalid s_axil_wdata s_axil_wstrb
-  s_axil_wvalid s_axil_bready s_axil_araddr s_axil_arprot s_axil_arvalid s_axil_rready}]
-set reg_out  [get_ports {s_axil_awready s_axil_wready s_axil_bresp s_axil_bvalid
-  s_axil_arready s_axil_rdata s_axil_rresp s_axil_rvalid}]
-set_input_delay  $core_io -clock core_clk $core_in
-set_output_delay $core_io -clock core_clk $core_out
-set_input_delay  $reg_io  -clock reg_clk  $reg_in
-set_output_delay $reg_io  -clock reg_clk  $reg_out
 
-# Reset inputs are asserted asynchronously and released through amp_cdc_rst_sync.
-set_input_delay $core_io -clock core_clk [get_ports core_rst_ni]
-set_input_delay $reg_io  -clock reg_clk  [get_ports reg_rst_ni]
+# Unit-by-unit runs (syn/config.mk, AMP_UNIT) time a core_clk unit through its flat-port top
+# syn/amp_syn_<unit>.sv: one clock on clk_i, the same I/O budget on every other port.
+if {[llength [get_ports -quiet core_clk_i]] == 0} {
+  create_clock -name core_clk -period $core_period [get_ports clk_i]
+  set_input_delay  $core_io -clock core_clk [all_inputs -no_clocks]
+  set_output_delay $core_io -clock core_clk [all_outputs]
+} else {
+  create_clock -name core_clk -period $core_period [get_ports core_clk_i]
+  create_clock -name reg_clk  -period $reg_period  [get_ports reg_clk_i]
+
+  # The clocks have no phase relation. -allow_paths keeps the crossings timed, so that the
+  # max-delay exceptions below apply to them and a crossing they do not name is timed against
+  # the clocks' edges and fails: every crossing must go through the common CDC cells.
+  set_clock_groups -asynchronous -allow_paths -group {core_clk} -group {reg_clk}
+
+  # Hold between asynchronous clocks has no meaning: any arrival can meet any edge, which the
+  # synchronizers and the bundled-data protocol cover. Hold inside each domain stays timed.
+  set_false_path -hold -from [get_clocks core_clk] -to [get_clocks reg_clk]
+  set_false_path -hold -from [get_clocks reg_clk] -to [get_clocks core_clk]
+
+  # Clock-domain crossings. The domains meet only in amp_cdc_handshake (register access) and in
+  # amp_csr_rst_hs (reset handshake of its two halves), through amp_cdc_sync. Each exception is
+  # a data-path-only maximum delay (clock latency ignored).
+  #
+  # 1. Synchronizer first stages (sync_q[0] of amp_cdc_sync; only the first stage has an input
+  #    from the other clock): at most one destination period. The toggle or level then settles
+  #    within the cycle it is captured in, so the second stage only resolves metastability, and
+  #    the latency of a crossing is known to within one destination cycle, which the
+  #    bundled-data rule below relies on.
+  proc amp_cells { patterns } {
+    set cells [get_cells -hierarchical $patterns]
+    if { [llength $cells] == 0 } {
+      error "amp_top.sdc: no cell matches $patterns"
+    }
+    return $cells
+  }
+  set sync_core [amp_cells {*u_sync_req*sync_q* *u_rst_hs_core*sync_q*}]
+  set sync_reg  [amp_cells {*u_sync_ack*sync_q* *u_rst_hs_reg*sync_q*}]
+  set_max_delay -ignore_clock_latency $core_period -from [get_clocks reg_clk] -to $sync_core
+  set_max_delay -ignore_clock_latency $reg_period -from [get_clocks core_clk] -to $sync_reg
+  #
+  # 2. Bundled data of amp_cdc_handshake: the request data register (reg_clk) and the response
+  #    data register (core_clk) change only with their toggle and then hold until the toggle
+  #    is acknowledged. The receiving side uses them no earlier than three of its edges after
+  #    it captured the toggle (synchronizer, toggle detect, pending flag). At most one
+  #    destination period of data path, like the toggle's own, keeps every data bit settled
+  #    before its use. The registers are named by clock and instance (u_cdc), as synthesis may
+  #    rename a register after the net it drives.
+  proc amp_regs_in { clk pattern } {
+    set cells {}
+    foreach c [all_registers -clock $clk -cells] {
+      if { [string match $pattern [get_full_name $c]] } {
+        lappend cells $c
+      }
+    }
+    if { [llength $cells] == 0 } {
+      error "amp_top.sdc: no $clk register matches $pattern"
+    }
+    return $cells
+  }
+  set hs_reg  [amp_regs_in reg_clk {*u_cdc[./]*}]
+  set hs_core [amp_regs_in core_clk {*u_cdc[./]*}]
+  set_max_delay -ignore_clock_latency $core_period -from $hs_reg -to [get_clocks core_clk]
+  set_max_delay -ignore_clock_latency $reg_period -from $hs_core -to [get_clocks reg_clk]
+
+  # I/O delays: 40% of the period on each side of the block boundary.
+  set core_in  [get_ports {m_axi_awready m_axi_wready m_axi_arready m_axi_bid m_axi_bresp
+    m_axi_bvalid m_axi_rid m_axi_rdata m_axi_rresp m_axi_rlast m_axi_rvalid test_en_i}]
+  set core_out [get_ports {m_axi_awid m_axi_awaddr m_axi_awlen m_axi_awsize m_axi_awburst
+    m_axi_awlock m_axi_awcache m_axi_awprot m_axi_awqos m_axi_awvalid m_axi_wdata m_axi_wstrb
+    m_axi_wlast m_axi_wvalid m_axi_bready m_axi_arid m_axi_araddr m_axi_arlen m_axi_arsize
+    m_axi_arburst m_axi_arlock m_axi_arcache m_axi_arprot m_axi_arqos m_axi_arvalid
+    m_axi_rready irq_o}]
+  set reg_in   [get_ports {s_axil_awaddr s_axil_awprot s_axil_awvalid s_axil_wdata s_axil_wstrb
+    s_axil_wvalid s_axil_bready s_axil_araddr s_axil_arprot s_axil_arvalid s_axil_rready}]
+  set reg_out  [get_ports {s_axil_awready s_axil_wready s_axil_bresp s_axil_bvalid
+    s_axil_arready s_axil_rdata s_axil_rresp s_axil_rvalid}]
+  set_input_delay  $core_io -clock core_clk $core_in
+  set_output_delay $core_io -clock core_clk $core_out
+  set_input_delay  $reg_io  -clock reg_clk  $reg_in
+  set_output_delay $reg_io  -clock reg_clk  $reg_out
+
+  # Reset inputs are asserted asynchronously and released through amp_cdc_rst_sync.
+  set_input_delay $core_io -clock core_clk [get_ports core_rst_ni]
+  set_input_delay $reg_io  -clock reg_clk  [get_ports reg_rst_ni]
+}

@@ -1,0 +1,79 @@
+# Static timing of the synthesized netlist at the flow's corner (make synth, through the flow's
+# "run" target so that the flow's libraries and settings apply). Before placement only data
+# pins are timed: the default path group of each clock holds the setup checks of register data
+# and macro input pins and of the output ports; recovery and removal checks sit in their own
+# group and are not reported, as the reset nets are not yet buffered.
+# Writes machine-readable lines (AMP_...) to $AMP_STA_OUT and full path reports next to it.
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+set out [open $::env(AMP_STA_OUT) w]
+set detail $::env(AMP_STA_OUT).paths
+
+proc emit { ch line } {
+  puts $ch $line
+}
+
+# Slack (ps), start point and end point of a path.
+proc path_line { p } {
+  return [list [format "%.1f" [get_property $p slack]] \
+    [get_full_name [get_property $p startpoint]] [get_full_name [get_property $p endpoint]]]
+}
+
+emit $out "AMP_CORNER $::env(CORNER)"
+set clocks {}
+foreach c [all_clocks] {
+  lappend clocks [get_name $c]
+}
+set clocks [lsort $clocks]
+emit $out "AMP_CLOCKS $clocks"
+foreach clk $clocks {
+  set paths [find_timing_paths -path_delay max -path_group $clk -group_path_count 1]
+  if { [llength $paths] == 0 } {
+    emit $out "AMP_WNS $clk none"
+    continue
+  }
+  # A path object lives only until the next search: read it first.
+  set line [path_line [lindex $paths 0]]
+  set nfail [llength [find_timing_paths -path_delay max -path_group $clk \
+    -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]]
+  emit $out [format "AMP_WNS %s %s %d %s" $clk [lindex $line 0] $nfail \
+    [join [lrange $line 1 2] " "]]
+}
+
+# Clock-domain crossing exceptions (set_max_delay) form the group "path delay".
+set pd [list "path delay"]
+set paths {}
+if { [lsearch -exact [sta::path_group_names] "path delay"] >= 0 } {
+  set paths [find_timing_paths -path_delay max -path_group $pd -group_path_count 1]
+}
+if { [llength $paths] > 0 } {
+  set line [path_line [lindex $paths 0]]
+  set n [llength [find_timing_paths -path_delay max -path_group $pd \
+    -group_path_count 1000000 -endpoint_path_count 1]]
+  emit $out [format "AMP_CDC %s %d %s" [lindex $line 0] $n [join [lrange $line 1 2] " "]]
+} else {
+  emit $out "AMP_CDC none"
+}
+
+# The worst paths, one per endpoint, over both clocks.
+set paths [find_timing_paths -path_delay max -path_group $clocks \
+  -group_path_count 40 -endpoint_path_count 1 -sort_by_slack]
+foreach p $paths {
+  emit $out "AMP_PATH [join [path_line $p] " "]"
+}
+# Every failing endpoint once (worst path to it), for the summary per unit.
+set paths [find_timing_paths -path_delay max -path_group $clocks -group_path_count 1000000 \
+  -endpoint_path_count 1 -slack_max 0]
+foreach p $paths {
+  emit $out "AMP_FAIL [join [path_line $p] " "]"
+}
+emit $out "AMP_END"
+close $out
+
+report_checks -path_delay max -path_group $clocks -group_path_count 40 \
+  -endpoint_path_count 1 -sort_by_slack -fields {fanout} -digits 1 > $detail
+if { [lsearch -exact [sta::path_group_names] "path delay"] >= 0 } {
+  report_checks -path_delay max -path_group $pd -group_path_count 20 \
+    -endpoint_path_count 1 -digits 1 >> $detail
+}
