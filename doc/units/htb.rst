@@ -303,14 +303,18 @@ full alphabets, ``huff = auto`` (fixed)     286 / 30    796            --       
 The latency is therefore about ``70 + m_ll + m_d + 2 (depth of the deeper tree) + 316 + 40
 + items / 4`` cycles for ``huff = dynamic``, where the first terms (the front end) are at least
 about 60 and ``items`` is the number of run-length items of the header (at most 316). The unit
-bench's rate test (``tb_htb_rate``, its own full-alphabet histograms) measured 821 (server) and
-855 (bring-up) cycles worst case against the budget of about 900, and 425 (server, four lanes
-requesting) and 427 (bring-up, two lanes) cycles per table sustained against the budget of 512.
+bench's rate test (``tb_htb_rate``, its own full-alphabet histograms) measured 817 (server) and
+851 (bring-up) cycles worst case against the budget of about 900, and 425 (server, four lanes
+requesting) and 426 (bring-up, two lanes) cycles per table sustained against the budget of 512.
+At the top level, with a segment scheduler that passes ``huff = dynamic`` and ``auto`` jobs
+(not yet the case in the repository), ``tb_compress_dynamic``, ``tb_compress_htb_contend`` and
+``tb_compress_huff_corner`` passed on the server configuration; ``tb_compress_latency_dyn``
+was not run against this version of the builder.
 
 ``huff = auto``: the type is known only after the scan and the code-length code, so ``res``
 comes about 360 cycles later than under ``huff = dynamic``, and a block that ends dynamic then
-takes a second scan: the bench measured 1,156 cycles to the end for such a full-alphabet block
-(bring-up). The back end works on one request at a time, so full-alphabet ``auto`` blocks that
+takes a second scan: the bench measured ``res`` after 784 (server) and 790 (bring-up) cycles and
+1,157 cycles to the end for such a full-alphabet block (bring-up). The back end works on one request at a time, so full-alphabet ``auto`` blocks that
 end dynamic are limited to about one per 770 cycles; the 512-cycle budget is met for
 ``huff = dynamic`` and for ``auto`` blocks that end fixed or stored, not for ``auto`` blocks
 that end dynamic with large alphabets.

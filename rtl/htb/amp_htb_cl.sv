@@ -1,11 +1,11 @@
-// amp_htb_cl: code-length code of a block from f_cl (held from start_i to done_o). Inserts the
-// used code-length symbols, four symbols per cycle (sorted by amp_htb_sort4), into a 19-cell
-// amp_htb_pq, builds the tree, gets the length counts with the limit 7 (amp_htb_blc), then in
-// three cycles: every symbol's length (from its rank, or the two one-bit codes of fewer than two
-// used symbols); its canonical code (the first code of its length plus the earlier symbols of
-// that length) and its header bits f_cl * (len + extra); four partial sums of those bits; their
-// sum and HCLEN from the lengths in the permuted order. done_o pulses when all outputs are valid; they hold until
-// the next start_i. About 5 + 2 + m + (2 depth + limit steps + 9) + 5 cycles.
+// amp_htb_cl: code-length code of a block from f_cl (held from start_i to done_o). Inserts the used
+// code-length symbols, four symbols per cycle (sorted by amp_htb_sort4), into a 19-cell amp_htb_pq,
+// builds the tree, gets the length counts with the limit 7 (amp_htb_blc), then in three cycles:
+// every symbol's length (from its rank, or the two one-bit codes of fewer than two used symbols);
+// its canonical code (the first code of its length plus the earlier symbols of that length) and its
+// header bits f_cl * (len + extra); four partial sums of those bits; their sum and HCLEN from the
+// lengths in the permuted order. done_o pulses when all outputs are valid; they hold until the next
+// start_i. About 5 + 2 + m + (2 depth + limit steps + 9) + 5 cycles.
 module amp_htb_cl
   import amp_pkg::*;
 #(

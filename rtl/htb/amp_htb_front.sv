@@ -1,11 +1,12 @@
 // amp_htb_front: front end of the table builder for one request at a time. Reads the lane's
-// histogram (40 reads of 8 counters, data one cycle after each read, registered before use),
-// writes it to the frequency RAM (buffer buf_i), feeds the non-zero counters four per cycle into
-// the sorter (amp_htb_pq, the four sorted by key in a register stage before it), builds the literal/length then the distance tree, ranks the leaves
-// (amp_htb_rank) and gets the length counts of both alphabets (amp_htb_blc, the literal/length
-// alphabet's while the distance tree is built). hist_done_o pulses in the cycle after the last
-// read's data was taken. done_o pulses when every output is valid and the rank RAM written; the
-// outputs hold until the next done_o. Reads are issued only while the data queue has room.
+// histogram (40 reads of 8 counters, data one cycle after each read, registered before use), writes
+// it to the frequency RAM (buffer buf_i), feeds the non-zero counters four per cycle into the
+// sorter (amp_htb_pq, the four sorted by key in a register stage before it), builds the
+// literal/length then the distance tree, ranks the leaves (amp_htb_rank) and gets the length counts
+// of both alphabets (amp_htb_blc, the literal/length alphabet's while the distance tree is built).
+// hist_done_o pulses in the cycle after the last read's data was taken. done_o pulses when every
+// output is valid and the rank RAM written; the outputs hold until the next done_o. Reads are
+// issued only while the data queue has room.
 module amp_htb_front
   import amp_pkg::*;
 #(

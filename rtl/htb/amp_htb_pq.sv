@@ -1,14 +1,14 @@
 // amp_htb_pq: insertion sorter and two-queue Huffman tree in one array of N cells, kept in
 // ascending order of the key {alphabet, weight}. Insert: up to NINS leaves per cycle (valid slots
-// from 0, in key order), each placed after every element of equal key; leaves enter in
-// ascending symbol order, so ties keep symbol order.
-// Build (after the inserts): one merge per cycle for alphabet 0 (m0_i leaves), then alphabet 1
-// (m1_i); of cells 0, 1 and the newest internal node P the two smallest form a new node (P only
-// when strictly smaller); P, when not taken, is inserted into the array in the same cycle. An
-// alphabet of fewer than two leaves has no merge; its leaf, if any, is dropped in one cycle.
-// Outputs per merge: the leaves taken (in sort order, with their rank within the alphabet) and
-// one tree RAM write: at node k of an alphabet, the internal children of its nodes 0 .. k-1. alph_done_o pulses when an
-// alphabet is finished; busy_o is high from build_i to the last alph_done_o.
+// from 0, in key order), each placed after every element of equal key; leaves enter in ascending
+// symbol order, so ties keep symbol order. Build (after the inserts): one merge per cycle for
+// alphabet 0 (m0_i leaves), then alphabet 1 (m1_i); of cells 0, 1 and the newest internal node P
+// the two smallest form a new node (P only when strictly smaller); P, when not taken, is inserted
+// into the array in the same cycle. An alphabet of fewer than two leaves has no merge; its leaf, if
+// any, is dropped in one cycle. Outputs per merge: the leaves taken (in sort order, with their rank
+// within the alphabet) and one tree RAM write: at node k of an alphabet, the internal children of
+// its nodes 0 .. k-1. alph_done_o pulses when an alphabet is finished; busy_o is high from build_i
+// to the last alph_done_o.
 module amp_htb_pq #(
   parameter  int unsigned N      = 316,
   parameter  int unsigned NINS   = 4,              // leaves inserted per cycle

@@ -2,9 +2,9 @@
 // alphabet) into the rank RAM, indexed by symbol. The tree takes up to two leaves per cycle, in
 // sort order, with consecutive leaf indices: leaf g goes to bank g mod 2 (row g div 2), so each
 // bank takes at most one write per cycle. A drain reads the leaves back in index order, one per
-// cycle, and writes the rank RAM from a register (no RAM-to-RAM path); a leaf written in cycle t
-// is read from t + 1 and written to the rank RAM in t + 3. start_i (a new request, buffer buf_i) clears the leaf index; busy_o is high
-// while written leaves have not reached the rank RAM.
+// cycle, and writes the rank RAM from a register (no RAM-to-RAM path); a leaf written in cycle t is
+// read from t + 1 and written to the rank RAM in t + 3. start_i (a new request, buffer buf_i)
+// clears the leaf index; busy_o is high while written leaves have not reached the rank RAM.
 module amp_htb_rank
   import amp_pkg::*;
 #(
