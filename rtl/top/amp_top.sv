@@ -458,6 +458,17 @@ module amp_top #(
     );
   end
 
+  // Huffman table builder, shared by the compression lanes
+  logic htb_evt_block;
+
+  amp_htb #(
+    .NUM_CLANES(NUM_CLANES)
+  ) u_htb (
+    .clk_i      (core_clk_i),
+    .rst_ni     (core_rst_n),
+    .lane       (htb_lane),
+    .evt_block_o(htb_evt_block)
+  );
 
   // Inflate path: one inflate lane (with its copy engine) per dispatch port of the queue manager.
   logic [NUM_ILANES-1:0][7:0] ilane_evt_out;
@@ -481,6 +492,6 @@ module amp_top #(
   // Event outputs feed the debug and performance unit, which is not built yet.
   logic unused_evt;
   assign unused_evt = ^{rd_evt_burst, wr_evt_burst, mlane_evt_drop, mlane_evt_lit, mlane_evt_match,
-                        ilane_evt_out,
+                        ilane_evt_out, htb_evt_block,
                         test_en_i};
 endmodule : amp_top
