@@ -120,11 +120,20 @@ def unit_of_pin(pin):
     return "port" if "/" not in pin else "top"
 
 
+def from_reset(start):
+    """A path from the synchronized reset (its synchronizer, or the reset port of a unit run):
+    the reset net has no buffer tree before placement."""
+    return "_rst_sync." in start or start in ("rst_ni", "core_rst_ni", "reg_rst_ni")
+
+
 def report_fails(fails):
-    """Failing end points per unit instance: count, worst slack and its path."""
+    """Failing end points per unit instance: count, worst slack and its path; paths from the
+    reset apart."""
     per = {}
     for slack, start, end in fails:
         u = unit_of_pin(end)
+        if from_reset(start):
+            u = "(from reset) " + u
         n, worst = per.get(u, (0, None))
         if worst is None or slack < worst[0]:
             worst = (slack, start, end)

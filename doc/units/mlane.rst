@@ -200,8 +200,7 @@ free of RAM data (see *Stored bytes and the selector loop*).
 per lane                        server                bring-up
 ==============================  ====================  ====================
 slot 0: position + bytes        17 + 120 = 137 bits   14 + 56 = 70 bits
-slot 1: valid + position +      1 + 17 + 120 = 138    1 + 14 + 56 = 71
-bytes
+slot 1: valid, position, bytes  1 + 17 + 120 = 138    1 + 14 + 56 = 71
 bucket                          275 bits              141 bits
 RAMs (``amp_ram_1p``)           32 x 256 x 275        8 x 128 x 141
 hash table RAM bits             2,252,800 (2.25 Mb)   144,384 (0.14 Mb)

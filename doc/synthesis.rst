@@ -1,0 +1,167 @@
+Synthesis and timing (``make synth``)
+=====================================
+
+``make synth`` synthesizes the server configuration (the parameter defaults of ``amp_top``) with
+the OpenROAD flow scripts on ASAP7 and times the netlist at the slow corner. It is not part of
+``make ci``. This page describes the flow, the constraints and the figures it measured.
+
+Flow
+----
+
+- ``syn/config.mk``: the flow settings. Front end ``SYNTH_HDL_FRONTEND = slang`` on the file
+  list ``rtl/top/amp_top.f``, ``SYNTH_ARGS = -noabc``, an empty ``ADDER_MAP_FILE``,
+  hierarchical synthesis (``SYNTH_HIERARCHICAL = 1``, modules above 1,000 gate equivalents
+  kept) so that cells are counted per unit, ``CORNER = WC`` (``CORNERS = WC BC`` for a later
+  layout), ``MACRO_PLACE_HALO = 2 2``.
+- RAMs: with ``AMP_ASAP7_MACROS`` defined (only in this flow) the wrappers ``amp_ram_1p`` and
+  ``amp_ram_1r1w`` build every array over 4,096 bits from the ASAP7 fake macros, listed in
+  ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``; ``SYNTH_MEMORY_MAX_BITS = 4096`` makes the flow
+  refuse any larger flop array. ``amp_ram_1p`` tiles one single-port SRAM macro type, the one
+  that wastes the fewest bits for the array (of 2048 x 39, 256 x 256, 256 x 128, 256 x 64,
+  256 x 34, 128 x 64, 512 x 8); ``amp_ram_1r1w`` tiles the 128 x 64 register file (one read,
+  one write port). Tiles of one row share the address, the high address bits pick the row, and
+  a registered row index selects the read data. The behavioural models are unchanged for
+  simulation, lint and ``make elab``.
+- ``syn/run_synth.sh`` runs the flow's ``synth`` step, then ``syn/sta.tcl`` through the flow's
+  ``run`` target (the flow's libraries for the corner), then ``syn/synth_report.py``, which
+  prints cells and RAM macro bits per unit, the worst slack per clock, the crossing exceptions
+  and the worst paths. A report section that is missing or a line it cannot read fails the
+  target. ``AMP_UNIT=mlane syn/run_synth.sh`` synthesizes one match lane alone through its
+  flat-port top ``syn/amp_syn_mlane.sv`` (same config and SDC).
+- Timing before placement: the setup checks of each clock's path group (register data pins,
+  macro input pins, output ports) at the slow corner. Recovery and removal checks of the reset
+  synchronizers are not reported, as the reset nets are not buffered before placement; nor is
+  any other net, so high-fanout nets (stage enables, resets) are timed without a buffer tree.
+
+Constraints (``syn/amp_top.sdc``)
+---------------------------------
+
+- ``core_clk`` 2,000 ps on ``core_clk_i``, ``reg_clk`` 5,000 ps on ``reg_clk_i``, asynchronous
+  groups with ``-allow_paths``: the crossings stay timed, so the exceptions below apply, and a
+  crossing they do not name is timed against the clock edges and shows as a failure. Hold is
+  not checked between the two clocks.
+- Synchronizer first stages (``sync_q[0]`` of ``amp_cdc_sync``, in ``amp_cdc_handshake`` and
+  ``amp_csr_rst_hs``): maximum delay of one destination period, data path only.
+- Bundled data of ``amp_cdc_handshake`` (request data register to ``core_clk``, response data
+  register to ``reg_clk``): maximum delay of one destination period, data path only. The
+  receiving side uses the data no earlier than three of its clock edges after it captures the
+  toggle, and the toggle path is bounded the same way, so the data are settled before use.
+- Input and output delays of 40 % of the period on every port of each domain.
+
+Storage per lane
+----------------
+
+From the RTL parameters of the current tree (server configuration); "macro" means the array is
+over 4,096 bits and synthesis builds it from fake macros, "flops" that it stays a flop array.
+The holding buffer and the inflate tables in this form were not yet in the tree of the first
+run below; the synthesized figures per unit are in *Figures*.
+
+==============================  ==========================================  ==============
+array (per lane)                organisation                                bits
+==============================  ==========================================  ==============
+match-lane hash table           32 x 256 x 275 (two copies of 16 banks),    2,252,800
+                                macros; 12,288 flops (newest, live, epoch)
+match-lane history              4 x 1,032 x 64, macros                      264,192
+token buffer                    8 x 4,096 x 24 (two halves of 16K tokens),  786,432
+                                macros
+holding buffer (placement)      4,096 x 263 (32 data bytes, count, last)    1,077,248
+inflate history (per ilane)     16 x 2,048 x 8, macros                      262,144
+inflate tables (per ilane)      first level 4 x 512 x 26 (macros) and       91,136
+                                17 x 64 x 26 (flops, 28,288), second level
+                                288 x 26 (macro) and 32 x 26 (flops),
+                                code lengths 320 x 4 (flops)
+==============================  ==========================================  ==============
+
+The match lane's page gives the hash table's layout and why each field has its width. The
+holding buffer is four windows of output (``4 * CWIN_BYTES / 32`` beats); it is the largest
+array of a lane after the hash table. The 17 distance first-level copies of an inflate lane
+are below the macro threshold each and stay in flops (28,288 flops per inflate lane). The
+register-file macro is 64 bits wide, so the inflate history's 8-bit banks fill an eighth of
+their macros (16 x 16 macros of 128 x 64 for 262,144 bits): wider banks would use an eighth of
+the macro area.
+
+Figures
+-------
+
+First run: the tree as it stood at the start of this work, with the RAM mapping above, whole
+design in one run (``make synth``'s flow on a copy of the tree; the match lane still had its
+322-bit buckets). Yosys took 2 h 10 min of wall time (the machine was shared; 36 min of CPU)
+and 5.2 GB at its peak, the conversion to the flow's database 6.7 GB; ABC took 67 min of it,
+one kept module after another, with every lane's copy synthesized separately.
+
+Cells per unit instance (macros count as cells; RAM bits are macro capacity, which exceeds
+the array bits where a macro is only partly used):
+
+=========  =========  =========  ======  ==========
+unit       instances  cells      macros  RAM bits
+=========  =========  =========  ======  ==========
+csr        1          1,244      0       0
+enc        4          32,005     0       0
+ilane      2          235,165    288     2,359,296
+mlane      4          279,924    356     3,080,192
+qm         1          114,392    10      81,920
+rdma       1          300,039    16      131,072
+seg        1          46,511     0       0
+tokbuf     4          25,485     256     2,097,152
+wdma       1          124,921    50      409,600
+top        1          1,189      0       0
+total                 2,408,287  3,100   26,050,560
+=========  =========  =========  ======  ==========
+
+Only the cells of modules over 1,000 gate equivalents are kept per module; smaller modules are
+flattened into their parent, and the glue of a unit whose own module is small (the match
+lane's top, the queue manager's top, the register block) is counted in the parent (``top``).
+
+Timing of the first run (``core_clk`` 2,000 ps, ``reg_clk`` 5,000 ps, slow corner, setup, data
+pins only; 9 min 33 s and 10.0 GB for the timing run):
+
+- ``core_clk``: worst slack -2,503.1 ps, 67,493 failing end points. ``reg_clk``: worst slack
+  +2,761.3 ps, none failing. Crossing exceptions: 196 end points, worst slack +1,518.2 ps.
+- Failing end points by unit instance, paths that start at the core reset synchronizer
+  counted apart (the synchronized reset is one net to every flop of the domain, not buffered
+  before placement):
+
+  =========================  ============  ===========  ===========  ========================
+  unit instance              data paths    worst slack  from reset   worst slack from reset
+  =========================  ============  ===========  ===========  ========================
+  ``g_ilane[0|1].u_ilane``   28,448 each   -2,503.1 ps  598 each     -946.2 ps
+  ``u_rdma``                 0                          1,768        -972.4 ps
+  ``u_seg``                  0                          528          -727.5 ps
+  ``u_csr``                  0                          268          -722.3 ps
+  ``u_qm``                   0                          4,793        -714.4 ps
+  ``u_wdma``                 0                          1,176        -635.2 ps
+  ``g_clane[*].u_tokbuf``    0                          82 each      -526.0 ps
+  ``g_clane[*].u_mlane``     0                          103 each     -525.6 ps
+  ``g_clane[*].u_enc``       0                          32 each      -448.2 ps
+  =========================  ============  ===========  ===========  ========================
+
+- The failing data paths are all in the inflate lanes: start ``u_fill/sym_q[8]`` (the table
+  fill's symbol register), through the fill's write-select decode (eight gates, then nets of
+  52, 50 and 117 loads without buffers, 3.7 ns) into the write enables and data of the 17
+  distance first-level copies in ``u_lut`` (``g_dcand[*].u_d1``, flop arrays of 64 x 26), end
+  at their ``mem_q`` flops. Fix (inflate lane, not made here): register the fill's write
+  address, data and enable once more, with one register copy per group of RAM copies, so that
+  the broadcast to the 17 copies starts at flops and has a cycle of its own; or keep the 17
+  copies in one 64 x 442 RAM (a macro) written in one access.
+- The paths from the reset synchronizer are the reset net without a buffer tree; they end at
+  the synchronous-reset gates of every unit. Fix (top level, not made here): one reset
+  register per unit (or per lane), loaded from the synchronized reset, so that the domain's
+  reset net has a few loads and each unit's own reset net is registered; placement then
+  buffers each local net.
+- In the match lane and in the common cells no data path fails; no timing fix was needed in
+  ``rtl/mlane`` or ``rtl/common``.
+
+Second run: the match lane alone (``AMP_UNIT=mlane``, ``syn/amp_syn_mlane.sv``) after its
+hash-table change, same config and SDC, one lane for the four identical ones. 16 min wall
+time, 1.4 GB peak.
+
+- 300,748 cells (first run: 279,924 per lane), 324 macros, 2,801,664 macro bits (first run:
+  356 and 3,080,192): the hash table is 288 macros of 256 x 34 (2,506,752 bits for 2,252,800
+  array bits; first run 320 macros, 2,785,280), the history 36 register-file macros
+  (294,912 bits for 264,192). The cells grow by the 8,192 live and epoch flops per lane and
+  their update and read logic.
+- ``core_clk`` worst slack +152.1 ps, no failing end point; the worst paths run from the byte
+  count input (with its 800 ps input delay) into the assembler's record register.
+
+Not run: the whole design after the match lane's change (a whole run takes over two hours of
+wall time on the shared machine), placement and routing, the fast corner, hold.
