@@ -84,7 +84,6 @@ bind amp_mlane_htab amp_mlane_htab_chk #(
   .clk_i     (clk_i),
   .rst_ni    (rst_ni),
   .en_i      (en_i),
-  .clr_busy_q(1'b0),
   .rd_has    (rd_has),
   .wr_has    (wr_has),
   .rcopy     (rcopy),

@@ -1,15 +1,15 @@
 // amp_mlane_htab_chk: bound checker of the lane's hash table (passive).
 // Checks, per bank and enabled cycle: at most one access per physical copy (a read and a write
 // of the bank in one cycle never use the same copy); the read uses the copy named newest for
-// its bucket; no window access while the clearing pass runs; the forwarding selects name only
-// stages that hold an update of the same bank. Reset disables every property.
+// its bucket; the forwarding selects name only stages that hold an update of the same bank.
+// Entries of earlier segments are invalidated by per-bucket flags, with no clearing pass, so
+// every property applies in every cycle. Reset disables every property.
 module amp_mlane_htab_chk #(
   parameter int unsigned B = 16
 ) (
   input logic              clk_i,
   input logic              rst_ni,
   input logic              en_i,
-  input logic              clr_busy_q,
   input logic [B-1:0]      rd_has,
   input logic [B-1:0]      wr_has,
   input logic [B-1:0]      rcopy,
@@ -28,18 +28,14 @@ module amp_mlane_htab_chk #(
 
     a_one_access_per_copy :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !clr_busy_q |-> ((32'(rd_has[b] && (rcopy[b] == 1'b0)) +
+      ((32'(rd_has[b] && (rcopy[b] == 1'b0)) +
                         32'(wr_has[b] && (wcopy[b] == 1'b0))) <= 1) &&
                       ((32'(rd_has[b] && (rcopy[b] == 1'b1)) +
                         32'(wr_has[b] && (wcopy[b] == 1'b1))) <= 1));
 
     a_read_no_write :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !clr_busy_q && en_i && rd_has[b] |-> ram_req[b][rcopy[b]] && !ram_we[b][rcopy[b]]);
-
-    a_clear_only :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      clr_busy_q |-> !rd_has[b] && !wr_has[b] && (ram_we[b] == 2'b11));
+      en_i && rd_has[b] |-> ram_req[b][rcopy[b]] && !ram_we[b][rcopy[b]]);
 
     a_fwd_valid :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
