@@ -24,5 +24,6 @@ gzip in both directions, compress lanes with match search and Huffman coding, in
    units/htb
    units/enc
    units/ilane
+   synthesis
    testplan
    known_issues
