@@ -53,8 +53,8 @@ module amp_seg_sched
   localparam int unsigned SRC_W = $clog2(NUM_SRC);
   localparam int unsigned UNSUP_SRC = JOB_SLOTS;
   localparam int unsigned LANE_W = (NUM_CLANES > 1) ? $clog2(NUM_CLANES) : 1;
-  // Jobs the lanes run: huff=fixed until the table builder and the dynamic encoder are built.
-  localparam logic [1:0] HUFF_SUPPORTED = HUFF_FIXED;
+  // Jobs the lanes run: every Huffman mode a valid descriptor can name (fixed, dynamic, auto).
+  localparam logic [1:0] HUFF_LAST_SUPPORTED = HUFF_AUTO;
 
   // Job slots
   logic        [ JOB_SLOTS-1:0]            slot_valid_q;
@@ -134,7 +134,7 @@ module amp_seg_sched
   // -------------------------------------------------------------------------------------------
   // Job intake
   // -------------------------------------------------------------------------------------------
-  assign job_unsup = (job.desc.ctrl.huff != HUFF_SUPPORTED);
+  assign job_unsup = (job.desc.ctrl.huff > HUFF_LAST_SUPPORTED);
   assign slot_free = ~slot_valid_q;
   assign slot_first_free = slot_free & (~slot_free + 1'b1);
 
