@@ -40,7 +40,8 @@ A queue's ring holds 64-byte descriptors at ``ring_base + 64 * index``.
      - address of the 64-byte completion record; bits 63:48 zero
    * - 40..47
      - ``ctx_addr``
-     - context record address (stateful decompress; not used yet); bits 63:48 zero
+     - context record address (stateful decompress: jobs without both ``flag_first`` and
+       ``flag_last``); bits 63:48 zero
    * - 48..51
      - ``prime``
      - dictionary prime of compress segments, 0..32768 bytes
@@ -227,16 +228,16 @@ Error codes
      - descriptor validation, in code order 0x01 .. 0x09
    * - 0x10
      - ``UNSUP_HUFF``
-     - compress with ``huff`` dynamic or auto
+     - reserved (no valid ``huff`` value is unsupported)
    * - 0x11
      - ``UNSUP_DYN_BLOCK``
-     - decompress met a dynamic-Huffman block
+     - reserved (dynamic-Huffman blocks are decoded)
    * - 0x12
      - ``UNSUP_FDICT``
      - zlib stream with a preset dictionary
    * - 0x13
      - ``UNSUP_STATEFUL``
-     - decompress without both ``flag_first`` and ``flag_last``
+     - stateful decompress whose context record fails the restore checks (context record)
    * - 0x14
      - ``UNSUP_MULTILANE``
      - reserved

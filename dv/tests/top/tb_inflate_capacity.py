@@ -1,7 +1,7 @@
 """Decompress output past dst_cap: exactly dst_cap bytes are written, OUTPUT_OVERFLOW /
 OUTPUT_FULL at bit offset 0 (decompression semantics page), for stored and fixed streams and
-capacities 0, 1, mid-stream and one short; an exact capacity completes OK. Jobs without both
-flag_first and flag_last complete with UNSUPPORTED / UNSUP_STATEFUL and write nothing."""
+capacities 0, 1, mid-stream and one short; an exact capacity completes OK. (Stateful jobs, those
+without both flag_first and flag_last, run through the context record: tb_inflate_stateful.)"""
 
 import os
 import sys
@@ -38,10 +38,6 @@ class TbInflateCapacity(AmpBaseTest):
                     cases.append(jobs.decompress(qs, s, fmt, cap=cap, plain=plain,
                                                  dst_offset=cap % 13,
                                                  name=f"{fmt.name}/L{level}/cap{cap}"))
-        s = zlib.compress(plain)
-        for first, last in ((1, 0), (0, 1), (0, 0)):
-            cases.append(jobs.decompress(qs, s, Fmt.ZLIB, cap=8000, name=f"stateful{first}{last}",
-                                         first=first, last=last))
         for k in range(0, len(cases), 12):
             await jobs.post(qs, cases[k:k + 12])
             await d.wait_idle([qs], timeout_cycles=wait_cycles(cases[k:k + 12]))
