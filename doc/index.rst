@@ -19,6 +19,7 @@ gzip in both directions, compress lanes with match search and Huffman coding, in
    units/rdma
    units/wdma
    units/seg
+   units/place
    units/mlane
    units/tokbuf
    units/htb
