@@ -66,16 +66,18 @@ token buffer                    8 x 4,096 x 24 (two halves of 16K tokens),  786,
                                 macros
 holding buffer (placement)      4,096 x 263 (32 data bytes, count, last)    1,077,248
 inflate history (per ilane)     16 x 2,048 x 8, macros                      262,144
-inflate tables (per ilane)      first level 4 x 512 x 26 (macros) and       91,136
-                                17 x 64 x 26 (flops, 28,288), second level
-                                288 x 26 (macro) and 32 x 26 (flops),
-                                code lengths 320 x 4 (flops)
+inflate tables (per ilane)      first level: literal/length 2 x 512 x 26,   40,576
+                                distance 64 x 26; second level 288 x 26
+                                and 32 x 26 (RAM wrappers, 36,608); loop
+                                tables 512 x 7 and 64 x 6 (flops, 3,968)
 ==============================  ==========================================  ==============
 
 The match lane's page gives the hash table's layout and why each field has its width. The
 holding buffer is four windows of output (``4 * CWIN_BYTES / 32`` beats); it is the largest
-array of a lane after the hash table. The 17 distance first-level copies of an inflate lane
-are below the macro threshold each and stay in flops (28,288 flops per inflate lane). The
+array of a lane after the hash table. The 17 distance first-level copies of the first run's
+inflate lane (28,288 flops per lane) are gone: the lane now reads its
+first-level tables from two literal/length copies and one distance copy, and its symbol loop
+from two small flop tables (the inflate lane's page, lookup tables). The
 register-file macro is 64 bits wide, so the inflate history's 8-bit banks fill an eighth of
 their macros (16 x 16 macros of 128 x 64 for 262,144 bits): wider banks would use an eighth of
 the macro area.

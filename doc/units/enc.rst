@@ -161,30 +161,30 @@ Microarchitecture
 Pipeline
 ~~~~~~~~
 
-======  =====================================================================================
-stage   work (logic feeding the stage register)
-======  =====================================================================================
-``IN``  ``amp_skid_buffer`` on ``tok`` (registered ready)
-``E1``  sequencer: the next pipeline beat, a token beat (with ``hdr``: block header before
-        the first token; ``eob``) or a control beat (header, segment end, stored-block bytes,
-        trailer) with up to 96 bits of payload
-``E2``  per slot the fixed-code lookup (``amp_enc_code``): literal/length code reversed for
-        least-significant-first packing and its length (7, 8 or 9), length extra bits and
-        count (0 .. 5), distance code reversed (5 bits) and the distance extra bits and count
-        (0 .. 13); for a dynamic block the literal/length and distance symbols address the
-        slot's copies of the code table RAMs in the same cycle (read data at ``E2``)
-``E3``  per slot the token's bit string (at most 48 bits: the four fields shifted by the
-        running length, shifts of at most 35 places), the codes from the table RAMs for a
-        dynamic block; the fixed block header is put in front of slot 0; control beats cut
-        their payload into 32-bit slots
-``M1``  merge tree, first level: slot pairs, ``lo | hi << len(lo)``
-``M2``  second level (the last one for bring-up)
-``M3``  third level (server only)
-``ACC`` bit accumulator: the merged string ``V`` (at most ``48 * N_TOK + 7`` bits) is placed
-        above the held bits, full output beats are taken from the bottom
-``OUT`` ``amp_skid_buffer`` to ``wr.dat_*``; in early stop every beat but the final one is
-        dropped before it
-======  =====================================================================================
+=======  =====================================================================================
+stage    work (logic feeding the stage register)
+=======  =====================================================================================
+``IN``   ``amp_skid_buffer`` on ``tok`` (registered ready)
+``E1``   sequencer: the next pipeline beat, a token beat (with ``hdr``: block header before
+         the first token; ``eob``) or a control beat (header, segment end, stored-block bytes,
+         trailer) with up to 96 bits of payload
+``E2``   per slot the fixed-code lookup (``amp_enc_code``): literal/length code reversed for
+         least-significant-first packing and its length (7, 8 or 9), length extra bits and
+         count (0 .. 5), distance code reversed (5 bits) and the distance extra bits and count
+         (0 .. 13); for a dynamic block the literal/length and distance symbols address the
+         slot's copies of the code table RAMs in the same cycle (read data at ``E2``)
+``E3``   per slot the token's bit string (at most 48 bits: the four fields shifted by the
+         running length, shifts of at most 35 places), the codes from the table RAMs for a
+         dynamic block; the fixed block header is put in front of slot 0; control beats cut
+         their payload into 32-bit slots
+``M1``   merge tree, first level: slot pairs, ``lo | hi << len(lo)``
+``M2``   second level (the last one for bring-up)
+``M3``   third level (server only)
+``ACC``  bit accumulator: the merged string ``V`` (at most ``48 * N_TOK + 7`` bits) is placed
+         above the held bits, full output beats are taken from the bottom
+``OUT``  ``amp_skid_buffer`` to ``wr.dat_*``; in early stop every beat but the final one is
+         dropped before it
+=======  =====================================================================================
 
 The last merge level adds 7 to the length of a beat with an end-of-block (its seven bits are
 zero). ``E1`` to the last merge stage move under one enable, ``pipe_en = !V.valid || acc takes V``;

@@ -127,7 +127,7 @@ Until it is built, a full holding buffer makes the lane wait (step 4), and the o
 is the same either way.
 
 Assertions (``dv/sva/seg``)
---------------------------
+---------------------------
 
 Holding FIFO: no push when full, no pop when empty, count within ``HOLD_WORDS``; a channel
 opens at most one write DMA stream per segment, and only with its offset known; the stream
