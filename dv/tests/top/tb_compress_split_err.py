@@ -37,7 +37,7 @@ JOB_BYTES = 256 * 1024
 @pyuvm.test()
 class TbCompressSplitErr(AmpBaseTest):
     def settings(self):
-        return {"cycle_budget": 2_000_000, "seed": 381, "rd_latency": 80, "rd_jitter": 120,
+        return {"cycle_budget": 500_000, "seed": 381, "rd_latency": 80, "rd_jitter": 120,
                 "wr_latency": 40, "wr_jitter": 30, "reorder": True}
 
     async def body(self):
@@ -81,7 +81,9 @@ class TbCompressSplitErr(AmpBaseTest):
             for c in others:
                 await jobs.post(c.queue, [c])
             await jobs.post(queues[0], [tail])
-            await d.wait_idle(queues, timeout_cycles=1_500_000)
+            # By estimate a round takes about 30,000 cycles on server and 80,000 on bring-up; the
+            # bound finds a job that never completes without hours of simulation.
+            await d.wait_idle(queues, timeout_cycles=200_000)
             self.mem.err_map.clear()
             jobs.check_all(others + [tail])
             rec = bad.entry.record
