@@ -10,48 +10,45 @@ release has none of the first three kinds.
 Features not built
 ------------------
 
-- **Multi-lane segmenting and dictionary priming.** Each compress job runs whole on one lane;
-  ``lanes`` and ``prime`` are accepted and not used by the scheduler (the match lane itself
-  takes a prime length and is tested with one in its unit bench).
-- **Huffman table builder, dynamic Huffman and histograms.** ``huff=dynamic`` and ``huff=auto``
-  complete with ``UNSUPPORTED`` / ``UNSUP_HUFF`` (``tb_compress_unsupported``). The token
-  buffer's buffered (non-cut-through) path exists for them and is not exercised by any test.
-- **Dynamic-Huffman inflate.** A dynamic block ends a decompress job with ``UNSUPPORTED`` /
-  ``UNSUP_DYN_BLOCK`` at the block's header. Streams of the default, filtered, Huffman-only and
-  RLE strategies of zlib therefore do not inflate; only level 0 and the fixed strategy do.
-- **Stateful jobs** (context save and restore of history, bit position and checksum): a job
-  without both ``first`` and ``last`` completes with ``UNSUPPORTED`` / ``UNSUP_STATEFUL``. The
-  read DMA port for context restore and the write DMA port for context save are not
-  instantiated.
 - **Queue QoS**: two priority classes, weighted round robin, drain and abort. Arbitration is
-  plain round robin; no requester drives the read DMA's abort input (the queue manager and the
-  compress feeders hold it low).
+  plain round robin; the QCTRL fields CLASS, WEIGHT, DRAIN and ABORT are reserved. No requester
+  drives the read DMA's abort for a queue abort.
+- **Pipelined completions**: the queue manager keeps one record or MSI write in flight per
+  queue; a queue of short jobs is bound by the write-response latency.
 - **Debug and performance unit**: counters with event select, snapshot and freeze, trace
   records, on-chip event trace, halt, step and debug reads. The units' event outputs end at the
   top level unused; the counter-overflow interrupt source is never raised.
-- **Segment compaction** read and write DMA ports (they come with multi-lane segmenting).
+- **Output compaction**: a segment whose offset is not known yet and whose holding buffer is
+  full makes its lane wait (output placement page); the provisional region of the destination
+  and the compaction engine with its own read and write DMA ports are not built, because no
+  provisional-region rule was found that is safe for capacities near the output size. The
+  output is the same either way; the time is not (see ``tb_compress_compaction`` and
+  ``tb_compress_throughput`` on bring-up below).
 
 Targets not met or not measured
 -------------------------------
 
-- 27 input bytes per cycle on 512 KiB, level fast, huff dynamic, prime 8K: not measurable
-  (needs multi-lane segmenting and dynamic Huffman).
-- 4 KiB compress, lanes=1, huff=dynamic, 100-cycle memory, within 2,400 cycles: not measurable
-  (dynamic Huffman not built).
-- Inflate of zlib level-6 streams at 3 output bytes per cycle per lane: not measurable (level-6
-  streams use dynamic blocks). On level-6 streams made with the fixed strategy the lanes give
-  1.91 output bytes per cycle each with both busy (``tb_inflate_throughput``, ``make test``):
-  literals decode one per cycle and each match costs one more cycle, so the target is likely
-  to be missed on dynamic streams too.
-- One requester at 95 % of 32 B/cycle at the top level (``tb_rd_throughput``, server): no
-  requester of this release consumes 32 B/cycle (see Failing tests); the read DMA alone gives
-  32.00 B/cycle in its unit bench (``tb_rdma_throughput``).
-- Bring-up compress lane at its 4 B/cycle on 512 KiB (``tb_compress_rate``, bring-up): 2.24 B
-  per cycle at 100-cycle memory (see Failing tests).
-- Output size with lanes=4 and prime=32K within 3 % of lanes=1: not measurable (segmenting not
-  built).
+- 27 input bytes per cycle on 512 KiB, level fast, huff dynamic, prime 8K, lanes 4, 200-cycle
+  memory: 21.24 B/cycle (``tb_compress_throughput``, server, ``make test``); huff fixed gives
+  22.81 (``tb_compress_throughput_fixed``). The split rule's stagger (``STAGGER_SHIFT = 5``)
+  alone bounds the job at 25.9 B/cycle: its last segment does 161,792 bytes of work at 8 B per
+  cycle. Each later segment's held output drains only once the earlier segments have ended, so
+  the write tail adds about 2,000 cycles per segment (segment unit page, throughput analysis).
+  One attempt at the figure; a split rule with a smaller stagger and a placement that learns
+  segment sizes earlier are the open options.
+- Inflate of zlib level-6 streams at 3 output bytes per cycle per lane, both lanes busy,
+  200-cycle memory: 1.78 B/cycle per lane (``tb_inflate_throughput``, server). The lane alone
+  decodes 3.44 to 4.46 B/cycle on level-6 streams (unit ``tb_ilane_rate_dynamic``); at the top
+  its source read port delivers about 0.9 compressed bytes per cycle. The cause is not found
+  (the port's read credits allow 20 bursts); one attempt.
+- 500 MHz on ASAP7: ``make synth`` (whole design, first run) gives a core-clock worst slack of
+  -2,503.1 ps (reg_clk +2,761.3 ps). The failing data paths were the inflate lane's table fill
+  into its 17 distance first-level copies, a structure since replaced (one copy and flop loop
+  tables) and not yet synthesized; the other failures are paths from the synchronized reset,
+  one unbuffered net to every flop before placement (fix: a reset register per unit at the top,
+  not made). The match lane alone after its hash-table change: +152.1 ps. The whole design
+  takes over two hours to synthesize on this machine and was not re-run.
 - Counters and trace under 1 % throughput loss: not measurable (debug unit not built).
-- 500 MHz on ASAP7: not measured; ``make synth`` and ``make pnr`` do not exist yet.
 
 Failing tests
 -------------
@@ -59,41 +56,70 @@ Failing tests
 Each is a row of ``dv/known_failures.csv``; it runs in ``make test`` and reports as an expected
 failure.
 
-- ``tb_rd_throughput`` (server): the best top-level requester reaches 8.14 B/cycle against
-  30.4; the compress feeder is bound by its 8 B/cycle lane and the descriptor fetch by the
-  16-entry descriptor cache.
-- ``tb_compress_rate`` (bring-up): 2.24 B/cycle against 4; with 8 reads outstanding shared by
-  four read ports, a feeder holds at most 2 bursts of 128 B in flight, 256 bytes per memory
-  latency.
+- ``tb_compress_throughput`` (server): 21.24 B/cycle against 27 (above).
+- ``tb_compress_throughput`` (bring-up): the 512 KiB split job does not finish within the
+  test's 400,000 cycles. Probable cause, by reasoning, not confirmed: the lane of segment 1
+  waits on its full 16 KiB holding buffer and its feeder keeps up to its cap of 4 of the 8 read
+  bursts, so segment 0's feeder runs on its reserved single burst (about 0.6 B/cycle at
+  200-cycle memory).
+- ``tb_compress_throughput_fixed`` (bring-up): the same job with huff=fixed, the same
+  time-out and probable cause.
+- ``tb_compress_split_err`` (server and bring-up): after the AXI error in one segment of a
+  split job a job of the round does not complete (time-out with a job pending, 200,000 cycles
+  per round). A hang after an error; the cause is not found. The test's bound was 1,500,000
+  cycles, hours of simulation on server; it was cut to 200,000 (a round takes about 30,000
+  cycles on server by estimate) so that the hang is reported within minutes.
+- ``tb_compress_htb_contend`` (bring-up): the two lanes' table requests never overlap in this
+  test, so its all-lanes-at-once condition is not reached; the outputs match the model.
+- ``tb_compress_compaction`` (bring-up): expects compaction reads of the destination; the
+  compaction engine is not built (a full holding buffer makes the lane wait).
+- ``tb_inflate_throughput`` (server): 1.78 output B/cycle per lane against 3 (above).
 
 Sign-off checks not run
 -----------------------
 
 The requirements add coverage (90 % lines and branches and the test plan's cover points),
 formal (SymbiYosys proofs of small control blocks) and mutants (30 one-line faults) once every
-unit runs at the top level, and ``make pnr`` / ``make synth`` for a release. None of them is
-built or run. The cover points of the test plan are descriptions; no coverage data is
-collected.
+unit runs at the top level, and ``make pnr`` for a release. None of them is built or run. The
+cover points of the test plan are descriptions; no coverage data is collected. ``make synth``
+exists and was run once on the whole design and once on the match lane (synthesis page); it is
+not part of CI.
 
 Weaknesses
 ----------
 
-- The match lane's hash-table bucket holds two candidates with their eight data bytes and
-  positions, wider than the architecture's bucket; the RAM area is larger than planned.
-- The encoder does not use the write port's ``dat_full``: a job that overflows its capacity
-  still streams its whole output through the write DMA, which drops the bytes past the capacity.
-  The job's time is that of a complete job.
-- The queue manager keeps one record or MSI write in flight per queue; a queue whose jobs are
-  short is limited by the write-response latency (different queues overlap).
+- Table builder: under ``huff = auto`` a block that ends dynamic needs two scans of the 316
+  symbols, so large-alphabet blocks come about one per 770 cycles (budget 512) with a latency
+  of about 1,160 cycles; ``huff = dynamic`` gives 425 cycles per table and 803 to 874 cycles of
+  latency (unit ``tb_htb_rate``).
+- Table builder: the 316-cell sort and tree array (four comparators per cell) is the unit's
+  largest logic; neither its area nor its timing has been synthesized.
+- Token buffer: the histograms are flops (9,480 bits per lane), not RAM: every bin can change
+  in every cycle (the unit page argues it).
+- Encoder: a lane whose blocks are all stored runs at about 6 B/cycle (the source re-read),
+  against 8; each literal/length code-table copy is 5 fake-RAM macros with 19 of 64 bits used.
+- Inflate lane: the symbol loop's tables (512 x 7 and 64 x 6 bits) are flops outside the RAM
+  wrappers, read in the cycle at a data-dependent offset; ``amp_ilane_dec.sv`` is about 860
+  lines, past the coding standard's 600, and is to be split; codes longer than 9 bits
+  (literal/length) or 6 bits (distance) leave the one-step loop and cost 4 to 7 cycles each.
+- Bring-up: a 4,096-token block cannot reach a code deeper than 15 bits (that needs a total
+  weight of 4,180), so the length limit is exercised there only by the table builder's unit
+  bench with synthetic histograms.
+- Bring-up: with 8 reads outstanding shared by eight read ports the credit pool is 3 bursts; a
+  lane that waits on its holding buffer can take the pool from the other lane (above).
+- Output placement opens every write DMA stream with tag 0.
+- Segment scheduler: the unsupported-result path of the previous release (dynamic and auto jobs
+  answered ``UNSUPPORTED``) is still in ``amp_seg_sched`` and is unreachable (any ``huff`` above
+  auto is an invalid descriptor); it is to be removed.
+- ``make test`` took 41 minutes on an 8-core machine (``make lint elab test`` 46 minutes; 246
+  CPU minutes), past the half hour the project keeps ``.ci/run`` under; the longest tests and
+  the top-level builds set it.
+- Several top-level tests run past two minutes of wall time on server (``tb_compress_large``
+  about 9 minutes, ``tb_compress_rate``, ``tb_inflate_stateful``, ``tb_inflate_zlib``,
+  ``tb_inflate_throughput`` 3 to 5 minutes).
 - Read gather lists with many short entries run below the read DMA's full rate: the walker is
   bound by the list latency, about four entries per read latency.
-- The bring-up configuration's bandwidth is bounded by its 8 reads and 4 writes outstanding: at
-  100-cycle memory latency the 4 KiB compress takes about twice the server's time.
-- Decompress top-level tests use streams of up to 96 KiB (the inflate lane's unit bench up to
-  256 KiB), not 1 MiB, to keep simulation time within the CI budget.
-- The inflate lane decodes a length and its distance in one step through 17 copies of the
-  64-entry distance table (about 28 Kbit of flops per lane); neither area nor timing of that
-  path has been measured.
+- The bring-up configuration's bandwidth is bounded by its 8 reads and 4 writes outstanding.
 - The integration guide does not say what a core-domain reset does to AXI transfers in flight;
   the tests' memory drops them.
 - ``make elab`` finds undriven nets through slang's diagnostics (Yosys imports an undriven

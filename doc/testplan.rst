@@ -141,9 +141,10 @@ Queues, descriptors, records and interrupts
      - ``tb_reset_one_domain``, ``tb_reset_ratio``
      - register accesses during a held core reset (answered SLVERR)
      - exists
-   * - Read throughput of one requester at the top, 200-cycle memory
+   * - Aggregate read rate with every compress lane streaming, 200-cycle memory (the
+       one-requester figure is the read DMA unit bench's ``tb_rdma_throughput``)
      - ``tb_rd_throughput``
-     - feeder and descriptor fetch rates printed; checked against 95 % of 32 B/cycle
+     - checked against 95 % of 32 B/cycle (server); printed on bring-up
      - exists
    * - Descriptor validation, every rule and the rule order
      - ``tb_invalid_desc``, ``tb_compress_invalid``
@@ -205,10 +206,11 @@ Compression (rows of the requirements' verification plan)
      - ``tb_compress_corner``; unit ``tb_mlane_long``, ``tb_mlane_overlap``
      - distance = CWIN_BYTES; periods 1..15
      - exists
-   * - Match reaching back across a segment boundary into primed history
-     - unit ``tb_mlane_prime``; top ``tb_compress_multilane``
-     - 258 at 32768 across the segment start
-     - unit exists; top planned (one segment per job in this release)
+   * - Match reaching back across a segment boundary into primed history: length 258 at
+       distance exactly the window
+     - unit ``tb_mlane_prime``; top ``tb_compress_prime_edge``
+     - the match in the model's tokens at the last segment's start (asserted)
+     - exists
    * - Two hash updates to a bank in the cycle it is read; bank-conflict drops
      - unit ``tb_mlane_bank``
      - drop counts against the model
@@ -218,27 +220,58 @@ Compression (rows of the requirements' verification plan)
        ``tb_mlane_random``, ``tb_mlane_directed``
      - CLANE_BYTES per cycle
      - exists
-   * - Output overflow, AXI read and write errors, unsupported Huffman modes
-     - ``tb_compress_overflow``, ``tb_compress_axi_err``, ``tb_compress_unsupported``
-     - capacity 0, 1, one short, exact
+   * - Segment split, priming and ordered output: lanes 0, 1, 2, 4 with prime 0, 8K and 32K,
+       every format and level, random lengths and alignments, plain and gather sources;
+       combined checksums; zlib inflates every output
+     - ``tb_compress_split``, ``tb_compress_split_24``
+     - jobs below the split minimum; lanes above NUM_CLANES clamped; prime clamped to the
+       window (bring-up)
      - exists
-   * - 4 KiB lanes=1 on 100-cycle memory within 1,200 cycles (fixed)
-     - ``tb_compress_latency``
-     - server figure checked against the target
+   * - Holding buffer full: the lane waits; compaction through a provisional region
+     - ``tb_compress_compaction``
+     - compaction reads of the destination (asserted; the engine is not built, known issue)
+     - exists
+   * - Early stop of an overflowing split job: lanes stop, reads drain, nothing past the
+       capacity
+     - ``tb_compress_early_stop``
+     - the job ends within 25 % of the lanes' bound for the whole job (asserted)
+     - exists
+   * - AXI read or write error in one segment of a split job with reordering memory; other
+       jobs' outputs unaffected while IDs are reused
+     - ``tb_compress_split_err``
+     - SLVERR on a source read, DECERR on a destination write
+     - exists
+   * - huff=dynamic and huff=auto over formats, levels and mixes, split and whole; block types
+       read back from the stream
+     - ``tb_compress_dynamic``
+     - auto: stored on random bytes, fixed on tiny inputs (asserted)
+     - exists
+   * - Histograms that push a code past 15 bits; a single distance code; no match; a single
+       literal
+     - ``tb_compress_huff_corner``; unit ``tb_htb_skewed``, ``tb_htb_degenerate``
+     - unlimited tree depth above 15 (asserted on server; printed on bring-up)
+     - exists
+   * - Every lane asking the table builder at once
+     - ``tb_compress_htb_contend``; unit ``tb_htb_lanes``
+     - all lanes' requests valid in one cycle (asserted)
+     - exists
+   * - Output overflow, AXI read and write errors; no valid descriptor unsupported
+     - ``tb_compress_overflow``, ``tb_compress_axi_err``, ``tb_compress_unsupported``
+     - capacity 0, 1, one short, exact; every huff and lanes value, largest prime
+     - exists
+   * - 4 KiB lanes=1 on 100-cycle memory within 1,200 cycles (fixed) and 2,400 (dynamic)
+     - ``tb_compress_latency``, ``tb_compress_latency_dyn``
+     - server figures checked against the targets; bring-up printed
      - exists
    * - One lane's sustained rate on 512 KiB (8 B/cycle server, 4 bring-up)
      - ``tb_compress_rate``
      - doorbell to record and first R to last W, printed and checked
      - exists
-   * - 4 KiB within 2,400 cycles (dynamic); codes past 15 bits; single distance code
-     - ``tb_compress_dynamic``
-     - histogram forcing length limiting; one distance code
-     - planned (not built)
-   * - 27 input bytes per cycle on 512 KiB, 200-cycle memory; lanes=4 output within 3 % of
-       lanes=1
-     - ``tb_compress_throughput``, ``tb_compress_multilane``
-     - prime 8K and 32K
-     - planned (not built)
+   * - 27 input bytes per cycle on 512 KiB, prime 8K, lanes 4, 200-cycle memory (dynamic;
+       fixed printed); lanes=4 prime=32K output within 3 % of lanes=1
+     - ``tb_compress_throughput``, ``tb_compress_throughput_fixed``, ``tb_compress_size``
+     - compression ratio printed beside zlib levels 1 and 6
+     - exists
 
 Decompression (rows of the requirements' verification plan)
 -----------------------------------------------------------
@@ -254,8 +287,8 @@ Decompression (rows of the requirements' verification plan)
    * - zlib streams at levels 0 to 9 with the default, filtered, Huffman-only, RLE and fixed
        strategies, in raw, zlib and gzip form, inflate correctly
      - ``tb_inflate_zlib``, ``tb_inflate_fixed``, ``tb_inflate_dynblock``
-     - every level x strategy x format; level 0 and fixed strategy up to 96 KiB; dynamic
-       blocks UNSUPPORTED in this release, at several bit offsets
+     - every level x strategy x format (server; levels 0, 1, 6, 9 on bring-up); small memLevel
+       and window bits (many short dynamic blocks)
      - exists
    * - Round trip: the engine's compress outputs decompressed by the engine
      - ``tb_inflate_roundtrip``
@@ -273,7 +306,7 @@ Decompression (rows of the requirements' verification plan)
      - ``tb_inflate_errors``
      - each error code of the decompression semantics page
      - exists
-   * - Output overflow; stateful jobs UNSUPPORTED
+   * - Output overflow
      - ``tb_inflate_capacity``
      - capacities 0, 1, mid-stream, one short, exact
      - exists
@@ -281,14 +314,27 @@ Decompression (rows of the requirements' verification plan)
      - ``tb_inflate_overlap``
      - each distance 1..15 at every length class; 32768 after a 32 KiB stored block
      - exists
-   * - Dynamic-Huffman blocks (table decode, two-level lookup)
-     - ``tb_inflate_dynamic``
-     - oversubscribed, incomplete, single distance code
-     - planned (not built)
-   * - 3 output bytes per cycle per lane with both lanes busy
-     - ``tb_inflate_throughput``
-     - printed on fixed-code streams; the target's level-6 (dynamic) streams are not supported
-     - exists (figure printed, target not checked)
+   * - Dynamic-Huffman blocks (table decode, two-level lookup): zlib streams, many short
+       blocks, hand-built tables
+     - ``tb_inflate_dynblock``; unit ``tb_ilane_dynamic``
+     - 15-bit codes, a single one-bit distance code, no distance code
+     - exists
+   * - Faulty dynamic headers, each error with its code and bit offset
+     - ``tb_inflate_dynerr``; unit ``tb_ilane_dynerr``
+     - oversubscribed, incomplete, repeat with no previous length, too many lengths, no
+       end-of-block code, two faults in one header
+     - exists
+   * - Stateful jobs: a stream split over 2 to 20 jobs gives the output and totals of one job;
+       the context record against the model; continuing jobs dispatched only after every
+       earlier job of the queue
+     - ``tb_inflate_stateful``, ``tb_inflate_stateful_err``; unit ``tb_ilane_stateful``
+     - splits inside a header, inside a stored block, between a length and its distance;
+       distance beyond the history across jobs
+     - exists
+   * - 3 output bytes per cycle per lane with both lanes busy, level-6 dynamic streams
+     - ``tb_inflate_throughput``; unit ``tb_ilane_rate_dynamic``
+     - literal-only and match-only streams printed beside it
+     - exists
 
 DMA units (unit benches)
 ------------------------
@@ -301,11 +347,11 @@ DMA units (unit benches)
      - Test
      - Cover points
      - Status
-   * - Read DMA: alignment, 4 KiB splits, gather, errors, abort, credit isolation,
-       outstanding limit, throughput, random
-     - ``dv/tests/units/rdma``: ``tb_rdma_align``, ``tb_rdma_gather``, ``tb_rdma_error``,
-       ``tb_rdma_abort``, ``tb_rdma_isolation``, ``tb_rdma_outstanding``,
-       ``tb_rdma_throughput``, ``tb_rdma_random``, ``tb_rdma_reset``
+   * - Read DMA: alignment, 4 KiB splits, gather, skip, errors, abort, credit isolation and
+       the shared pool (reserved minimum, cap), outstanding limit, throughput, random
+     - ``dv/tests/units/rdma``: ``tb_rdma_align``, ``tb_rdma_gather``, ``tb_rdma_skip``,
+       ``tb_rdma_error``, ``tb_rdma_abort``, ``tb_rdma_isolation``, ``tb_rdma_credit``,
+       ``tb_rdma_outstanding``, ``tb_rdma_throughput``, ``tb_rdma_random``, ``tb_rdma_reset``
      - every start alignment; abort with IDs outstanding
      - exists
    * - Write DMA: alignment, capacity cut, B errors, priority ports, outstanding limit,
@@ -314,6 +360,28 @@ DMA units (unit benches)
        ``tb_wdma_priority``, ``tb_wdma_outstanding``, ``tb_wdma_throughput``,
        ``tb_wdma_random``, ``tb_wdma_reset``
      - capacity 0 and exact; error mid-stream
+     - exists
+
+Table builder (unit bench)
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 38 10
+
+   * - Feature
+     - Test
+     - Cover points
+     - Status
+   * - Every table, header and block type against the model, with lane agents and random
+       backpressure: random, skewed (Fibonacci), degenerate and full histograms, huff=auto
+       choices and ties, bit position tracking, all lanes at once, reset under traffic; the
+       latency and sustained rate against the architecture's budgets
+     - ``dv/tests/units/htb``: ``tb_htb_smoke``, ``tb_htb_random``, ``tb_htb_skewed``,
+       ``tb_htb_degenerate``, ``tb_htb_full``, ``tb_htb_auto``, ``tb_htb_ties``,
+       ``tb_htb_pos``, ``tb_htb_lanes``, ``tb_htb_reset``, ``tb_htb_rate``
+     - 15-bit and 7-bit limits reached; m = 0 and 1 in each alphabet; stored, fixed and
+       dynamic chosen
      - exists
 
 Inflate lane (unit bench)
@@ -330,7 +398,8 @@ Inflate lane (unit bench)
    * - Inflate lane against the model on its own ports (read port with gaps, latency, errors
        and abort drain; write port with capacity, status latency and errors): formats, levels,
        gzip headers, copies, every data error, truncation, capacity, AXI errors, dynamic
-       blocks, back-to-back jobs, reset under traffic, stored and fixed-code rates
+       blocks and their errors, stateful jobs through context-port memory models, back-to-back
+       jobs, reset under traffic, stored, fixed-code and dynamic rates
      - ``dv/tests/units/ilane``: ``tb_ilane_*``
      - all 32 gzip flag combinations; distances 1..15 and 32768; every prefix of short
        streams

@@ -108,12 +108,11 @@ its cause, the sum of the segments' written bytes, and the checksum accumulators
 (``amp_seg_comb``). A job is taken (``job.ready``) when a slot is free and the split pipeline is
 empty.
 
-A job with ``huff = dynamic`` or ``huff = auto`` is still answered at once, as in the previous
-release, while the table builder and the dynamic encoder are not in the tree: status
-``UNSUPPORTED``, error ``UNSUP_HUFF``, byte counts, checksum and bit offset 0, from the
-unsupported-result register (taken when that register is empty); it reads and writes nothing
-and uses no slot or lane. The selection is one comparison in ``amp_seg_sched``
-(``HUFF_SUPPORTED``) and goes when those units land.
+Every Huffman mode a valid descriptor names (fixed, dynamic, auto) runs on the lanes; the
+queue manager answers any other ``huff`` value as ``BAD_HUFF`` before the job reaches the unit.
+The unsupported-result register of the previous release (it answered dynamic and auto jobs with
+``UNSUPPORTED`` / ``UNSUP_HUFF``) is still in ``amp_seg_sched``, selected by
+``huff > HUFF_AUTO``, and is unreachable; it is to be removed.
 
 Split and issue
 ~~~~~~~~~~~~~~~
@@ -304,7 +303,11 @@ hundred cycles): about 24.5 B/cycle.
 Measured (top-level test of the 512 KiB target job with ``huff = fixed``, server, 200-cycle
 memory, on a snapshot of this release; the test prints the figure): 22984 cycles from doorbell
 to record, 22.81 input B/cycle, 332394 output bytes, against the 23.4 B/cycle of the analysis
-above. ``huff = dynamic`` was not measured: the dynamic encoder is not in this release.
+above. With ``huff = dynamic`` (``tb_compress_throughput``, ``make test``): 21.24 input
+B/cycle, below the fixed figure although the output is smaller. A probable cause, not
+measured: each segment's last block is encoded only after the segment's search has ended and
+its table is built, which adds the table build and the block's encode to every segment's end
+and so to every step of the tail.
 
 Equal segments (no stagger) would end all four lanes together at 16640 cycles and leave about
 240 KB held (7500 cycles of writes): about 21 B/cycle. The stagger ``D = N / 32`` trades

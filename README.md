@@ -12,12 +12,13 @@ testbench over Verilator and a Python reference model. The specification is in `
  AXI4-Lite --> [csr: AXI4-Lite | clock crossing | registers] --> queue registers
                                    |
  [qm: 64 queues, descriptor cache, dispatch, completion] --fetch--> [rdma] <-- AXI4 AR/R
-    | compress jobs                    | decompress jobs              ^ in order per port
-    v                                  v                              |
- [seg: scheduler, feeders, CRC-32/Adler-32] ==> [mlane x4: search + selector]
-    --> [tokbuf x4] --> [enc x4: fixed Huffman, framing] --> [wdma] --> AXI4 AW/W/B
- [ilane x2: inflate + copy engine] ------------------------> [wdma]
- records and MSI writes (qm) -------------------------------> [wdma]
+    | compress jobs                    | decompress jobs              ^ in order per port,
+    v                                  v                              | shared credit pool
+ [seg: split, priming, feeders, CRC-32/Adler-32 and combine] ==> [mlane x4: search + selector]
+    --> [tokbuf x4: blocks, histograms] <--> [htb: shared Huffman table builder]
+    --> [enc x4: fixed/dynamic/stored, framing] --> [seg placement: holding buffers] --> [wdma]
+ [ilane x2: inflate, copy engine, context save/restore] ----------------> [wdma] --> AXI4 AW/W/B
+ records and MSI writes (qm) --------------------------------------------> [wdma]
 ```
 
 ## Configurations
@@ -46,9 +47,12 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, Python 3.11.
   both configurations: no latch but the clock-gate cell's, no combinational loop, no multiply
   driven net.
 - `make test`: pytest over the reference-model self-tests (`dv/model/tests`), the unit benches
-  (`dv/tests/units/{rdma,wdma,mlane,ilane}`) and the top-level tests (`dv/tests/top`), on fixed
-  seeds, with the bound assertion checkers of `dv/sva` compiled in. Tests in the known-issues list
-  (`doc/known_issues.rst`, `dv/known_failures.csv`) run and report as expected failures.
+  (`dv/tests/units/{rdma,wdma,mlane,htb,ilane}`) and the top-level tests (`dv/tests/top`), on
+  fixed seeds, with the bound assertion checkers of `dv/sva` compiled in. Tests in the
+  known-issues list (`doc/known_issues.rst`, `dv/known_failures.csv`) run and report as
+  expected failures.
+- `make synth` (not part of CI): the OpenROAD flow's synthesis of the server configuration on
+  ASAP7 and its slow-corner timing, with cells and RAM bits per unit (`doc/synthesis.rst`).
 
 ## Features in this release
 
@@ -57,46 +61,62 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, Python 3.11.
   descriptor cache; descriptor validation; completion records in order per queue, written only
   after the job's data writes are durable, each followed by its MSI; queue error state on a
   descriptor-fetch, record or MSI write error with the wired interrupt `irq_o`.
-- Read DMA: requester ports with credits (a fixed share of bursts and reorder-buffer space
-  each), unaligned start and length, 4 KiB splits, INCR bursts of up to 8 beats, source gather
-  lists, a reorder buffer that returns data in order per port, SLVERR/DECERR per command.
+- Read DMA: requester ports with a shared credit pool (a reserved minimum and a cap of bursts
+  and reorder-buffer space per port), unaligned start and length, a skip into the source,
+  4 KiB splits, INCR bursts of up to 8 beats, source gather lists, a reorder buffer that returns
+  data in order per port, SLVERR/DECERR per command.
 - Write DMA: writer ports packed to any destination alignment, 4 KiB splits, capacity cut with
   overflow flag, per-stream durable status with the B response, record and MSI ports served
   ahead of data.
-- Compression (NOP, COMPRESS): each job whole on one free lane; feeder at any source alignment;
-  CRC-32 and Adler-32 at 32 B per cycle; match lane with a 16-bank double-bank hash table,
+- Compression: jobs split into up to four long contiguous segments by a fixed rule of length,
+  `lanes` and `prime` (small jobs whole), any free lane taking the next segment; dictionary
+  priming with up to 32 KiB of preceding bytes (the window on bring-up); CRC-32 and Adler-32 at
+  32 B per cycle, combined over segments; match lanes with a 16-bank double-bank hash table,
   bank-indexed steering and counted drops, a two-deep chain, in-flight forwarding, a history
   RAM for extension to length 258 and distance 32768, greedy (fast) and one-position lazy
-  (default) selection; ping-pong token buffers with cut-through for fixed Huffman;
-  fixed-Huffman encoder with raw, zlib and gzip framing; output capacity and AXI errors reported
-  in the record. `huff=dynamic` and `huff=auto` complete with an unsupported status.
-- Decompression (DECOMPRESS): inflate lanes for raw, zlib and gzip streams with stored and
-  fixed-code blocks, two-level lookup tables, a copy engine with 32 KiB history, header and
-  trailer checks and every error with its code and bit offset. Dynamic blocks and stateful
-  jobs complete with an unsupported status.
+  (default) selection; token buffers with per-block histograms (8 tokens per cycle); a shared
+  Huffman table builder (sort, length-limited canonical codes, run-length coded code lengths,
+  exact stored/fixed/dynamic costs, `huff=auto` choice); encoders for fixed, dynamic and stored
+  blocks with raw, zlib and gzip framing; ordered output of split jobs through per-lane holding
+  buffers; early stop of a job whose output passes its capacity; AXI errors reported in the
+  record.
+- Decompression: inflate lanes for raw, zlib and gzip streams with stored, fixed and dynamic
+  blocks (two literals, or a length with its distance, per decode step), a copy engine with
+  32 KiB history, header and trailer checks and every error with its code and bit offset;
+  stateful jobs over a stream split at any byte, through a context record saved and restored
+  by DMA.
 
-Not built yet, targets not met and tests that fail: `doc/known_issues.rst`.
+Not built yet (queue QoS, drain and abort, the debug and performance unit, output compaction),
+targets not met and tests that fail: `doc/known_issues.rst`.
 
 ## Measured results
 
 Each figure is printed by the test named, run by `make test` (simulation cycles of the core
-clock; fixed seeds).
+clock; fixed seeds), or by `make synth`.
 
-| figure | server | bring-up | target | test |
+| figure | server | bring-up | target | measured by |
 |---|---|---|---|---|
-| 4 KiB compress, lanes=1, huff=fixed, 100-cycle memory, doorbell to record | 931-933 cycles | 2195-2257 cycles | 1,200 (server) | `tb_compress_latency` |
-| one lane on 512 KiB, huff=fixed, level fast, doorbell to record | 7.912 B/cycle (200-cycle memory) | 2.242 B/cycle (100-cycle memory) | lane 8 / 4 | `tb_compress_rate` |
+| 4 KiB compress, lanes=1, huff=fixed, 100-cycle memory, doorbell to record | 940-942 cycles | 1456-1620 cycles | 1,200 (server) | `tb_compress_latency` |
+| 4 KiB compress, lanes=1, huff=dynamic, 100-cycle memory, doorbell to record | 1703-2211 cycles | 2574-3374 cycles | 2,400 (server) | `tb_compress_latency_dyn` |
+| 512 KiB mix, fast, prime 8K, lanes 4, 200-cycle memory, doorbell to record, huff=dynamic | 21.24 B/cycle | does not finish (known issue) | 27 | `tb_compress_throughput` |
+| the same with huff=fixed | 22.81 B/cycle | - | - | `tb_compress_throughput_fixed` |
+| output size, 512 KiB mix, dynamic, lanes 4 prime 32K against lanes 1 | -0.01 % | -0.30 % | within 3 % | `tb_compress_size` |
+| compression ratio on the 512 KiB mix (dynamic / fixed; zlib level 1 and 6) | 1.809 / 1.577; 1.949 and 2.121 | - | information | `tb_compress_throughput`, `_fixed` |
+| one lane on 512 KiB, huff=fixed, fast, doorbell to record | 7.910 B/cycle (200-cycle memory) | 3.986 B/cycle (100-cycle memory) | lane 8 / 4 | `tb_compress_rate` |
+| aggregate read rate, every compress lane streaming, 200-cycle memory | 31.90 B/cycle | 2.99 B/cycle | 95 % of 32 (server) | `tb_rd_throughput` |
 | match lane alone, sustained | 8.000 B/cycle | 4.000 B/cycle | 8 / 4 | unit `tb_mlane_throughput` |
-| inflate, fixed-code level-6 mix, both lanes busy, 200-cycle memory | 1.91 B/cycle per lane | 1.92 (one lane) | 3 on dynamic level-6 streams (not measurable) | `tb_inflate_throughput` |
-| inflate lane alone: stored / fixed text / literals only / runs | 15.98 / 3.404 / 1.000 / 12.80 B/cycle | same | - | unit `tb_ilane_rate_stored`, `tb_ilane_rate_fixed` |
+| table builder, full alphabets, huff=dynamic: latency / sustained | 817 cycles / 425 cycles per table | 851 / 426 | about 900 / 512 | unit `tb_htb_rate` |
+| inflate, zlib level-6 mix, both lanes busy, 200-cycle memory | 1.78 B/cycle per lane | - | 3 | `tb_inflate_throughput` |
+| inflate lane alone: level-6 text / binary, dynamic literals, stored | 4.46 / 3.44 B/cycle, 2.00 literals per cycle, 15.98 B/cycle | same | - | unit `tb_ilane_rate_dynamic`, `tb_ilane_rate_stored` |
 | read DMA, one requester, 200-cycle latency | 32.00 B/cycle | - | 95 % of 32 | unit `tb_rdma_throughput` |
-| write DMA, one port, 200-cycle B latency | 32.00 B/cycle | - | - | unit `tb_wdma_throughput` |
 | NOP, doorbell to record, 100-cycle memory | 142 cycles | 148 cycles | - | `tb_nop_latency` |
+| slow-corner worst slack, whole design (core / register clock), first run | -2,503.1 ps / +2,761.3 ps | - | >= 0 at 500 / 200 MHz | `make synth` |
+| slow-corner worst slack, match lane alone after its hash-table change | +152.1 ps | - | >= 0 | `AMP_UNIT=mlane make synth` |
 
-The 27 B/cycle compression target, the dynamic-Huffman 4 KiB target, the lanes=4 output size
-and the 500 MHz clock are not measured yet; `doc/known_issues.rst` lists them with the two
-tests that miss their figure (`tb_rd_throughput` on server, `tb_compress_rate` on bring-up).
-A full `.ci/run` took about 15 minutes on an 8-core machine.
+Cells and RAM bits per unit of the whole-design run are on the synthesis page
+(`doc/synthesis.rst`); that run predates the inflate lane's table redesign and the table
+builder, and was not repeated. The 500 MHz clock, the 27 B/cycle compression and the 3 B/cycle
+inflate targets are missed: `doc/known_issues.rst` gives the figures and causes.
 
 ## Repository layout
 
