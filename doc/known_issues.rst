@@ -88,6 +88,17 @@ not part of CI.
 Weaknesses
 ----------
 
+- Possible deadlock, found by reasoning and not reproduced by a test: a later segment of a split
+  job whose output waits on its full holding buffer stops its encoder. The token buffer frees a
+  half once its rows are read out, before the encoder has finished that block, so the lane can
+  close and request a third block while both of its encoder's table halves are still in use.
+  The encoder takes that result's ``res`` beat and then waits for a free half before its ``tbl``
+  beats; the table builder serves results in request order, so every other lane's result waits
+  behind it, segment 0's included, and segment 0 is what the waiting lane needs to end. Most
+  likely on bring-up (16 KiB holding buffers) with dynamic split jobs. The fix is a per-lane
+  table credit (a lane requests only while its encoder has a free table half for it), or the
+  compaction path that removes the wait.
+
 - Table builder: under ``huff = auto`` a block that ends dynamic needs two scans of the 316
   symbols, so large-alphabet blocks come about one per 770 cycles (budget 512) with a latency
   of about 1,160 cycles; ``huff = dynamic`` gives 425 cycles per table and 803 to 874 cycles of
