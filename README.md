@@ -32,6 +32,7 @@ testbench over Verilator and a Python reference model. The specification is in `
 | hash banks x buckets per lane | 16 x 256 | 4 x 128 |
 | compression window | 32 KiB | 4 KiB |
 | token buffer per lane | 2 x 16K | 2 x 4K |
+| output holding buffer per lane | 128 KiB | 16 KiB |
 | reads / writes outstanding | 64 / 32 | 8 / 4 |
 
 ## Build and test
@@ -116,10 +117,13 @@ clock; fixed seeds), or by `make synth`.
 Cells and RAM bits per unit of the whole-design run are on the synthesis page
 (`doc/synthesis.rst`); that run predates the inflate lane's table redesign and the table
 builder, and was not repeated. The 500 MHz clock, the 27 B/cycle compression and the 3 B/cycle
-inflate targets are missed: `doc/known_issues.rst` gives the figures and causes.
+inflate targets are missed; an AXI error in a split job can leave a later job hanging
+(`tb_compress_split_err`), and bring-up split jobs of 512 KiB do not finish in their tests' time:
+`doc/known_issues.rst` gives the figures and causes.
 
 ## Repository layout
 
 `rtl/` (one folder per unit, shared definitions in `rtl/pkg`, common cells in `rtl/common`,
-`.f` file lists), `dv/` (reference model, environment, checkers, tests), `doc/`, `syn/` (SDC),
-`lint/`, `sw/` (register header and a minimal driver).
+`.f` file lists), `dv/` (reference model, environment, checkers, tests), `doc/`, `syn/` (SDC,
+flow settings and the `make synth` scripts), `lint/`, `sw/` (register header and a minimal
+driver).
