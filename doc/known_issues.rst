@@ -122,9 +122,9 @@ Weaknesses
 - Segment scheduler: the unsupported-result path of the previous release (dynamic and auto jobs
   answered ``UNSUPPORTED``) is still in ``amp_seg_sched`` and is unreachable (any ``huff`` above
   auto is an invalid descriptor); it is to be removed.
-- ``make test`` took 41 minutes on an 8-core machine (``make lint elab test`` 46 minutes; 246
-  CPU minutes), past the half hour the project keeps ``.ci/run`` under; the longest tests and
-  the top-level builds set it.
+- ``.ci/run`` took 33 minutes on an 8-core machine (``make test`` 28 minutes, 209 CPU minutes),
+  past the half hour the project keeps it under; the longest tests and the top-level builds set
+  it.
 - Several top-level tests run past two minutes of wall time on server (``tb_compress_large``
   about 9 minutes, ``tb_compress_rate``, ``tb_inflate_stateful``, ``tb_inflate_zlib``,
   ``tb_inflate_throughput`` 3 to 5 minutes).
