@@ -55,6 +55,8 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, Python 3.11.
 - `make synth` (not part of CI): the OpenROAD flow's synthesis of the server configuration on
   ASAP7 and its slow-corner timing, with cells and RAM bits per unit (`doc/synthesis.rst`).
 
+A full `.ci/run` took 33 minutes on an 8-core machine.
+
 ## Features in this release
 
 - 64 ring queues (4 in bring-up) with per-queue enable, doorbell, QHEAD, MSI address and data;
