@@ -41,29 +41,6 @@ module amp_htb_cl
     CL_DONE
   } cl_state_e;
 
-  // Permuted order of the code-length code lengths in the header
-  localparam logic [CL_SYMS-1:0][4:0] CL_ORDER = {
-    5'd15,
-    5'd1,
-    5'd14,
-    5'd2,
-    5'd13,
-    5'd3,
-    5'd12,
-    5'd4,
-    5'd11,
-    5'd5,
-    5'd10,
-    5'd6,
-    5'd9,
-    5'd7,
-    5'd8,
-    5'd0,
-    5'd18,
-    5'd17,
-    5'd16
-  };
-
   cl_state_e                                      state_q;
   logic      [$clog2(NGRP+1)-1:0]                 grp_q;
   logic      [          RK_W-1:0]                 m_q;

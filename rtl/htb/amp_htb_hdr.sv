@@ -41,27 +41,6 @@ module amp_htb_hdr
   output logic [$clog2(HTB_HDR_W+1)-1:0]                 hdr_nbits_o,
   output logic                                           hdr_last_o
 );
-  localparam logic [CL_SYMS-1:0][4:0] CL_ORDER = {
-    5'd15,
-    5'd1,
-    5'd14,
-    5'd2,
-    5'd13,
-    5'd3,
-    5'd12,
-    5'd4,
-    5'd11,
-    5'd5,
-    5'd10,
-    5'd6,
-    5'd9,
-    5'd7,
-    5'd8,
-    5'd0,
-    5'd18,
-    5'd17,
-    5'd16
-  };
   localparam int unsigned NB_W = $clog2(HTB_HDR_W + 1);
 
   typedef enum logic [2:0] {

@@ -58,29 +58,6 @@ module amp_ilane_dhdr
     H_REP
   } hdr_state_e;
 
-  // Order of the code-length code lengths in the stream (RFC 1951, section 3.2.7).
-  localparam logic [NCLSYM-1:0][4:0] CL_PERM = {
-    5'd15,
-    5'd1,
-    5'd14,
-    5'd2,
-    5'd13,
-    5'd3,
-    5'd12,
-    5'd4,
-    5'd11,
-    5'd5,
-    5'd10,
-    5'd6,
-    5'd9,
-    5'd7,
-    5'd8,
-    5'd0,
-    5'd18,
-    5'd17,
-    5'd16
-  };
-
   hdr_state_e                    state_q;
   logic        [       8:0]      hlit_q;
   logic        [       5:0]      hdist_q;
@@ -294,8 +271,8 @@ module amp_ilane_dhdr
         end
         H_CLL: begin
           if (cons_o != '0) begin
-            cl_len_q[CL_PERM[n_q]] <= bits_i[2:0];
-            n_q                    <= (n_q + 5'd1 == hclen_q) ? 5'd0 : n_q + 5'd1;
+            cl_len_q[CL_ORDER[n_q]] <= bits_i[2:0];
+            n_q                     <= (n_q + 5'd1 == hclen_q) ? 5'd0 : n_q + 5'd1;
           end
         end
         H_CLK:   m_q <= m_q + 3'd1;

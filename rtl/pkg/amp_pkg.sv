@@ -252,6 +252,29 @@ package amp_pkg;
   localparam int unsigned LITLEN_SYMS = 286;  // literal/length symbols that occur (0..285)
   localparam int unsigned DIST_SYMS = 30;  // distance symbols that occur (0..29)
   localparam int unsigned CL_SYMS = 19;  // code-length alphabet
+  // Order of the code-length code lengths in a dynamic block header (RFC 1951, section 3.2.7):
+  // entry k is the code-length symbol whose 3-bit length is the k-th in the stream.
+  localparam logic [CL_SYMS-1:0][4:0] CL_ORDER = {
+    5'd15,
+    5'd1,
+    5'd14,
+    5'd2,
+    5'd13,
+    5'd3,
+    5'd12,
+    5'd4,
+    5'd11,
+    5'd5,
+    5'd10,
+    5'd6,
+    5'd9,
+    5'd7,
+    5'd8,
+    5'd0,
+    5'd18,
+    5'd17,
+    5'd16
+  };
   localparam int unsigned HTB_SYMS = LITLEN_SYMS + DIST_SYMS;  // histogram and table index range
   localparam int unsigned HTB_IDX_W = 9;
   localparam int unsigned MAX_CODE_LEN = 15;  // literal/length and distance code length limit
