@@ -204,7 +204,7 @@ Status codes
      - the output did not fit ``dst_cap``
    * - 0x06
      - ``ABORTED``
-     - the queue was aborted (not built yet)
+     - the queue was aborted (register map, "Abort")
    * - 0x07
      - ``DATA_ERR``
      - the compressed input is invalid (decompress)
@@ -256,6 +256,105 @@ Error codes
    * - 0x40
      - ``ABORTED``
      - queue abort
+
+Job trace record (64 bytes)
+---------------------------
+
+Written by the debug and performance unit to the job trace ring (register map,
+``JTRACE_*``) for every completion record written while ``JTRACE_CTRL.ENABLE`` is 1, after
+that record is issued; ring index ``JTRACE_HEAD mod 2^JTRACE_SIZE``, address base + 64 x index.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - bytes
+     - field
+     - meaning
+   * - 0
+     - ``status``
+     - as in the completion record
+   * - 1
+     - ``err``
+     - as in the completion record
+   * - 2
+     - ``qid``
+     - queue number
+   * - 3
+     - ``tag``
+     - [3:0] job tag (descriptor cache entry); [7:4] zero
+   * - 4..7
+     - ``job_id``
+     - from the descriptor
+   * - 8..11
+     - ``bytes_consumed``
+     - as in the completion record
+   * - 12..15
+     - ``bytes_produced``
+     - as in the completion record
+   * - 16..23
+     - ``start_cycle``
+     - as in the completion record
+   * - 24..31
+     - ``end_cycle``
+     - as in the completion record
+   * - 32
+     - ``opcode``
+     - the descriptor's opcode
+   * - 33
+     - ``clane_mask``
+     - bit l: compression lane l ran a segment of the job (0 for other opcodes)
+   * - 34
+     - ``ilane``
+     - inflate lane that ran the job; 0xFF if none
+   * - 35
+     - reserved
+     - zero
+   * - 36..37
+     - ``desc_index``
+     - ring index of the descriptor
+   * - 38..63
+     - reserved
+     - zero
+
+Event trace entry (64 bits)
+---------------------------
+
+An entry of the on-chip event trace (register map, "Event trace"), read through
+``TRACE_RD_LO`` / ``TRACE_RD_HI``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 68
+
+   * - bits
+     - field
+     - meaning
+   * - 63:32
+     - ``cycle``
+     - bits 31:0 of the core cycle counter in the cycle of the event
+   * - 31:28
+     - ``type``
+     - ``trace_evt_e``: 0 JOB_CACHED (descriptor entered the cache), 1 JOB_DISPATCH (handed
+       to the segment scheduler or an inflate lane), 2 LANE_START (a lane started a segment
+       or job), 3 LANE_DONE (a lane finished it), 4 JOB_DONE (the job's done reached the
+       queue manager), 5 RECORD (its completion record was issued)
+   * - 27
+     - ``lost``
+     - 1: at least one event was lost before this entry
+   * - 26:24
+     - ``unit``
+     - LANE_START, LANE_DONE: the lane (compression lanes 0..3, inflate lanes 4 + l); else 0
+   * - 23:18
+     - ``qid``
+     - queue of the job
+   * - 17:14
+     - ``tag``
+     - job tag
+   * - 13:0
+     - ``info``
+     - JOB_CACHED: bits 13:0 of ``job_id``; JOB_DISPATCH: the opcode; JOB_DONE and RECORD:
+       [7:0] the status; else 0
 
 Context record
 --------------

@@ -339,6 +339,109 @@ package amp_pkg;
   localparam logic [15:0] QREG_MSI_ADDR_HI = 16'h20;
   localparam logic [15:0] QREG_MSI_DATA = 16'h24;
 
+  // Queue control and status fields (QCTRL, QSTATUS)
+  localparam int unsigned QCTRL_ENABLE = 0;
+  localparam int unsigned QCTRL_MSI_ENABLE = 1;
+  localparam int unsigned QCTRL_CLASS = 4;  // 1: high-priority class
+  localparam int unsigned QCTRL_WEIGHT_LO = 8;  // [11:8] weighted round robin: WEIGHT + 1 grants
+  localparam int unsigned QCTRL_WEIGHT_W = 4;
+  localparam int unsigned QCTRL_DRAIN = 16;
+  localparam int unsigned QCTRL_ABORT = 17;
+  localparam int unsigned QSTATUS_ERROR = 0;
+  localparam int unsigned QSTATUS_BUSY = 8;
+  localparam int unsigned QSTATUS_EMPTY = 9;
+  localparam int unsigned QSTATUS_DRAINED = 10;
+
+  // Debug and performance block (amp_dbg): DBG_BASE + offset
+  localparam logic [15:0] DBG_BASE = 16'h2000;
+  localparam logic [15:0] DBG_WINDOW = 16'h1000;  // 0x2000 .. 0x2FFF
+  localparam logic [15:0] DREG_PERF_CTRL = 16'h000;
+  localparam logic [15:0] DREG_PERF_INFO = 16'h004;
+  localparam logic [15:0] DREG_PERF_OVF_LO = 16'h008;
+  localparam logic [15:0] DREG_PERF_OVF_HI = 16'h00C;
+  localparam logic [15:0] DREG_JTRACE_BASE_LO = 16'h020;
+  localparam logic [15:0] DREG_JTRACE_BASE_HI = 16'h024;
+  localparam logic [15:0] DREG_JTRACE_SIZE = 16'h028;
+  localparam logic [15:0] DREG_JTRACE_HEAD = 16'h02C;
+  localparam logic [15:0] DREG_JTRACE_CTRL = 16'h030;
+  localparam logic [15:0] DREG_TRACE_CTRL = 16'h040;
+  localparam logic [15:0] DREG_TRACE_TRIG = 16'h044;
+  localparam logic [15:0] DREG_TRACE_TRIG_ID = 16'h048;
+  localparam logic [15:0] DREG_TRACE_POST = 16'h04C;
+  localparam logic [15:0] DREG_TRACE_STATUS = 16'h050;
+  localparam logic [15:0] DREG_TRACE_RD_IDX = 16'h054;
+  localparam logic [15:0] DREG_TRACE_RD_LO = 16'h058;
+  localparam logic [15:0] DREG_TRACE_RD_HI = 16'h05C;
+  localparam logic [15:0] DREG_DBG_HALT = 16'h060;
+  localparam logic [15:0] DREG_DBG_STEP = 16'h064;
+  localparam logic [15:0] DREG_DBG_STATUS = 16'h068;
+  localparam logic [15:0] DREG_DBG_RD_SEL = 16'h070;
+  localparam logic [15:0] DREG_DBG_RD_ADDR = 16'h074;
+  localparam logic [15:0] DREG_DBG_RD_CTRL = 16'h078;
+  localparam logic [15:0] DREG_DBG_RD_DATA_LO = 16'h080;
+  localparam logic [15:0] DREG_DBG_RD_DATA_HI = 16'h084;
+  localparam logic [15:0] DREG_PERF_SEL = 16'h400;  // + 4 * n
+  localparam logic [15:0] DREG_PERF_CNT = 16'h800;  // + 8 * n: LO, + 8 * n + 4: HI
+
+  // Performance event select (PERF_SEL[n][7:0]): kind in [7:3], instance in [2:0]
+  // (lane, port or bin; see the register map, "Performance events").
+  localparam int unsigned EVT_SEL_W = 8;
+  localparam int unsigned EVT_INST_W = 3;
+  typedef enum logic [4:0] {
+    EVK_NONE           = 5'd0,
+    EVK_CYCLES         = 5'd1,
+    EVK_CL_BYTES_IN    = 5'd2,
+    EVK_CL_BYTES_OUT   = 5'd3,
+    EVK_LIT_TOKENS     = 5'd4,
+    EVK_MATCH_TOKENS   = 5'd5,
+    EVK_MATCH_LEN_BIN  = 5'd6,
+    EVK_HASH_BANK_DROP = 5'd7,
+    EVK_STALL_FEED     = 5'd8,
+    EVK_STALL_ENC_OUT  = 5'd9,
+    EVK_STALL_HTB      = 5'd10,
+    EVK_STALL_WR       = 5'd11,
+    EVK_IL_BYTES_IN    = 5'd12,
+    EVK_IL_BYTES_OUT   = 5'd13,
+    EVK_STALL_IL_IN    = 5'd14,
+    EVK_STALL_IL_OUT   = 5'd15,
+    EVK_RD_LAT_BIN     = 5'd16,
+    EVK_RD_BURSTS      = 5'd17,
+    EVK_WR_BURSTS      = 5'd18,
+    EVK_JOBS_DONE      = 5'd19,
+    EVK_ERRORS         = 5'd20,
+    EVK_HTB_TABLES     = 5'd21
+  } evt_kind_e;
+
+  // Debug read targets (DBG_RD_SEL.TARGET)
+  typedef enum logic [3:0] {
+    DRT_HASH  = 4'd0,  // match lane hash table bucket
+    DRT_HIST  = 4'd1,  // token buffer histogram counter
+    DRT_CODE  = 4'd2,  // encoder dynamic code table entry
+    DRT_CHIST = 4'd3,  // match lane history, 8 bytes
+    DRT_IHIST = 4'd4   // inflate lane history, 8 bytes
+  } dbg_target_e;
+  localparam int unsigned DBG_ADDR_W = 20;
+  localparam int unsigned DBG_DATA_W = 64;
+
+  // Halt modes (DBG_HALT.MODE)
+  typedef enum logic [1:0] {
+    HALT_RUN   = 2'd0,
+    HALT_JOB   = 2'd1,
+    HALT_BLOCK = 2'd2
+  } halt_mode_e;
+
+  // On-chip event trace entry types (bits [31:28] of an entry)
+  typedef enum logic [3:0] {
+    TEV_JOB_CACHED   = 4'd0,
+    TEV_JOB_DISPATCH = 4'd1,
+    TEV_LANE_START   = 4'd2,
+    TEV_LANE_DONE    = 4'd3,
+    TEV_JOB_DONE     = 4'd4,
+    TEV_RECORD       = 4'd5
+  } trace_evt_e;
+
+  localparam int unsigned JTRACE_REC_BYTES = 64;  // per-job trace record in host memory
+
   localparam logic [31:0] AMP_ID_VALUE = 32'h414D_5043;  // "AMPC"
   localparam logic [31:0] AMP_VERSION_VALUE = 32'h0001_0000;
 

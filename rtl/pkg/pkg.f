@@ -10,3 +10,5 @@ rtl/pkg/amp_cks_if.sv
 rtl/pkg/amp_htb_if.sv
 rtl/pkg/amp_csr_if.sv
 rtl/pkg/amp_evt_if.sv
+rtl/pkg/amp_dbgrd_if.sv
+rtl/pkg/amp_halt_if.sv

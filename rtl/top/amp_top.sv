@@ -3,9 +3,9 @@
 // the clock-gate test enable. Instantiates every unit with every lane of the configuration and
 // wires them through the interfaces of rtl/pkg.
 // Read DMA ports: 0 descriptor fetch, 1..NUM_CLANES compress feeders, the inflate lanes, the
-// encoders' stored-block re-reads, the inflate lanes' context restores.
+// encoders' stored-block re-reads, the inflate lanes' context restores, the output compaction.
 // Write DMA ports: 0 completion records, 1 MSI (both served ahead of data), the encoders, the
-// inflate lanes, the inflate lanes' context saves.
+// inflate lanes, the inflate lanes' context saves, the output compaction, the job trace ring.
 // Resets are asserted asynchronously and released through amp_cdc_rst_sync in each domain.
 module amp_top #(
   parameter int unsigned NUM_CLANES     = amp_pkg::SRV_NUM_CLANES,
@@ -103,7 +103,8 @@ module amp_top #(
   localparam int unsigned RD_ILANE0 = RD_FEED0 + NUM_CLANES;
   localparam int unsigned RD_ENC0 = RD_ILANE0 + NUM_ILANES;
   localparam int unsigned RD_CTX0 = RD_ENC0 + NUM_CLANES;
-  localparam int unsigned NUM_RD = RD_CTX0 + NUM_ILANES;
+  localparam int unsigned RD_COMP = RD_CTX0 + NUM_ILANES;
+  localparam int unsigned NUM_RD = RD_COMP + 1;
 
   // Write DMA port map
   localparam int unsigned WR_CMPL = 0;
@@ -111,7 +112,9 @@ module amp_top #(
   localparam int unsigned WR_ENC0 = 2;
   localparam int unsigned WR_ILANE0 = WR_ENC0 + NUM_CLANES;
   localparam int unsigned WR_CTX0 = WR_ILANE0 + NUM_ILANES;
-  localparam int unsigned NUM_WR = WR_CTX0 + NUM_ILANES;
+  localparam int unsigned WR_COMP = WR_CTX0 + NUM_ILANES;
+  localparam int unsigned WR_JTRACE = WR_COMP + 1;
+  localparam int unsigned NUM_WR = WR_JTRACE + 1;
   localparam logic [NUM_WR-1:0] WR_PRIORITY = NUM_WR'((1 << WR_CMPL) | (1 << WR_MSI));
 
   // Read credits (read DMA credit pool): reserved minimum and cap per port.
@@ -130,8 +133,9 @@ module amp_top #(
   localparam int unsigned RD_MIN_ILANE = RD_LARGE ? RD_OUTSTANDING / 16 : 0;
   localparam int unsigned RD_MIN_ENC = RD_LARGE ? 2 : 1;
   localparam int unsigned RD_MIN_CTX = RD_LARGE ? 1 : 0;
+  localparam int unsigned RD_MIN_COMP = RD_LARGE ? 1 : 0;
   localparam int unsigned RD_MIN_SUM = RD_MIN_QM + NUM_CLANES * (RD_MIN_FEED + RD_MIN_ENC) +
-      NUM_ILANES * (RD_MIN_ILANE + RD_MIN_CTX);
+      NUM_ILANES * (RD_MIN_ILANE + RD_MIN_CTX) + RD_MIN_COMP;
   localparam int unsigned RD_POOL = (RD_MIN_SUM < RD_OUTSTANDING) ? RD_OUTSTANDING - RD_MIN_SUM : 0;
 
   function automatic rd_share_t rd_mins();
@@ -141,7 +145,8 @@ module amp_top #(
       else if (p < RD_ILANE0) m[p] = RD_MIN_FEED;
       else if (p < RD_ENC0) m[p] = RD_MIN_ILANE;
       else if (p < RD_CTX0) m[p] = RD_MIN_ENC;
-      else m[p] = RD_MIN_CTX;
+      else if (p < RD_COMP) m[p] = RD_MIN_CTX;
+      else m[p] = RD_MIN_COMP;
     end
     return m;
   endfunction
@@ -487,6 +492,29 @@ module amp_top #(
       .ctx_wr         (wr[WR_CTX0+l]),
       .evt_out_bytes_o(ilane_evt_out[l])
     );
+  end
+
+  // Interim: the output compaction ports (segment unit) and the job trace port (debug and
+  // performance unit) are idle until those units drive them.
+  assign rd[RD_COMP].cmd_valid = 1'b0;
+  assign rd[RD_COMP].cmd_addr = '0;
+  assign rd[RD_COMP].cmd_len = '0;
+  assign rd[RD_COMP].cmd_tag = '0;
+  assign rd[RD_COMP].cmd_gather = 1'b0;
+  assign rd[RD_COMP].cmd_gather_cnt = '0;
+  assign rd[RD_COMP].cmd_skip = '0;
+  assign rd[RD_COMP].rsp_ready = 1'b1;
+  assign rd[RD_COMP].abort = 1'b0;
+  for (genvar p = WR_COMP; p <= WR_JTRACE; p++) begin : g_wr_interim
+    assign wr[p].open_valid = 1'b0;
+    assign wr[p].open_addr  = '0;
+    assign wr[p].open_cap   = '0;
+    assign wr[p].open_tag   = '0;
+    assign wr[p].dat_valid  = 1'b0;
+    assign wr[p].dat_data   = '0;
+    assign wr[p].dat_nbytes = '0;
+    assign wr[p].dat_last   = 1'b0;
+    assign wr[p].sts_ready  = 1'b1;
   end
 
   // Event outputs feed the debug and performance unit, which is not built yet.
