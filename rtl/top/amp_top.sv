@@ -494,6 +494,87 @@ module amp_top #(
     );
   end
 
+  // -----------------------------------------------------------------------------------------
+  // Abort, halt and debug-read wiring between the queue manager, the lanes and the debug and
+  // performance unit (register map, "Abort" and "Halt, step and debug reads")
+  // -----------------------------------------------------------------------------------------
+  logic [DCACHE_ENTRIES-1:0] job_abort;  // queue manager: tag t is being aborted
+  logic dispatch_halt;  // debug unit: the queue manager dispatches no new job
+  logic dispatch_step;  // debug unit: one more job may be dispatched
+  amp_halt_if enc_halt[NUM_CLANES] (.clk_i(core_clk_i));
+  amp_halt_if ilane_halt[NUM_ILANES] (.clk_i(core_clk_i));
+  amp_dbgrd_if dbg_hash[NUM_CLANES] (.clk_i(core_clk_i));
+  amp_dbgrd_if dbg_chist[NUM_CLANES] (.clk_i(core_clk_i));
+  amp_dbgrd_if dbg_hist[NUM_CLANES] (.clk_i(core_clk_i));
+  amp_dbgrd_if dbg_code[NUM_CLANES] (.clk_i(core_clk_i));
+  amp_dbgrd_if dbg_ihist[NUM_ILANES] (.clk_i(core_clk_i));
+
+  // Interim: until the queue manager, the lanes and the debug unit drive them, these are idle.
+  // Each owner deletes the lines of its side when it connects its port.
+  assign job_abort = '0;  // Interim: queue manager side
+  assign dispatch_halt = 1'b0;  // Interim: debug unit side
+  assign dispatch_step = 1'b0;  // Interim: debug unit side
+  for (genvar l = 0; l < NUM_CLANES; l++) begin : g_clane_interim
+    assign enc_halt[l].halt = 1'b0;  // Interim: debug unit side
+    assign enc_halt[l].step = 1'b0;  // Interim: debug unit side
+    assign enc_halt[l].stopped = 1'b1;  // Interim: encoder side
+    assign dbg_hash[l].req_valid = 1'b0;  // Interim: debug unit side
+    assign dbg_hash[l].req_addr = '0;  // Interim: debug unit side
+    assign dbg_hash[l].req_ready = 1'b1;  // Interim: match lane side
+    assign dbg_hash[l].rsp_valid = 1'b0;  // Interim: match lane side
+    assign dbg_hash[l].rsp_data = '0;  // Interim: match lane side
+    assign dbg_hash[l].rsp_err = 1'b0;  // Interim: match lane side
+    assign dbg_chist[l].req_valid = 1'b0;  // Interim: debug unit side
+    assign dbg_chist[l].req_addr = '0;  // Interim: debug unit side
+    assign dbg_chist[l].req_ready = 1'b1;  // Interim: match lane side
+    assign dbg_chist[l].rsp_valid = 1'b0;  // Interim: match lane side
+    assign dbg_chist[l].rsp_data = '0;  // Interim: match lane side
+    assign dbg_chist[l].rsp_err = 1'b0;  // Interim: match lane side
+    assign dbg_hist[l].req_valid = 1'b0;  // Interim: debug unit side
+    assign dbg_hist[l].req_addr = '0;  // Interim: debug unit side
+    assign dbg_hist[l].req_ready = 1'b1;  // Interim: token buffer side
+    assign dbg_hist[l].rsp_valid = 1'b0;  // Interim: token buffer side
+    assign dbg_hist[l].rsp_data = '0;  // Interim: token buffer side
+    assign dbg_hist[l].rsp_err = 1'b0;  // Interim: token buffer side
+    assign dbg_code[l].req_valid = 1'b0;  // Interim: debug unit side
+    assign dbg_code[l].req_addr = '0;  // Interim: debug unit side
+    assign dbg_code[l].req_ready = 1'b1;  // Interim: encoder side
+    assign dbg_code[l].rsp_valid = 1'b0;  // Interim: encoder side
+    assign dbg_code[l].rsp_data = '0;  // Interim: encoder side
+    assign dbg_code[l].rsp_err = 1'b0;  // Interim: encoder side
+    logic unused_clane_interim;  // Interim
+    assign unused_clane_interim = ^{  // Interim
+        enc_halt[l].halt, enc_halt[l].step, enc_halt[l].stopped,  // Interim
+        dbg_hash[l].req_valid, dbg_hash[l].req_addr, dbg_hash[l].req_ready,  // Interim
+        dbg_hash[l].rsp_valid, dbg_hash[l].rsp_data, dbg_hash[l].rsp_err,  // Interim
+        dbg_chist[l].req_valid, dbg_chist[l].req_addr, dbg_chist[l].req_ready,  // Interim
+        dbg_chist[l].rsp_valid, dbg_chist[l].rsp_data, dbg_chist[l].rsp_err,  // Interim
+        dbg_hist[l].req_valid, dbg_hist[l].req_addr, dbg_hist[l].req_ready,  // Interim
+        dbg_hist[l].rsp_valid, dbg_hist[l].rsp_data, dbg_hist[l].rsp_err,  // Interim
+        dbg_code[l].req_valid, dbg_code[l].req_addr, dbg_code[l].req_ready,  // Interim
+        dbg_code[l].rsp_valid, dbg_code[l].rsp_data, dbg_code[l].rsp_err  // Interim
+        };
+  end
+  for (genvar l = 0; l < NUM_ILANES; l++) begin : g_ilane_interim
+    assign ilane_halt[l].halt = 1'b0;  // Interim: debug unit side
+    assign ilane_halt[l].step = 1'b0;  // Interim: debug unit side
+    assign ilane_halt[l].stopped = 1'b1;  // Interim: inflate lane side
+    assign dbg_ihist[l].req_valid = 1'b0;  // Interim: debug unit side
+    assign dbg_ihist[l].req_addr = '0;  // Interim: debug unit side
+    assign dbg_ihist[l].req_ready = 1'b1;  // Interim: inflate lane side
+    assign dbg_ihist[l].rsp_valid = 1'b0;  // Interim: inflate lane side
+    assign dbg_ihist[l].rsp_data = '0;  // Interim: inflate lane side
+    assign dbg_ihist[l].rsp_err = 1'b0;  // Interim: inflate lane side
+    logic unused_ilane_interim;  // Interim
+    assign unused_ilane_interim = ^{  // Interim
+        ilane_halt[l].halt, ilane_halt[l].step, ilane_halt[l].stopped,  // Interim
+        dbg_ihist[l].req_valid, dbg_ihist[l].req_addr, dbg_ihist[l].req_ready,  // Interim
+        dbg_ihist[l].rsp_valid, dbg_ihist[l].rsp_data, dbg_ihist[l].rsp_err  // Interim
+        };
+  end
+  logic unused_interim;
+  assign unused_interim = ^{job_abort, dispatch_halt, dispatch_step};
+
   // Interim: the output compaction ports (segment unit) and the job trace port (debug and
   // performance unit) are idle until those units drive them.
   assign rd[RD_COMP].cmd_valid = 1'b0;
