@@ -449,14 +449,16 @@ DECERR.
      - [7:0] event select: [7:3] event kind (``evt_kind_e``), [2:0] instance
    * - 0x800 + 8n
      - PERF_CNT_LO[n]
-     - RO
+     - RW
      - 0
-     - [31:0] counter n's shadow, low half
+     - read: [31:0] counter n's shadow, low half; write: holds the value for the next
+       ``PERF_CNT_HI[n]`` write (one held value shared by all counters)
    * - 0x804 + 8n
      - PERF_CNT_HI[n]
-     - RO
+     - RW
      - 0
-     - [31:0] counter n's shadow, high half
+     - read: [31:0] counter n's shadow, high half; write: loads counter n and its shadow with
+       {written value, held low value}
 
 Performance counters
 ~~~~~~~~~~~~~~~~~~~~
@@ -465,7 +467,9 @@ Counter n is 64 bits. Every ``core_clk`` cycle, unless FREEZE is set, it adds th
 selected event advanced in that cycle; past 2^64 - 1 it wraps and sets its ``PERF_OVF`` bit,
 which pulses ``IRQ_STATUS.COUNTER_OVF``. A write of ``PERF_SEL[n]`` does not clear the counter.
 Software reads counters only through their shadows: SNAPSHOT copies all counters at once, so
-the 48 values belong to one cycle. The example of the requirements, PERF_SEL[5] =
+the 48 values belong to one cycle. A load (``PERF_CNT_LO`` then ``PERF_CNT_HI`` write) sets a
+counter to a chosen value, for example near 2^64 to check the overflow path; the event of the
+load cycle is not counted. The example of the requirements, PERF_SEL[5] =
 HASH_BANK_DROP.lane2, is ``PERF_SEL[5] = (7 << 3) | 2 = 0x3A``.
 
 Performance events
