@@ -71,7 +71,7 @@ elab:
 	done
 
 test:
-	python3 -m pytest -n $(PYTEST_JOBS) --dist loadgroup -q -rfE dv
+	python3 -m pytest -n $(PYTEST_JOBS) --dist loadgroup -q -rfE --durations=30 dv
 
 synth:
 	syn/run_synth.sh $(BUILD)/synth

@@ -30,7 +30,12 @@ CONFIGS = {
     "bringup": [REPO / "rtl/top/amp_bringup.f"],
 }
 TB_DIR = Path(__file__).resolve().parent
-TBS = sorted(p.stem for p in TB_DIR.glob("tb_*.py"))
+# The longest modules first, so that the parallel run does not end on one of them.
+LONG_FIRST = ("tb_compress_large", "tb_compress_throughput", "tb_compress_throughput_fixed",
+              "tb_compress_rate", "tb_inflate_stateful", "tb_inflate_zlib",
+              "tb_inflate_throughput", "tb_inflate_dynblock")
+TBS = sorted((p.stem for p in TB_DIR.glob("tb_*.py")),
+             key=lambda t: (LONG_FIRST.index(t) if t in LONG_FIRST else len(LONG_FIRST), t))
 SEED = 12345
 PY_PATHS = [REPO / "dv/env", REPO / "dv/model", TB_DIR]
 
