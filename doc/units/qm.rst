@@ -95,6 +95,81 @@ Ports
      - ``amp_job_if.src``, ``amp_done_if.dst``
      - one dispatch and one done port per inflate lane; ``ijob[l].ready`` is high while
        lane ``l`` is free
+   * - abort
+     - ``job_abort_o[DCACHE_ENTRIES-1:0]``
+     - out
+     - bit ``t`` high while job tag ``t`` is being aborted, from its dispatch handshake (or
+       from the abort, if later) until its done is accepted (see Abort)
+   * - debug
+     - see Debug outputs
+     -
+     - dispatch halt and step inputs, running flag, job events, issued records
+
+Debug outputs
+-------------
+
+Ports of ``amp_qm`` for the debug and performance unit (register map, "Halt, step and debug
+reads", "Event trace"; formats page, "Job trace record" and "Event trace entry"). Every output
+comes from a flop; every ``*_evt_o`` is a one-cycle pulse with its fields valid in that cycle
+only. At most one pulse per port per cycle; pulses of different ports may fall in one cycle.
+Widths: ``TAG_W`` = 4, ``QID_W`` = 6, ``CYCLE_W`` = 64; ``opcode`` is the descriptor's 4-bit
+field (``opcode_e``), ``status`` is ``status_e``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``dispatch_halt_i``
+     - in
+     - level (top net ``dispatch_halt``): while 1 the dispatch selection (D0) selects no job,
+       except once per step. A job selected before the cycle in which the input is first
+       sampled 1 is still handed to its unit (it is already in ``ENT_DISP``).
+   * - ``dispatch_step_i``
+     - in
+     - one-cycle pulse (top net ``dispatch_step``): while ``dispatch_halt_i`` is 1, sets a step
+       credit; the next D0 selection consumes it, so exactly one job is dispatched per pulse.
+       Further pulses before the credit is used add nothing; a pulse while
+       ``dispatch_halt_i`` is 0 is ignored and the credit is cleared when it falls to 0.
+   * - ``jobs_running_o``
+     - out
+     - 1 while an entry is in ``ENT_DISP`` or ``ENT_RUN`` (selected for dispatch or handed to
+       a unit, its done not yet accepted). With ``dispatch_halt_i`` = 1 it falls once the
+       last dispatched job is done; it does not rise again until a step.
+   * - ``evt_cached_o``
+     - out
+     - ``JOB_CACHED``: a descriptor entered the cache (allocation in R1, pulse one cycle
+       later); fields ``evt_cached_tag_o``, ``evt_cached_qid_o``, ``evt_cached_job_id_o``
+       [31:0], ``evt_cached_opcode_o`` [3:0]. Descriptors dropped at allocation (queue in
+       fetch discard or record flush) give no event.
+   * - ``evt_disp_o``
+     - out
+     - ``JOB_DISPATCH``: a job was handed to a unit (port handshake, pulse one cycle later);
+       fields ``evt_disp_tag_o``, ``evt_disp_qid_o``, ``evt_disp_job_id_o`` [31:0],
+       ``evt_disp_opcode_o`` [3:0], ``evt_disp_ilane_o`` [7:0] (inflate lane, 0xFF for the
+       compress port). Handshakes of several ports in one cycle are reported one per cycle
+       (a port is not offered its next job before its event has been reported).
+   * - ``evt_done_o``
+     - out
+     - ``JOB_DONE``: a unit's done was accepted (done intake, pulse one cycle after the done
+       handshake); fields ``evt_done_tag_o``, ``evt_done_qid_o``, ``evt_done_opcode_o`` [3:0],
+       ``evt_done_status_o`` [7:0]. Jobs completed by the queue manager itself (NOP, invalid
+       descriptor, a job cancelled by abort before dispatch) give no ``JOB_DONE``; their
+       record (below) gives their status.
+   * - ``rec_evt_o``
+     - out
+     - a completion record was issued: pulse in the cycle after the ``cmpl_wr`` open
+       handshake, the cycle the record is loaded for its data beats; fields ``rec_tag_o``,
+       ``rec_o`` (``cmpl_t``, the 64-byte record exactly as written: status, err, qid,
+       job_id, bytes_consumed, bytes_produced, checksum, desc_index, err_bit_offset,
+       start_cycle, end_cycle), ``rec_opcode_o`` [3:0], ``rec_ilane_o`` [7:0] (inflate lane
+       that ran the job, 0xFF if none). One per record, in issue order; a record whose write
+       later fails is still reported (it was issued).
+
+``RECORD`` trace events and the job trace record are built from ``rec_evt_o``; the
+``clane_mask`` field of the job trace record is not known to the queue manager (the segment
+scheduler's lane starts give it).
 
 Structure
 ---------
