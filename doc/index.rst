@@ -25,6 +25,7 @@ gzip in both directions, compress lanes with match search and Huffman coding, in
    units/htb
    units/enc
    units/ilane
+   units/dbg
    synthesis
    testplan
    known_issues
