@@ -1,0 +1,4 @@
+dv/sva/dbg/amp_dbg_rd_chk.sv
+dv/sva/dbg/amp_dbg_halt_chk.sv
+dv/sva/dbg/amp_dbg_top_chk.sv
+dv/sva/dbg/amp_dbg_bind.sv
