@@ -52,3 +52,103 @@ int amp_post(struct amp_queue *q, const struct amp_desc *descs, size_t count) {
 int amp_cmpl_done(const volatile struct amp_cmpl *c) {
   return (c->done & 0x80u) != 0;
 }
+
+/* The high-priority class and the weighted round robin weight (WEIGHT + 1 grants per round)
+ * take effect at the queue's next credit reload. */
+void amp_queue_qos(struct amp_queue *q, unsigned high_class, unsigned weight) {
+  uint32_t ctrl = q->dev->rd32(q->dev->ctx, AMP_QREG(q->qid, AMP_Q_CTRL));
+  ctrl &= ~(AMP_QCTRL_CLASS | AMP_QCTRL_WEIGHT(0xFu) | AMP_QCTRL_ABORT);
+  ctrl |= (high_class ? AMP_QCTRL_CLASS : 0u) | AMP_QCTRL_WEIGHT(weight);
+  q->dev->wr32(q->dev->ctx, AMP_QREG(q->qid, AMP_Q_CTRL), ctrl);
+}
+
+int amp_queue_drained(const struct amp_queue *q) {
+  return (q->dev->rd32(q->dev->ctx, AMP_QREG(q->qid, AMP_Q_STATUS)) & AMP_QSTATUS_DRAINED) != 0;
+}
+
+/* Starts an abort: every job of the queue in the device gets an ABORTED record (or its own
+ * record if it completed first); hardware then clears ABORT and ENABLE. */
+void amp_queue_abort(struct amp_queue *q) {
+  uint32_t ctrl = q->dev->rd32(q->dev->ctx, AMP_QREG(q->qid, AMP_Q_CTRL));
+  q->dev->wr32(q->dev->ctx, AMP_QREG(q->qid, AMP_Q_CTRL), ctrl | AMP_QCTRL_ABORT);
+}
+
+int amp_queue_abort_done(const struct amp_queue *q) {
+  return (q->dev->rd32(q->dev->ctx, AMP_QREG(q->qid, AMP_Q_CTRL)) & AMP_QCTRL_ABORT) == 0;
+}
+
+void amp_perf_select(struct amp_dev *dev, unsigned n, uint32_t event) {
+  dev->wr32(dev->ctx, AMP_DREG_PERF_SEL(n), event);
+}
+
+/* Copies every counter to its shadow in one cycle; amp_perf_read then reads the shadows. */
+void amp_perf_snapshot(struct amp_dev *dev) {
+  uint32_t ctrl = dev->rd32(dev->ctx, AMP_DREG_PERF_CTRL) & AMP_PERF_FREEZE;
+  dev->wr32(dev->ctx, AMP_DREG_PERF_CTRL, ctrl | AMP_PERF_SNAPSHOT);
+}
+
+uint64_t amp_perf_read(struct amp_dev *dev, unsigned n) {
+  uint64_t lo = dev->rd32(dev->ctx, AMP_DREG_PERF_CNT_LO(n));
+  uint64_t hi = dev->rd32(dev->ctx, AMP_DREG_PERF_CNT_HI(n));
+  return (hi << 32) | lo;
+}
+
+int amp_jtrace_init(struct amp_dev *dev, uint64_t ring_iova, unsigned log2_records) {
+  if ((ring_iova & 0x3Fu) != 0 || log2_records < 1 || log2_records > 15) {
+    return -1;
+  }
+  dev->wr32(dev->ctx, AMP_DREG_JTRACE_CTRL, 0);
+  dev->wr32(dev->ctx, AMP_DREG_JTRACE_BASE_LO, (uint32_t)ring_iova);
+  dev->wr32(dev->ctx, AMP_DREG_JTRACE_BASE_HI, (uint32_t)(ring_iova >> 32));
+  /* Writing JTRACE_SIZE also zeroes JTRACE_HEAD. */
+  dev->wr32(dev->ctx, AMP_DREG_JTRACE_SIZE, log2_records);
+  dev->wr32(dev->ctx, AMP_DREG_JTRACE_CTRL, AMP_JTRACE_ENABLE);
+  return 0;
+}
+
+/* trig: AMP_TRACE_TRIG(kind, qid). Clears the trace and captures until the trigger and post
+ * more entries (or until ENABLE is cleared with AMP_TRIG_NONE). */
+void amp_trace_arm(struct amp_dev *dev, uint32_t trig, uint32_t trig_id, uint32_t post) {
+  dev->wr32(dev->ctx, AMP_DREG_TRACE_CTRL, 0);
+  dev->wr32(dev->ctx, AMP_DREG_TRACE_TRIG, trig);
+  dev->wr32(dev->ctx, AMP_DREG_TRACE_TRIG_ID, trig_id);
+  dev->wr32(dev->ctx, AMP_DREG_TRACE_POST, post);
+  dev->wr32(dev->ctx, AMP_DREG_TRACE_CTRL, AMP_TRACE_ENABLE | AMP_TRACE_ARM);
+}
+
+uint64_t amp_trace_read(struct amp_dev *dev, unsigned index) {
+  dev->wr32(dev->ctx, AMP_DREG_TRACE_RD_IDX, index);
+  uint64_t lo = dev->rd32(dev->ctx, AMP_DREG_TRACE_RD_LO); /* also captures the high half */
+  uint64_t hi = dev->rd32(dev->ctx, AMP_DREG_TRACE_RD_HI);
+  return (hi << 32) | lo;
+}
+
+void amp_halt(struct amp_dev *dev, unsigned mode) {
+  dev->wr32(dev->ctx, AMP_DREG_DBG_HALT, mode);
+}
+
+int amp_halted(struct amp_dev *dev) {
+  return (dev->rd32(dev->ctx, AMP_DREG_DBG_STATUS) & AMP_DBG_HALTED) != 0;
+}
+
+void amp_step(struct amp_dev *dev) {
+  dev->wr32(dev->ctx, AMP_DREG_DBG_STEP, 1u);
+}
+
+/* Reads one entry of a lane RAM while halted. Returns 0 with the data, -1 when refused. */
+int amp_dbg_read(struct amp_dev *dev, unsigned target, unsigned lane, uint32_t index,
+                 uint64_t *data) {
+  uint32_t st;
+  dev->wr32(dev->ctx, AMP_DREG_DBG_RD_SEL, AMP_DBG_RD_SEL(target, lane));
+  dev->wr32(dev->ctx, AMP_DREG_DBG_RD_ADDR, index);
+  dev->wr32(dev->ctx, AMP_DREG_DBG_RD_CTRL, 1u);
+  do {
+    st = dev->rd32(dev->ctx, AMP_DREG_DBG_STATUS);
+  } while (st & AMP_DBG_RD_BUSY);
+  if (st & AMP_DBG_RD_ERR) {
+    return -1;
+  }
+  *data = ((uint64_t)dev->rd32(dev->ctx, AMP_DREG_DBG_RD_DATA_HI) << 32) |
+          dev->rd32(dev->ctx, AMP_DREG_DBG_RD_DATA_LO);
+  return 0;
+}

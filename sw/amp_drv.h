@@ -30,4 +30,27 @@ int amp_post(struct amp_queue *q, const struct amp_desc *descs, size_t count);
 uint32_t amp_head(const struct amp_queue *q);
 int amp_cmpl_done(const volatile struct amp_cmpl *c);
 
+/* Queue QoS, drain and abort */
+void amp_queue_qos(struct amp_queue *q, unsigned high_class, unsigned weight);
+int amp_queue_drained(const struct amp_queue *q);
+void amp_queue_abort(struct amp_queue *q);
+int amp_queue_abort_done(const struct amp_queue *q);
+
+/* Performance counters */
+void amp_perf_select(struct amp_dev *dev, unsigned n, uint32_t event);
+void amp_perf_snapshot(struct amp_dev *dev);
+uint64_t amp_perf_read(struct amp_dev *dev, unsigned n); /* shadow of counter n */
+
+/* Job trace ring and on-chip event trace */
+int amp_jtrace_init(struct amp_dev *dev, uint64_t ring_iova, unsigned log2_records);
+void amp_trace_arm(struct amp_dev *dev, uint32_t trig, uint32_t trig_id, uint32_t post);
+uint64_t amp_trace_read(struct amp_dev *dev, unsigned index);
+
+/* Halt, step and debug reads */
+void amp_halt(struct amp_dev *dev, unsigned mode);
+int amp_halted(struct amp_dev *dev);
+void amp_step(struct amp_dev *dev);
+int amp_dbg_read(struct amp_dev *dev, unsigned target, unsigned lane, uint32_t index,
+                 uint64_t *data);
+
 #endif /* AMP_DRV_H */

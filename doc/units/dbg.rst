@@ -110,20 +110,36 @@ units; the unit never drives them.
      - ``r_valid_i``, ``r_ready_i``, ``r_id_i[5:0]``, ``r_last_i``
      - in
      - the top's ``m_axi_r*``
-   * - job events
-     - ``qm_cached_valid_i``, ``qm_cached_tag_i[3:0]``, ``qm_cached_qid_i[5:0]``,
-       ``qm_cached_job_id_i[31:0]``, ``qm_cached_opcode_i[3:0]``
+   * - queue manager
+     - ``qm_jobs_running_i``
      - in
-     - queue manager: a descriptor entered the descriptor cache (one-cycle pulse with its tag,
-       queue, job ID and opcode); see "Queue manager debug outputs" below
+     - the queue manager's ``jobs_running_o``: a job is selected for or running in a unit
    * -
+     - ``qm_cached_i``, ``qm_cached_tag_i[3:0]``, ``qm_cached_qid_i[5:0]``,
+       ``qm_cached_job_id_i[31:0]``
+     - in
+     - JOB_CACHED pulse with its fields (queue manager page, "Debug outputs")
+   * -
+     - ``qm_disp_i``, ``qm_disp_tag_i``, ``qm_disp_qid_i``, ``qm_disp_opcode_i[3:0]``
+     - in
+     - JOB_DISPATCH pulse
+   * -
+     - ``qm_done_i``, ``qm_done_tag_i``, ``qm_done_qid_i``, ``qm_done_status_i[7:0]``
+     - in
+     - JOB_DONE pulse
+   * -
+     - ``qm_rec_i``, ``qm_rec_tag_i``, ``qm_rec_data_i`` (``cmpl_t``), ``qm_rec_opcode_i``,
+       ``qm_rec_ilane_i[7:0]``
+     - in
+     - completion record issued, with the record, the job's opcode and inflate lane
+   * - job interfaces
      - ``cjob``, ``ijob[NUM_ILANES]``
      - ``amp_job_if.mon``
-     - dispatch to the segment scheduler and to the inflate lanes
+     - dispatch ports (a job offered; an inflate lane starts a job)
    * -
-     - ``cdone``, ``idone[NUM_ILANES]``
+     - ``idone[NUM_ILANES]``
      - ``amp_done_if.mon``
-     - done of compress jobs and of the inflate lanes
+     - done of the inflate lanes (an inflate lane finishes its job)
    * -
      - ``clane_seg[NUM_CLANES]``
      - ``amp_seg_if.mon``
@@ -132,10 +148,6 @@ units; the unit never drives them.
      - ``enc_done[NUM_CLANES]``
      - ``amp_done_if.mon``
      - encoder done of a segment (a compression lane finishes it)
-   * -
-     - ``cmpl_wr``
-     - ``amp_wr_if.mon``
-     - the queue manager's completion-record writer port
    * - job trace
      - ``jtrace_wr``
      - ``amp_wr_if.wr``
@@ -173,9 +185,9 @@ Structure
    evt, side inputs --> amp_dbg_evt --(registered event bus, 256 x 8 bits)--> amp_dbg_perf
    ar/r -------------> amp_dbg_rdlat --(RD_LAT_BIN amounts)-----^            counters, shadows,
                                                                              PERF_OVF, ovf_evt_o
-   qm cached, cjob, ijob, cdone, idone, clane_seg, enc_done, cmpl_wr
+   qm debug outputs, ijob, idone, clane_seg, enc_done
         --> amp_dbg_tevt (event slots) --> amp_dbg_trace (queue, ring RAM, trigger)
-        --> amp_dbg_jtrace (record capture, per-tag lanes, record queue) --> jtrace_wr
+   qm record, clane_seg --> amp_dbg_jtrace (lane mask per tag, record queue) --> jtrace_wr
    amp_dbg_halt -- dispatch_halt/step, enc_halt[], ilane_halt[], HALTED, debug reads
 
 Modules (one per file, all in ``rtl/dbg``, listed in ``rtl/dbg/dbg.f``):
@@ -201,8 +213,8 @@ counter words of ``n >= NUM_COUNTERS`` are answered DECERR by the register file,
 writes SLVERR. ``amp_dbg_regs`` answers a request with one ``rsp_valid`` pulse:
 
 - every register but the two below: the cycle after the request handshake;
-- ``PERF_CNT_LO[n]`` / ``PERF_CNT_HI[n]`` reads: 4 cycles after the handshake (shadow select,
-  then the three carry-resolve stages, see "Counters");
+- ``PERF_CNT_LO[n]`` / ``PERF_CNT_HI[n]`` reads: 5 cycles after the handshake (shadow select,
+  the three carry-resolve stages, see "Counters", and the response register);
 - ``TRACE_RD_LO`` reads: 2 cycles after the handshake (one RAM read).
 
 ``rsp_err`` (SLVERR) only for a ``DBG_HALT`` write with ``MODE = 3`` (no effect). Writes to the
@@ -243,8 +255,8 @@ top derives the stateless events from what the interfaces show:
    * - RD_BURSTS, WR_BURSTS
      - ``m_axi_arvalid & m_axi_arready``, ``m_axi_awvalid & m_axi_awready``
    * - JOBS_DONE, ERRORS
-     - first data beat of a completion record on ``wr[WR_CMPL]`` (handshake): 1; ERRORS
-       instance ``s`` when the record's status byte is ``s``, instance 0 when it is not OK
+     - the queue manager's record-issued pulse: 1; ERRORS instance ``s`` when the record's
+       status is ``s``, instance 0 when it is not OK
    * - HTB_TABLES
      - the table builder's ``evt_block_o``
 
@@ -256,6 +268,10 @@ Computed inside the unit (``amp_dbg_evt``, ``amp_dbg_rdlat``), from the side inp
   event is ``(htb_req_valid_i[l] | count != 0) & !htb_res_valid_i[l]``.
 - STALL_IL_IN ``l``: ``ibusy[l]`` set at the ``ijob[l]`` handshake, cleared at the ``idone[l]``
   handshake; the event is ``ibusy[l] & !ilane_in_valid_i[l]``.
+
+"Instance ignored" kinds (CYCLES, RD_BURSTS, WR_BURSTS, JOBS_DONE, HTB_TABLES) count under
+every instance. Per-port burst outputs of the DMAs (``evt_burst_o``) are not used: no listed
+event counts them.
 - MATCH_LEN_BIN ``b``: the per-lane counts of the top are registered, then summed over lanes.
 - RD_LAT_BIN: below.
 
@@ -303,8 +319,8 @@ shadows in one cycle, so neither fits a RAM with one access per cycle.
 Event trace
 -----------
 
-``amp_dbg_tevt`` turns the handshakes into event slots in type order (the order of the trace
-entries of one cycle):
+``amp_dbg_tevt`` turns the events of a cycle into event slots in type order (the order of
+the trace entries of one cycle):
 
 .. list-table::
    :header-rows: 1
@@ -314,10 +330,10 @@ entries of one cycle):
      - source
    * - JOB_CACHED
      - 1
-     - ``qm_cached_valid_i``; info = ``job_id[13:0]``
+     - queue manager ``qm_cached_i``; info = ``job_id[13:0]``
    * - JOB_DISPATCH
-     - 1 + NUM_ILANES
-     - ``cjob``, ``ijob[l]`` handshakes; info = opcode
+     - 1
+     - queue manager ``qm_disp_i``; info = opcode
    * - LANE_START
      - NUM_CLANES + NUM_ILANES
      - ``clane_seg[l]`` handshake (unit ``l``), ``ijob[l]`` handshake (unit ``4 + l``)
@@ -325,14 +341,17 @@ entries of one cycle):
      - NUM_CLANES + NUM_ILANES
      - ``enc_done[l]`` handshake (unit ``l``), ``idone[l]`` handshake (unit ``4 + l``)
    * - JOB_DONE
-     - 1 + NUM_ILANES
-     - ``cdone`` and ``idone[l]`` handshakes; info = status
+     - 1
+     - queue manager ``qm_done_i``; info = status
    * - RECORD
      - 1
-     - first data beat of a record on ``cmpl_wr``; tag from its open, info = status
+     - queue manager ``qm_rec_i``; info = status
 
-The queue of a slot's job is its own field for JOB_CACHED, JOB_DISPATCH and RECORD, and comes
-from a tag-to-queue table (16 x 6 flops, written at JOB_CACHED and at dispatch) for the others.
+The queue manager's pulses come one cycle after the handshake they report, so a JOB_DISPATCH
+entry carries the cycle after the dispatch handshake and may follow the LANE_START entry of an
+inflate lane (which is stamped in the handshake cycle). The queue of a LANE_START or LANE_DONE
+entry of a compression lane or a LANE_DONE entry of an inflate lane comes from a tag-to-queue
+table (16 x 6 flops) written at JOB_CACHED.
 
 The slots are registered with the cycle stamp (``cycle_i[31:0]``), a "trigger match" bit per
 slot (the trigger rule of ``TRACE_TRIG`` evaluated on the slot, with the full 32-bit job ID
@@ -354,21 +373,20 @@ cycle the same index is written returns the old entry.
 Job trace
 ---------
 
-``amp_dbg_jtrace`` watches ``cmpl_wr``: the open handshake gives the record's tag, the
-``64 / DATA_BYTES`` data beats give bytes 0 to 47 of the completion record (status, error,
-queue, job ID, byte counts, ring index, cycle stamps). Per tag it keeps the opcode (from
-JOB_CACHED), the compression lane mask (cleared at JOB_CACHED, bit ``l`` set at a
-``clane_seg[l]`` handshake of the tag) and the inflate lane (0xFF at JOB_CACHED, ``l`` at the
-``ijob[l]`` handshake), in flops (16 x 16 bits). At the record's last beat, with
-``JTRACE_CTRL.ENABLE`` and ``JTRACE_SIZE != 0``, the trace record's fields (288 bits) are pushed
-into a 4-entry record queue (``amp_ram_1r1w``, 4 x 288). The writer pops it, opens a 64-byte
-stream at ``JTRACE_BASE + 64 x (JTRACE_HEAD mod 2^JTRACE_SIZE)`` with capacity 64 and the tag,
-sends ``64 / DATA_BYTES`` beats (the last with ``dat_last``), and increments ``JTRACE_HEAD`` at
-the open handshake. Stream statuses are accepted and not checked.
+``amp_dbg_jtrace`` takes the queue manager's record-issued pulse (``qm_rec_i``): the record
+(status, error, queue, job ID, byte counts, ring index, cycle stamps), the job's opcode and
+inflate lane come with it. The compression lane mask is kept per tag in flops (16 x
+NUM_CLANES): cleared at JOB_CACHED, bit ``l`` set at a ``clane_seg[l]`` handshake of the tag.
+With ``JTRACE_CTRL.ENABLE`` and ``JTRACE_SIZE != 0`` the trace record's first 40 bytes (the rest
+is zero) are pushed into a 4-entry record queue (``amp_ram_1r1w``, 4 x 320). The writer pops
+it, opens a 64-byte stream at ``JTRACE_BASE + 64 x (JTRACE_HEAD mod 2^JTRACE_SIZE)`` with
+capacity 64 and the record's tag, sends ``64 / DATA_BYTES`` beats (the last with
+``dat_last``), and increments ``JTRACE_HEAD`` at the open handshake. Stream statuses are
+accepted and not checked.
 
-The trace port never holds the queue manager back: ``cmpl_wr`` is only observed. When a record
-finishes while the record queue is full (the trace port has fallen four records behind), its
-trace record is dropped: nothing is written for it and ``JTRACE_HEAD`` does not count it.
+The trace port never holds the queue manager back: its record pulse is only observed. When a
+record is issued while the record queue is full (the trace port has fallen four records
+behind), its trace record is dropped: nothing is written for it and ``JTRACE_HEAD`` does not count it.
 Dropped records are counted in a 16-bit count (saturating) that is not yet mapped to a
 register (see "Not built or not measured").
 
@@ -381,37 +399,29 @@ Halt, step and debug reads
   ``DBG_STEP`` write of 1 while MODE is JOB and HALTED is 1.
 - MODE BLOCK also drives ``halt = 1`` on every ``enc_halt[l]`` and ``ilane_halt[l]``; a
   ``DBG_STEP`` write of 1 while MODE is BLOCK and HALTED is 1 pulses ``step`` on all of them.
-- Running jobs: a count (0 .. 16) of dispatch handshakes (``cjob``, ``ijob[l]``) minus done
-  handshakes (``cdone``, ``idone[l]``).
-- HALTED (a flop): MODE JOB: the running count is 0 and no dispatch port shows ``valid``;
-  MODE BLOCK: every ``enc_halt[l].stopped`` and ``ilane_halt[l].stopped`` is 1 and no dispatch
-  port shows ``valid`` with the running count 0 or every lane stopped; RUN: 0.
-- A ``DBG_RD_CTRL`` write of 1: while HALTED is 0, while RD_BUSY, for a target above IHIST or
-  a lane at or above the target's lane count, RD_ERR is set and no request is made.
+- HALTED (a flop): MODE JOB: the queue manager's ``jobs_running`` is 0, no dispatch port
+  (``cjob``, ``ijob[l]``) shows ``valid`` and no job step is pending (a step is pending from
+  its ``DBG_STEP`` write until the queue manager reports a dispatch, or the mode changes);
+  MODE BLOCK: every ``enc_halt[l].stopped`` and ``ilane_halt[l].stopped`` is 1, no dispatch
+  port shows ``valid``, and the last block step is at least 4 cycles old (the lanes' stopped
+  flops fall after a step); RUN: 0.
+- A ``DBG_RD_CTRL`` write of 1 while RD_BUSY is ignored. Otherwise, while HALTED is 0, for a
+  target above IHIST or a lane at or above the target's lane count, RD_ERR is set and no
+  request is made.
   Otherwise RD_ERR clears, RD_BUSY sets, ``req_valid`` is raised on the selected port with
   ``DBG_RD_ADDR`` until ``req_ready``; the ``rsp_valid`` pulse loads ``DBG_RD_DATA`` (when
   ``rsp_err`` is 0) or sets RD_ERR, and clears RD_BUSY. A read outstanding when MODE returns to
   RUN completes normally.
-
-Queue manager debug outputs
----------------------------
-
-The unit needs one output of the queue manager that no interface shows: the cycle a
-descriptor enters the descriptor cache, with its tag, queue, job ID and opcode
-(``qm_cached_*``). The names above are this unit's; the queue manager's unit page names its
-side. Until it is connected the inputs are 0: no JOB_CACHED entries are traced, trigger KIND 2
-never fires, and the job trace record takes its opcode from the dispatch (COMPRESS or
-DECOMPRESS; 0 for a job never dispatched).
 
 Area (estimate, not synthesized)
 --------------------------------
 
 Flops, server configuration: counters 48 x 67 and shadows 48 x 67 (6,432), increment
 registers 48 x 8 (384), selects 48 x 8 (384), overflow flags 48, registered event bus about
-250 (constant and never-counting entries are removed by synthesis), trace slots and queue
-about 20 x 64 + 8 x 65 (1,800), per-tag state about 16 x 22, registers, halt and read engine
-about 400: about 10,000 flops. RAM bits: event trace 512 x 64 (32,768), read stamps 64 x 16
-(1,024), job trace queue 4 x 288 (1,152). Bring-up: 8 counters (about 1,300 counter and
+250 (constant and never-counting entries are removed by synthesis), trace slots 16 x 65 and
+queue 8 x 65 (1,560), tag tables 16 x 10, registers, halt and read engine about 450: about
+9,700 flops. RAM bits: event trace 512 x 64 (32,768), read stamps 64 x 16 (1,024), job trace
+queue 4 x 320 (1,280). Bring-up: 8 counters (about 1,300 counter and
 shadow flops), trace 256 x 64 (16,384 bits).
 
 Not built or not measured
@@ -419,4 +429,4 @@ Not built or not measured
 
 The unit has no unit testbench; its tests are the top-level tests. Synthesis of the unit has
 not been run; the figures above are counts from the RTL. The drop count of the job trace
-queue is not mapped to a register.
+queue is not mapped to a register. A trigger fires only after ARM (TRACE_CTRL bit 1).
