@@ -120,10 +120,16 @@ def unit_of_pin(pin):
     return "port" if "/" not in pin else "top"
 
 
+# Reset registers: one per unit at the top (csr_rst_n, mlane_rst_n[0], ...), the boundary
+# register of a unit run's flat-port top (rst_q); the flow names a flop after its register.
+RESET_REG_RE = re.compile(r"^(\w+_rst_n(\[\d+\])?|rst_q)\$")
+
+
 def from_reset(start):
-    """A path from the synchronized reset (its synchronizer, or the reset port of a unit run):
-    the reset net has no buffer tree before placement."""
-    return "_rst_sync." in start or start in ("rst_ni", "core_rst_ni", "reg_rst_ni")
+    """A path from the synchronized reset (its synchronizer, a reset register, or the reset port
+    of a unit run): the reset nets have no buffer tree before placement."""
+    return ("_rst_sync." in start or start in ("rst_ni", "core_rst_ni", "reg_rst_ni")
+            or RESET_REG_RE.match(start) is not None)
 
 
 def report_fails(fails):
