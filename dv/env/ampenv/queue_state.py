@@ -14,6 +14,9 @@ class AmpQueue:
     msi_data: int
     msi_enable: bool = True
     enable: bool = True
+    qclass: int = 0  # QCTRL.CLASS (1: high-priority class)
+    weight: int = 0  # QCTRL.WEIGHT (WEIGHT + 1 grants per round)
+    drain: bool = False  # QCTRL.DRAIN
     tail: int = 0  # software's QTAIL (index of the next free slot)
     hw_head: int = 0  # QHEAD as last read
     posted: int = 0  # descriptors posted since RING_SIZE was written

@@ -2,6 +2,7 @@
 
 import logging
 
+from ampmodel.completion import is_aborted
 from ampmodel.decompress import ContextStore
 from ampmodel.job import expected_result
 from cocotb.utils import get_sim_time
@@ -21,6 +22,10 @@ class AmpScoreboard(uvm_component):
     completed job of the queue whose descriptor has ``flag_irq`` with the queue's MSI enabled,
     its AW (AWQOS F) follows the record's last B handshake, it stores exactly the 4 bytes of
     ``MSI_DATA`` at ``MSI_ADDR``. At the end: no job without a record, no MSI missing, no error.
+
+    Jobs named by ``allow_abort`` (jobs of a queue being aborted) are checked with the model's
+    abort rule (``JobResult.abort_mismatches``): their record is the predicted one or an ABORTED
+    one; every other check above still applies. ABORTED records are listed in ``aborted``.
     """
 
     PRIORITY_QOS = 0xF  # AWQOS of record and MSI writes (integration guide)
@@ -36,6 +41,8 @@ class AmpScoreboard(uvm_component):
         self.lost_to_reset = 0
         self.record_listeners = []
         self.streams = ContextStore()  # context records of stateful decompress streams
+        self.may_abort = set()  # id() of the entries that may get an ABORTED record
+        self.aborted = []  # entries whose record is ABORTED
 
     def bind(self, mem, model_cfg) -> None:
         self.mem = mem
@@ -58,6 +65,11 @@ class AmpScoreboard(uvm_component):
         qs.pending.append(e)
         monitor.watch(e)
         return e
+
+    def allow_abort(self, entries) -> None:
+        """These jobs may be cancelled by a queue abort: accept an ABORTED record for them."""
+        for e in entries:
+            self.may_abort.add(id(e))
 
     def pending_count(self, q=None) -> int:
         qs = self.queues.values() if q is None else [self.queues[q]]
@@ -84,7 +96,12 @@ class AmpScoreboard(uvm_component):
         qs.pending.remove(e)
         e.record = rec
         e.t_record_ps = t_ps
-        errs = e.expected.mismatches(rec)
+        if id(e) in self.may_abort:
+            errs = e.expected.abort_mismatches(rec)
+            if is_aborted(rec):
+                self.aborted.append(e)
+        else:
+            errs = e.expected.mismatches(rec)
         if rec.queue != e.q:
             errs.append(f"queue: expected {e.q}, got {rec.queue}")
         if rec.job_id != e.desc.job_id:

@@ -64,3 +64,9 @@ class Completion:
     def reserved_zero(self) -> bool:
         """Reserved fields read as zero and done is set, as in every written record."""
         return self.done == 1 and not (self.rsvd_hdr or self.rsvd_22 or self.rsvd_hi)
+
+
+def is_aborted(rec: Completion) -> bool:
+    """The record of a job cancelled by a queue abort (register map, "Abort"): status ABORTED
+    with error code ABORTED. Its byte counts and checksum are not defined."""
+    return int(rec.status) == Status.ABORTED and int(rec.err) == Err.ABORTED

@@ -2,6 +2,8 @@
 
 The model predicts the result of a job that meets no AXI error and is not aborted. Fields the
 specification leaves open are ``None`` (not predicted); see the compress and inflate modules.
+``abort_mismatches`` is the queue-level rule for a job of a queue that is aborted while the job
+may be in flight: its record is either the predicted one or an ABORTED one.
 """
 
 from dataclasses import dataclass, field
@@ -10,6 +12,7 @@ from typing import Callable, List, Optional, Sequence, Tuple
 from . import bitstream, blocks, compress, framing
 from . import segments as segsplit
 from .codes import Err, Fmt, Huff, Level, Opcode, Status
+from .completion import is_aborted
 from .config import Config
 from .descriptor import Descriptor
 from .gather import unpack_gather_list
@@ -48,6 +51,19 @@ class JobResult:
             if want is not None and int(want) != int(got):
                 out.append(f"{name}: expected {int(want):#x}, got {int(got):#x}")
         return out
+
+    def abort_mismatches(self, cmpl) -> List[str]:
+        """Differences from the rule for a job of an aborted queue (register map, "Abort": every
+        record written is either the job's normal record or an ABORTED one): an ABORTED record
+        (status and error code ABORTED; byte counts and checksum undefined) matches; any other
+        record must be this prediction. ``err_bit_offset`` is 0 in an ABORTED record (formats
+        page: it is set for decompress data errors only)."""
+        if is_aborted(cmpl):
+            if int(cmpl.err_bit_offset):
+                return [f"err_bit_offset: expected 0 in an ABORTED record, got "
+                        f"{int(cmpl.err_bit_offset):#x}"]
+            return []
+        return self.mismatches(cmpl)
 
 
 def read_source(desc: Descriptor, read_mem: ReadMem) -> bytes:

@@ -1,6 +1,7 @@
 // Binds the queue manager's checkers: port handshakes and ring order at amp_qm, and the internal
 // invariants of its cache, fetch pipeline and arbiter, dispatch, completion engine and queue
-// state in the submodules. Parameters and signals resolve in the scope bound to.
+// state in the submodules, and the job, done, abort and completion ports as amp_top connects
+// them. Parameters and signals resolve in the scope bound to.
 bind amp_qm amp_qm_chk #(
   .NUM_QUEUES(NUM_QUEUES),
   .NPORT     (NPORT),
@@ -205,4 +206,18 @@ bind amp_qm amp_qm_stateful_chk #(
   .job_ready (job_ready),
   .job_tag   (job_tag),
   .job_desc  (job_desc)
+);
+
+bind amp_top amp_qm_abort_chk #(
+  .NUM_ILANES(NUM_ILANES)
+) u_amp_qm_abort_chk (
+  .clk_i    (core_clk_i),
+  .rst_ni   (core_rst_n),
+  .job_abort(job_abort),
+  .cjob     (cjob),
+  .cdone    (cdone),
+  .ijob     (ijob),
+  .idone    (idone),
+  .cmpl_wr  (wr[WR_CMPL]),
+  .msi_wr   (wr[WR_MSI])
 );

@@ -6,4 +6,5 @@ dv/sva/qm/amp_qm_dispatch_chk.sv
 dv/sva/qm/amp_qm_cmpl_chk.sv
 dv/sva/qm/amp_qm_regs_chk.sv
 dv/sva/qm/amp_qm_stateful_chk.sv
+dv/sva/qm/amp_qm_abort_chk.sv
 dv/sva/qm/amp_qm_bind.sv

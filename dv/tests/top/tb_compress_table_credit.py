@@ -1,0 +1,82 @@
+"""A split dynamic-Huffman job whose later segment waits on its full holding buffer while other
+lanes need tables from the shared table builder (known issues, "Weaknesses": a possible
+deadlock between a waiting lane that requests a third table while both of its encoder's table
+halves are in use and the table builder's in-order results).
+
+Write responses come after 300 to 340 cycles, W and B are paused at random and AW is held off
+now and then, so that segment 0's output drains slowly and segment 1's output (more than the
+holding buffer: 16 KiB on bring-up, 128 KiB on the server) fills its buffer while segment 0
+still needs tables. Bring-up: one job of 96 KiB (mixed data, about 29 KiB of output per
+segment) split over both lanes. Server: one job of 288 KiB (incompressible data, about 144 KiB
+of output per segment) on two lanes, while a second queue keeps the other two lanes busy with
+dynamic one-lane jobs of 24 KiB (their tables are requested while the split job's later segment
+waits). huff=dynamic, level fast.
+
+Checks: every job completes within ``BOUND`` core cycles of its doorbell (a deadlock shows as a
+time-out with the jobs still pending); records against the model (scoreboard); outputs byte for
+byte against the model and by Python's zlib; the split job was cut into two segments (model and
+this project's reading of the split rule agree) and the model's output of segment 1 is larger
+than the holding buffer. The test passes if the design never deadlocks
+here; it guards the fix either way.
+"""
+
+import os
+import sys
+
+import pyuvm
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "cases"))
+
+import casegen  # noqa: E402
+from ampenv import AmpBaseTest  # noqa: E402
+from ampenv.dvq_queues import now_ps  # noqa: E402
+from ampmodel.codes import Fmt, Huff, Level  # noqa: E402
+from compress_jobs import JobFactory  # noqa: E402
+from compress_split import segment_count  # noqa: E402
+
+BOUND = {"server": 300_000, "bringup": 300_000}
+HOLD = {"server": 128 * 1024, "bringup": 16 * 1024}  # output holding buffer per lane
+
+
+@pyuvm.test()
+class TbCompressTableCredit(AmpBaseTest):
+    def settings(self):
+        return {"cycle_budget": 700_000, "seed": 2741, "rd_latency": 60, "wr_latency": 300,
+                "wr_jitter": 40, "pause": {"aw": 0.1, "w": 0.3, "b": 0.2, "ar": 0.0, "r": 0.0}}
+
+    async def body(self):
+        d = self.drv
+        jobs = JobFactory(self)
+        nq = self.cfg.num_queues
+        server = self.cfg.name == "server"
+        await d.enable()
+        qa = await d.setup_queue(6 % nq, 4, msi=True)
+        if server:
+            data = casegen.KINDS["incompressible"](2741, 288 * 1024)
+        else:
+            data = casegen.KINDS["mixed"](2741, 96 * 1024)
+        split = jobs.compress(qa, data, Fmt.ZLIB, Level.FAST, Huff.DYNAMIC, lanes=2,
+                              cap=len(data) + len(data) // 8 + 4096, name="split dynamic")
+        (split.entry,) = await d.post(qa, [split.desc])
+        t0 = now_ps()
+        segs = len(split.entry.expected.detail.segments)
+        assert segs == 2 == segment_count(self.cfg, len(data), 2), (
+            f"test construction: the job is cut into {segs} segments, expected 2")
+        seg1 = len(split.entry.expected.detail.seg_streams[1])
+        assert seg1 > HOLD[self.cfg.name], (
+            f"test construction: segment 1's output of {seg1} bytes fits the holding buffer")
+        others = []
+        if server:
+            qb = await d.setup_queue(7, 4, msi=False)
+            others = [jobs.compress(qb, casegen.KINDS["text_binary"](2800 + k, 24 * 1024),
+                                    Fmt.GZIP, Level.FAST, Huff.DYNAMIC, lanes=1, cap=32768,
+                                    name=f"one-lane dynamic {k}") for k in range(8)]
+            await jobs.post(qb, others)
+        queues = list(self.sb.queues.values())
+        await d.wait_jobs(queues, timeout_cycles=BOUND[self.cfg.name])
+        cycles = (split.entry.t_record_ps - t0) // self.clocks.core_period_ps
+        self.log.info("split dynamic job of %d bytes: %d output bytes, record %d cycles after "
+                      "the doorbell (bound %d)", len(data), split.entry.record.bytes_produced,
+                      cycles, BOUND[self.cfg.name])
+        await d.wait_idle(queues, timeout_cycles=10_000)
+        jobs.check_all([split] + others)
