@@ -2,12 +2,14 @@
 
 From the register map page: ID and VERSION; CONFIG0..2 against the configuration (ampmodel
 Config); reset values of the global registers and of sampled queue blocks; SCRATCH patterns;
-the writable bits of every RW register (reserved bits read 0); RING_SIZE above 15 and writes to
-read-only registers answered SLVERR with no effect; partial strobes and misaligned addresses
-SLVERR with no effect (misaligned reads return 0); unmapped words, offsets 0x28..0x3C of a queue
-block and the blocks of queues q >= NUM_QUEUES answered DECERR (reads return 0), before the
-alignment and strobe rules; no aliasing between queue blocks; the cycle counter against elapsed
-time; no descriptor fetch while CONTROL.ENABLE is 0; irq_o low throughout.
+the writable bits of every RW register (reserved bits read 0; QCTRL is written without ABORT,
+which would start an abort); RING_SIZE above 15 and writes to read-only registers answered
+SLVERR with no effect; partial strobes and misaligned addresses SLVERR with no effect
+(misaligned reads return 0); unmapped words, offsets 0x28..0x3C of a queue block, the blocks of
+queues q >= NUM_QUEUES, unlisted words of the debug block (0x2000..0x2FFF) and its counter words
+of n >= NUM_COUNTERS answered DECERR (reads return 0), before the alignment and strobe rules; no
+aliasing between queue blocks; the cycle counter against elapsed time; no descriptor fetch
+while CONTROL.ENABLE is 0; irq_o low throughout.
 """
 
 import random
@@ -71,7 +73,9 @@ class TbRegsBasic(AmpBaseTest):
         pat = {}
         for q in sample_q:
             for off, mask in regs.QRW_MASK.items():
-                await r.write_ok(regs.qreg(q, off), 0xFFFFFFFF if off != regs.RING_SIZE else 15)
+                # RING_SIZE takes 15 at most; QCTRL all ones would start an abort (ABORT [17])
+                v = {regs.RING_SIZE: 15, regs.QCTRL: regs.QCTRL_RW_NO_ABORT}.get(off, 0xFFFFFFFF)
+                await r.write_ok(regs.qreg(q, off), v)
                 await r.expect(regs.qreg(q, off), mask, what=f"queue {q} {off:#x} all ones")
             await r.write_ok(regs.qreg(q, regs.QSTATUS), 0xFFFFFFFF)
         for q in sample_q:
@@ -141,7 +145,12 @@ class TbRegsBasic(AmpBaseTest):
         await r.expect(regs.qreg(q0, regs.MSI_DATA), v0, what="MSI_DATA after misaligned writes")
 
         # Unmapped: DECERR (reads 0), before the alignment and strobe rules
-        unmapped = [0x0038, 0x003C, 0x0040, 0x0100, 0x0FFC, 0x2000, 0x8000, 0xFFFC]
+        # 0x2000..0x2FFF is the debug block: only its unlisted words and the counter words of
+        # n >= NUM_COUNTERS are DECERR.
+        nc = cfg.num_counters
+        unmapped = [0x0038, 0x003C, 0x0040, 0x0100, 0x0FFC, 0x3000, 0x8000, 0xFFFC, 0x2010,
+                    0x2034, 0x2FFC, regs.perf_sel(nc), regs.perf_cnt_lo(nc),
+                    regs.perf_cnt_hi(63)]
         for q in (0, nq - 1):
             unmapped += [regs.qreg(q, off) for off in range(0x28, 0x40, 4)]
         unmapped += [regs.qreg(q, 0) for q in range(nq, 64)]
