@@ -1,12 +1,14 @@
 // amp_qm: queue manager. NUM_QUEUES ring queues with their register blocks (amp_csr_if target),
-// descriptor fetch through the read DMA (up to four descriptors per read, round robin between
-// eligible queues), the shared DCACHE_ENTRIES-entry descriptor cache (entry index = job tag),
-// validation, dispatch (compress to cjob, decompress to a free inflate lane, NOP and invalid
-// descriptors straight to done) and the completion engine, which writes each job's record on
-// cmpl_wr when the job is done and is the oldest of its queue, then the MSI on msi_wr after the
-// record is durable, then advances QHEAD. All ports are valid/ready except the status outputs.
-// Latency (no competing traffic): QTAIL request handshake to fetch command 5 cycles; last beat
-// of a descriptor to job valid 5 cycles; done handshake to record open_valid 4 cycles.
+// descriptor fetch through the read DMA (up to four descriptors per read; classes and weighted
+// round robin between eligible queues), the shared DCACHE_ENTRIES-entry descriptor cache (entry
+// index = job tag), validation, dispatch with the same QoS rule (compress to cjob, decompress to
+// a free inflate lane, NOP and invalid descriptors straight to done; halt and step), drain and
+// abort (job_abort_o per tag), and the completion engine: records on cmpl_wr in ring order per
+// queue, several in flight, each MSI on msi_wr after its record is durable, QHEAD in order.
+// Debug outputs: job events and each record as issued. Ports are valid/ready except the status,
+// abort, halt and debug signals. Latency (no competing traffic): QTAIL request handshake to fetch
+// command 5 cycles; last beat of a descriptor to job valid 7 cycles; done handshake to record
+// open_valid 4 cycles.
 module amp_qm
   import amp_pkg::*;
 #(
@@ -36,7 +38,38 @@ module amp_qm
   amp_done_if.dst cdone,
   // Decompress jobs, one port pair per inflate lane
   amp_job_if.src ijob[NUM_ILANES],
-  amp_done_if.dst idone[NUM_ILANES]
+  amp_done_if.dst idone[NUM_ILANES],
+  // Abort: bit t while job tag t is being aborted in its unit
+  output logic [DCACHE_ENTRIES-1:0] job_abort_o,
+  // Dispatch halt and step (debug unit), jobs selected for or running in a unit
+  input logic dispatch_halt_i,
+  input logic dispatch_step_i,
+  output logic jobs_running_o,
+  // Debug events: JOB_CACHED
+  output logic evt_cached_o,
+  output logic [TAG_W-1:0] evt_cached_tag_o,
+  output logic [QID_W-1:0] evt_cached_qid_o,
+  output logic [31:0] evt_cached_job_id_o,
+  output logic [3:0] evt_cached_opcode_o,
+  // JOB_DISPATCH
+  output logic evt_disp_o,
+  output logic [TAG_W-1:0] evt_disp_tag_o,
+  output logic [QID_W-1:0] evt_disp_qid_o,
+  output logic [31:0] evt_disp_job_id_o,
+  output logic [3:0] evt_disp_opcode_o,
+  output logic [7:0] evt_disp_ilane_o,
+  // JOB_DONE (a unit's done accepted)
+  output logic evt_done_o,
+  output logic [TAG_W-1:0] evt_done_tag_o,
+  output logic [QID_W-1:0] evt_done_qid_o,
+  output logic [3:0] evt_done_opcode_o,
+  output logic [7:0] evt_done_status_o,
+  // Completion record as issued
+  output logic rec_evt_o,
+  output logic [TAG_W-1:0] rec_tag_o,
+  output cmpl_t rec_o,
+  output logic [3:0] rec_opcode_o,
+  output logic [7:0] rec_ilane_o
 );
   localparam int unsigned QIDX_W = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1;
   localparam int unsigned PTR_W = RING_LOG2_MAX;
@@ -57,88 +90,107 @@ module amp_qm
   end
 
   // Queue state <-> fetch
-  logic        [NUM_QUEUES-1:0]             elig;
-  logic                                     rb_hold;
-  logic        [    QIDX_W-1:0]             snap_q;
-  logic        [     PTR_W-1:0]             snap_mask;
-  logic        [     PTR_W-1:0]             snap_tail;
-  logic        [     PTR_W-1:0]             snap_fptr;
-  logic                                     rb_re;
-  logic        [      RB_W-1:0]             rb_base;
-  logic        [NUM_QUEUES-1:0]             fetch_hold;
-  logic                                     issue;
-  logic        [    QIDX_W-1:0]             issue_q;
-  logic        [           2:0]             issue_n;
-  logic                                     fret;
-  logic        [    QIDX_W-1:0]             fret_q;
-  logic                                     ferr;
-  logic        [    QIDX_W-1:0]             ferr_q;
-  logic        [           1:0]             ferr_resp;
-  logic        [     PTR_W-1:0]             ferr_idx;
-  logic        [           2:0]             release_n;
-  logic                                     fetch_busy;
+  logic        [NUM_QUEUES-1:0]                     elig;
+  logic        [NUM_QUEUES-1:0]                     qclass;
+  logic        [NUM_QUEUES-1:0][QCTRL_WEIGHT_W-1:0] qweight;
+  logic        [NUM_QUEUES-1:0]                     qabort;
+  logic                                             rb_hold;
+  logic        [    QIDX_W-1:0]                     snap_q;
+  logic        [     PTR_W-1:0]                     snap_mask;
+  logic        [     PTR_W-1:0]                     snap_tail;
+  logic        [     PTR_W-1:0]                     snap_fptr;
+  logic                                             rb_re;
+  logic        [      RB_W-1:0]                     rb_base;
+  logic        [NUM_QUEUES-1:0]                     fetch_hold;
+  logic                                             issue;
+  logic        [    QIDX_W-1:0]                     issue_q;
+  logic        [           2:0]                     issue_n;
+  logic                                             fret;
+  logic        [    QIDX_W-1:0]                     fret_q;
+  logic                                             ferr;
+  logic        [    QIDX_W-1:0]                     ferr_q;
+  logic        [           1:0]                     ferr_resp;
+  logic        [     PTR_W-1:0]                     ferr_idx;
+  logic        [           2:0]                     release_n;
+  logic                                             fetch_busy;
   // Fetch -> cache
-  logic                                     alloc_valid;
-  logic        [    QIDX_W-1:0]             alloc_q;
-  logic        [     PTR_W-1:0]             alloc_idx;
-  desc_t                                    alloc_desc;
-  logic        [           7:0]             alloc_err;
-  logic                                     alloc_drop;
-  logic        [  CREDIT_W-1:0]             credits;
-  logic        [NUM_QUEUES-1:0]             q_busy;
-  logic                                     all_free;
+  logic                                             alloc_valid;
+  logic        [    QIDX_W-1:0]                     alloc_q;
+  logic        [     PTR_W-1:0]                     alloc_idx;
+  desc_t                                            alloc_desc;
+  logic        [           7:0]                     alloc_err;
+  logic                                             alloc_drop;
+  logic        [  CREDIT_W-1:0]                     credits;
+  logic        [NUM_QUEUES-1:0]                     q_busy;
+  logic                                             all_free;
   // Cache <-> dispatch
-  logic        [      NENT-1:0]             disp_ok;
-  logic        [      NENT-1:0]             disp_comp;
-  logic                                     disp_take;
-  logic        [     TAG_W-1:0]             disp_take_tag;
-  logic        [      NENT-1:0]             disp_run;
-  logic                                     desc_re;
-  logic        [     TAG_W-1:0]             desc_raddr;
-  desc_t                                    desc_rdata;
+  logic        [      NENT-1:0]                     disp_ok;
+  logic        [      NENT-1:0]                     disp_comp;
+  logic                                             disp_take;
+  logic        [     TAG_W-1:0]                     disp_take_tag;
+  logic        [      NENT-1:0]                     disp_run;
+  logic                                             desc_re;
+  logic        [     TAG_W-1:0]                     desc_raddr;
+  desc_t                                            desc_rdata;
   // Cache <-> completion
-  logic        [      NENT-1:0]             rec_cand;
-  logic        [      NENT-1:0]             flush_cand;
-  logic        [      NENT-1:0][QIDX_W-1:0] ent_queue;
-  logic        [      NENT-1:0][ PTR_W-1:0] ent_index;
-  logic        [      NENT-1:0]             ent_irq;
-  logic        [      NENT-1:0]             ent_local;
-  logic        [      NENT-1:0][       7:0] ent_err;
-  logic                                     rec_take;
-  logic        [     TAG_W-1:0]             rec_take_tag;
-  logic                                     msi_wait;
-  logic        [     TAG_W-1:0]             msi_wait_tag;
-  logic                                     retire;
-  logic        [     TAG_W-1:0]             retire_tag;
-  logic                                     meta_re;
-  logic        [     TAG_W-1:0]             meta_raddr;
-  logic        [   CYCLE_W-1:0]             meta_start;
-  logic        [AXI_ADDR_W-1:0]             meta_cmpl_addr;
-  logic        [          31:0]             meta_job_id;
-  job_result_t                              res_rdata;
+  logic        [      NENT-1:0]                     rec_cand;
+  logic        [      NENT-1:0]                     flush_cand;
+  logic        [      NENT-1:0][        QIDX_W-1:0] ent_queue;
+  logic        [      NENT-1:0][         PTR_W-1:0] ent_index;
+  logic        [      NENT-1:0]                     ent_irq;
+  logic        [      NENT-1:0]                     ent_local;
+  logic        [      NENT-1:0][               7:0] ent_err;
+  logic        [      NENT-1:0]                     ent_cancel;
+  logic        [      NENT-1:0]                     ent_flush;
+  logic        [      NENT-1:0][               3:0] ent_opcode;
+  logic        [      NENT-1:0][               7:0] ent_ilane;
+  logic        [      NENT-1:0]                     fin_cand;
+  logic        [      NENT-1:0]                     ent_oldest;
+  logic        [      NENT-1:0]                     ent_adv;
+  logic                                             fin_rs;
+  logic        [     TAG_W-1:0]                     fin_rs_tag;
+  logic                                             fin_rs_err;
+  logic                                             fin_ms;
+  logic        [     TAG_W-1:0]                     fin_ms_tag;
+  logic                                             fin_ms_err;
+  logic                                             fin_skip;
+  logic        [     TAG_W-1:0]                     fin_skip_tag;
+  logic                                             rec_take;
+  logic        [     TAG_W-1:0]                     rec_take_tag;
+  logic                                             msi_wait;
+  logic        [     TAG_W-1:0]                     msi_wait_tag;
+  logic                                             retire;
+  logic        [     TAG_W-1:0]                     retire_tag;
+  logic                                             meta_re;
+  logic        [     TAG_W-1:0]                     meta_raddr;
+  logic        [   CYCLE_W-1:0]                     meta_start;
+  logic        [AXI_ADDR_W-1:0]                     meta_cmpl_addr;
+  logic        [          31:0]                     meta_job_id;
+  job_result_t                                      res_rdata;
   // Completion <-> queue state
-  logic        [NUM_QUEUES-1:0]             msien;
-  logic                                     msi_re;
-  logic        [    QIDX_W-1:0]             msi_q;
-  logic                                     msi_gnt;
-  logic        [AXI_ADDR_W-1:0]             msi_addr;
-  logic        [          31:0]             msi_data;
-  logic                                     cerr;
-  logic        [    QIDX_W-1:0]             cerr_q;
-  qerr_e                                    cerr_cause;
-  logic                                     adv;
-  logic        [    QIDX_W-1:0]             adv_q;
-  logic        [     PTR_W-1:0]             adv_idx;
+  logic        [NUM_QUEUES-1:0]                     msien;
+  logic                                             msi_re;
+  logic        [    QIDX_W-1:0]                     msi_q;
+  logic                                             msi_gnt;
+  logic        [AXI_ADDR_W-1:0]                     msi_addr;
+  logic        [          31:0]                     msi_data;
+  logic                                             cerr;
+  logic        [    QIDX_W-1:0]                     cerr_q;
+  logic        [     TAG_W-1:0]                     cerr_tag;
+  qerr_e                                            cerr_cause;
+  logic                                             adv;
+  logic        [    QIDX_W-1:0]                     adv_q;
+  logic        [     PTR_W-1:0]                     adv_idx;
   // Flattened job and done ports: 0 compress, 1 + l inflate lane l
-  logic        [     NPORT-1:0]             job_valid;
-  logic        [     NPORT-1:0]             job_ready;
-  logic        [     NPORT-1:0][ TAG_W-1:0] job_tag;
-  logic        [     NPORT-1:0][ QID_W-1:0] job_queue;
-  desc_t       [     NPORT-1:0]             job_desc;
-  logic        [     NPORT-1:0]             done_valid;
-  logic        [     NPORT-1:0]             done_ready;
-  logic        [     NPORT-1:0][ TAG_W-1:0] done_tag;
-  job_result_t [     NPORT-1:0]             done_result;
+  logic        [     NPORT-1:0]                     job_valid;
+  logic        [     NPORT-1:0]                     job_ready;
+  logic        [     NPORT-1:0][         TAG_W-1:0] job_tag;
+  logic        [     NPORT-1:0][         QID_W-1:0] job_queue;
+  desc_t       [     NPORT-1:0]                     job_desc;
+  logic        [     NPORT-1:0]                     done_valid;
+  logic        [     NPORT-1:0]                     done_ready;
+  logic        [     NPORT-1:0][         TAG_W-1:0] done_tag;
+  job_result_t [     NPORT-1:0]                     done_result;
 
   // ---------------------------------------------------------------------------------------------
   // Port flattening
@@ -176,6 +228,9 @@ module amp_qm
     .csr         (csr),
     .enable_i    (enable_i),
     .elig_o      (elig),
+    .class_o     (qclass),
+    .weight_o    (qweight),
+    .abort_o     (qabort),
     .snap_q_i    (snap_q),
     .snap_mask_o (snap_mask),
     .snap_tail_o (snap_tail),
@@ -219,6 +274,8 @@ module amp_qm
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .elig_i       (elig),
+    .class_i      (qclass),
+    .weight_i     (qweight),
     .rb_hold_i    (rb_hold),
     .snap_q_o     (snap_q),
     .snap_mask_i  (snap_mask),
@@ -251,76 +308,115 @@ module amp_qm
     .NUM_QUEUES(NUM_QUEUES),
     .NUM_SRC   (NPORT)
   ) u_dcache (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .cycle_i         (cycle_i),
-    .alloc_valid_i   (alloc_valid),
-    .alloc_q_i       (alloc_q),
-    .alloc_idx_i     (alloc_idx),
-    .alloc_desc_i    (alloc_desc),
-    .alloc_err_i     (alloc_err),
-    .alloc_drop_i    (alloc_drop),
-    .reserve_i       (issue),
-    .reserve_n_i     (issue_n),
-    .release_n_i     (release_n),
-    .credits_o       (credits),
-    .q_busy_o        (q_busy),
-    .disp_ok_o       (disp_ok),
-    .disp_comp_o     (disp_comp),
-    .disp_take_i     (disp_take),
-    .disp_take_tag_i (disp_take_tag),
-    .disp_run_i      (disp_run),
-    .desc_re_i       (desc_re),
-    .desc_raddr_i    (desc_raddr),
-    .desc_rdata_o    (desc_rdata),
-    .done_valid_i    (done_valid),
-    .done_ready_o    (done_ready),
-    .done_tag_i      (done_tag),
-    .done_result_i   (done_result),
-    .rec_cand_o      (rec_cand),
-    .flush_cand_o    (flush_cand),
-    .rec_take_i      (rec_take),
-    .rec_take_tag_i  (rec_take_tag),
-    .msi_wait_i      (msi_wait),
-    .msi_wait_tag_i  (msi_wait_tag),
-    .retire_i        (retire),
-    .retire_tag_i    (retire_tag),
-    .cerr_i          (cerr),
-    .cerr_q_i        (cerr_q),
-    .ent_queue_o     (ent_queue),
-    .ent_index_o     (ent_index),
-    .ent_irq_o       (ent_irq),
-    .ent_local_o     (ent_local),
-    .ent_err_o       (ent_err),
-    .meta_re_i       (meta_re),
-    .meta_raddr_i    (meta_raddr),
-    .meta_start_o    (meta_start),
-    .meta_cmpl_addr_o(meta_cmpl_addr),
-    .meta_job_id_o   (meta_job_id),
-    .res_rdata_o     (res_rdata),
-    .all_free_o      (all_free)
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .cycle_i            (cycle_i),
+    .alloc_valid_i      (alloc_valid),
+    .alloc_q_i          (alloc_q),
+    .alloc_idx_i        (alloc_idx),
+    .alloc_desc_i       (alloc_desc),
+    .alloc_err_i        (alloc_err),
+    .alloc_drop_i       (alloc_drop),
+    .qabort_i           (qabort),
+    .reserve_i          (issue),
+    .reserve_n_i        (issue_n),
+    .release_n_i        (release_n),
+    .credits_o          (credits),
+    .q_busy_o           (q_busy),
+    .disp_ok_o          (disp_ok),
+    .disp_comp_o        (disp_comp),
+    .disp_take_i        (disp_take),
+    .disp_take_tag_i    (disp_take_tag),
+    .disp_run_i         (disp_run),
+    .desc_re_i          (desc_re),
+    .desc_raddr_i       (desc_raddr),
+    .desc_rdata_o       (desc_rdata),
+    .done_valid_i       (done_valid),
+    .done_ready_o       (done_ready),
+    .done_tag_i         (done_tag),
+    .done_result_i      (done_result),
+    .rec_cand_o         (rec_cand),
+    .flush_cand_o       (flush_cand),
+    .rec_take_i         (rec_take),
+    .rec_take_tag_i     (rec_take_tag),
+    .msi_wait_i         (msi_wait),
+    .msi_wait_tag_i     (msi_wait_tag),
+    .fin_rs_i           (fin_rs),
+    .fin_rs_tag_i       (fin_rs_tag),
+    .fin_rs_err_i       (fin_rs_err),
+    .fin_ms_i           (fin_ms),
+    .fin_ms_tag_i       (fin_ms_tag),
+    .fin_ms_err_i       (fin_ms_err),
+    .fin_skip_i         (fin_skip),
+    .fin_skip_tag_i     (fin_skip_tag),
+    .fin_cand_o         (fin_cand),
+    .ent_oldest_o       (ent_oldest),
+    .ent_adv_o          (ent_adv),
+    .retire_i           (retire),
+    .retire_tag_i       (retire_tag),
+    .cerr_i             (cerr),
+    .cerr_q_i           (cerr_q),
+    .cerr_tag_i         (cerr_tag),
+    .ent_queue_o        (ent_queue),
+    .ent_index_o        (ent_index),
+    .ent_irq_o          (ent_irq),
+    .ent_local_o        (ent_local),
+    .ent_err_o          (ent_err),
+    .ent_cancel_o       (ent_cancel),
+    .ent_flush_o        (ent_flush),
+    .ent_opcode_o       (ent_opcode),
+    .meta_re_i          (meta_re),
+    .meta_raddr_i       (meta_raddr),
+    .meta_start_o       (meta_start),
+    .meta_cmpl_addr_o   (meta_cmpl_addr),
+    .meta_job_id_o      (meta_job_id),
+    .res_rdata_o        (res_rdata),
+    .all_free_o         (all_free),
+    .job_abort_o        (job_abort_o),
+    .running_o          (jobs_running_o),
+    .evt_cached_o       (evt_cached_o),
+    .evt_cached_tag_o   (evt_cached_tag_o),
+    .evt_cached_qid_o   (evt_cached_qid_o),
+    .evt_cached_job_id_o(evt_cached_job_id_o),
+    .evt_cached_opcode_o(evt_cached_opcode_o),
+    .evt_done_o         (evt_done_o),
+    .evt_done_tag_o     (evt_done_tag_o),
+    .evt_done_qid_o     (evt_done_qid_o),
+    .evt_done_opcode_o  (evt_done_opcode_o),
+    .evt_done_status_o  (evt_done_status_o)
   );
 
   amp_qm_dispatch #(
     .NUM_QUEUES(NUM_QUEUES),
     .NUM_ILANES(NUM_ILANES)
   ) u_dispatch (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .disp_ok_i   (disp_ok),
-    .disp_comp_i (disp_comp),
-    .ent_queue_i (ent_queue),
-    .take_o      (disp_take),
-    .take_tag_o  (disp_take_tag),
-    .run_o       (disp_run),
-    .desc_re_o   (desc_re),
-    .desc_raddr_o(desc_raddr),
-    .desc_rdata_i(desc_rdata),
-    .job_valid_o (job_valid),
-    .job_ready_i (job_ready),
-    .job_tag_o   (job_tag),
-    .job_queue_o (job_queue),
-    .job_desc_o  (job_desc)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .disp_ok_i        (disp_ok),
+    .disp_comp_i      (disp_comp),
+    .ent_queue_i      (ent_queue),
+    .take_o           (disp_take),
+    .take_tag_o       (disp_take_tag),
+    .run_o            (disp_run),
+    .ent_ilane_o      (ent_ilane),
+    .class_i          (qclass),
+    .weight_i         (qweight),
+    .halt_i           (dispatch_halt_i),
+    .step_i           (dispatch_step_i),
+    .desc_re_o        (desc_re),
+    .desc_raddr_o     (desc_raddr),
+    .desc_rdata_i     (desc_rdata),
+    .job_valid_o      (job_valid),
+    .job_ready_i      (job_ready),
+    .job_tag_o        (job_tag),
+    .job_queue_o      (job_queue),
+    .job_desc_o       (job_desc),
+    .evt_disp_o       (evt_disp_o),
+    .evt_disp_tag_o   (evt_disp_tag_o),
+    .evt_disp_qid_o   (evt_disp_qid_o),
+    .evt_disp_job_id_o(evt_disp_job_id_o),
+    .evt_disp_opcode_o(evt_disp_opcode_o),
+    .evt_disp_ilane_o (evt_disp_ilane_o)
   );
 
   amp_qm_cmpl #(
@@ -337,10 +433,25 @@ module amp_qm
     .ent_irq_i       (ent_irq),
     .ent_local_i     (ent_local),
     .ent_err_i       (ent_err),
+    .ent_cancel_i    (ent_cancel),
+    .ent_flush_i     (ent_flush),
+    .ent_opcode_i    (ent_opcode),
+    .ent_ilane_i     (ent_ilane),
+    .fin_cand_i      (fin_cand),
+    .ent_oldest_i    (ent_oldest),
+    .ent_adv_i       (ent_adv),
     .rec_take_o      (rec_take),
     .rec_take_tag_o  (rec_take_tag),
     .msi_wait_o      (msi_wait),
     .msi_wait_tag_o  (msi_wait_tag),
+    .fin_rs_o        (fin_rs),
+    .fin_rs_tag_o    (fin_rs_tag),
+    .fin_rs_err_o    (fin_rs_err),
+    .fin_ms_o        (fin_ms),
+    .fin_ms_tag_o    (fin_ms_tag),
+    .fin_ms_err_o    (fin_ms_err),
+    .fin_skip_o      (fin_skip),
+    .fin_skip_tag_o  (fin_skip_tag),
     .retire_o        (retire),
     .retire_tag_o    (retire_tag),
     .meta_re_o       (meta_re),
@@ -357,12 +468,18 @@ module amp_qm
     .msi_data_i      (msi_data),
     .cerr_o          (cerr),
     .cerr_q_o        (cerr_q),
+    .cerr_tag_o      (cerr_tag),
     .cerr_cause_o    (cerr_cause),
     .adv_o           (adv),
     .adv_q_o         (adv_q),
     .adv_idx_o       (adv_idx),
     .cmpl_wr         (cmpl_wr),
-    .msi_wr          (msi_wr)
+    .msi_wr          (msi_wr),
+    .rec_evt_o       (rec_evt_o),
+    .rec_tag_o       (rec_tag_o),
+    .rec_o           (rec_o),
+    .rec_opcode_o    (rec_opcode_o),
+    .rec_ilane_o     (rec_ilane_o)
   );
 
   // The record and MSI streams are exactly their capacity, so the write DMA's byte counts, full

@@ -1,16 +1,17 @@
 // amp_qm_cmpl: completion engine of the queue manager.
-// Record engine: picks (round robin) a done entry that is the oldest outstanding job of its
-// queue, reads its meta and result RAM words, opens a 64-byte stream on cmpl_wr at the record
-// address and sends the record (cmpl_t; end_cycle = cycle of the open handshake) in full beats.
-// Record status (in open order): an error frees the entry and reports RECORD_WR; otherwise the
-// entry waits for its MSI when the queue's MSI_ENABLE and the descriptor's flag_irq are set, or
-// retires. MSI engine: reads the queue's MSI address and data (MSI RAM, shared with register
-// reads that have priority), opens a 4-byte stream on msi_wr and sends the data; its status
-// retires the entry or reports MSI_WR. Retire (one per cycle): frees the entry and, without an
-// error, advances QHEAD past it. Flushed entries retire without a record when no status does.
-// Because an entry's successor becomes the oldest only when it retires, one queue has at most
-// one record or MSI in flight. Latency: selection to open_valid 2 cycles; record status to
-// retire 0 cycles, to MSI open_valid 3 cycles.
+// Record engine: picks (round robin) a done entry that is the oldest of its queue or whose
+// predecessor's record has been issued, reads its meta and result RAM words, opens a 64-byte
+// stream on cmpl_wr and sends the record (cmpl_t; end_cycle = cycle of the open handshake) in
+// full beats, so a queue has several records in flight, opened in ring order. Record status (in
+// open order): an error reports RECORD_WR; the entry waits for its MSI when the queue's
+// MSI_ENABLE and the descriptor's flag_irq are set (and the record was good and the entry is
+// not flushed), else it is finished. MSI engine: reads the queue's MSI address and data (MSI
+// RAM, shared with register reads that have priority), opens a 4-byte stream on msi_wr and
+// sends the data; its status finishes the entry or reports MSI_WR; the MSI of a flushed entry
+// is skipped. Retire (one per cycle): a finished entry that is the oldest of its queue, or a
+// flushed one waiting or done, is freed; a finished one without error advances QHEAD past it.
+// Latency: selection to open_valid 2 cycles; record status to retire 1 cycle, to MSI
+// open_valid 3 cycles.
 module amp_qm_cmpl
   import amp_pkg::*;
 #(
@@ -31,11 +32,26 @@ module amp_qm_cmpl
   input  logic        [      NENT-1:0]             ent_irq_i,
   input  logic        [      NENT-1:0]             ent_local_i,
   input  logic        [      NENT-1:0][       7:0] ent_err_i,
+  input  logic        [      NENT-1:0]             ent_cancel_i,
+  input  logic        [      NENT-1:0]             ent_flush_i,
+  input  logic        [      NENT-1:0][       3:0] ent_opcode_i,
+  input  logic        [      NENT-1:0][       7:0] ent_ilane_i,
+  input  logic        [      NENT-1:0]             fin_cand_i,
+  input  logic        [      NENT-1:0]             ent_oldest_i,
+  input  logic        [      NENT-1:0]             ent_adv_i,
   // Cache: state changes
   output logic                                     rec_take_o,
   output logic        [     TAG_W-1:0]             rec_take_tag_o,
   output logic                                     msi_wait_o,
   output logic        [     TAG_W-1:0]             msi_wait_tag_o,
+  output logic                                     fin_rs_o,
+  output logic        [     TAG_W-1:0]             fin_rs_tag_o,
+  output logic                                     fin_rs_err_o,
+  output logic                                     fin_ms_o,
+  output logic        [     TAG_W-1:0]             fin_ms_tag_o,
+  output logic                                     fin_ms_err_o,
+  output logic                                     fin_skip_o,
+  output logic        [     TAG_W-1:0]             fin_skip_tag_o,
   output logic                                     retire_o,
   output logic        [     TAG_W-1:0]             retire_tag_o,
   // Cache: meta and result RAM read
@@ -54,13 +70,20 @@ module amp_qm_cmpl
   input  logic        [          31:0]             msi_data_i,
   output logic                                     cerr_o,
   output logic        [    QIDX_W-1:0]             cerr_q_o,
+  output logic        [     TAG_W-1:0]             cerr_tag_o,
   output qerr_e                                    cerr_cause_o,
   output logic                                     adv_o,
   output logic        [    QIDX_W-1:0]             adv_q_o,
   output logic        [     PTR_W-1:0]             adv_idx_o,
   // Write DMA ports
          amp_wr_if.wr                              cmpl_wr,
-         amp_wr_if.wr                              msi_wr
+         amp_wr_if.wr                              msi_wr,
+  // Debug: record as issued (pulse the cycle after the open handshake)
+  output logic                                     rec_evt_o,
+  output logic        [     TAG_W-1:0]             rec_tag_o,
+  output cmpl_t                                    rec_o,
+  output logic        [           3:0]             rec_opcode_o,
+  output logic        [           7:0]             rec_ilane_o
 );
   localparam int unsigned DATA_W = DATA_BYTES * 8;
   localparam int unsigned CMPL_BEATS = CMPL_BYTES / DATA_BYTES;
@@ -97,7 +120,6 @@ module amp_qm_cmpl
   logic                        rec_gnt_valid;
   logic       [     TAG_W-1:0] rec_tag_q;
   logic       [    BEAT_W-1:0] rec_beat_q;
-  logic       [    DATA_W-1:0] rec_buf_q     [CMPL_BEATS];
   cmpl_t                       rec_record;
   logic                        rec_open_fire;
   logic                        rec_dat_fire;
@@ -123,17 +145,18 @@ module amp_qm_cmpl
   logic       [          31:0] msi_data_q;
   logic                        msi_open_fire;
   logic                        msi_dat_fire;
+  logic                        mq_skip;
   // MSI status
   logic                        ms_valid;
   logic       [     TAG_W-1:0] ms_tag;
   logic                        ms_push_ready;
   logic       [FIFO_LVL_W-1:0] ms_level;
   logic                        ms_fire;
-  // Flush retirement
-  logic                        fl_valid;
-  logic       [     TAG_W-1:0] fl_tag;
   // Retire
-  logic                        ret_adv;
+  logic                        rs_retire;
+  logic                        ms_retire;
+  logic       [      NENT-1:0] ret_cand;
+  logic       [     TAG_W-1:0] ret_tag;
 
   // ---------------------------------------------------------------------------------------------
   // Record engine
@@ -210,7 +233,10 @@ module amp_qm_cmpl
     rec_record = '0;
     rec_record.hdr.done = 1'b1;
     rec_record.hdr.qid = 8'(ent_queue_i[rec_tag_q]);
-    if (ent_local_i[rec_tag_q]) begin
+    if (ent_cancel_i[rec_tag_q]) begin
+      rec_record.hdr.status = ST_ABORTED;
+      rec_record.hdr.err = ERR_ABORTED;
+    end else if (ent_local_i[rec_tag_q]) begin
       rec_record.hdr.status = (ent_err_i[rec_tag_q] != ERR_NONE) ? ST_INVALID_DESC : ST_OK;
       rec_record.hdr.err = ent_err_i[rec_tag_q];
     end else begin
@@ -229,9 +255,18 @@ module amp_qm_cmpl
 
   always_ff @(posedge clk_i) begin
     if (rec_open_fire) begin
-      for (int unsigned b = 0; b < CMPL_BEATS; b++) begin
-        rec_buf_q[b] <= rec_record[b*DATA_W+:DATA_W];
-      end
+      rec_o <= rec_record;
+      rec_tag_o <= rec_tag_q;
+      rec_opcode_o <= ent_opcode_i[rec_tag_q];
+      rec_ilane_o <= ent_local_i[rec_tag_q] ? 8'hFF : ent_ilane_i[rec_tag_q];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rec_evt_o <= 1'b0;
+    end else begin
+      rec_evt_o <= rec_open_fire;
     end
   end
 
@@ -240,7 +275,7 @@ module amp_qm_cmpl
   assign cmpl_wr.open_cap   = LEN_W'(CMPL_BYTES);
   assign cmpl_wr.open_tag   = rec_tag_q;
   assign cmpl_wr.dat_valid  = (rec_state_q == REC_DATA);
-  assign cmpl_wr.dat_data   = rec_buf_q[rec_beat_q];
+  assign cmpl_wr.dat_data   = rec_o[32'(rec_beat_q)*DATA_W+:DATA_W];
   assign cmpl_wr.dat_nbytes = NB_W'(DATA_BYTES);
   assign cmpl_wr.dat_last   = rec_beat_last;
 
@@ -262,13 +297,18 @@ module amp_qm_cmpl
     .level_o     (rs_level)
   );
 
-  // An MSI status in the same cycle has the retire port.
+  // One status per cycle (an MSI status first): one queue error report and one retirement.
   assign cmpl_wr.sts_ready = ~msi_wr.sts_valid;
   assign rs_fire = cmpl_wr.sts_valid & cmpl_wr.sts_ready;
   assign rs_q = ent_queue_i[rs_tag];
-  assign rs_needs_msi = msien_i[rs_q] & ent_irq_i[rs_tag] & ~cmpl_wr.sts_err;
+  assign rs_needs_msi = msien_i[rs_q] & ent_irq_i[rs_tag] & ~cmpl_wr.sts_err & ~ent_flush_i[rs_tag];
   assign msi_wait_o = rs_fire & rs_needs_msi;
   assign msi_wait_tag_o = rs_tag;
+  // An entry that is the oldest of its queue retires at its status; a later one waits.
+  assign rs_retire = rs_fire & ~rs_needs_msi & ent_oldest_i[rs_tag];
+  assign fin_rs_o = rs_fire & ~rs_needs_msi & ~ent_oldest_i[rs_tag];
+  assign fin_rs_tag_o = rs_tag;
+  assign fin_rs_err_o = cmpl_wr.sts_err;
 
   // ---------------------------------------------------------------------------------------------
   // MSI requests and engine
@@ -288,9 +328,14 @@ module amp_qm_cmpl
     .level_o     (mq_level)
   );
 
-  assign msi_re_o = (msi_state_q == MSI_IDLE) & mq_valid;
+  // The MSI of an entry flushed after its record status (a later record or MSI of the queue
+  // failed) is not written.
+  assign mq_skip = (msi_state_q == MSI_IDLE) & mq_valid & ent_flush_i[mq_tag];
+  assign msi_re_o = (msi_state_q == MSI_IDLE) & mq_valid & ~ent_flush_i[mq_tag];
   assign msi_q_o = ent_queue_i[mq_tag];
-  assign mq_pop = msi_re_o & msi_gnt_i;
+  assign mq_pop = (msi_re_o & msi_gnt_i) | mq_skip;
+  assign fin_skip_o = mq_skip;
+  assign fin_skip_tag_o = mq_tag;
 
   assign msi_open_fire = msi_wr.open_valid & msi_wr.open_ready;
   assign msi_dat_fire = msi_wr.dat_valid & msi_wr.dat_ready;
@@ -299,7 +344,7 @@ module amp_qm_cmpl
     msi_state_d = msi_state_q;
     unique case (msi_state_q)
       MSI_IDLE: begin
-        if (mq_pop) begin
+        if (msi_re_o && msi_gnt_i) begin
           msi_state_d = MSI_CAPT;
         end
       end
@@ -327,7 +372,7 @@ module amp_qm_cmpl
   end
 
   always_ff @(posedge clk_i) begin
-    if (mq_pop) begin
+    if (msi_re_o && msi_gnt_i) begin
       msi_tag_q <= mq_tag;
     end
     // The MSI RAM output is captured in the cycle after the granted read: a register read may
@@ -364,50 +409,64 @@ module amp_qm_cmpl
 
   assign msi_wr.sts_ready = 1'b1;
   assign ms_fire = msi_wr.sts_valid & msi_wr.sts_ready;
+  assign ms_retire = ms_fire & ent_oldest_i[ms_tag];
+  assign fin_ms_o = ms_fire & ~ent_oldest_i[ms_tag];
+  assign fin_ms_tag_o = ms_tag;
+  assign fin_ms_err_o = msi_wr.sts_err;
 
   // ---------------------------------------------------------------------------------------------
-  // Flush retirement: lowest flushed entry that is the oldest of its queue
+  // Queue errors: a failed record or MSI write (one status per cycle, see the status ports)
   // ---------------------------------------------------------------------------------------------
   always_comb begin
-    fl_tag = '0;
+    cerr_o = 1'b0;
+    cerr_cause_o = QERR_NONE;
+    cerr_tag_o = rs_tag;
+    if (ms_fire) begin
+      cerr_o = msi_wr.sts_err;
+      cerr_cause_o = QERR_MSI_WR;
+      cerr_tag_o = ms_tag;
+    end else if (rs_fire) begin
+      cerr_o = cmpl_wr.sts_err;
+      cerr_cause_o = QERR_RECORD_WR;
+    end
+  end
+
+  assign cerr_q_o = ent_queue_i[cerr_tag_o];
+
+  // ---------------------------------------------------------------------------------------------
+  // Retire (one per cycle): an MSI status or a record status of the oldest entry of its queue,
+  // else the lowest finished entry that has become the oldest, or flushed entry waiting or done.
+  // QHEAD advances past an entry finished without error and not flushed.
+  // ---------------------------------------------------------------------------------------------
+  assign ret_cand = fin_cand_i | flush_cand_i;
+
+  always_comb begin
+    ret_tag = '0;
     for (int i = NENT - 1; i >= 0; i--) begin
-      if (flush_cand_i[i]) begin
-        fl_tag = TAG_W'(i);
+      if (ret_cand[i]) begin
+        ret_tag = TAG_W'(i);
       end
     end
   end
 
-  assign fl_valid = (flush_cand_i != '0) & ~msi_wr.sts_valid & ~cmpl_wr.sts_valid;
-
-  // ---------------------------------------------------------------------------------------------
-  // Retire: MSI status, record status, flush, in this priority
-  // ---------------------------------------------------------------------------------------------
   always_comb begin
     retire_o = 1'b0;
-    retire_tag_o = fl_tag;
-    ret_adv = 1'b0;
-    cerr_o = 1'b0;
-    cerr_cause_o = QERR_NONE;
-    if (ms_fire) begin
+    retire_tag_o = ret_tag;
+    adv_o = 1'b0;
+    if (ms_retire) begin
       retire_o = 1'b1;
       retire_tag_o = ms_tag;
-      ret_adv = ~msi_wr.sts_err;
-      cerr_o = msi_wr.sts_err;
-      cerr_cause_o = QERR_MSI_WR;
-    end else if (rs_fire && !rs_needs_msi) begin
+      adv_o = ~msi_wr.sts_err & ~ent_flush_i[ms_tag];
+    end else if (rs_retire) begin
       retire_o = 1'b1;
       retire_tag_o = rs_tag;
-      ret_adv = ~cmpl_wr.sts_err;
-      cerr_o = cmpl_wr.sts_err;
-      cerr_cause_o = QERR_RECORD_WR;
-    end else if (fl_valid) begin
+      adv_o = ~cmpl_wr.sts_err & ~ent_flush_i[rs_tag];
+    end else if (ret_cand != '0) begin
       retire_o = 1'b1;
-      retire_tag_o = fl_tag;
+      adv_o = fin_cand_i[ret_tag] & ent_adv_i[ret_tag];
     end
   end
 
-  assign adv_o = retire_o & ret_adv;
-  assign adv_q_o = ent_queue_i[retire_tag_o];
+  assign adv_q_o   = ent_queue_i[retire_tag_o];
   assign adv_idx_o = ent_index_i[retire_tag_o];
-  assign cerr_q_o = ent_queue_i[retire_tag_o];
 endmodule : amp_qm_cmpl

@@ -7,6 +7,12 @@
 // Allocation (R1, no handshake): lowest free entry, always present because a credit was
 // reserved. Done intake: round robin over the done ports (ready = grant), registered, then the
 // result RAM is written and the entry becomes done one cycle after the handshake.
+// Completion order: an entry's record may be issued once its predecessor's record has been
+// issued (several records of a queue in flight, opened in ring order); an entry whose record
+// and MSI are done waits in ENT_FIN until it is the oldest of its queue, then retires, so QHEAD
+// advances in ring order. Abort: entries of an aborted queue waiting for dispatch (and those
+// allocated while it is aborted) complete at once as cancelled; entries handed to a unit get
+// their tag's job_abort_o line until their done is accepted.
 // RAM reads return data the cycle after the read enable.
 module amp_qm_dcache
   import amp_pkg::*;
@@ -28,6 +34,8 @@ module amp_qm_dcache
   input  desc_t                                    alloc_desc_i,
   input  logic        [           7:0]             alloc_err_i,
   input  logic                                     alloc_drop_i,
+  // Queues being aborted (QCTRL.ABORT)
+  input  logic        [NUM_QUEUES-1:0]             qabort_i,
   // Credits: reservation at fetch issue, release of descriptors that never arrive
   input  logic                                     reserve_i,
   input  logic        [           2:0]             reserve_n_i,
@@ -56,16 +64,31 @@ module amp_qm_dcache
   input  logic        [     TAG_W-1:0]             rec_take_tag_i,
   input  logic                                     msi_wait_i,
   input  logic        [     TAG_W-1:0]             msi_wait_tag_i,
+  input  logic                                     fin_rs_i,
+  input  logic        [     TAG_W-1:0]             fin_rs_tag_i,
+  input  logic                                     fin_rs_err_i,
+  input  logic                                     fin_ms_i,
+  input  logic        [     TAG_W-1:0]             fin_ms_tag_i,
+  input  logic                                     fin_ms_err_i,
+  input  logic                                     fin_skip_i,
+  input  logic        [     TAG_W-1:0]             fin_skip_tag_i,
+  output logic        [      NENT-1:0]             fin_cand_o,
+  output logic        [      NENT-1:0]             ent_oldest_o,
+  output logic        [      NENT-1:0]             ent_adv_o,
   input  logic                                     retire_i,
   input  logic        [     TAG_W-1:0]             retire_tag_i,
   input  logic                                     cerr_i,
   input  logic        [    QIDX_W-1:0]             cerr_q_i,
+  input  logic        [     TAG_W-1:0]             cerr_tag_i,
   // Entry fields
   output logic        [      NENT-1:0][QIDX_W-1:0] ent_queue_o,
   output logic        [      NENT-1:0][ PTR_W-1:0] ent_index_o,
   output logic        [      NENT-1:0]             ent_irq_o,
   output logic        [      NENT-1:0]             ent_local_o,
   output logic        [      NENT-1:0][       7:0] ent_err_o,
+  output logic        [      NENT-1:0]             ent_cancel_o,
+  output logic        [      NENT-1:0]             ent_flush_o,
+  output logic        [      NENT-1:0][       3:0] ent_opcode_o,
   // Meta and result RAM read (record engine)
   input  logic                                     meta_re_i,
   input  logic        [     TAG_W-1:0]             meta_raddr_i,
@@ -74,7 +97,21 @@ module amp_qm_dcache
   output logic        [          31:0]             meta_job_id_o,
   output job_result_t                              res_rdata_o,
   // Every entry free and no credit reserved
-  output logic                                     all_free_o
+  output logic                                     all_free_o,
+  // Abort lines per job tag, jobs selected for or handed to a unit
+  output logic        [      NENT-1:0]             job_abort_o,
+  output logic                                     running_o,
+  // Debug events: descriptor cached, unit done accepted
+  output logic                                     evt_cached_o,
+  output logic        [     TAG_W-1:0]             evt_cached_tag_o,
+  output logic        [     QID_W-1:0]             evt_cached_qid_o,
+  output logic        [          31:0]             evt_cached_job_id_o,
+  output logic        [           3:0]             evt_cached_opcode_o,
+  output logic                                     evt_done_o,
+  output logic        [     TAG_W-1:0]             evt_done_tag_o,
+  output logic        [     QID_W-1:0]             evt_done_qid_o,
+  output logic        [           3:0]             evt_done_opcode_o,
+  output logic        [           7:0]             evt_done_status_o
 );
   // Parameter checks at elaboration
   if (NUM_SRC < 2) begin : g_check_src
@@ -95,7 +132,8 @@ module amp_qm_dcache
     ENT_RUN,   // accepted by its unit
     ENT_DONE,  // result known
     ENT_REC,   // record issued, status pending
-    ENT_MSI    // MSI pending or issued, status pending
+    ENT_MSI,   // MSI pending or issued, status pending
+    ENT_FIN    // record (and MSI) status received, waiting to be the oldest of its queue
   } ent_state_e;
 
   // Entry control state (reset)
@@ -108,6 +146,15 @@ module amp_qm_dcache
   logic        [    NENT-1:0] passed_q;
   logic        [    NENT-1:0] passed_d;
   logic        [    NENT-1:0] prev_passed;
+  logic        [    NENT-1:0] cancel_now;
+  logic        [    NENT-1:0] ent_aborting;
+  logic        [    NENT-1:0] age_q          [      NENT];  // bit f: entry f is older
+  logic        [    NENT-1:0] fin_err_q;
+  logic        [    NENT-1:0] fin_err_d;
+  logic        [    NENT-1:0] cancel_q;
+  logic        [         3:0] opcode_q       [      NENT];
+  logic        [    NENT-1:0] running_d;
+  logic        [    NENT-1:0] job_abort_d;
   // Entry fields (loaded at allocation)
   logic        [  QIDX_W-1:0] queue_q        [      NENT];
   logic        [   PTR_W-1:0] index_q        [      NENT];
@@ -162,7 +209,9 @@ module amp_qm_dcache
   end
 
   assign alloc_do = alloc_valid_i & ~alloc_drop_i;
-  assign alloc_local = (alloc_desc_i.ctrl.opcode == OP_NOP) | (alloc_err_i != ERR_NONE);
+  // A descriptor of an aborted queue (from a fetch in flight at the abort) is cancelled too.
+  assign alloc_local = (alloc_desc_i.ctrl.opcode == OP_NOP) | (alloc_err_i != ERR_NONE) |
+                       qabort_i[alloc_q_i];
   assign retire_q = queue_q[retire_tag_i];
   // The new entry links to its queue's tail unless that tail is freed in this same cycle (it is
   // then the queue's only entry, and the new entry starts a new list).
@@ -196,6 +245,36 @@ module amp_qm_dcache
       if (msi_wait_i && msi_wait_tag_i == TAG_W'(e)) begin
         state_d[e] = ENT_MSI;
       end
+      if ((fin_rs_i && fin_rs_tag_i == TAG_W'(e)) || (fin_ms_i && fin_ms_tag_i == TAG_W'(e)) ||
+          (fin_skip_i && fin_skip_tag_i == TAG_W'(e))) begin
+        state_d[e] = ENT_FIN;
+      end
+      if (cancel_now[e]) begin
+        state_d[e] = ENT_DONE;
+      end
+    end
+  end
+
+  // Abort: an entry of an aborted queue waiting for dispatch completes at once (it is not
+  // dispatchable, so no selection coincides with this). A flushed one is freed by the flush.
+  always_comb begin
+    for (int unsigned e = 0; e < NENT; e++) begin
+      ent_aborting[e] = qabort_i[queue_q[e]];
+      cancel_now[e]   = (state_q[e] == ENT_WAIT) & ent_aborting[e] & ~flush_q[e];
+    end
+  end
+
+  // A record or MSI write error marks the job itself (no QHEAD advance at its retirement).
+  always_comb begin
+    for (int unsigned e = 0; e < NENT; e++) begin
+      fin_err_d[e] = fin_err_q[e];
+      if (alloc_do && alloc_tag == TAG_W'(e)) begin
+        fin_err_d[e] = 1'b0;
+      end else if (fin_rs_i && fin_rs_tag_i == TAG_W'(e)) begin
+        fin_err_d[e] = fin_rs_err_i;
+      end else if (fin_ms_i && fin_ms_tag_i == TAG_W'(e)) begin
+        fin_err_d[e] = fin_ms_err_i;
+      end
     end
   end
 
@@ -211,15 +290,35 @@ module amp_qm_dcache
     end
   end
 
-  // Flush: every entry of a queue whose record or MSI write failed, including one allocated in
-  // the cycle of the error.
+  // Flush: every later entry of a queue whose record or MSI write failed (younger than the
+  // failing job by the age bits), including one allocated in the cycle of the error. Earlier
+  // entries of the queue (records already durable, MSIs pending) complete normally.
   always_comb begin
     for (int unsigned e = 0; e < NENT; e++) begin
       flush_d[e] = flush_q[e];
       if (alloc_do && alloc_tag == TAG_W'(e)) begin
         flush_d[e] = cerr_i & (cerr_q_i == alloc_q_i);
-      end else if (cerr_i && state_q[e] != ENT_FREE && queue_q[e] == cerr_q_i) begin
+      end else if (cerr_i && state_q[e] != ENT_FREE && queue_q[e] == cerr_q_i &&
+                   age_q[e][cerr_tag_i]) begin
         flush_d[e] = 1'b1;
+      end
+    end
+  end
+
+  // Age bits: at allocation every allocated entry is older; an entry allocated again is
+  // younger than every other entry, so its bit is cleared everywhere.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned e = 0; e < NENT; e++) begin
+        age_q[e] <= '0;
+      end
+    end else if (alloc_do) begin
+      for (int unsigned e = 0; e < NENT; e++) begin
+        if (alloc_tag == TAG_W'(e)) begin
+          age_q[e] <= ~free_vec;
+        end else begin
+          age_q[e][alloc_tag] <= 1'b0;
+        end
       end
     end
   end
@@ -247,6 +346,9 @@ module amp_qm_dcache
       has_prev_q <= '0;
       flush_q <= '0;
       passed_q <= '0;
+      fin_err_q <= '0;
+      job_abort_o <= '0;
+      running_o <= 1'b0;
     end else begin
       for (int unsigned e = 0; e < NENT; e++) begin
         state_q[e] <= state_d[e];
@@ -254,6 +356,20 @@ module amp_qm_dcache
       has_prev_q <= has_prev_d;
       flush_q <= flush_d;
       passed_q <= passed_d;
+      fin_err_q <= fin_err_d;
+      job_abort_o <= job_abort_d;
+      running_o <= (running_d != '0);
+    end
+  end
+
+  // Abort line of tag t: from the cycle after the handshake with the unit (or the abort) up to
+  // the cycle of the unit's done handshake.
+  always_comb begin
+    for (int unsigned e = 0; e < NENT; e++) begin
+      job_abort_d[e] = (state_d[e] == ENT_RUN) & ent_aborting[e] &
+                       ~(dn_gnt_valid & (done_tag_i[dn_gnt_idx] == TAG_W'(e))) &
+                       ~(dn_valid_q & (dn_tag_q == TAG_W'(e)));
+      running_d[e] = (state_d[e] == ENT_DISP) | (state_d[e] == ENT_RUN);
     end
   end
 
@@ -262,12 +378,30 @@ module amp_qm_dcache
       if (alloc_do && alloc_tag == TAG_W'(e)) begin
         queue_q[e] <= alloc_q_i;
         index_q[e] <= alloc_idx_i;
-        prev_q[e]  <= tail_tag_q[alloc_q_i];
-        comp_q[e]  <= (alloc_desc_i.ctrl.opcode == OP_COMPRESS);
-        cont_q[e]  <= (alloc_desc_i.ctrl.opcode == OP_DECOMPRESS) & ~alloc_desc_i.ctrl.flag_first;
-        irq_q[e]   <= alloc_desc_i.ctrl.flag_irq;
+        prev_q[e] <= tail_tag_q[alloc_q_i];
+        comp_q[e] <= (alloc_desc_i.ctrl.opcode == OP_COMPRESS);
+        cont_q[e] <= (alloc_desc_i.ctrl.opcode == OP_DECOMPRESS) & ~alloc_desc_i.ctrl.flag_first;
+        irq_q[e] <= alloc_desc_i.ctrl.flag_irq;
         local_q[e] <= alloc_local;
-        err_q[e]   <= alloc_err_i;
+        err_q[e] <= alloc_err_i;
+        opcode_q[e] <= alloc_desc_i.ctrl.opcode;
+      end else if (cancel_now[e]) begin
+        // An entry cancelled while waiting needs no unit.
+        local_q[e] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cancel_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < NENT; e++) begin
+        if (alloc_do && alloc_tag == TAG_W'(e)) begin
+          cancel_q[e] <= qabort_i[alloc_q_i];
+        end else if (cancel_now[e]) begin
+          cancel_q[e] <= 1'b1;
+        end
       end
     end
   end
@@ -336,16 +470,22 @@ module amp_qm_dcache
     for (int unsigned e = 0; e < NENT; e++) begin
       // In fetch order per queue; a stateful continuation waits until it is the oldest.
       disp_ok_o[e] = (state_q[e] == ENT_WAIT) & ~flush_q[e] & prev_passed[e] &
-                     ~(cont_q[e] & has_prev_q[e]);
+                     ~(cont_q[e] & has_prev_q[e]) & ~ent_aborting[e];
       disp_comp_o[e] = comp_q[e];
       rec_cand_o[e] = (state_q[e] == ENT_DONE) & ~has_prev_q[e] & ~flush_q[e];
       flush_cand_o[e] = ~has_prev_q[e] & flush_q[e] &
                         ((state_q[e] == ENT_WAIT) | (state_q[e] == ENT_DONE));
+      fin_cand_o[e] = ~has_prev_q[e] & (state_q[e] == ENT_FIN);
+      ent_oldest_o[e] = ~has_prev_q[e];
+      ent_adv_o[e] = ~flush_q[e] & ~fin_err_q[e];
       ent_queue_o[e] = queue_q[e];
       ent_index_o[e] = index_q[e];
       ent_irq_o[e] = irq_q[e];
       ent_local_o[e] = local_q[e];
       ent_err_o[e] = err_q[e];
+      ent_cancel_o[e] = cancel_q[e];
+      ent_flush_o[e] = flush_q[e];
+      ent_opcode_o[e] = opcode_q[e];
     end
   end
 
@@ -378,6 +518,34 @@ module amp_qm_dcache
     if (dn_gnt_valid) begin
       dn_tag_q <= done_tag_i[dn_gnt_idx];
       dn_res_q <= done_result_i[dn_gnt_idx];
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Debug events (one cycle after the allocation; two cycles after the done handshake)
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      evt_cached_o <= 1'b0;
+      evt_done_o   <= 1'b0;
+    end else begin
+      evt_cached_o <= alloc_do;
+      evt_done_o   <= dn_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_do) begin
+      evt_cached_tag_o    <= alloc_tag;
+      evt_cached_qid_o    <= QID_W'(alloc_q_i);
+      evt_cached_job_id_o <= alloc_desc_i.job_id;
+      evt_cached_opcode_o <= alloc_desc_i.ctrl.opcode;
+    end
+    if (dn_valid_q) begin
+      evt_done_tag_o    <= dn_tag_q;
+      evt_done_qid_o    <= QID_W'(queue_q[dn_tag_q]);
+      evt_done_opcode_o <= opcode_q[dn_tag_q];
+      evt_done_status_o <= dn_res_q.status;
     end
   end
 

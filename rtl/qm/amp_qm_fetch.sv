@@ -1,7 +1,8 @@
 // amp_qm_fetch: descriptor fetch pipeline and receive path of the queue manager.
-// Stage A grants an eligible queue (amp_qm_fetch_arb), stage B takes the queue's snapshot and
-// reads its ring base, stage C sizes the fetch (at most 4 descriptors, never past the wrap, the
-// tail or the free credits), reserves credits, advances the fetch pointer and queues the command.
+// Stage A grants an eligible queue (amp_qm_fetch_arb, classes and weighted round robin), stage B
+// takes the queue's snapshot and reads its ring base, stage C sizes the fetch (at most 4
+// descriptors, never past the wrap, the tail, the free cache credits or the queue's QoS credits),
+// reserves cache credits, uses QoS credits, advances the fetch pointer and queues the command.
 // A queue in stage B or C is kept out of stage A, so each fetch sees the previous one's update.
 // Commands leave through a 4-entry queue to desc_rd (valid/ready); their {queue, index, count}
 // wait in a 16-entry return queue. Returned beats (DATA_BYTES each, rsp_ready always high) are
@@ -19,41 +20,43 @@ module amp_qm_fetch
   localparam int unsigned RB_W       = AXI_ADDR_W - 6,
   localparam int unsigned CREDIT_W   = $clog2(DCACHE_ENTRIES + 1)
 ) (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
+  input  logic                                              clk_i,
+  input  logic                                              rst_ni,
   // Queue state (amp_qm_regs)
-  input  logic         [NUM_QUEUES-1:0] elig_i,
-  input  logic                          rb_hold_i,
-  output logic         [    QIDX_W-1:0] snap_q_o,
-  input  logic         [     PTR_W-1:0] snap_mask_i,
-  input  logic         [     PTR_W-1:0] snap_tail_i,
-  input  logic         [     PTR_W-1:0] snap_fptr_i,
-  output logic                          rb_re_o,
-  input  logic         [      RB_W-1:0] rb_base_i,
-  output logic         [NUM_QUEUES-1:0] hold_o,
+  input  logic         [NUM_QUEUES-1:0]                     elig_i,
+  input  logic         [NUM_QUEUES-1:0]                     class_i,
+  input  logic         [NUM_QUEUES-1:0][QCTRL_WEIGHT_W-1:0] weight_i,
+  input  logic                                              rb_hold_i,
+  output logic         [    QIDX_W-1:0]                     snap_q_o,
+  input  logic         [     PTR_W-1:0]                     snap_mask_i,
+  input  logic         [     PTR_W-1:0]                     snap_tail_i,
+  input  logic         [     PTR_W-1:0]                     snap_fptr_i,
+  output logic                                              rb_re_o,
+  input  logic         [      RB_W-1:0]                     rb_base_i,
+  output logic         [NUM_QUEUES-1:0]                     hold_o,
   // Fetch issued (stage C): pointer advance and credit reservation
-  output logic                          issue_o,
-  output logic         [    QIDX_W-1:0] issue_q_o,
-  output logic         [           2:0] issue_n_o,
-  input  logic         [  CREDIT_W-1:0] credits_i,
+  output logic                                              issue_o,
+  output logic         [    QIDX_W-1:0]                     issue_q_o,
+  output logic         [           2:0]                     issue_n_o,
+  input  logic         [  CREDIT_W-1:0]                     credits_i,
   // Return events
-  output logic                          fret_o,
-  output logic         [    QIDX_W-1:0] fret_q_o,
-  output logic                          ferr_o,
-  output logic         [    QIDX_W-1:0] ferr_q_o,
-  output logic         [           1:0] ferr_resp_o,
-  output logic         [     PTR_W-1:0] ferr_idx_o,
-  output logic         [           2:0] release_n_o,
+  output logic                                              fret_o,
+  output logic         [    QIDX_W-1:0]                     fret_q_o,
+  output logic                                              ferr_o,
+  output logic         [    QIDX_W-1:0]                     ferr_q_o,
+  output logic         [           1:0]                     ferr_resp_o,
+  output logic         [     PTR_W-1:0]                     ferr_idx_o,
+  output logic         [           2:0]                     release_n_o,
   // Read DMA requester port
-         amp_rd_if.req                  desc_rd,
+         amp_rd_if.req                                      desc_rd,
   // Descriptor for allocation (R1)
-  output logic                          alloc_valid_o,
-  output logic         [    QIDX_W-1:0] alloc_q_o,
-  output logic         [     PTR_W-1:0] alloc_idx_o,
-  output desc_t                         alloc_desc_o,
-  output logic         [           7:0] alloc_err_o,
+  output logic                                              alloc_valid_o,
+  output logic         [    QIDX_W-1:0]                     alloc_q_o,
+  output logic         [     PTR_W-1:0]                     alloc_idx_o,
+  output desc_t                                             alloc_desc_o,
+  output logic         [           7:0]                     alloc_err_o,
   // Pipeline occupancy (stages B and C)
-  output logic                          busy_o
+  output logic                                              busy_o
 );
   localparam int unsigned DESC_BEATS = DESC_BYTES / DATA_BYTES;
   localparam int unsigned BEAT_W = (DESC_BEATS > 1) ? $clog2(DESC_BEATS) : 1;
@@ -88,50 +91,54 @@ module amp_qm_fetch
   } ret_t;
 
   // Stage A
-  logic [NUM_QUEUES-1:0] arb_req;
-  logic                  arb_gnt_valid;
-  logic [    QIDX_W-1:0] arb_gnt_q;
-  logic                  can_start;
-  logic [           2:0] stages_busy;
+  logic [  NUM_QUEUES-1:0] arb_req;
+  logic                    arb_gnt_valid;
+  logic [      QIDX_W-1:0] arb_gnt_q;
+  logic [QCTRL_WEIGHT_W:0] arb_gnt_credit;
+  logic                    can_start;
+  logic [             2:0] stages_busy;
   // Stage B
-  logic                  fb_valid_q;
-  logic [    QIDX_W-1:0] fb_q_q;
+  logic                    fb_valid_q;
+  logic [      QIDX_W-1:0] fb_q_q;
+  logic [QCTRL_WEIGHT_W:0] fb_cred_q;
   // Stage C
-  logic                  fc_valid_q;
-  logic [    QIDX_W-1:0] fc_q_q;
-  logic [     PTR_W-1:0] fc_mask_q;
-  logic [     PTR_W-1:0] fc_tail_q;
-  logic [     PTR_W-1:0] fc_fptr_q;
-  logic [     PTR_W-1:0] fc_avail;
-  logic [     PTR_W-1:0] fc_wrap_m1;
-  logic [           2:0] fc_n_avail;
-  logic [           2:0] fc_n_wrap;
-  logic [           2:0] fc_n_cred;
-  logic [           2:0] fc_n;
-  logic [      RB_W-1:0] fc_base_sum;
-  cmd_t                  cmdq_push_data;
-  logic                  cmdq_push_ready;
+  logic                    fc_valid_q;
+  logic [      QIDX_W-1:0] fc_q_q;
+  logic [       PTR_W-1:0] fc_mask_q;
+  logic [       PTR_W-1:0] fc_tail_q;
+  logic [       PTR_W-1:0] fc_fptr_q;
+  logic [QCTRL_WEIGHT_W:0] fc_cred_q;
+  logic [             2:0] fc_n_qos;
+  logic [       PTR_W-1:0] fc_avail;
+  logic [       PTR_W-1:0] fc_wrap_m1;
+  logic [             2:0] fc_n_avail;
+  logic [             2:0] fc_n_wrap;
+  logic [             2:0] fc_n_cred;
+  logic [             2:0] fc_n;
+  logic [        RB_W-1:0] fc_base_sum;
+  cmd_t                    cmdq_push_data;
+  logic                    cmdq_push_ready;
   // Command and return queues
-  cmd_t                  cmdq_head;
-  logic                  cmdq_pop_valid;
-  logic [CMDQ_LVL_W-1:0] cmdq_level;
-  logic                  cmd_fire;
-  ret_t                  retq_push_data;
-  logic                  retq_push_ready;
-  ret_t                  retq_head;
-  logic                  retq_valid;
-  logic [RETQ_LVL_W-1:0] retq_level;
-  logic                  retq_pop;
+  cmd_t                    cmdq_head;
+  logic                    cmdq_pop_valid;
+  logic [  CMDQ_LVL_W-1:0] cmdq_level;
+  logic                    cmd_fire;
+  ret_t                    retq_push_data;
+  logic                    retq_push_ready;
+  ret_t                    retq_head;
+  logic                    retq_valid;
+  logic [  RETQ_LVL_W-1:0] retq_level;
+  logic                    retq_pop;
   // Receive
-  logic                  rsp_fire;
-  logic [    BEAT_W-1:0] beat_q;
-  logic [           2:0] dcnt_q;
-  logic                  beat_last;
-  logic                  desc_end;
-  logic [    DATA_W-1:0] asm_q           [DESC_BEATS];
-  logic                  r1_valid_q;
-  logic [    QIDX_W-1:0] r1_q_q;
-  logic [     PTR_W-1:0] r1_idx_q;
+  logic                    rsp_fire;
+  logic [      BEAT_W-1:0] beat_q;
+  logic [             2:0] dcnt_q;
+  logic                    beat_last;
+  logic                    desc_end;
+  logic [      DATA_W-1:0] asm_q           [DESC_BEATS];
+  logic                    r1_valid_q;
+  logic [      QIDX_W-1:0] r1_q_q;
+  logic [       PTR_W-1:0] r1_idx_q;
 
   // ---------------------------------------------------------------------------------------------
   // Stage A: arbitration
@@ -156,11 +163,18 @@ module amp_qm_fetch
   amp_qm_fetch_arb #(
     .NUM_QUEUES(NUM_QUEUES)
   ) u_arb (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .req_i      (arb_req),
-    .gnt_valid_o(arb_gnt_valid),
-    .gnt_q_o    (arb_gnt_q)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .req_i       (arb_req),
+    .busy_i      (elig_i & hold_o),
+    .class_i     (class_i),
+    .weight_i    (weight_i),
+    .gnt_valid_o (arb_gnt_valid),
+    .gnt_q_o     (arb_gnt_q),
+    .gnt_credit_o(arb_gnt_credit),
+    .use_i       (issue_o),
+    .use_q_i     (fc_q_q),
+    .use_n_i     (fc_n)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -178,6 +192,10 @@ module amp_qm_fetch
   assign fc_n_wrap  = (fc_wrap_m1 >= PTR_W'(MAX_FETCH - 1)) ? 3'(MAX_FETCH) :
                       (fc_wrap_m1[2:0] + 3'd1);
   assign fc_n_cred = (credits_i >= CREDIT_W'(MAX_FETCH)) ? 3'(MAX_FETCH) : credits_i[2:0];
+  // The queue's QoS credit as granted in stage A: a queue in stages B and C with credit keeps
+  // its class from being reloaded, so the value is still the queue's credit here.
+  assign fc_n_qos = (fc_cred_q >= (QCTRL_WEIGHT_W + 1)'(MAX_FETCH)) ? 3'(MAX_FETCH) :
+                    fc_cred_q[2:0];
 
   always_comb begin
     fc_n = fc_n_avail;
@@ -186,6 +204,9 @@ module amp_qm_fetch
     end
     if (fc_n_cred < fc_n) begin
       fc_n = fc_n_cred;
+    end
+    if (fc_n_qos < fc_n) begin
+      fc_n = fc_n_qos;
     end
   end
 
@@ -214,6 +235,7 @@ module amp_qm_fetch
   always_ff @(posedge clk_i) begin
     if (arb_gnt_valid) begin
       fb_q_q <= arb_gnt_q;
+      fb_cred_q <= arb_gnt_credit;
     end
   end
 
@@ -223,6 +245,7 @@ module amp_qm_fetch
       fc_mask_q <= snap_mask_i;
       fc_tail_q <= snap_tail_i;
       fc_fptr_q <= snap_fptr_i;
+      fc_cred_q <= fb_cred_q;
     end
   end
 

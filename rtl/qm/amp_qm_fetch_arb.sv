@@ -1,20 +1,34 @@
-// amp_qm_fetch_arb: choice of the queue that fetches next.
+// amp_qm_fetch_arb: choice of the queue that fetches next (register map, "Queue QoS").
 // req_i holds the queues that may start a fetch in this cycle (eligible and not already in the
-// fetch pipeline). The grant is combinational: gnt_valid_o with the queue index gnt_q_o, and it
-// is taken in the same cycle (the fetch pipeline always accepts a grant). Round robin: the
-// priority moves past the granted queue, so a requesting queue waits for at most NUM_QUEUES - 1
-// grants of other queues. Priority classes and weights are added inside this module.
-module amp_qm_fetch_arb #(
+// fetch pipeline), busy_i the eligible queues in fetch stages B and C. The grant is
+// combinational: gnt_valid_o with the queue index gnt_q_o and the queue's credit gnt_credit_o
+// (the most descriptors the fetch may take); it is taken in the same cycle (the fetch pipeline
+// always accepts a grant). Strict priority between the two classes, weighted round robin with
+// WEIGHT + 1 credits per round inside a class (amp_qm_wrr_arb); a fetch issued in stage C uses
+// one credit per descriptor (use_i). With one class and WEIGHT 0 everywhere it is a plain round
+// robin: a requesting queue waits for at most NUM_QUEUES - 1 grants of other queues.
+module amp_qm_fetch_arb
+  import amp_pkg::*;
+#(
   parameter  int unsigned NUM_QUEUES = 64,
-  localparam int unsigned QIDX_W     = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1
+  localparam int unsigned QIDX_W     = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1,
+  localparam int unsigned CRED_W     = QCTRL_WEIGHT_W + 1
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  // Requests
-  input  logic [NUM_QUEUES-1:0] req_i,
+  input  logic                                      clk_i,
+  input  logic                                      rst_ni,
+  // Requests, queues in the pipeline, QCTRL.CLASS and QCTRL.WEIGHT
+  input  logic [NUM_QUEUES-1:0]                     req_i,
+  input  logic [NUM_QUEUES-1:0]                     busy_i,
+  input  logic [NUM_QUEUES-1:0]                     class_i,
+  input  logic [NUM_QUEUES-1:0][QCTRL_WEIGHT_W-1:0] weight_i,
   // Grant, taken in the cycle it is given
-  output logic                  gnt_valid_o,
-  output logic [    QIDX_W-1:0] gnt_q_o
+  output logic                                      gnt_valid_o,
+  output logic [    QIDX_W-1:0]                     gnt_q_o,
+  output logic [    CRED_W-1:0]                     gnt_credit_o,
+  // Fetch issued: descriptors taken from the queue's credit
+  input  logic                                      use_i,
+  input  logic [    QIDX_W-1:0]                     use_q_i,
+  input  logic [           2:0]                     use_n_i
 );
   // Parameter checks at elaboration
   if (NUM_QUEUES < 1) begin : g_check_queues
@@ -23,15 +37,21 @@ module amp_qm_fetch_arb #(
 
   logic [NUM_QUEUES-1:0] gnt_onehot;
 
-  amp_rr_arb #(
-    .N(NUM_QUEUES)
-  ) u_rr (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .req_i      (req_i),
-    .advance_i  (gnt_valid_o),
-    .gnt_o      (gnt_onehot),
-    .gnt_idx_o  (gnt_q_o),
-    .gnt_valid_o(gnt_valid_o)
+  amp_qm_wrr_arb #(
+    .NUM_QUEUES(NUM_QUEUES)
+  ) u_wrr (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .req_i       (req_i),
+    .busy_i      (busy_i),
+    .class_i     (class_i),
+    .weight_i    (weight_i),
+    .gnt_valid_o (gnt_valid_o),
+    .gnt_q_o     (gnt_q_o),
+    .gnt_onehot_o(gnt_onehot),
+    .gnt_credit_o(gnt_credit_o),
+    .use_i       (use_i),
+    .use_q_i     (use_q_i),
+    .use_n_i     (CRED_W'(use_n_i))
   );
 endmodule : amp_qm_fetch_arb

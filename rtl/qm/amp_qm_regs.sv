@@ -8,7 +8,10 @@
 // for it raises rb_hold_o, which stops fetch grants, and takes the port when stage B is empty.
 // The MSI RAM read port is shared with the MSI engine; the register access has priority
 // (msi_gnt_o low) and the RAM data returns the cycle after a granted read.
-// A RAM word never written since reset reads as 0 (per-queue written bits).
+// QCTRL also holds the QoS class and weight (to the arbiters), DRAIN and ABORT: both stop the
+// queue's fetch; an abort ends, clearing ABORT and ENABLE, once the queue has had no job in the
+// cache and no fetch in flight for two cycles (a descriptor whose fetch has just ended enters
+// the cache one cycle later). A RAM word never written since reset reads as 0.
 module amp_qm_regs
   import amp_pkg::*;
 #(
@@ -17,55 +20,58 @@ module amp_qm_regs
   localparam int unsigned PTR_W      = RING_LOG2_MAX,
   localparam int unsigned RB_W       = AXI_ADDR_W - 6
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
+  input  logic                                                  clk_i,
+  input  logic                                                  rst_ni,
   // Register window
-         amp_csr_if.target                  csr,
+         amp_csr_if.target                                      csr,
   // Global fetch enable (CONTROL.ENABLE)
-  input  logic                              enable_i,
-  // Queues that may fetch
-  output logic             [NUM_QUEUES-1:0] elig_o,
+  input  logic                                                  enable_i,
+  // Queues that may fetch, their QoS class and weight, queues being aborted
+  output logic             [NUM_QUEUES-1:0]                     elig_o,
+  output logic             [NUM_QUEUES-1:0]                     class_o,
+  output logic             [NUM_QUEUES-1:0][QCTRL_WEIGHT_W-1:0] weight_o,
+  output logic             [NUM_QUEUES-1:0]                     abort_o,
   // Fetch stage B: snapshot of queue snap_q_i and ring-base read (data next cycle)
-  input  logic             [    QIDX_W-1:0] snap_q_i,
-  output logic             [     PTR_W-1:0] snap_mask_o,
-  output logic             [     PTR_W-1:0] snap_tail_o,
-  output logic             [     PTR_W-1:0] snap_fptr_o,
-  input  logic                              rb_re_i,
-  output logic             [      RB_W-1:0] rb_base_o,
-  output logic                              rb_hold_o,
-  input  logic             [NUM_QUEUES-1:0] fetch_hold_i,
+  input  logic             [    QIDX_W-1:0]                     snap_q_i,
+  output logic             [     PTR_W-1:0]                     snap_mask_o,
+  output logic             [     PTR_W-1:0]                     snap_tail_o,
+  output logic             [     PTR_W-1:0]                     snap_fptr_o,
+  input  logic                                                  rb_re_i,
+  output logic             [      RB_W-1:0]                     rb_base_o,
+  output logic                                                  rb_hold_o,
+  input  logic             [NUM_QUEUES-1:0]                     fetch_hold_i,
   // Fetch stage C: fetch issued
-  input  logic                              issue_i,
-  input  logic             [    QIDX_W-1:0] issue_q_i,
-  input  logic             [           2:0] issue_n_i,
+  input  logic                                                  issue_i,
+  input  logic             [    QIDX_W-1:0]                     issue_q_i,
+  input  logic             [           2:0]                     issue_n_i,
   // Fetch return: command ended, error beat with the first index not received
-  input  logic                              fret_i,
-  input  logic             [    QIDX_W-1:0] fret_q_i,
-  input  logic                              ferr_i,
-  input  logic             [    QIDX_W-1:0] ferr_q_i,
-  input  logic             [           1:0] ferr_resp_i,
-  input  logic             [     PTR_W-1:0] ferr_idx_i,
+  input  logic                                                  fret_i,
+  input  logic             [    QIDX_W-1:0]                     fret_q_i,
+  input  logic                                                  ferr_i,
+  input  logic             [    QIDX_W-1:0]                     ferr_q_i,
+  input  logic             [           1:0]                     ferr_resp_i,
+  input  logic             [     PTR_W-1:0]                     ferr_idx_i,
   // Allocation: descriptors of queue drop_q_i are dropped while drop_o
-  input  logic             [    QIDX_W-1:0] drop_q_i,
-  output logic                              drop_o,
+  input  logic             [    QIDX_W-1:0]                     drop_q_i,
+  output logic                                                  drop_o,
   // Cache occupancy per queue
-  input  logic             [NUM_QUEUES-1:0] q_busy_i,
+  input  logic             [NUM_QUEUES-1:0]                     q_busy_i,
   // Completion: record or MSI write error, QHEAD advance, MSI enables and MSI RAM read
-  input  logic                              cerr_i,
-  input  logic             [    QIDX_W-1:0] cerr_q_i,
-  input  qerr_e                             cerr_cause_i,
-  input  logic                              adv_i,
-  input  logic             [    QIDX_W-1:0] adv_q_i,
-  input  logic             [     PTR_W-1:0] adv_idx_i,
-  output logic             [NUM_QUEUES-1:0] msien_o,
-  input  logic                              msi_re_i,
-  input  logic             [    QIDX_W-1:0] msi_q_i,
-  output logic                              msi_gnt_o,
-  output logic             [AXI_ADDR_W-1:0] msi_addr_o,
-  output logic             [          31:0] msi_data_o,
+  input  logic                                                  cerr_i,
+  input  logic             [    QIDX_W-1:0]                     cerr_q_i,
+  input  qerr_e                                                 cerr_cause_i,
+  input  logic                                                  adv_i,
+  input  logic             [    QIDX_W-1:0]                     adv_q_i,
+  input  logic             [     PTR_W-1:0]                     adv_idx_i,
+  output logic             [NUM_QUEUES-1:0]                     msien_o,
+  input  logic                                                  msi_re_i,
+  input  logic             [    QIDX_W-1:0]                     msi_q_i,
+  output logic                                                  msi_gnt_o,
+  output logic             [AXI_ADDR_W-1:0]                     msi_addr_o,
+  output logic             [          31:0]                     msi_data_o,
   // Queue error status
-  output logic                              qerr_evt_o,
-  output logic             [MAX_QUEUES-1:0] qerr_o
+  output logic                                                  qerr_evt_o,
+  output logic             [MAX_QUEUES-1:0]                     qerr_o
 );
   // Parameter checks at elaboration
   if (NUM_QUEUES < 1 || NUM_QUEUES > MAX_QUEUES) begin : g_check_queues
@@ -104,88 +110,99 @@ module amp_qm_regs
   // ---------------------------------------------------------------------------------------------
   // Per-queue state
   // ---------------------------------------------------------------------------------------------
-  logic       [           3:0] size_q       [NUM_QUEUES];
-  logic       [          15:0] tail_q       [NUM_QUEUES];
-  logic       [     PTR_W-1:0] head_q       [NUM_QUEUES];
-  logic       [     PTR_W-1:0] fptr_q       [NUM_QUEUES];
-  logic       [    FOUT_W-1:0] fout_q       [NUM_QUEUES];
-  logic                        qen_q        [NUM_QUEUES];
-  logic                        msien_q      [NUM_QUEUES];
-  logic                        err_q        [NUM_QUEUES];
-  qerr_e                       cause_q      [NUM_QUEUES];
-  logic                        fdisc_q      [NUM_QUEUES];
-  logic                        cflush_q     [NUM_QUEUES];
-  logic                        rb_written_q [NUM_QUEUES];
-  logic                        msi_written_q[NUM_QUEUES];
+  logic [3:0] size_q[NUM_QUEUES];
+  logic [15:0] tail_q[NUM_QUEUES];
+  logic [PTR_W-1:0] head_q[NUM_QUEUES];
+  logic [PTR_W-1:0] fptr_q[NUM_QUEUES];
+  logic [FOUT_W-1:0] fout_q[NUM_QUEUES];
+  logic qen_q[NUM_QUEUES];
+  logic msien_q[NUM_QUEUES];
+  logic cls_q[NUM_QUEUES];
+  logic [QCTRL_WEIGHT_W-1:0] weight_q[NUM_QUEUES];
+  logic drain_q[NUM_QUEUES];
+  logic abort_q[NUM_QUEUES];
+  logic quiet_q[NUM_QUEUES];
+  logic err_q[NUM_QUEUES];
+  qerr_e cause_q[NUM_QUEUES];
+  logic fdisc_q[NUM_QUEUES];
+  logic cflush_q[NUM_QUEUES];
+  logic rb_written_q[NUM_QUEUES];
+  logic msi_written_q[NUM_QUEUES];
 
-  logic       [           3:0] size_d       [NUM_QUEUES];
-  logic       [          15:0] tail_d       [NUM_QUEUES];
-  logic       [     PTR_W-1:0] head_d       [NUM_QUEUES];
-  logic       [     PTR_W-1:0] fptr_d       [NUM_QUEUES];
-  logic       [    FOUT_W-1:0] fout_d       [NUM_QUEUES];
-  logic                        qen_d        [NUM_QUEUES];
-  logic                        msien_d      [NUM_QUEUES];
-  logic                        err_d        [NUM_QUEUES];
-  qerr_e                       cause_d      [NUM_QUEUES];
-  logic                        fdisc_d      [NUM_QUEUES];
-  logic                        cflush_d     [NUM_QUEUES];
-  logic                        rb_written_d [NUM_QUEUES];
-  logic                        msi_written_d[NUM_QUEUES];
+  logic [3:0] size_d[NUM_QUEUES];
+  logic [15:0] tail_d[NUM_QUEUES];
+  logic [PTR_W-1:0] head_d[NUM_QUEUES];
+  logic [PTR_W-1:0] fptr_d[NUM_QUEUES];
+  logic [FOUT_W-1:0] fout_d[NUM_QUEUES];
+  logic qen_d[NUM_QUEUES];
+  logic msien_d[NUM_QUEUES];
+  logic cls_d[NUM_QUEUES];
+  logic [QCTRL_WEIGHT_W-1:0] weight_d[NUM_QUEUES];
+  logic drain_d[NUM_QUEUES];
+  logic abort_d[NUM_QUEUES];
+  logic err_d[NUM_QUEUES];
+  qerr_e cause_d[NUM_QUEUES];
+  logic fdisc_d[NUM_QUEUES];
+  logic cflush_d[NUM_QUEUES];
+  logic rb_written_d[NUM_QUEUES];
+  logic msi_written_d[NUM_QUEUES];
 
-  logic       [     PTR_W-1:0] mask         [NUM_QUEUES];
-  logic       [NUM_QUEUES-1:0] in_flight;
-  logic       [NUM_QUEUES-1:0] err_enter;
-  logic       [NUM_QUEUES-1:0] err_vec;
+  logic [PTR_W-1:0] mask[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] in_flight;
+  logic [NUM_QUEUES-1:0] quiet;  // no job in the cache, no fetch, for two cycles
+  logic [NUM_QUEUES-1:0] abort_end;
+  logic [NUM_QUEUES-1:0] err_enter;
+  logic [NUM_QUEUES-1:0] err_vec;
 
   // Register access state
-  csr_state_e                  csr_state_q;
-  csr_state_e                  csr_state_d;
-  logic                        rq_we_q;
-  logic       [CSR_ADDR_W-1:0] rq_addr_q;
-  logic       [CSR_DATA_W-1:0] rq_wdata_q;
-  logic       [CSR_STRB_W-1:0] rq_wstrb_q;
-  logic                        rsp_valid_q;
-  logic       [CSR_DATA_W-1:0] rsp_rdata_q;
-  logic                        rsp_err_q;
-  logic                        rsp_load;
-  logic       [CSR_DATA_W-1:0] rsp_rdata_d;
-  logic                        rsp_err_d;
-  logic                        rq_accept;
-  logic       [    QIDX_W-1:0] rq_q;
-  qword_e                      rq_word;
-  logic                        rq_mapped;
-  logic                        rq_bad;
-  logic                        rq_ram;
-  logic                        rq_ring;
-  logic                        rq_size_bad;
-  logic                        csr_wr_size;
-  logic                        csr_wr_tail;
-  logic                        csr_wr_ctrl;
-  logic                        csr_wr_w1c;
-  logic                        csr_rb_re;
-  logic                        csr_rb_we;
-  logic                        csr_msi_re;
-  logic                        csr_msi_we;
-  logic       [CSR_DATA_W-1:0] flop_rdata;
-  logic       [CSR_DATA_W-1:0] ram_rdata;
+  csr_state_e csr_state_q;
+  csr_state_e csr_state_d;
+  logic rq_we_q;
+  logic [CSR_ADDR_W-1:0] rq_addr_q;
+  logic [CSR_DATA_W-1:0] rq_wdata_q;
+  logic [CSR_STRB_W-1:0] rq_wstrb_q;
+  logic rsp_valid_q;
+  logic [CSR_DATA_W-1:0] rsp_rdata_q;
+  logic rsp_err_q;
+  logic rsp_load;
+  logic [CSR_DATA_W-1:0] rsp_rdata_d;
+  logic rsp_err_d;
+  logic rq_accept;
+  logic [QIDX_W-1:0] rq_q;
+  qword_e rq_word;
+  logic rq_mapped;
+  logic rq_bad;
+  logic rq_ram;
+  logic rq_ring;
+  logic rq_size_bad;
+  logic csr_wr_size;
+  logic csr_wr_tail;
+  logic csr_wr_ctrl;
+  logic csr_wr_w1c;
+  logic csr_rb_re;
+  logic csr_rb_we;
+  logic csr_msi_re;
+  logic csr_msi_we;
+  logic [CSR_DATA_W-1:0] flop_rdata;
+  logic [CSR_DATA_W-1:0] ram_rdata;
 
   // RAMs
-  logic       [      RB_W-1:0] rb_rdata;
-  logic       [      RB_W-1:0] rb_word;
-  logic       [      RB_W-1:0] rb_wdata;
-  logic       [    QIDX_W-1:0] rb_raddr;
-  logic                        rb_ren;
-  logic                        rb_vld_q;
-  logic       [     MSI_W-1:0] msi_rdata;
-  logic       [     MSI_W-1:0] msi_word;
-  logic       [     MSI_W-1:0] msi_wdata;
-  logic       [    QIDX_W-1:0] msi_raddr;
-  logic                        msi_ren;
-  logic                        msi_vld_q;
+  logic [RB_W-1:0] rb_rdata;
+  logic [RB_W-1:0] rb_word;
+  logic [RB_W-1:0] rb_wdata;
+  logic [QIDX_W-1:0] rb_raddr;
+  logic rb_ren;
+  logic rb_vld_q;
+  logic [MSI_W-1:0] msi_rdata;
+  logic [MSI_W-1:0] msi_word;
+  logic [MSI_W-1:0] msi_wdata;
+  logic [QIDX_W-1:0] msi_raddr;
+  logic msi_ren;
+  logic msi_vld_q;
 
   // Event decodes
-  logic                        ferr_take;
-  logic       [           2:0] ferr_cause;
+  logic ferr_take;
+  logic [2:0] ferr_cause;
 
   // ---------------------------------------------------------------------------------------------
   // Derived per-queue values
@@ -194,16 +211,22 @@ module amp_qm_regs
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
       mask[q] = PTR_W'((32'd1 << size_q[q]) - 32'd1);
       elig_o[q] = enable_i & qen_q[q] & (size_q[q] != '0) & ~err_q[q] & ~fdisc_q[q] &
-                  ~cflush_q[q] & ((tail_q[q][PTR_W-1:0] & mask[q]) != fptr_q[q]);
+                  ~cflush_q[q] & ~drain_q[q] & ~abort_q[q] &
+                  ((tail_q[q][PTR_W-1:0] & mask[q]) != fptr_q[q]);
       in_flight[q] = q_busy_i[q] | (fout_q[q] != '0) | fdisc_q[q] | cflush_q[q];
+      quiet[q] = ~in_flight[q] & quiet_q[q];
+      abort_end[q] = abort_q[q] & quiet[q];
     end
   end
 
   // Kept apart from the block above: msien_o feeds the completion engine, whose retire
   // decision reaches q_busy_i, so one block holding both would read as a combinational loop.
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_qflags
-    assign msien_o[q] = msien_q[q];
-    assign err_vec[q] = err_q[q];
+    assign msien_o[q]  = msien_q[q];
+    assign class_o[q]  = cls_q[q];
+    assign weight_o[q] = weight_q[q];
+    assign abort_o[q]  = abort_q[q];
+    assign err_vec[q]  = err_q[q];
   end
 
   assign qerr_o = MAX_QUEUES'(err_vec);
@@ -274,11 +297,25 @@ module amp_qm_regs
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-      qen_d[q]   = qen_q[q];
-      msien_d[q] = msien_q[q];
+      qen_d[q]    = qen_q[q];
+      msien_d[q]  = msien_q[q];
+      cls_d[q]    = cls_q[q];
+      weight_d[q] = weight_q[q];
+      drain_d[q]  = drain_q[q];
+      abort_d[q]  = abort_q[q];
       if (csr_wr_ctrl && rq_q == QIDX_W'(q)) begin
-        qen_d[q]   = rq_wdata_q[0];
-        msien_d[q] = rq_wdata_q[1];
+        qen_d[q]    = rq_wdata_q[QCTRL_ENABLE];
+        msien_d[q]  = rq_wdata_q[QCTRL_MSI_ENABLE];
+        cls_d[q]    = rq_wdata_q[QCTRL_CLASS];
+        weight_d[q] = rq_wdata_q[QCTRL_WEIGHT_LO+:QCTRL_WEIGHT_W];
+        drain_d[q]  = rq_wdata_q[QCTRL_DRAIN];
+        // A write of ABORT = 0 does not stop an abort in progress.
+        abort_d[q]  = abort_q[q] | rq_wdata_q[QCTRL_ABORT];
+      end
+      // The end of an abort wins over a write in the same cycle.
+      if (abort_end[q]) begin
+        qen_d[q]   = 1'b0;
+        abort_d[q] = 1'b0;
       end
     end
   end
@@ -326,6 +363,11 @@ module amp_qm_regs
         fout_q[q] <= '0;
         qen_q[q] <= 1'b0;
         msien_q[q] <= 1'b0;
+        cls_q[q] <= 1'b0;
+        weight_q[q] <= '0;
+        drain_q[q] <= 1'b0;
+        abort_q[q] <= 1'b0;
+        quiet_q[q] <= 1'b0;
         err_q[q] <= 1'b0;
         cause_q[q] <= QERR_NONE;
         fdisc_q[q] <= 1'b0;
@@ -343,6 +385,11 @@ module amp_qm_regs
         fout_q[q] <= fout_d[q];
         qen_q[q] <= qen_d[q];
         msien_q[q] <= msien_d[q];
+        cls_q[q] <= cls_d[q];
+        weight_q[q] <= weight_d[q];
+        drain_q[q] <= drain_d[q];
+        abort_q[q] <= abort_d[q];
+        quiet_q[q] <= ~in_flight[q];
         err_q[q] <= err_d[q];
         cause_q[q] <= cause_d[q];
         fdisc_q[q] <= fdisc_d[q];
@@ -377,12 +424,20 @@ module amp_qm_regs
       QW_RING_SIZE: flop_rdata = 32'(size_q[rq_q]);
       QW_TAIL: flop_rdata = 32'(tail_q[rq_q]);
       QW_HEAD: flop_rdata = 32'(head_q[rq_q]);
-      QW_CTRL: flop_rdata = {30'd0, msien_q[rq_q], qen_q[rq_q]};
+      QW_CTRL: begin
+        flop_rdata[QCTRL_ENABLE] = qen_q[rq_q];
+        flop_rdata[QCTRL_MSI_ENABLE] = msien_q[rq_q];
+        flop_rdata[QCTRL_CLASS] = cls_q[rq_q];
+        flop_rdata[QCTRL_WEIGHT_LO+:QCTRL_WEIGHT_W] = weight_q[rq_q];
+        flop_rdata[QCTRL_DRAIN] = drain_q[rq_q];
+        flop_rdata[QCTRL_ABORT] = abort_q[rq_q];
+      end
       QW_STATUS: begin
-        flop_rdata[0]   = err_q[rq_q];
+        flop_rdata[QSTATUS_ERROR] = err_q[rq_q];
         flop_rdata[3:1] = cause_q[rq_q];
-        flop_rdata[8]   = q_busy_i[rq_q];
-        flop_rdata[9]   = (head_q[rq_q] == (tail_q[rq_q][PTR_W-1:0] & mask[rq_q]));
+        flop_rdata[QSTATUS_BUSY] = q_busy_i[rq_q];
+        flop_rdata[QSTATUS_EMPTY] = (head_q[rq_q] == (tail_q[rq_q][PTR_W-1:0] & mask[rq_q]));
+        flop_rdata[QSTATUS_DRAINED] = drain_q[rq_q] & quiet[rq_q];
       end
       default: flop_rdata = '0;
     endcase

@@ -1,4 +1,5 @@
 rtl/qm/amp_qm_desc_check.sv
+rtl/qm/amp_qm_wrr_arb.sv
 rtl/qm/amp_qm_fetch_arb.sv
 rtl/qm/amp_qm_regs.sv
 rtl/qm/amp_qm_fetch.sv

@@ -285,6 +285,32 @@ module amp_top #(
   // -----------------------------------------------------------------------------------------
   // Queue manager
   // -----------------------------------------------------------------------------------------
+  logic [DCACHE_ENTRIES-1:0] qm_job_abort;  // to job_abort
+  logic                      qm_dispatch_halt;  // from dispatch_halt
+  logic                      qm_dispatch_step;  // from dispatch_step
+  logic                      qm_jobs_running;  // debug: jobs selected for or running in a unit
+  logic                      qm_evt_cached;  // debug: JOB_CACHED event
+  logic [TAG_W-1:0]          qm_evt_cached_tag;
+  logic [QID_W-1:0]          qm_evt_cached_qid;
+  logic [31:0]               qm_evt_cached_job_id;
+  logic [3:0]                qm_evt_cached_opcode;
+  logic                      qm_evt_disp;  // debug: JOB_DISPATCH event
+  logic [TAG_W-1:0]          qm_evt_disp_tag;
+  logic [QID_W-1:0]          qm_evt_disp_qid;
+  logic [31:0]               qm_evt_disp_job_id;
+  logic [3:0]                qm_evt_disp_opcode;
+  logic [7:0]                qm_evt_disp_ilane;
+  logic                      qm_evt_done;  // debug: JOB_DONE event
+  logic [TAG_W-1:0]          qm_evt_done_tag;
+  logic [QID_W-1:0]          qm_evt_done_qid;
+  logic [3:0]                qm_evt_done_opcode;
+  logic [7:0]                qm_evt_done_status;
+  logic                      qm_rec_evt;  // debug: completion record issued
+  logic [TAG_W-1:0]          qm_rec_tag;
+  cmpl_t                     qm_rec;
+  logic [3:0]                qm_rec_opcode;
+  logic [7:0]                qm_rec_ilane;
+
   amp_qm #(
     .NUM_QUEUES(NUM_QUEUES),
     .NUM_ILANES(NUM_ILANES),
@@ -304,8 +330,42 @@ module amp_top #(
     .cjob      (cjob),
     .cdone     (cdone),
     .ijob      (ijob),
-    .idone     (idone)
+    .idone     (idone),
+    .job_abort_o        (qm_job_abort),
+    .dispatch_halt_i    (qm_dispatch_halt),
+    .dispatch_step_i    (qm_dispatch_step),
+    .jobs_running_o     (qm_jobs_running),
+    .evt_cached_o       (qm_evt_cached),
+    .evt_cached_tag_o   (qm_evt_cached_tag),
+    .evt_cached_qid_o   (qm_evt_cached_qid),
+    .evt_cached_job_id_o(qm_evt_cached_job_id),
+    .evt_cached_opcode_o(qm_evt_cached_opcode),
+    .evt_disp_o         (qm_evt_disp),
+    .evt_disp_tag_o     (qm_evt_disp_tag),
+    .evt_disp_qid_o     (qm_evt_disp_qid),
+    .evt_disp_job_id_o  (qm_evt_disp_job_id),
+    .evt_disp_opcode_o  (qm_evt_disp_opcode),
+    .evt_disp_ilane_o   (qm_evt_disp_ilane),
+    .evt_done_o         (qm_evt_done),
+    .evt_done_tag_o     (qm_evt_done_tag),
+    .evt_done_qid_o     (qm_evt_done_qid),
+    .evt_done_opcode_o  (qm_evt_done_opcode),
+    .evt_done_status_o  (qm_evt_done_status),
+    .rec_evt_o          (qm_rec_evt),
+    .rec_tag_o          (qm_rec_tag),
+    .rec_o              (qm_rec),
+    .rec_opcode_o       (qm_rec_opcode),
+    .rec_ilane_o        (qm_rec_ilane)
   );
+
+  // Interim: debug unit side; the debug and performance unit reads these.
+  logic unused_qm_debug;  // Interim: debug unit side
+  assign unused_qm_debug = ^{qm_jobs_running, qm_evt_cached, qm_evt_cached_tag,  // Interim
+      qm_evt_cached_qid, qm_evt_cached_job_id, qm_evt_cached_opcode, qm_evt_disp,  // Interim
+      qm_evt_disp_tag, qm_evt_disp_qid, qm_evt_disp_job_id, qm_evt_disp_opcode,  // Interim
+      qm_evt_disp_ilane, qm_evt_done, qm_evt_done_tag, qm_evt_done_qid,  // Interim
+      qm_evt_done_opcode, qm_evt_done_status, qm_rec_evt, qm_rec_tag, qm_rec,  // Interim
+      qm_rec_opcode, qm_rec_ilane};  // Interim
 
   // -----------------------------------------------------------------------------------------
   // DMA
@@ -511,7 +571,9 @@ module amp_top #(
 
   // Interim: until the queue manager, the lanes and the debug unit drive them, these are idle.
   // Each owner deletes the lines of its side when it connects its port.
-  assign job_abort = '0;  // Interim: queue manager side
+  assign job_abort = qm_job_abort;
+  assign qm_dispatch_halt = dispatch_halt;
+  assign qm_dispatch_step = dispatch_step;
   assign dispatch_halt = 1'b0;  // Interim: debug unit side
   assign dispatch_step = 1'b0;  // Interim: debug unit side
   for (genvar l = 0; l < NUM_CLANES; l++) begin : g_clane_interim
