@@ -120,9 +120,9 @@ def unit_of_pin(pin):
     return "port" if "/" not in pin else "top"
 
 
-# Reset registers: one per unit at the top (csr_rst_n, mlane_rst_n[0], ...), the boundary
+# Reset registers: one per unit at the top (csr_rst_q, mlane_rst_q[0], ...), the boundary
 # register of a unit run's flat-port top (rst_q); the flow names a flop after its register.
-RESET_REG_RE = re.compile(r"^(\w+_rst_n(\[\d+\])?|rst_q)\$")
+RESET_REG_RE = re.compile(r"^(\w+_rst_q(\[\d+\])?|rst_q)\$")
 
 
 def from_reset(start):
