@@ -140,19 +140,21 @@ field (``opcode_e``), ``status`` is ``status_e``.
    * - ``evt_cached_o``
      - out
      - ``JOB_CACHED``: a descriptor entered the cache (allocation in R1, pulse one cycle
-       later); fields ``evt_cached_tag_o``, ``evt_cached_qid_o``, ``evt_cached_job_id_o``
-       [31:0], ``evt_cached_opcode_o`` [3:0]. Descriptors dropped at allocation (queue in
+       later; cancelled allocations of an aborted queue included); fields
+       ``evt_cached_tag_o``, ``evt_cached_qid_o``, ``evt_cached_job_id_o`` [31:0],
+       ``evt_cached_opcode_o`` [3:0]. Descriptors dropped at allocation (queue in
        fetch discard or record flush) give no event.
    * - ``evt_disp_o``
      - out
-     - ``JOB_DISPATCH``: a job was handed to a unit (port handshake, pulse one cycle later);
+     - ``JOB_DISPATCH``: a job was handed to a unit (port handshake, pulse two cycles later);
        fields ``evt_disp_tag_o``, ``evt_disp_qid_o``, ``evt_disp_job_id_o`` [31:0],
        ``evt_disp_opcode_o`` [3:0], ``evt_disp_ilane_o`` [7:0] (inflate lane, 0xFF for the
-       compress port). Handshakes of several ports in one cycle are reported one per cycle
-       (a port is not offered its next job before its event has been reported).
+       compress port). Handshakes of several ports in one cycle are reported one per cycle,
+       lowest port first (a port is not offered its next job before its event has been
+       sent).
    * - ``evt_done_o``
      - out
-     - ``JOB_DONE``: a unit's done was accepted (done intake, pulse one cycle after the done
+     - ``JOB_DONE``: a unit's done was accepted (done intake, pulse two cycles after the done
        handshake); fields ``evt_done_tag_o``, ``evt_done_qid_o``, ``evt_done_opcode_o`` [3:0],
        ``evt_done_status_o`` [7:0]. Jobs completed by the queue manager itself (NOP, invalid
        descriptor, a job cancelled by abort before dispatch) give no ``JOB_DONE``; their
@@ -195,12 +197,14 @@ Modules (one per file, all in ``rtl/qm``):
 
 - ``amp_qm``: unit top; parameter checks, interface flattening, connections, ``idle_o``.
 - ``amp_qm_regs``: register access, per-queue state, eligibility, configuration RAMs.
-- ``amp_qm_fetch_arb``: choice of the next queue to fetch from (round robin now).
+- ``amp_qm_wrr_arb``: queue QoS arbiter (classes, weighted round robin, credits), used twice.
+- ``amp_qm_fetch_arb``: choice of the next queue to fetch from (``amp_qm_wrr_arb``).
 - ``amp_qm_fetch``: fetch pipeline, command and return queues, descriptor assembly.
 - ``amp_qm_desc_check``: descriptor validation (combinational).
 - ``amp_qm_dcache``: descriptor cache entries and RAMs, per-queue order, credits, done intake.
-- ``amp_qm_dispatch``: dispatch to the compress port and the inflate lanes.
-- ``amp_qm_cmpl``: completion records, MSI writes, retirement.
+- ``amp_qm_dispatch``: queue pick (``amp_qm_wrr_arb``), dispatch to the compress port and the
+  inflate lanes, halt and step, ``JOB_DISPATCH`` events.
+- ``amp_qm_cmpl``: completion records, MSI writes, retirement, issued-record output.
 
 Queue state storage
 -------------------
@@ -231,10 +235,15 @@ the wide per-queue configuration that is read once per fetch or MSI is in RAM.
      - flops
      - 15 bits
      - next index to fetch, modulo the ring size
-   * - ``QCTRL.ENABLE``, ``MSI_ENABLE``
+   * - ``QCTRL.ENABLE``, ``MSI_ENABLE``, ``CLASS``, ``WEIGHT``, ``DRAIN``, ``ABORT``
      - flops
-     - 2 bits
-     -
+     - 9 bits
+     - plus one bit: no job in the cache and no fetch in the previous cycle (Drain, Abort)
+   * - QoS state, fetch and dispatch
+     - flops
+     - 2 x 6 bits
+     - per arbiter: credit (0 .. 16) and the class taken at the last reload; and one
+       round-robin pointer per class
    * - ``ERROR``, ``CAUSE``
      - flops
      - 4 bits
@@ -299,17 +308,41 @@ Fetch arbitration
 -----------------
 
 A queue is *eligible* in a cycle when ``enable_i``, ``QCTRL.ENABLE``, ``RING_SIZE != 0``, not
-``ERROR``, neither error-recovery flag, and ``(QTAIL mod 2^size) != fetch pointer``. The vector
-of eligible queues comes from flops through a 16-bit compare per queue.
+``ERROR``, not ``DRAIN``, not ``ABORT``, neither error-recovery flag, and
+``(QTAIL mod 2^size) != fetch pointer``. The vector of eligible queues comes from flops through
+a 16-bit compare per queue.
 
 ``amp_qm_fetch_arb`` picks one queue per cycle among the eligible queues that are not already in
-fetch stage B or C. It is a round robin (``amp_rr_arb``) that advances past the queue it grants,
-so a queue with descriptors waits at most ``NUM_QUEUES - 1`` grants. The arbiter is its own
-module with a request vector in and a grant out; priority classes, weighted round robin, drain
-and abort change only its inside and the eligibility vector.
+fetch stage B or C, by the rule of the register map ("Queue QoS"), built in ``amp_qm_wrr_arb``:
+
+- Per queue the arbiter keeps a credit count (0 .. 16) and the class taken at the queue's last
+  reload; per class a round-robin mask (the queues after the last granted one).
+- The winning class is 1 when a requesting queue's class is 1, else 0 (strict priority).
+- *Reload*: when the winning class has a request and no queue of it that requests or is in
+  stage B or C has credit, every queue of the class is loaded with ``WEIGHT + 1`` and takes its
+  current ``CLASS`` (so a change of either takes effect at the queue's next reload), in the same
+  cycle as the grant. Credits are 0 after reset, so the first request reloads.
+- The grant goes to the first requesting queue of the class with credit at or after the mask
+  (``x & -x`` on the masked vector, else on the whole vector); the mask moves past it.
+- The grant carries the queue's credit (after a reload in the same cycle) into stages B and C,
+  where it bounds the fetch size; the issue in stage C takes ``n`` credits (saturating at 0). A
+  queue in B or C with credit keeps its class from being reloaded, so the credit it carries is
+  still its credit at C, and a fetch never takes more descriptors than the queue has credits.
+
+With ``WEIGHT = 0`` everywhere and one class, every queue has one credit per round and the
+arbiter is a plain round robin (a queue with descriptors waits at most ``NUM_QUEUES - 1``
+grants). Over a backlogged interval, fetched descriptors are shared in the ratio of
+``WEIGHT + 1`` when every fetch takes the full credit (a queue whose fetch is cut short by its
+available descriptors, the ring wrap or the cache credits uses fewer descriptors and may be
+granted again in the same round). The round costs at most two cycles without a grant while a
+queue in B or C still holds the class's last credits.
 
 No grant is made while the register access waits for the ring-base RAM, while the cache has no
 free credit, or while the command queue could not take the fetches in stages B and C.
+
+Timing: the arbiter is one stage (A): two 64-bit OR reductions, the candidate vector and a
+64-bit lowest-set-bit, as the round robin it replaces; it has not been timed (``make synth`` was
+not run for this change).
 
 Fetch pipeline
 --------------
@@ -319,11 +352,12 @@ Three stages, each registered:
 - **A** (arbitrate): grant queue ``g``.
 - **B** (snapshot): the ring mask, tail (masked) and fetch pointer of ``g`` are muxed from the
   per-queue flops into registers; the ring-base RAM is read at ``g``.
-- **C** (size and issue): ``n = min(4, available, to_wrap, credits)`` with
-  ``available = (tail - fptr) mod 2^size``, ``to_wrap = 2^size - fptr`` and the cache's free
-  credits. The command address is ``ring_base + 64 * fptr`` (a 42-bit add on bits 47:6). The
-  fetch is issued when ``n != 0`` and ``g`` is still eligible in this cycle (an error or a
-  register write between A and C cancels it): ``n`` credits are reserved, the fetch pointer
+- **C** (size and issue): ``n = min(4, available, to_wrap, credits, qos)`` with
+  ``available = (tail - fptr) mod 2^size``, ``to_wrap = 2^size - fptr``, the cache's free
+  credits and the queue's QoS credit carried from A. The command address is
+  ``ring_base + 64 * fptr`` (a 42-bit add on bits 47:6). The fetch is issued when
+  ``n != 0`` and ``g`` is still eligible in this cycle (an error or a register write between A
+  and C cancels it): ``n`` credits are reserved, the fetch pointer
   advances by ``n`` modulo the ring size, the queue's outstanding-fetch count increments, and
   ``{address, n, queue, first index}`` enters the command queue.
 
@@ -331,7 +365,8 @@ So a fetch is at most four contiguous descriptors (one read of at most 256 bytes
 crosses the ring wrap, never takes more descriptors than there are free cache entries, and
 never includes an index at or past the tail. Because ``g`` is kept out of stage A while it is
 in B or C, a queue's per-queue state is read after its previous fetch's update; one queue can
-issue a fetch every third cycle, different queues every cycle.
+issue a fetch every third cycle, different queues every cycle. The issue also takes ``n`` QoS
+credits of ``g``.
 
 The command queue (``amp_fifo_sync``, 4 entries) drives ``desc_rd.cmd_*`` (``cmd_len = 64 n``,
 ``cmd_tag`` 0, no gather). At the command handshake ``{queue, first index, n}`` enters the return
@@ -391,7 +426,9 @@ RAMs (``amp_ram_1r1w``, 16 words each, written in R1 or at done, each with one r
 
 Flops per entry: state (``ent_state_e``), queue, ring index, order link (predecessor tag and a
 valid bit), *passed* flag (see Dispatch), compress flag, stateful-continuation flag (DECOMPRESS
-without ``flag_first``), ``flag_irq``, local-completion flag with its check code, flush flag.
+without ``flag_first``), ``flag_irq``, local-completion flag with its check code, cancelled flag
+(Abort), flush flag, write-error flag (Errors), opcode, the port it was dispatched to, and 16
+age bits (bit ``f``: entry ``f`` was allocated earlier and has not been allocated again since).
 
 States (``ent_state_e``):
 
@@ -414,14 +451,18 @@ States (``ent_state_e``):
      - accepted by a unit
      - done
    * - ``ENT_DONE``
-     - result written (NOP and invalid descriptors enter it in R1)
+     - result written (NOP and invalid descriptors enter it in R1, cancelled jobs at the
+       abort)
      - record selection, or flush retirement
    * - ``ENT_REC``
      - record written, status pending
      - record status
    * - ``ENT_MSI``
      - MSI pending or in flight
-     - MSI status
+     - MSI status (or the MSI skipped for a flushed entry)
+   * - ``ENT_FIN``
+     - record (and MSI) status received; waits until it is the oldest of its queue
+     - retirement
 
 **Per-queue order.** Each queue's entries form a list in ring order: an entry records the tag of
 its queue's previous entry (the queue's *tail tag* at allocation) and a valid bit; per queue,
@@ -434,7 +475,9 @@ therefore costs one bit per entry, with no search.
 **Allocation** (R1): the lowest free entry (a 16-bit priority encoder over the state flops).
 A credit was reserved for the descriptor when its fetch was issued, so an entry is always free.
 When the queue is in fetch discard or record flush (see Errors) the descriptor is dropped and
-its credit released instead.
+its credit released instead. When the queue is being aborted the entry is allocated cancelled
+(``ENT_DONE``, see Abort). The new entry's age bits are the allocated entries; its bit is
+cleared in every other entry.
 
 **Credits**: ``credits = 16 - allocated - reserved``, one counter. Reserved in fetch stage C;
 released at allocation-time drops and error beats; returned when an entry is freed.
@@ -447,28 +490,91 @@ Dispatch
 --------
 
 An entry has *passed* when it and every earlier entry of its queue have been handed to their
-units (port handshake done) or need no unit (NOP, invalid descriptor). The flag is set one cycle
-after the entry's own handshake, or for a local completion one cycle after its predecessor has
-passed, so a run of NOPs passes one entry per cycle. An entry is *dispatchable* when it is
-``ENT_WAIT``, not flushed, its predecessor (if linked) has passed, and, for a stateful
-continuation, it has no predecessor (every earlier job of its queue has completed). So jobs of
-a queue are handed over in fetch order, also across a NOP or an invalid descriptor between
-them; NOP and invalid descriptors are never dispatched.
+units (port handshake done) or need no unit (NOP, invalid descriptor, cancelled job). The flag
+is set one cycle after the entry's own handshake, or for a local completion one cycle after its
+predecessor has passed, so a run of NOPs passes one entry per cycle. An entry is *dispatchable*
+when it is ``ENT_WAIT``, not flushed, its queue is not being aborted, its predecessor (if
+linked) has passed, and, for a stateful continuation, it has no predecessor (every earlier job
+of its queue has completed). So jobs of a queue are handed over in fetch order, also across a
+NOP or an invalid descriptor between them; NOP and invalid descriptors are never dispatched.
+Since only the first entry of a queue that has not passed can be dispatchable, **a queue has at
+most one dispatchable entry**, and dispatch picks a queue, with the rule of "Queue QoS".
 
 Each port has an output register (``valid``, tag, queue, descriptor) that drives its
-``amp_job_if`` and is held until ``ready``. The compress port register is free when empty; an
-inflate lane register is free when empty and the lane's ``ready`` (lane free) is high.
+``amp_job_if`` and is held until ``ready``. The compress port register is free when empty, not
+reserved and its ``JOB_DISPATCH`` event has been sent; an inflate lane register likewise and
+when the lane's ``ready`` (lane free) is high. An entry *fits* when it is dispatchable and its
+port kind has a free register (compress: the compress register; decompress: any free lane).
 
-- **D0**: a round robin over the 16 entries picks one dispatchable entry whose port kind has a
-  free register (compress: the compress register; decompress: the lowest free lane). The entry
-  goes to ``ENT_DISP`` and the register is reserved.
+- **P1**: the 64-bit vector of queues with a fitting entry (a 16-to-64 decode and OR of the
+  entries' queues) is registered.
+- **P2**: ``amp_qm_wrr_arb`` (as for fetch, with its own credits and pointers) picks a queue of
+  the vector, except the queue in P3 and the queue taken in the previous cycle (the vector is
+  two cycles old, so they still show in it); the queue in P3 is *busy* for the reload rule.
+  The pick is registered. Nothing is picked while ``dispatch_halt_i`` is high and no step is
+  pending.
+- **P3**: the picked queue's fitting entry is looked up in this cycle's state (16 queue
+  compares and a priority encoder). If it still fits (and the halt allows), it is *taken*: it
+  goes to ``ENT_DISP``, the register is reserved (compress, or the lowest free lane), one QoS
+  credit of the queue is used and a pending step is consumed. Otherwise the pick is dropped and
+  uses nothing.
 - **D1**: the descriptor RAM is read.
 - **D2**: the descriptor, tag and queue are loaded into the register; ``valid`` rises.
-- At the handshake the entry goes to ``ENT_RUN``.
+- At the handshake the entry goes to ``ENT_RUN`` and the port's event is queued (Debug
+  outputs); the lowest port with a queued event sends it in the next cycle.
 
-One dispatch per cycle; a port register waiting for ``ready`` blocks only its own port. A job
-whose predecessors have passed is offered on a free port 4 cycles after its allocation; the
-next job of the same queue follows at the earliest 4 cycles after the previous one's handshake.
+One take per cycle; a port register waiting for ``ready`` blocks only its own port. A job whose
+predecessors have passed is offered on a free port 6 cycles after its allocation (R1 + P1, P2,
+P3, D1, D2); the next job of the same queue is offered at the earliest 6 cycles after the
+previous one's handshake (passed flag, P1, P2, P3, D1, D2). Among queues whose jobs wait for
+the same port kind, dispatched jobs are shared by class and weight as for fetch; a queue whose
+job needs a port kind that is busy does not request, so it neither uses nor blocks credits.
+
+**Halt and step** (``dispatch_halt_i``, ``dispatch_step_i``, register map, "Halt, step and debug
+reads", MODE JOB): while the halt input is high nothing is taken in P3 and nothing is picked in
+P2, except that a step pulse (while halted) sets a step flag that allows exactly one take; a
+pick made with the flag and found in P3 after the flag was used is dropped. The flag clears at
+the take or when the halt falls. A job already taken when the halt rises is still handed over.
+NOP and invalid descriptors complete while halted (they are never dispatched).
+
+Drain
+-----
+
+``QCTRL.DRAIN`` (register map, "Drain") removes the queue from the eligible vector, so no fetch
+is granted, and a fetch of the queue in stage B or C is not issued (the issue checks
+eligibility in C). A fetch already issued completes and its descriptors enter the cache. Jobs
+in the cache run normally. ``QSTATUS.DRAINED`` is ``DRAIN`` and *quiet*: the queue had no
+entry in the cache and no outstanding fetch (nor fetch discard or record flush) in this cycle
+and the previous one. The second cycle covers the descriptor whose last beat has returned: its
+fetch is no longer outstanding in the cycle it is allocated.
+
+Abort
+-----
+
+A ``QCTRL`` write with ``ABORT = 1`` sets the queue's abort flag (a write with ``ABORT = 0`` does
+not clear it). While it is set:
+
+- The queue is not eligible (as for DRAIN). Descriptors of fetches in flight are allocated
+  *cancelled*: ``ENT_DONE``, local, with the cancelled flag.
+- Every entry of the queue in ``ENT_WAIT`` (not flushed) becomes cancelled in the same way, in
+  the cycle the flag is seen; entries of the queue are not dispatchable, so no take coincides.
+  This includes a stateful continuation held back.
+- An entry already taken (``ENT_DISP``) is still handed to its unit: its port register holds
+  ``valid`` until the handshake.
+- ``job_abort_o[t]`` (from a flop) is high while entry ``t`` is ``ENT_RUN`` and its queue's
+  abort flag is set: from the cycle after the handshake (or after the flag is set) up to and
+  including the cycle after the unit's done handshake (the cycle the done is written). The unit
+  stops the job and sends done with ``ST_ABORTED`` / ``ERR_ABORTED``, or had already sent its
+  own done, which is kept.
+- Entries in ``ENT_DONE`` or later keep their own record.
+
+Cancelled entries get the record ``ABORTED`` / ``ERR_ABORTED`` (byte counts, checksum and bit
+offset 0) through the normal completion engine, so records stay in ring order with their MSIs
+under the usual rule and ``QHEAD`` advances past them. The abort ends when the queue is quiet
+(see Drain): ``QCTRL.ABORT`` and ``QCTRL.ENABLE`` are cleared (this wins over a ``QCTRL`` write
+in the same cycle). ``QHEAD`` then equals the fetch pointer (one past the last fetched
+descriptor), unless a record or MSI write failed during the abort (Errors). No JOB_DONE event is
+given for cancelled entries (Debug outputs).
 
 Stateful decompress streams
 ---------------------------
@@ -492,60 +598,83 @@ failed job of its stream is still dispatched; the lane then restores whatever re
 Completion engine
 -----------------
 
-A record is written only for the oldest outstanding job of its queue and only in ``ENT_DONE``.
-Since the successor becomes the oldest only when the entry is freed, a queue has at most one
-record or MSI in flight: its records are written strictly in ring order, each after the
-previous one's record and MSI are durable. Different queues' records overlap in flight.
+A record is written only for an entry in ``ENT_DONE`` that is not flushed and is the oldest of
+its queue **or whose predecessor has issued its record** (is in ``ENT_REC``, ``ENT_MSI`` or
+``ENT_FIN``; one 16-to-1 mux of the predecessor's state per entry).
+
+**State of the RTL**: the candidate rule is built as "oldest of its queue" only, so one record
+or MSI per queue is in flight (as in the previous release); everything else below (``ENT_FIN``,
+age bits, the error rule, the MSI skip) is built and in use. The second term is a one-line
+change of ``rec_cand_o`` in ``amp_qm_dcache``, held back because four bound-checker properties
+still assume one record in flight (Assertions) and would fail in every test with two jobs of
+a queue completing close together. It was run in a private build with those four properties
+relaxed (see Throughput and limits). So a queue has up to 16
+records and MSIs in flight at once, and its records are opened strictly in ring order: the
+successor becomes a candidate only after the predecessor has been selected. The write DMA
+returns a port's statuses in open order, so record statuses, MSI requests, MSI opens and MSI
+statuses of one queue are in ring order as well. An entry whose record (and MSI) status has
+returned waits in ``ENT_FIN`` until it is the oldest of its queue, so ``QHEAD`` advances in
+ring order.
 
 **Record engine** (``rec_state_e``):
 
-- ``REC_IDLE``: a round robin over the candidates (``ENT_DONE``, oldest of its queue, not
-  flushed) picks entry ``t``; the entry goes to ``ENT_REC``.
+- ``REC_IDLE``: a round robin over the candidates picks entry ``t``; the entry goes to
+  ``ENT_REC``.
 - ``REC_READ``: the meta and result RAMs are read at ``t``.
 - ``REC_OPEN``: ``cmpl_wr`` opens a 64-byte stream at ``cmpl_addr[47:0]`` (capacity 64, tag
   ``t``). At the open handshake the record is loaded into a 512-bit register with
   ``end_cycle = cycle_i`` (the cycle the record write is issued) and ``t`` enters the record
-  status queue.
+  status queue; the register is also the ``rec_o`` debug output.
 - ``REC_DATA``: ``64 / DATA_BYTES`` full beats, the last with ``dat_last``.
 
 Record fields (``cmpl_t``): ``done = 1``; ``status`` and ``err`` from the result (local
-completions: ``OK`` / ``NONE`` for a NOP, ``INVALID_DESC`` and the check code otherwise);
-``queue``; ``job_id``, ``start_cycle`` from the meta RAM; ``bytes_consumed``,
-``bytes_produced``, ``checksum``, ``err_bit_offset`` from the result (0 for local completions);
-``desc_index`` = the entry's ring index; ``end_cycle``; reserved bytes 0. The address bits
-63:48 of ``cmpl_addr`` are not used (an invalid descriptor with bad ``cmpl_addr`` bits gets its
-record at the low 48 bits, as for any address).
+completions: ``OK`` / ``NONE`` for a NOP, ``INVALID_DESC`` and the check code for an invalid
+descriptor, ``ABORTED`` / ``ABORTED`` for a cancelled job); ``queue``; ``job_id``,
+``start_cycle`` from the meta RAM; ``bytes_consumed``, ``bytes_produced``, ``checksum``,
+``err_bit_offset`` from the result (0 for local completions); ``desc_index`` = the entry's ring
+index; ``end_cycle``; reserved bytes 0. The address bits 63:48 of ``cmpl_addr`` are not used
+(an invalid descriptor with bad ``cmpl_addr`` bits gets its record at the low 48 bits, as for
+any address).
 
-**Record status** (one per stream, in open order): the status queue's head ``t`` is taken. An
-error status sets the queue's error (``RECORD_WR``) and frees ``t`` without advancing
-``QHEAD``. Otherwise, if the queue's ``MSI_ENABLE`` (sampled now) and the entry's ``flag_irq``
-are set, ``t`` goes to ``ENT_MSI`` and into the MSI request queue; else ``t`` is retired.
+**Record status** (one per stream, in open order; not ready in a cycle with an MSI status, so
+at most one status and one queue error per cycle): the status queue's head ``t`` is taken. An
+error status sets the queue's error (``RECORD_WR``, see Errors) and ``t`` is finished with its
+write-error flag (retired, or ``ENT_FIN``, see Retire). Otherwise, if the queue's
+``MSI_ENABLE`` (sampled now) and the entry's ``flag_irq`` are set and the entry is not
+flushed, ``t`` goes to ``ENT_MSI`` and into the MSI request queue; else it is finished.
 
 **MSI engine** (``msi_state_e``): ``MSI_IDLE`` reads the MSI RAM for the queue of the request
 queue's head (when the register access does not hold the RAM), ``MSI_CAPT`` captures address
 and data, ``MSI_OPEN`` opens a 4-byte stream at the MSI address, ``MSI_DATA`` sends the four
 bytes of ``MSI_DATA`` (little-endian, one beat with ``dat_last``); the tag enters the MSI status
-queue at the open. An MSI error status sets the queue's error (``MSI_WR``) and frees the entry
-without advancing ``QHEAD``; a good status retires it.
+queue at the open. A head entry flushed since its record status is popped without a write and
+goes to ``ENT_FIN``. An MSI status finishes the entry; an error status also sets the queue's
+error (``MSI_WR``) and the entry's write-error flag.
 
-**Retire** (one per cycle): the entry is freed (its successor becomes the oldest), its credit
-returns, the queue's entry count decrements and, for a normal retirement, ``QHEAD`` becomes the
-entry's ring index plus 1 modulo the ring size. Priority: MSI status, then record status (the
-record status port is not ready in a cycle with an MSI status), then flush retirement.
+**Retire** (one per cycle): an entry whose record status (no MSI) or MSI status arrives while
+it is the oldest of its queue retires in that cycle; one that still has a predecessor goes to
+``ENT_FIN`` instead. Otherwise the lowest entry that is ``ENT_FIN`` and the oldest of its queue,
+or flushed, the oldest of its queue and ``ENT_WAIT`` or ``ENT_DONE``, retires. Retiring frees
+the entry (its successor becomes the oldest), returns its credit and decrements the queue's
+entry count. ``QHEAD`` becomes the entry's ring index plus 1 modulo the ring size when the
+entry finished without a write error and is not flushed.
 
 The record and MSI engines issue one stream at a time (``4 + 64 / DATA_BYTES`` cycles per record
-with ready write ports, 4 per MSI); their statuses overlap with later streams. All status
-queues hold 16 tags, which no sequence can overflow.
+with ready write ports, 4 per MSI); their statuses overlap with later streams, of the same
+queue or of others. All status queues hold 16 tags, which no sequence can overflow.
 
 Ordering
 --------
 
 - Fetch: per queue, in ring order (the fetch pointer); the read DMA returns commands in order,
   so allocation is in ring order per queue.
-- Dispatch: per queue in allocation order; across queues and ports none.
-- Completion: per queue strictly in ring order, one record or MSI in flight; across queues none.
+- Dispatch: per queue in allocation order; across queues by class and weight; across ports none.
+- Completion: per queue, records opened in ring order (as built one record or MSI in flight
+  per queue, see Completion engine); MSIs in ring order; ``QHEAD`` in ring order; across
+  queues none.
 - Per job: done (data durable) before the record is opened; record durable before the MSI is
-  opened; MSI durable before ``QHEAD`` passes the job.
+  opened; record (and MSI) durable and every earlier job of the queue retired before ``QHEAD``
+  passes the job.
 
 Errors
 ------
@@ -558,12 +687,22 @@ credits are released) and the queue is not eligible; the flag clears once the qu
 outstanding fetch. Jobs fetched before the error run and complete normally. After software
 clears ``ERROR`` the queue fetches again from the failing descriptor.
 
-**Record or MSI write error**: the queue enters ``ERROR`` with cause ``RECORD_WR`` or
-``MSI_WR``; the failing job's entry is freed and ``QHEAD`` stays at it. Every other entry of the
-queue gets its flush flag, and the queue's *record flush* flag is set: descriptors of the queue
-that still return from outstanding fetches are dropped; a flushed entry that is waiting for
-dispatch is not dispatched; an entry already dispatched finishes in its unit. A flushed entry is
-freed without a record when it is the oldest of its queue and in ``ENT_WAIT`` or ``ENT_DONE``.
+**Record or MSI write error** (rule for several records in flight): the queue enters ``ERROR``
+with cause ``RECORD_WR`` or ``MSI_WR``. The failing job ``t`` keeps its entry until it is the
+oldest (``ENT_FIN`` with the write-error flag) and then is freed without advancing ``QHEAD``, so
+``QHEAD`` stops at ``t``. The jobs of the queue before ``t`` are not affected: their records
+were durable before ``t``'s status (statuses in order), their MSIs are still issued, and they
+retire and advance ``QHEAD`` up to ``t``. Every later entry of the queue (age bit of ``t`` set,
+including one allocated in the cycle of the error) gets its flush flag, and the queue's *record
+flush* flag is set: descriptors of the queue that still return from outstanding fetches are
+dropped; a flushed entry that is waiting for dispatch is not dispatched; an entry already
+dispatched finishes in its unit; a flushed entry gets no record selection. **A later job whose
+record was already issued** when the error status arrived keeps that record write (it may land
+in memory, and its status is not an error of the queue: the first cause stays), but it gets no
+MSI (one not yet opened is skipped; one already opened completes) and it is freed without
+advancing ``QHEAD``; software treats every record at or after ``QHEAD`` as not written. A
+flushed entry is freed without a record when it is the oldest of its queue and in ``ENT_WAIT``
+or ``ENT_DONE``, or through ``ENT_FIN`` after its issued record's or MSI's status.
 The record flush flag clears once the queue has no entry and no outstanding fetch; until then
 the queue is not eligible and a ``RING_SIZE`` write is SLVERR. Clearing ``ERROR`` then lets the
 queue fetch from its fetch pointer (past the dropped jobs); software normally rewrites
@@ -582,9 +721,8 @@ Latency
 -------
 
 Clock edges from the first event (a handshake, or a beat) to the first edge at which the second
-is sampled high, with ready handshakes and no competing traffic. The first five rows were
-measured in simulation of the unit with all ready signals high (bring-up configuration); the
-last is by construction.
+is sampled high, with ready handshakes and no competing traffic, by construction from the RTL
+(the unit is not simulated alone; the top-level tests measure the end-to-end figures).
 
 .. list-table::
    :header-rows: 1
@@ -597,7 +735,7 @@ last is by construction.
      - 5 (register write, A, B, C, command queue)
    * - last beat of a descriptor
      - ``cjob`` / ``ijob`` ``valid``
-     - 5 (R1, D0, D1, D2)
+     - 7 (R1, allocation, P1, P2, P3, D1, D2)
    * - last beat of a NOP or invalid descriptor
      - ``cmpl_wr.open_valid``
      - 4 (R1, select, RAM read)
@@ -607,39 +745,90 @@ last is by construction.
    * - record status (MSI needed)
      - ``msi_wr.open_valid``
      - 3 (request queue, RAM read, capture)
-   * - record or MSI status handshake
+   * - record or MSI status handshake, entry the oldest of its queue
      - ``QHEAD`` advanced, entry free
-     - 1
+     - 1 (retired at the status)
+   * - record or MSI status handshake, a predecessor still in flight
+     - ``QHEAD`` advanced, entry free
+     - 1 after the predecessor's retirement (``ENT_FIN``, then retire)
+   * - ``QCTRL`` write with ``ABORT`` (job running)
+     - ``job_abort_o[t]``
+     - 3 (register write, flag, line flop)
 
 Throughput and limits
 ---------------------
 
 - Fetch: one command per cycle across queues, every third cycle for one queue, up to four
   descriptors each; descriptors enter the cache at up to one per ``64 / DATA_BYTES`` cycles.
-- Dispatch: one job per cycle.
-- Completion: one record per ``4 + 64 / DATA_BYTES`` cycles across queues. Per queue, one job
-  completes per record round trip (record write latency, plus the MSI write latency when an MSI
-  is sent), because the next record of a queue waits for the previous job to be freed. A queue
-  of many short jobs is bounded by this; jobs of different queues complete in parallel.
-- Not built yet (they fit the structure: the arbiter module, the eligibility vector and the
-  dispatchable test): priority classes and weighted round robin, drain and abort.
+- Dispatch: one take per cycle; per port one job per handshake plus 2 cycles (event).
+- Completion: one record per ``4 + 64 / DATA_BYTES`` cycles (6 in the server configuration)
+  across all queues. Per queue, as built, one job completes per record round trip (record
+  write latency, plus the MSI write latency when an MSI is sent). With the pipelined candidate
+  rule, records of one queue no longer wait for the previous job's record and MSI to be
+  durable, and one queue of short jobs is bounded by the cache: every job holds its entry from
+  the fetch issue to retirement, so with 16 entries the rate is about 16 jobs per (fetch
+  latency + time in the unit + record write latency + MSI write latency) cycles.
+
+Estimates for one queue at 200-cycle AXI write latency (server configuration, MSIs off), by the
+reasoning above; the verification engineer's top-level test (``tb_cmpl_pipelined``) prints the
+measured figure:
+
+- back-to-back NOPs, pipelined rule: an entry lives about 200 (descriptor read) + 10 (R1 to
+  record open) + 6 (record beats) + 200 (record B response) + 2 = about 420 cycles, so about
+  16 / 420, i.e. 38 jobs per 1,000 cycles, when the queue has 16 or more posted descriptors.
+  As built (one record round trip of about 215 cycles per job): about 4.6 per 1,000 cycles.
+- 4 KiB compress jobs: the lanes bound the rate (a job needs about 512 cycles of search at 8
+  B/cycle, plus its source reads and output writes; small jobs go whole to free lanes, four
+  lanes), about 4 jobs per (512 + 2 x 200 + about 300) cycles, i.e. about 3 jobs per 1,000
+  cycles; the completion path is not the bound with the pipelined rule, and close to it as
+  built (4.6 per 1,000 cycles).
 
 Assertions
 ----------
 
-Bound checkers (``dv/sva/qm``): valid held with a stable payload until ready on ``desc_rd``
-commands, ``cmpl_wr`` and ``msi_wr`` open and data, ``cjob`` and ``ijob``, and on the inputs
-(``desc_rd`` returns, ``cdone``, ``idone``, the write statuses, ``amp_csr_if`` requests); one
-``amp_csr_if`` response per request; arbiter grants one-hot or zero; allocation only of a free
-entry and only with a credit; a done only for an ``ENT_RUN`` entry; a port handshake only for an
-``ENT_DISP`` entry; record selection, MSI wait and retirement only from their expected states;
-credits plus allocated entries never above 16; per-queue entry counts equal to the allocated
-entries of the queue, exactly one oldest entry per queue with entries and at most one in the
-record or MSI states; outstanding-fetch counts in 0 .. 16 without underflow; fetch pointer and
-``QHEAD`` below the ring size; an issued fetch of 1 to 4 descriptors within the credits, the
-available descriptors and the wrap; a record opened only for the oldest job of its queue, with
-its ring index equal to the queue's ``QHEAD`` unless the queue entered ``ERROR`` since its last
-accepted ``RING_SIZE`` write (after a resume by clearing ``ERROR`` alone the ring index is ahead
-of ``QHEAD``, see Errors); record streams of full beats with ``dat_last``
-on the last, MSI streams of one 4-byte beat; no FIFO push when full or pop when empty;
-``rsp_last`` only on the last beat of a command's last descriptor.
+Bound checkers (``dv/sva/qm``, written by the verification engineer) as they stand: valid held
+with a stable payload until ready on ``desc_rd`` commands, ``cmpl_wr`` and ``msi_wr`` open and
+data, ``cjob`` and ``ijob``, and on the inputs (``desc_rd`` returns, ``cdone``, ``idone``, the
+write statuses, ``amp_csr_if`` requests); one ``amp_csr_if`` response per request; arbiter
+grants one-hot or zero; allocation only of a free entry and only with a credit; a done only for
+an ``ENT_RUN`` entry; a port handshake only for an ``ENT_DISP`` entry; credits plus allocated
+entries never above 16; per-queue entry counts equal to the allocated entries of the queue,
+exactly one oldest entry per queue with entries; outstanding-fetch counts in 0 .. 16 without
+underflow; fetch pointer and ``QHEAD`` below the ring size; an issued fetch of 1 to 4
+descriptors within the credits, the available descriptors and the wrap; record streams of full
+beats with ``dat_last`` on the last, MSI streams of one 4-byte beat; no FIFO push when full or
+pop when empty; ``rsp_last`` only on the last beat of a command's last descriptor; the stateful
+dispatch rule.
+
+Properties of the one-record-in-flight design that **no longer hold** and must change with it:
+"at most one entry per queue in the record or MSI states"; "a record is opened only for the
+oldest job of its queue"; "the opened record's ring index equals ``QHEAD``"; "retirement only
+from ``ENT_REC`` or ``ENT_MSI`` or a flush candidate". Their replacements, with the other
+properties the verification engineer should bind for this round:
+
+- Records in ring order: at ``cmpl_wr`` open, the entry is the oldest of its queue or its
+  predecessor is in ``ENT_REC``, ``ENT_MSI`` or ``ENT_FIN``; and (outside the ``ERROR``
+  window as now) its ring index equals ``QHEAD`` plus the number of the queue's entries in
+  ``ENT_REC``, ``ENT_MSI`` and ``ENT_FIN`` modulo the ring size.
+- Retirement only of an ``ENT_FIN`` entry that is the oldest of its queue, or of a flush
+  candidate; ``QHEAD`` advances only at such a retirement and then to the retired ring index
+  plus 1.
+- ``msi_wr`` open only for an ``ENT_MSI`` entry that is not flushed; ``ENT_MSI`` and
+  ``ENT_FIN`` entered only from ``ENT_REC`` / ``ENT_MSI`` at a status (or an MSI skip).
+- Per queue, the entries in ``ENT_REC``, ``ENT_MSI``, ``ENT_FIN`` are the oldest ones of the
+  list: no entry in one of those states has a predecessor in ``ENT_DONE`` or earlier.
+- QoS arbiters (``amp_qm_wrr_arb``, both instances): grant one-hot or zero and only of a
+  requester; a grant only of a queue of the winning class (no class-1 request, or the granted
+  queue's class is 1); a granted queue has credit or the cycle reloads; credits never above 16;
+  a reload only when no requesting or busy queue of the class has credit; a fetch issue of ``n``
+  descriptors with ``n`` at most the queue's credit.
+- Dispatch: a take only of an entry that is dispatchable and whose queue is the one in P3; at
+  most one dispatchable entry per queue; nothing taken while ``dispatch_halt_i`` is high unless
+  a step is pending, and at most one take per step pulse; ``evt_disp_o`` once per handshake.
+- Abort: ``job_abort_o[t]`` only while entry ``t`` is ``ENT_RUN`` and its queue's ``ABORT`` is
+  set, and high in every such cycle after the first; no dispatch take of an entry of an aborted
+  queue; ``QCTRL.ABORT`` falls only when the queue has no entry and no outstanding fetch;
+  cancelled entries only from ``ENT_WAIT`` or at allocation.
+- Drain: no fetch issue for a queue with ``DRAIN`` or ``ABORT`` set.
+- Debug outputs: every ``*_evt_o`` one cycle wide per event; ``rec_evt_o`` exactly one cycle
+  after each ``cmpl_wr`` open handshake, with ``rec_o`` equal to the record's beats.

@@ -4,7 +4,7 @@
 // index = job tag), validation, dispatch with the same QoS rule (compress to cjob, decompress to
 // a free inflate lane, NOP and invalid descriptors straight to done; halt and step), drain and
 // abort (job_abort_o per tag), and the completion engine: records on cmpl_wr in ring order per
-// queue, several in flight, each MSI on msi_wr after its record is durable, QHEAD in order.
+// queue, each MSI on msi_wr after its record is durable, QHEAD in order.
 // Debug outputs: job events and each record as issued. Ports are valid/ready except the status,
 // abort, halt and debug signals. Latency (no competing traffic): QTAIL request handshake to fetch
 // command 5 cycles; last beat of a descriptor to job valid 7 cycles; done handshake to record

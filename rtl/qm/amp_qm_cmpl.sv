@@ -1,17 +1,15 @@
 // amp_qm_cmpl: completion engine of the queue manager.
-// Record engine: picks (round robin) a done entry that is the oldest of its queue or whose
-// predecessor's record has been issued, reads its meta and result RAM words, opens a 64-byte
-// stream on cmpl_wr and sends the record (cmpl_t; end_cycle = cycle of the open handshake) in
-// full beats, so a queue has several records in flight, opened in ring order. Record status (in
-// open order): an error reports RECORD_WR; the entry waits for its MSI when the queue's
+// Record engine: picks (round robin) a record candidate of the cache (rec_cand_i), reads its
+// meta and result RAM words, opens a 64-byte stream on cmpl_wr and sends the record (cmpl_t;
+// end_cycle = cycle of the open handshake) in full beats. Record status (in open order): an error reports RECORD_WR; the entry waits for its MSI when the queue's
 // MSI_ENABLE and the descriptor's flag_irq are set (and the record was good and the entry is
 // not flushed), else it is finished. MSI engine: reads the queue's MSI address and data (MSI
 // RAM, shared with register reads that have priority), opens a 4-byte stream on msi_wr and
 // sends the data; its status finishes the entry or reports MSI_WR; the MSI of a flushed entry
-// is skipped. Retire (one per cycle): a finished entry that is the oldest of its queue, or a
-// flushed one waiting or done, is freed; a finished one without error advances QHEAD past it.
-// Latency: selection to open_valid 2 cycles; record status to retire 1 cycle, to MSI
-// open_valid 3 cycles.
+// is skipped. Retire (one per cycle): an entry finished by a status while the oldest of its
+// queue, else a finished entry that has become the oldest (ENT_FIN) or a flushed one waiting or
+// done, is freed; one finished without error advances QHEAD past it. Latency: selection to
+// open_valid 2 cycles; record status to retire 0 cycles, to MSI open_valid 3 cycles.
 module amp_qm_cmpl
   import amp_pkg::*;
 #(

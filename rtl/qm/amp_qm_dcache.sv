@@ -7,10 +7,10 @@
 // Allocation (R1, no handshake): lowest free entry, always present because a credit was
 // reserved. Done intake: round robin over the done ports (ready = grant), registered, then the
 // result RAM is written and the entry becomes done one cycle after the handshake.
-// Completion order: an entry's record may be issued once its predecessor's record has been
-// issued (several records of a queue in flight, opened in ring order); an entry whose record
-// and MSI are done waits in ENT_FIN until it is the oldest of its queue, then retires, so QHEAD
-// advances in ring order. Abort: entries of an aborted queue waiting for dispatch (and those
+// Completion order: a record is issued for the oldest entry of its queue (rec_cand_o), so
+// records open in ring order; an entry whose record and MSI are done while an earlier entry of
+// its queue is still allocated waits in ENT_FIN until it is the oldest, so QHEAD advances in
+// ring order. Abort: entries of an aborted queue waiting for dispatch (and those
 // allocated while it is aborted) complete at once as cancelled; entries handed to a unit get
 // their tag's job_abort_o line until their done is accepted.
 // RAM reads return data the cycle after the read enable.

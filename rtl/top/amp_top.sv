@@ -285,52 +285,52 @@ module amp_top #(
   // -----------------------------------------------------------------------------------------
   // Queue manager
   // -----------------------------------------------------------------------------------------
-  logic [DCACHE_ENTRIES-1:0] qm_job_abort;  // to job_abort
-  logic                      qm_dispatch_halt;  // from dispatch_halt
-  logic                      qm_dispatch_step;  // from dispatch_step
-  logic                      qm_jobs_running;  // debug: jobs selected for or running in a unit
-  logic                      qm_evt_cached;  // debug: JOB_CACHED event
-  logic [TAG_W-1:0]          qm_evt_cached_tag;
-  logic [QID_W-1:0]          qm_evt_cached_qid;
-  logic [31:0]               qm_evt_cached_job_id;
-  logic [3:0]                qm_evt_cached_opcode;
-  logic                      qm_evt_disp;  // debug: JOB_DISPATCH event
-  logic [TAG_W-1:0]          qm_evt_disp_tag;
-  logic [QID_W-1:0]          qm_evt_disp_qid;
-  logic [31:0]               qm_evt_disp_job_id;
-  logic [3:0]                qm_evt_disp_opcode;
-  logic [7:0]                qm_evt_disp_ilane;
-  logic                      qm_evt_done;  // debug: JOB_DONE event
-  logic [TAG_W-1:0]          qm_evt_done_tag;
-  logic [QID_W-1:0]          qm_evt_done_qid;
-  logic [3:0]                qm_evt_done_opcode;
-  logic [7:0]                qm_evt_done_status;
-  logic                      qm_rec_evt;  // debug: completion record issued
-  logic [TAG_W-1:0]          qm_rec_tag;
-  cmpl_t                     qm_rec;
-  logic [3:0]                qm_rec_opcode;
-  logic [7:0]                qm_rec_ilane;
+  logic  [DCACHE_ENTRIES-1:0] qm_job_abort;  // to job_abort
+  logic                       qm_dispatch_halt;  // from dispatch_halt
+  logic                       qm_dispatch_step;  // from dispatch_step
+  logic                       qm_jobs_running;  // debug: jobs selected for or running in a unit
+  logic                       qm_evt_cached;  // debug: JOB_CACHED event
+  logic  [         TAG_W-1:0] qm_evt_cached_tag;
+  logic  [         QID_W-1:0] qm_evt_cached_qid;
+  logic  [              31:0] qm_evt_cached_job_id;
+  logic  [               3:0] qm_evt_cached_opcode;
+  logic                       qm_evt_disp;  // debug: JOB_DISPATCH event
+  logic  [         TAG_W-1:0] qm_evt_disp_tag;
+  logic  [         QID_W-1:0] qm_evt_disp_qid;
+  logic  [              31:0] qm_evt_disp_job_id;
+  logic  [               3:0] qm_evt_disp_opcode;
+  logic  [               7:0] qm_evt_disp_ilane;
+  logic                       qm_evt_done;  // debug: JOB_DONE event
+  logic  [         TAG_W-1:0] qm_evt_done_tag;
+  logic  [         QID_W-1:0] qm_evt_done_qid;
+  logic  [               3:0] qm_evt_done_opcode;
+  logic  [               7:0] qm_evt_done_status;
+  logic                       qm_rec_evt;  // debug: completion record issued
+  logic  [         TAG_W-1:0] qm_rec_tag;
+  cmpl_t                      qm_rec;
+  logic  [               3:0] qm_rec_opcode;
+  logic  [               7:0] qm_rec_ilane;
 
   amp_qm #(
     .NUM_QUEUES(NUM_QUEUES),
     .NUM_ILANES(NUM_ILANES),
     .DATA_BYTES(DATA_BYTES)
   ) u_qm (
-    .clk_i     (core_clk_i),
-    .rst_ni    (core_rst_n),
-    .csr       (qm_csr),
-    .enable_i  (ctl_enable),
-    .cycle_i   (cycle),
-    .qerr_evt_o(qm_qerr_evt),
-    .qerr_o    (qm_qerr),
-    .idle_o    (qm_idle),
-    .desc_rd   (rd[RD_QM]),
-    .cmpl_wr   (wr[WR_CMPL]),
-    .msi_wr    (wr[WR_MSI]),
-    .cjob      (cjob),
-    .cdone     (cdone),
-    .ijob      (ijob),
-    .idone     (idone),
+    .clk_i              (core_clk_i),
+    .rst_ni             (core_rst_n),
+    .csr                (qm_csr),
+    .enable_i           (ctl_enable),
+    .cycle_i            (cycle),
+    .qerr_evt_o         (qm_qerr_evt),
+    .qerr_o             (qm_qerr),
+    .idle_o             (qm_idle),
+    .desc_rd            (rd[RD_QM]),
+    .cmpl_wr            (wr[WR_CMPL]),
+    .msi_wr             (wr[WR_MSI]),
+    .cjob               (cjob),
+    .cdone              (cdone),
+    .ijob               (ijob),
+    .idone              (idone),
     .job_abort_o        (qm_job_abort),
     .dispatch_halt_i    (qm_dispatch_halt),
     .dispatch_step_i    (qm_dispatch_step),
