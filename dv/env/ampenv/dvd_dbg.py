@@ -48,6 +48,7 @@ class AmpDbgAgent:
         self.last_snapshot = None
         self.jtrace_base = None
         self.jtrace_log2 = 0
+        self.rd_sel = None  # last DBG_RD_SEL written
 
     @staticmethod
     def now() -> int:
@@ -156,15 +157,20 @@ class AmpDbgAgent:
         hi = await self.reg.read_ok(regs.TRACE_RD_HI)
         return TraceEntry.unpack(hi << 32 | lo)
 
-    async def trace_entries(self):
-        """Every valid entry, oldest first (WPTR and WRAPPED from TRACE_STATUS)."""
+    async def trace_entries(self, last=None):
+        """(status, entries, count): the valid entries, oldest first (WPTR and WRAPPED from
+        TRACE_STATUS), or only the newest ``last`` of them; ``count`` is how many the ring
+        holds."""
         st = await self.trace_status()
         depth = self.cfg.trace_depth
         if st.wrapped:
             idxs = [(st.wptr + k) % depth for k in range(depth)]
         else:
             idxs = list(range(st.wptr))
-        return st, [await self.trace_entry(i) for i in idxs]
+        count = len(idxs)
+        if last is not None:
+            idxs = idxs[-last:]
+        return st, [await self.trace_entry(i) for i in idxs], count
 
     # Halt, step, debug reads ------------------------------------------------------------------
     async def halt(self, mode: int) -> None:
@@ -191,10 +197,15 @@ class AmpDbgAgent:
                                      f"core cycles")
             await Timer(64 * self.clocks.core_period_ps, unit="ps")
 
-    async def dbg_read(self, target: int, lane: int, index: int):
-        """One debug read: (rd_err, 64-bit data); data is None with RD_ERR."""
+    async def dbg_read(self, target: int, lane: int, index: int, high: bool = True):
+        """One debug read: (rd_err, data); data is None with RD_ERR. DBG_RD_SEL is written
+        only when it changes; with ``high`` False only DBG_RD_DATA_LO is read (data of the
+        targets whose fields are in bits 31:0)."""
         r = self.reg
-        await r.write_ok(regs.DBG_RD_SEL, target | lane << regs.DBG_RD_SEL_LANE_SHIFT)
+        sel = target | lane << regs.DBG_RD_SEL_LANE_SHIFT
+        if sel != self.rd_sel:
+            await r.write_ok(regs.DBG_RD_SEL, sel)
+            self.rd_sel = sel
         await r.write_ok(regs.DBG_RD_ADDR, index)
         await r.write_ok(regs.DBG_RD_CTRL, 1)
         for _ in range(self.RD_POLL_LIMIT):
@@ -207,6 +218,8 @@ class AmpDbgAgent:
         if st & regs.DBG_STATUS_RD_ERR:
             return True, None
         lo = await r.read_ok(regs.DBG_RD_DATA_LO)
+        if not high:
+            return False, lo
         hi = await r.read_ok(regs.DBG_RD_DATA_HI)
         return False, hi << 32 | lo
 

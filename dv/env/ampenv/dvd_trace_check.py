@@ -90,9 +90,10 @@ def check_entries(entries, jobs, cfg, expect_complete=False):
         n_disp = types.count(R.TEV_JOB_DISPATCH)
         starts = [u for ty, u in units if ty == R.TEV_LANE_START]
         ends = [u for ty, u in units if ty == R.TEV_LANE_DONE]
-        if types.count(R.TEV_JOB_DONE) != 1:
+        runs = op in (Opcode.COMPRESS, Opcode.DECOMPRESS) and valid
+        if types.count(R.TEV_JOB_DONE) != (1 if runs else 0):
             out.append(f"{where}: {types.count(R.TEV_JOB_DONE)} JOB_DONE entries")
-        if op in (Opcode.COMPRESS, Opcode.DECOMPRESS) and valid:
+        if runs:
             nseg = len(e.expected.detail.segments) if op == Opcode.COMPRESS else 1
             if n_disp != 1:
                 out.append(f"{where}: {n_disp} JOB_DISPATCH entries")

@@ -1,0 +1,163 @@
+"""Job trace ring (register map, JTRACE_*; formats page, "Job trace record (64 bytes)").
+
+A ring of four records (JTRACE_SIZE = 2) takes the trace of eleven jobs on two queues, so it
+wraps twice: NOPs, one-lane compress jobs (fixed and dynamic), a compress job split over two
+lanes (the split rule's minimum of 32 KiB per segment, prime 1K), zlib decompress jobs and an
+invalid descriptor. Every job trace record written to host memory is caught as it is written
+(ampenv.dvd_dbg.AmpJtraceMonitor) and checked field by field:
+
+- the k-th record written sits at ring index k mod 4, and there is exactly one per completion
+  record, in each queue's ring order;
+- status, err, qid, job_id, bytes_consumed, bytes_produced, start_cycle, end_cycle and
+  desc_index equal the job's completion record (itself checked against the model by the
+  scoreboard); tag below the descriptor cache size with bits 7:4 zero; opcode from the
+  descriptor;
+- clane_mask: as many lanes as the model's segment split has segments, all below NUM_CLANES,
+  for compress jobs that ran; 0 for the other opcodes and for the invalid descriptor;
+- ilane: below NUM_ILANES for decompress jobs, 0xFF for every other job; reserved bytes zero.
+
+Then JTRACE_HEAD counts the records; with JTRACE_CTRL.ENABLE = 0 a job writes no record and
+JTRACE_HEAD holds; a JTRACE_SIZE write sets JTRACE_HEAD to 0 and the next record goes to
+index 0.
+"""
+
+import os
+import sys
+import zlib
+
+import pyuvm
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "cases"))
+
+import casegen  # noqa: E402
+from ampenv import AmpBaseTest, regs  # noqa: E402
+from ampenv.dvd_dbg import AmpDbgAgent, AmpJtraceMonitor  # noqa: E402
+from ampmodel.codes import Fmt, Huff, Level, Opcode, Status  # noqa: E402
+from compress_jobs import JobFactory  # noqa: E402
+
+R = regs
+LOG2 = 2
+
+
+@pyuvm.test()
+class TbDbgJtrace(AmpBaseTest):
+    def settings(self):
+        return {"cycle_budget": 2_500_000, "seed": 613, "rd_latency": 30, "wr_latency": 15}
+
+    async def body(self):
+        cfg = self.cfg
+        d = self.drv
+        jobs = JobFactory(self)
+        dbg = AmpDbgAgent(self.reg, self.clocks, self.mem, cfg)
+        base = self.env.map.alloc(64 << LOG2, align=4096, offset=0x40)
+        await dbg.jtrace_setup(base, LOG2)
+        mon = AmpJtraceMonitor(self.mem, base, LOG2)
+        await self.reg.expect(R.JTRACE_HEAD, 0, what="JTRACE_HEAD after JTRACE_SIZE")
+        await self.reg.expect(R.JTRACE_SIZE, LOG2, what="JTRACE_SIZE")
+        await d.enable()
+        qa = await d.setup_queue(0, 4, msi=True)
+        qb = await d.setup_queue(cfg.num_queues - 1, 4, msi=False)
+        plain = casegen.text(5, 2500)
+        split_n = 2 * 32768 + 500
+        ca = [
+            jobs.compress(qa, casegen.text_binary(6, 3000), Fmt.ZLIB, Level.FAST,
+                          huff=Huff.DYNAMIC, lanes=1, name="dyn3000"),
+            jobs.decompress(qa, zlib.compress(plain, 6), Fmt.ZLIB, plain=plain, name="inf"),
+            jobs.compress(qa, b"abc", Fmt.RAW, level=3, access=False, name="bad-level"),
+            jobs.compress(qa, casegen.text_binary(7, split_n), Fmt.GZIP, Level.FAST,
+                          huff=Huff.FIXED, lanes=2, prime=1024, cap=2 * split_n,
+                          name=f"split{split_n}"),
+        ]
+        cb = [
+            jobs.compress(qb, casegen.binary(8, 5000), Fmt.RAW, Level.DEFAULT,
+                          huff=Huff.FIXED, lanes=1, name="fixed5000"),
+            jobs.decompress(qb, zlib.compress(casegen.runs(9, 4000), 1), Fmt.ZLIB,
+                            plain=casegen.runs(9, 4000), name="inf-runs"),
+        ]
+        ea = await d.post(qa, [d.nop(qa)])
+        ea += await jobs.post(qa, ca)
+        ea += await d.post(qa, [d.nop(qa)])
+        eb = await d.post(qb, [d.nop(qb)])
+        eb += await jobs.post(qb, cb)
+        eb += await d.post(qb, [d.nop(qb), d.nop(qb)])
+        await d.wait_idle([qa, qb], timeout_cycles=2_000_000)
+        jobs.check_all(ca + cb)
+        entries = ea + eb
+        n_jobs = len(entries)
+        # The trace record follows the completion record: allow the last one to land.
+        await d.wait_until(lambda: len(mon.records) >= n_jobs, 20_000, "job trace records")
+        problems = []
+        recs = mon.records
+        if len(recs) != n_jobs:
+            problems.append(f"{len(recs)} job trace records for {n_jobs} completion records")
+        by_job = {e.desc.job_id: e for e in entries}
+        seen = {}
+        for k, (slot, _, t) in enumerate(recs):
+            where = f"trace record {k} (ring index {slot}, job_id {t.job_id:#x})"
+            if slot != k % (1 << LOG2):
+                problems.append(f"{where}: written at ring index {slot}, expected {k % 4}")
+            e = by_job.get(t.job_id)
+            if e is None:
+                problems.append(f"{where}: no such job")
+                continue
+            if t.job_id in seen:
+                problems.append(f"{where}: second record of the job")
+            seen[t.job_id] = k
+            c = e.record
+            for name, want in (("status", int(c.status)), ("err", int(c.err)),
+                               ("qid", e.q), ("bytes_consumed", c.bytes_consumed),
+                               ("bytes_produced", c.bytes_produced),
+                               ("start_cycle", c.start_cycle), ("end_cycle", c.end_cycle),
+                               ("desc_index", e.slot), ("opcode", int(e.desc.opcode))):
+                got = getattr(t, name)
+                if got != want:
+                    problems.append(f"{where}: {name} {got:#x}, completion record {want:#x}")
+            if t.tag >= cfg.dcache_entries or not t.reserved_zero():
+                problems.append(f"{where}: tag byte {t.tag_byte:#x} or reserved bytes not zero")
+            op = e.desc.opcode
+            ran = c.status != Status.INVALID_DESC
+            if op == Opcode.COMPRESS and ran:
+                nseg = len(e.expected.detail.segments)
+                mask = t.clane_mask
+                if bin(mask).count("1") != nseg or mask >> cfg.num_clanes:
+                    problems.append(f"{where}: clane_mask {mask:#x} for {nseg} segments on "
+                                    f"{cfg.num_clanes} lanes")
+            elif t.clane_mask != 0:
+                problems.append(f"{where}: clane_mask {t.clane_mask:#x}, expected 0")
+            if op == Opcode.DECOMPRESS:
+                if t.ilane >= cfg.num_ilanes:
+                    problems.append(f"{where}: ilane {t.ilane} of {cfg.num_ilanes}")
+            elif t.ilane != 0xFF:
+                problems.append(f"{where}: ilane {t.ilane:#x}, expected 0xff")
+        for qs, es in ((qa, ea), (qb, eb)):
+            order = [seen.get(e.desc.job_id, -1) for e in es]
+            if order != sorted(order):
+                problems.append(f"queue {qs.q}: trace records out of ring order: {order}")
+        head = await self.reg.read_ok(R.JTRACE_HEAD)
+        if head != n_jobs:
+            problems.append(f"JTRACE_HEAD {head}, expected {n_jobs}")
+        # Disabled: no record, JTRACE_HEAD holds
+        await self.reg.write_ok(R.JTRACE_CTRL, 0)
+        await d.post(qa, [d.nop(qa)])
+        await d.wait_idle([qa], timeout_cycles=20_000)
+        await self.clocks.core_wait(500)
+        if len(mon.records) != len(recs) or await self.reg.read_ok(R.JTRACE_HEAD) != n_jobs:
+            problems.append("a job trace record was written with JTRACE_CTRL.ENABLE = 0")
+        # JTRACE_SIZE write: JTRACE_HEAD 0, next record at index 0
+        n_before = len(mon.records)
+        await self.reg.write_ok(R.JTRACE_SIZE, LOG2)
+        await self.reg.expect(R.JTRACE_HEAD, 0, what="JTRACE_HEAD after a JTRACE_SIZE write")
+        await self.reg.write_ok(R.JTRACE_CTRL, R.JTRACE_CTRL_ENABLE)
+        e = (await d.post(qb, [d.nop(qb)]))[0]
+        await d.wait_idle([qb], timeout_cycles=20_000)
+        await d.wait_until(lambda: len(mon.records) > n_before, 20_000, "the last trace record")
+        slot, _, t = mon.records[-1]
+        if slot != 0 or t.job_id != e.desc.job_id:
+            problems.append(f"after JTRACE_SIZE: record of job {t.job_id:#x} at index {slot}, "
+                            f"expected job {e.desc.job_id:#x} at 0")
+        await self.reg.expect(R.JTRACE_HEAD, 1, what="JTRACE_HEAD after one more record")
+        print(f"[{cfg.name}] {len(mon.records)} job trace records checked, {len(problems)} "
+              f"problems", flush=True)
+        for p in problems[:20]:
+            self.log.error("%s", p)
+        assert not problems, f"{len(problems)} problems; first: {problems[0]}"
