@@ -3,12 +3,12 @@ lanes need tables from the shared table builder (known issues, "Weaknesses": a p
 deadlock between a waiting lane that requests a third table while both of its encoder's table
 halves are in use and the table builder's in-order results).
 
-Write responses come after 300 to 340 cycles, W and B are paused at random and AW is held off
-now and then, so that segment 0's output drains slowly and segment 1's output (more than the
-holding buffer: 16 KiB on bring-up, 128 KiB on the server) fills its buffer while segment 0
-still needs tables. Bring-up: one job of 96 KiB (mixed data, about 29 KiB of output per
-segment) split over both lanes. Server: one job of 288 KiB (incompressible data, about 144 KiB
-of output per segment) on two lanes, while a second queue keeps the other two lanes busy with
+Write responses come after 300 to 340 cycles (150 to 190 on bring-up), W and B are paused at
+random and AW is held off now and then, so that segment 0's output drains slowly and segment
+1's output (more than the holding buffer: 16 KiB on bring-up, 128 KiB on the server) fills its
+buffer while segment 0 still needs tables. Incompressible data, so that each segment's output is
+about its input. Bring-up: one job of 72 KiB split over both lanes. Server: one job of 288 KiB
+on two lanes, while a second queue keeps the other two lanes busy with
 dynamic one-lane jobs of 24 KiB (their tables are requested while the split job's later segment
 waits). huff=dynamic, level fast.
 
@@ -41,7 +41,10 @@ HOLD = {"server": 128 * 1024, "bringup": 16 * 1024}  # output holding buffer per
 @pyuvm.test()
 class TbCompressTableCredit(AmpBaseTest):
     def settings(self):
-        return {"cycle_budget": 700_000, "seed": 2741, "rd_latency": 60, "wr_latency": 300,
+        # Bring-up has 4 writes outstanding: 150-cycle write responses already halve its write
+        # rate against the two lanes' output.
+        wr = 300 if os.environ.get("AMP_CONFIG", "server") == "server" else 150
+        return {"cycle_budget": 700_000, "seed": 2741, "rd_latency": 60, "wr_latency": wr,
                 "wr_jitter": 40, "pause": {"aw": 0.1, "w": 0.3, "b": 0.2, "ar": 0.0, "r": 0.0}}
 
     async def body(self):
@@ -51,10 +54,7 @@ class TbCompressTableCredit(AmpBaseTest):
         server = self.cfg.name == "server"
         await d.enable()
         qa = await d.setup_queue(6 % nq, 4, msi=True)
-        if server:
-            data = casegen.KINDS["incompressible"](2741, 288 * 1024)
-        else:
-            data = casegen.KINDS["mixed"](2741, 96 * 1024)
+        data = casegen.KINDS["incompressible"](2741, (288 if server else 72) * 1024)
         split = jobs.compress(qa, data, Fmt.ZLIB, Level.FAST, Huff.DYNAMIC, lanes=2,
                               cap=len(data) + len(data) // 8 + 4096, name="split dynamic")
         (split.entry,) = await d.post(qa, [split.desc])
