@@ -347,11 +347,12 @@ the trace entries of one cycle):
      - 1
      - queue manager ``qm_rec_i``; info = status
 
-The queue manager's pulses come one cycle after the handshake they report, so a JOB_DISPATCH
-entry carries the cycle after the dispatch handshake and may follow the LANE_START entry of an
-inflate lane (which is stamped in the handshake cycle). The queue of a LANE_START or LANE_DONE
-entry of a compression lane or a LANE_DONE entry of an inflate lane comes from a tag-to-queue
-table (16 x 6 flops) written at JOB_CACHED.
+The queue manager's pulses come one cycle after the handshakes they report; the lane
+handshakes are registered once so that they line up with them. Every entry therefore carries
+the cycle after its handshake, and a job's entries keep their type order (an inflate lane's
+LANE_START falls in the cycle of its JOB_DISPATCH and is written after it). The queue of a
+LANE_START or LANE_DONE entry of a compression lane, and of a LANE_DONE entry of an inflate
+lane, comes from a tag-to-queue table (16 x 6 flops) written at JOB_CACHED.
 
 The slots are registered with the cycle stamp (``cycle_i[31:0]``), a "trigger match" bit per
 slot (the trigger rule of ``TRACE_TRIG`` evaluated on the slot, with the full 32-bit job ID
@@ -386,7 +387,8 @@ accepted and not checked.
 
 The trace port never holds the queue manager back: its record pulse is only observed. When a
 record is issued while the record queue is full (the trace port has fallen four records
-behind), its trace record is dropped: nothing is written for it and ``JTRACE_HEAD`` does not count it.
+behind), its trace record is dropped: nothing is written for it and ``JTRACE_HEAD`` does not
+count it.
 Dropped records are counted in a 16-bit count (saturating) that is not yet mapped to a
 register (see "Not built or not measured").
 
