@@ -5,8 +5,11 @@ The output placement block sits between the compression lanes' encoders and thei
 ports. It makes the outputs of a split job's segments one contiguous stream at ``dst``:
 segment ``k``'s bytes belong at offset ``off_k = size_0 + ... + size_(k-1)``, which is known
 only when every earlier segment has ended, while the segments run at the same time and end out
-of order. Its RTL is in ``rtl/seg`` (``amp_seg_place``, ``amp_seg_place_ch``); its checkers
-belong in ``dv/sva/seg``.
+of order. A segment whose offset is not known yet keeps its output in its lane's holding
+buffer and, once that is full, writes the overflow into a provisional region of the
+destination, from which the compaction engine reads it back into the segment's final stream.
+Its RTL is in ``rtl/seg`` (``amp_seg_place``, ``amp_seg_place_ch``, ``amp_seg_place_rule``,
+``amp_seg_comp``); its checkers belong in ``dv/sva/seg``.
 
 Ports
 -----
@@ -26,8 +29,8 @@ Ports
      - lane ``l``'s writer port of the write DMA
    * - ``pc_*[NUM_CLANES]``
      - valid/ready, flat
-     - placement command of the lane's segment: job slot, segment index, ``dst_addr``,
-       ``dst_cap``
+     - placement command of the lane's segment: job slot, segment index ``k``, job tag,
+       ``seg_start``, ``seg_len``, ``huff``, ``dst_addr``, ``dst_cap``
    * - ``slot_start_i[JOB_SLOTS]``
      - pulse
      - a job takes the slot: its placement state is cleared
@@ -37,6 +40,16 @@ Ports
    * - ``slot_full_o[JOB_SLOTS]``
      - level
      - the job's output certainly passes ``dst_cap``
+   * - ``hold_o[NUM_CLANES]``
+     - level, registered
+     - lane ``l``'s segment waits on a nearly full holding buffer with no provisional room:
+       its feeder's read port takes no shared read credits (read DMA ``pool_hold_i``)
+   * - ``wr_comp``
+     - ``amp_wr_if.wr``
+     - the compaction engine's writer port (provisional writes; top-level port ``WR_COMP``)
+   * - ``rd_comp``
+     - ``amp_rd_if.req``
+     - the compaction engine's read port (read-back; top-level port ``RD_COMP``)
 
 Parameters: ``NUM_CLANES``, ``DATA_BYTES``, ``JOB_SLOTS`` (``NUM_CLANES``), ``HOLD_WORDS``
 (holding-buffer words per lane, a power of two). The top level gives
@@ -48,8 +61,9 @@ Behaviour
 
 Per job slot the block keeps ``next_seg`` (the lowest segment of the job whose size is not yet
 final) and ``next_off`` (its offset: the sum of the sizes of the segments before it), cleared
-at slot start. A segment's size is final in the cycle its encoder's last beat (``dat_last``)
-enters the block; its size is the number of bytes the encoder gave. When that segment is
+at slot start. A segment's size is final once its encoder's last beat (``dat_last``) has
+entered the block and, if it wrote provisional bytes, their read-back has returned its last
+beat (``size_valid``); its size is the number of bytes the encoder gave. When that segment is
 ``next_seg``, ``next_off`` grows by its size and ``next_seg`` moves on; a segment that ends
 earlier than its turn keeps its size until it is ``next_seg``. So segment ``k``'s offset becomes
 known, in the block, in the cycle after the sizes of segments ``0 .. k-1`` are all final and the
@@ -62,31 +76,51 @@ Per lane a channel (``amp_seg_place_ch``):
 2. passes every beat of the encoder through its holding buffer: a FIFO of ``HOLD_WORDS`` beats
    (data, byte count, last) on ``amp_ram_1r1w`` (one write and one read per cycle, registered
    output). Beats are stored as the encoder gives them (any byte count; the write DMA packs
-   them);
-3. when the segment's offset is known, opens the write DMA stream at
-   ``dst_addr + off_k`` with capacity ``dst_cap - off_k`` (0 when ``off_k >= dst_cap``) and
-   drains the buffer to it at one beat per cycle; the beats that follow go through the now
-   draining FIFO, at full rate. Segment 0 (``off_0 = 0``) and whole jobs open at once, so their
-   beats go straight through (the buffer adds two cycles);
-4. while the offset is not known and the buffer is full, holds ``dat_ready`` low: the encoder
-   and its lane wait until an earlier segment ends;
-5. passes the write DMA's status of the stream to the encoder (bytes written, overflow, error);
-   ``dat_full`` to the encoder is the OR of: the job's stop, and the channel's own overflow
-   test ``base + count > dst_cap``, where ``count`` is the bytes the encoder gave so far and
-   ``base`` is the segment's offset once known, else the slot's ``next_off`` (a lower bound of
-   it), both registered. When that test is true the job's output is certain to pass
-   ``dst_cap`` and ``slot_full_o`` rises; the scheduler stops the job.
+   them). In the six cycles after the command, ``amp_seg_place_rule`` computes the segment's
+   provisional region (below): its offset ``base_k`` from ``dst`` and its ``room_k`` in bytes;
+3. while the offset is not known, the FIFO holds ``HOLD_WORDS - 2`` beats or more, the job is
+   not stopped and the room has two beats left, gives its oldest beats to the compaction
+   engine, which writes them in order to ``dst + base_k`` onwards (``pv_bytes`` counts them);
+4. when the segment's offset is known, opens the write DMA stream at ``dst_addr + off_k`` with
+   capacity ``dst_cap - off_k`` (0 when ``off_k >= dst_cap``) and the job's tag (so do the
+   compaction engine's streams and reads). Once no provisional beat is
+   offered any more, it asks the engine to read the ``pv_bytes`` provisional bytes back (after
+   every provisional write of the segment is durable) and passes the returned beats into the
+   stream first, then drains the FIFO at one beat per cycle; the beats that follow go through
+   the now draining FIFO, at full rate. Segment 0 (``off_0 = 0``) and whole jobs open at once
+   and never write provisionally, so their beats go straight through (the buffer adds three
+   cycles). The stream therefore carries every byte of the segment in order, at its final
+   address; a stopped job's segment skips the read-back (its provisional bytes are not moved);
+5. while the offset is not known, the buffer is full and there is no provisional room, holds
+   ``dat_ready`` low: the encoder and its lane wait until an earlier segment ends. From three
+   quarters full in that state ``hold_o`` rises, so the lane's feeder gives its shared read
+   credits back as it drains (read DMA page, ``pool_hold_i``) and keeps only its reserved
+   minimum while it waits;
+6. passes the write DMA's status of the stream to the encoder (bytes written, overflow, error,
+   with the provisional writes' and the read-back's errors added), once every provisional
+   write of the segment is durable; ``dat_full`` to the encoder is the OR of: the job's stop,
+   and the channel's own overflow test ``base + count > dst_cap``, where ``count`` is the bytes
+   the encoder gave so far and ``base`` is the segment's offset once known, else the slot's
+   ``next_off`` (a lower bound of it), both registered. When that test is true the job's output
+   is certain to pass ``dst_cap`` and ``slot_full_o`` rises; the scheduler stops the job.
 
-Nothing is written at or past ``dst + dst_cap``: every stream's capacity ends there.
-``dst + off_k`` never lies below the bytes of earlier segments, since ``off_k`` is the exact sum
-of their sizes. The write DMA's status of the stream is durable, so the segment's done (after
-that status) and hence the job's record follow every data write of every segment.
+Nothing is written at or past ``dst + dst_cap``: every stream's capacity ends there, and every
+provisional region ends at or below it. ``dst + off_k`` never lies below the bytes of earlier
+segments, since ``off_k`` is the exact sum of their sizes. The write DMA's status of the stream
+is durable, and the channel waits for the status of every provisional write, so the segment's
+done (after that status) and hence the job's record follow every data write of every segment,
+provisional ones and moves included.
 
-Deadlock: a channel waits only for segments of a lower index of its own job. Segment 0 never
-waits; every segment's stream closes (also after a stop, since the encoder then drains its
-tokens and closes), so the offsets of all segments become known in turn. A lane that waits
-holds its feeder's read credits (at most the feeder's cap); every other port keeps its reserved
-minimum. With ``huff = fixed`` no shared unit serves the waiting lane; with dynamic coding the
+Deadlock: a channel waits only for segments of a lower index of its own job and for the
+compaction engine. Segment 0 never waits; every segment's stream closes (also after a stop,
+since the encoder then drains its tokens and closes), so the offsets of all segments become
+known in turn. A read-back waits only for the durability of its own segment's provisional
+writes (the engine's write port never waits for a channel: a chunk whose lane stops offering is
+closed by an empty last beat) and for a read credit: the engine's read port has a reserved
+minimum of one (top-level read credits), because a lane whose read-back is pending may hold
+the shared pool. A lane that waits holds at most its feeder's reserved minimum once ``hold_o``
+has been high long enough for its shared credits to drain (and at most its cap before that);
+every other port keeps its reserved minimum. With ``huff = fixed`` no shared unit serves the waiting lane; with dynamic coding the
 table builder must not start a table for a lane whose encoder cannot take it (table-builder and
 encoder pages), or a waiting lane could hold the builder.
 
@@ -94,37 +128,118 @@ Sizing. The holding buffer of segment ``k`` must hold what the segment writes be
 ``k - 1`` ends. For the requirements' 512 KiB target job (segment unit page, *Throughput and the
 stagger*) that is about 87 KB with fixed Huffman (segment 3) and less with dynamic coding, so
 128 KiB per lane on server gives the job without a wait and without any read-back. On bring-up
-(16 KiB per lane) split jobs whose later segments write more than 16 KiB before their offset is
-known wait; a bring-up job of 160 KiB or more, split two ways, makes the holding buffer fill.
+(16 KiB per lane) a job of 160 KiB or more, split two ways, makes the holding buffer fill; its
+later segment then writes provisionally as far as its room goes (below), and waits after that.
 
-Not built in this release: provisional region and compaction
--------------------------------------------------------------
+Provisional region
+------------------
 
-The specified alternative to the wait in step 4 writes the overflow of a full holding buffer
-into a provisional region of the destination buffer and moves it to its final place with a
-compaction engine that has its own read and write DMA ports. It is not built: no rule for the
-provisional region was found that is safe for the capacities jobs use. Bytes written
-provisionally must lie where no final byte of any segment lands before they are moved, and
-above their own final place (so that the move runs downward). Both need an upper bound of the
-segment's offset ``off_k`` while the earlier segments still run, and the only bound is the
-worst-case expansion of their remaining input (9/8 with fixed codes, more with dynamic codes
-and block headers), which lies past ``dst + dst_cap`` for a capacity near the output size (the
-tests give the model's size plus 1 KiB). A region at a fixed fraction of ``dst_cap``
-(``dst + k * dst_cap / n``) is overwritten by the final bytes of earlier segments whenever those
-exceed ``k * dst_cap / n``. The design kept for it, should a safe rule be fixed (for example one
-that uses provisional space only when ``dst_cap`` exceeds such a bound):
+A segment's provisional region must lie where no final byte of any segment lands before the
+region has been read back, above the segment's own final place (so that the read-back and the
+final stream only ever write below or at the bytes they read), and inside ``[dst, dst +
+dst_cap)``. The rule uses a proven bound of the output of any run of segments.
 
-- segment ``k``'s provisional bytes are moved by a forward copy (increasing addresses) from
-  source ``s`` to destination ``s - delta`` with ``delta > 0``; a destination byte is written
-  only with data already read, and reads return in order, so a write to address ``a`` happens
-  after the read of every source byte at or below ``a`` and never overwrites a byte not yet
-  moved;
-- the bytes after the provisional part are written directly only after the copy has read the
-  whole provisional part;
-- the job completes after every move is durable.
+**Bound of a segment's output.** A segment of ``L`` source bytes is at most ``B(L) = lin(L) +
+C`` bytes, by Huffman mode:
 
-Until it is built, a full holding buffer makes the lane wait (step 4), and the output of a job
-is the same either way.
+.. list-table::
+   :header-rows: 1
+   :widths: 14 36 10 40
+
+   * - ``huff``
+     - ``lin(L)``
+     - ``C``
+     - reason
+   * - fixed
+     - ``L + (L >> 3) + (L >> 11)``
+     - 64
+     - a literal is at most 9 bits; a match of length 3 to 10 at most 7 + 5 + 13 = 25 bits,
+       a longer one at most 8 + 5 + 5 + 13 = 31 bits (fewer than 9 bits per byte either way);
+       each block adds 10 bits
+   * - auto
+     - ``L + (L >> 9)``
+     - 64
+     - the table builder picks the cheapest coding by exact cost, so a block is at most its
+       stored form: 8 bits per byte plus 42 bits (3 header bits, 7 pad bits, LEN and NLEN)
+   * - dynamic
+     - ``2L + (L >> 3)``
+     - 512
+     - codes are at most 15 bits and a match costs at most 15 + 5 + 15 + 13 = 48 bits for 3 or
+       more bytes, so at most 15 bits per byte; a block header is at most 3 + 14 + 19 x 3 bits
+       plus 316 code lengths of at most 7 bits each (symbols 16 to 18 cost at most 14 bits for
+       3 or more lengths), with the end-of-block code at most 2,301 bits = 288 bytes
+
+A block holds ``DEPTH`` tokens (at least 4,096, so at least 4,096 source bytes) or more than
+65,277 bytes, except the segment's last block (token-buffer page), so a segment has at most
+``(L >> 12) + 1`` blocks. The per-block cost is then below the ``lin`` terms above (fixed:
+``1.25 * ((L >> 12) + 1)`` bytes of block codes is at most ``(L >> 11) + 2``; auto: ``5.25`` bytes
+per block, at most ``(L >> 9)`` plus a constant; dynamic: 288 bytes per block, at most
+``(L >> 3)`` plus 288). ``C`` covers the constant parts: the last block, the byte-aligned empty
+stored block at the segment's end (at most 5 bytes), the final block, the zlib or gzip header
+and trailer (at most 18 bytes) and the rounding to whole bytes. Prime bytes produce no output,
+and an early stop only shortens it. Since ``(a >> s) + (b >> s) <= (a + b) >> s``, segments
+``0 .. k-1`` (which together cover ``S_k = seg_start_k`` bytes) write at most ``lin(S_k) + k *
+C`` bytes.
+
+**Region.** For segment ``k`` (``amp_seg_place_rule``, one add or compare per cycle, six
+cycles, shifts only):
+
+.. code-block:: text
+
+   base_k = round up to 32 of  lin(S_k) + k * C
+   end_k  = min(lin(S_k + L_k) + (k + 1) * C, dst_cap)
+   room_k = end_k - base_k when positive, else 0;   room_0 = 0
+
+The region is ``[dst + base_k, dst + base_k + room_k)``; the channel writes at most ``room_k``
+bytes there (two beats of margin with its registered count) and then waits as before.
+
+**Why it is safe.** (a) The earlier segments' final bytes end at ``off_k <= lin(S_k) + k * C <=
+base_k``: they never reach the region. (b) Segment ``k``'s final bytes end at ``off_k + size_k
+<= lin(S_k + L_k) + (k + 1) * C``, which is at most the unrounded start of region ``k + 1``, and
+the regions are disjoint and in order, so no final byte of segment ``k`` reaches a later
+segment's region. (c) Final bytes of a later segment ``j > k`` can lie inside region ``k``;
+they are written only after the offset of ``j`` is known, which needs the size of ``k`` to be
+final, which (above) includes the end of ``k``'s read-back. (d) Inside segment ``k``, the
+stream writes byte ``i`` at ``dst + off_k + i`` only after it has received the read-back of
+provisional byte ``i`` (at ``dst + base_k + i``, not lower than its final place since ``off_k <=
+base_k``), and reads return in order, so every provisional byte that a write can overwrite (at
+``base_k + m`` with ``m <= i``) has already been read; the bytes that follow the provisional part
+are written after the whole read-back. When ``off_k = base_k`` the stream rewrites the bytes in
+place. (e) The read-back starts only when every provisional write of the segment is durable
+(its status returned), so it never reads a byte before it is written. (f) Every region ends at
+``dst + dst_cap`` or below, and the stream's capacity ends there too.
+
+This rule needs no minimum capacity for a job: a capacity near the output size gives the later
+segments of a job little or no room, and they wait as before; a larger capacity gives every
+later segment room of about one segment's worst-case output. The architecture's rule (region
+``k`` at ``dst + k * dst_cap / N``, used only when ``dst_cap`` covers ``N`` worst-case segment
+outputs) is a special case of the same argument with a coarser bound; the rule above accepts
+every capacity and uses the room there is. The output bytes are the same either way; only the
+time differs.
+
+Compaction engine (amp_seg_comp)
+--------------------------------
+
+One engine for all lanes, with its own writer port (``WR_COMP``) and read port (``RD_COMP``):
+
+- Provisional writes: the lanes offer beats (held until taken) with the address of their next
+  provisional byte (``dst + base_k + pv_bytes``); round robin, the engine takes one lane and
+  writes up to 8 of its beats as one stream at that address with a capacity of 8 beats; the
+  chunk closes with its 8th beat, or with an empty last beat when the lane stops offering. A
+  four-entry FIFO keeps the lane of every chunk whose status has not returned; per lane the
+  engine counts its chunks not yet durable (``pv_durable``) and keeps their error.
+- Read-back: a lane whose offset is known asks to read its ``pv_bytes`` bytes back; the engine
+  takes the request once that lane's chunks are all durable, one read-back at a time, issues one
+  read command at ``dst + base_k`` and passes the returned beats to the lane's channel, which
+  puts them into its final stream (never with ``dat_last``). A read error ends the read-back
+  with an empty beat; the channel reports it in its status as an AXI error with its response.
+- No move waits for another lane: a read-back needs only its own segment's writes durable.
+
+Cost: every provisional byte crosses the write port twice and the read port once. The 512 KiB
+target job on server keeps its held output within the 128 KiB holding buffers (sizing above)
+and writes nothing provisionally; on bring-up the 16 KiB buffers overflow on large split jobs
+(``tb_compress_compaction``, ``tb_compress_throughput`` on bring-up), where the capacity
+allows.
 
 Assertions (``dv/sva/seg``)
 ---------------------------

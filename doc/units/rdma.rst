@@ -33,7 +33,7 @@ parameter          default                      legal values (checked at elabora
 A *credit* is one allocated burst: an AXI ID and its eight reorder-buffer beats. ``PORT_MIN[p]``
 credits are reserved for port ``p``; the remaining ``POOL = OUTSTANDING - sum(PORT_MIN)`` are
 shared. Port ``p`` may allocate a burst when it holds fewer than ``PORT_MIN[p]`` credits, or when
-it holds fewer than ``PORT_CAP[p]`` and a shared credit is free. A port's shared use is the
+it holds fewer than ``PORT_CAP[p]``, a shared credit is free and ``pool_hold_i[p]`` is low. A port's shared use is the
 number of its credits above its minimum (``max(0, in_use[p] - PORT_MIN[p])``); the shared
 credits in use are the sum of these. So at most ``sum(PORT_MIN) + POOL = OUTSTANDING`` credits
 are ever held, and a port that may allocate always finds a free ID. With ``PORT_MIN =
@@ -58,8 +58,9 @@ port's progress may depend on. The top level's values and their reasons:
      - reason
    * - descriptor fetch
      - 2
-     - 1
-     - fetch never waits for the pool
+     - 0
+     - server: fetch never waits for the pool; bring-up: it may wait, since no port that
+       holds a credit waits for a fetch
    * - compress feeders
      - 7
      - 1
@@ -77,9 +78,16 @@ port's progress may depend on. The top level's values and their reasons:
      - 1
      - 0
      - as the inflate lanes
+   * - compaction read-back
+     - 1
+     - 1
+     - a lane whose segment waits for its read-back may hold the pool
 
-Every cap is the port's minimum plus the pool (server: 64 - 48 = 16 shared; bring-up:
+Every cap is the port's minimum plus the pool (server: 64 - 49 = 15 shared; bring-up:
 8 - 5 = 3 shared, so a bring-up feeder may hold 4 bursts, its 4 B/cycle at 100-cycle memory).
+The feeders' ``pool_hold_i`` comes from the output placement: it is high while the lane's
+segment waits on a nearly full holding buffer with no provisional room, so a waiting lane
+drains back to its reserved minimum and leaves the pool to the other lanes.
 
 Ports
 -----
@@ -111,6 +119,9 @@ signal                     dir     width                function
 ``m_axi_rvalid``           in      1                    R: valid
 ``m_axi_rready``           out     1                    R: ready; high from the second cycle
                                                         after reset
+``pool_hold_i``            in      ``NUM_PORTS``        bit ``p`` high: port ``p`` takes no shared
+                                                        credit (its own minimum only); driven
+                                                        from a register of the requester
 ``evt_burst_o``            out     ``NUM_PORTS``        bit ``p`` pulses for one cycle, one cycle
                                                         after each AR handshake of a port-``p``
                                                         burst (event counters)

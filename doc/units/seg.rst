@@ -25,6 +25,10 @@ Ports
    * - ``done``
      - ``amp_done_if.src``
      - one result per job to the queue manager
+   * - ``job_abort_i[DCACHE_ENTRIES]``
+     - input, level
+     - from the queue manager: bit ``t`` high while job tag ``t`` is being aborted (register
+       map, "Abort"); it stays high until the unit's done for ``t`` has been taken
    * - ``rd[NUM_CLANES]``
      - ``amp_rd_if.req``
      - source reads of lane ``l``'s feeder, ``DATA_BYTES`` wide
@@ -52,6 +56,13 @@ Ports
    * - ``wr[NUM_CLANES]``
      - ``amp_wr_if.wr``
      - lane ``l``'s writer port of the write DMA (``DATA_BYTES`` wide)
+   * - ``wr_comp``, ``rd_comp``
+     - ``amp_wr_if.wr``, ``amp_rd_if.req``
+     - the output compaction engine's writer and read ports (placement page)
+   * - ``rd_hold_o[NUM_CLANES]``
+     - output, registered
+     - lane ``l``'s segment waits on its full holding buffer: its feeder's read port takes no
+       shared read credits (read DMA ``pool_hold_i``)
 
 Parameters: ``NUM_CLANES`` (1 to 4), ``CLANE_BYTES`` (4 or 8), ``DATA_BYTES`` (AXI bytes per
 beat, 16 or 32, a multiple of ``CLANE_BYTES``), ``CWIN_BYTES`` (a power of two from 256 to 32768:
@@ -91,7 +102,8 @@ Structure
   release; below).
 - ``amp_seg_comb``: combines the segment checksums of a job slot in any arrival order.
 - ``amp_seg_pack``: the lane packer of a feeder.
-- ``amp_seg_place``, ``amp_seg_place_ch``: output placement (its own page).
+- ``amp_seg_place``, ``amp_seg_place_ch``, ``amp_seg_place_rule``, ``amp_seg_comp``: output
+  placement with its provisional regions and compaction engine (its own page).
 - ``amp_seg_pkg``: CRC-32 constants and constant functions (zero-advance matrices, matrix
   product as XOR trees), Adler-32 folding and reduction.
 
@@ -109,10 +121,8 @@ its cause, the sum of the segments' written bytes, and the checksum accumulators
 empty.
 
 Every Huffman mode a valid descriptor names (fixed, dynamic, auto) runs on the lanes; the
-queue manager answers any other ``huff`` value as ``BAD_HUFF`` before the job reaches the unit.
-The unsupported-result register of the previous release (it answered dynamic and auto jobs with
-``UNSUPPORTED`` / ``UNSUP_HUFF``) is still in ``amp_seg_sched``, selected by
-``huff > HUFF_AUTO``, and is unreachable; it is to be removed.
+queue manager answers any other ``huff`` value as ``BAD_HUFF`` before the job reaches the unit,
+so the unit has no unsupported-job result.
 
 Split and issue
 ~~~~~~~~~~~~~~~
@@ -143,10 +153,11 @@ decides where the segment's bytes land; the encoder's open address and capacity 
 Stop
 ~~~~
 
-A job is stopped, at most once, by the first of: the placement block reports that its output
-certainly passes ``dst_cap`` (cause ``OUTPUT_OVERFLOW``); a feeder of the job ends its stream on
-a read error (``AXI_RD_ERR`` with the response); an encoder of the job reports ``AXI_WR_ERR``.
-A stop:
+A job is stopped, at most once, by the first of: the abort line of its tag
+(``job_abort_i[tag]``, registered in the slot; cause ``ABORTED``); the placement block reports
+that its output certainly passes ``dst_cap`` (cause ``OUTPUT_OVERFLOW``); a feeder of the job ends
+its stream on a read error (``AXI_RD_ERR`` with the response); an encoder of the job reports
+``AXI_WR_ERR``. A stop:
 
 - raises the slot's stop line to the placement block, which holds ``dat_full`` high to every
   encoder of the job, so the encoders stop producing output and drain their tokens (encoder
@@ -155,14 +166,31 @@ A stop:
   read DMA drops its commands, drains the outstanding bursts and frees their IDs only after
   their last beats) and ends the lane's byte stream early (compression page, "Early end of a
   segment"), so the lane and the token buffer finish at once;
-- cancels the job's segments not yet issued.
+- cancels the job's segments not yet issued. A job aborted before its first segment was issued
+  has none: the cancel of its first segment starts the slot (clears its combine count and
+  placement state) and marks its split as known with zero segments, so its result is formed at
+  once.
+
+Abort (register map, "Abort"). Every segment of the aborted job stops as for an error: the
+feeders stop issuing reads and abort their read ports (the read DMA drains the outstanding
+bursts, discards their beats and frees each ID only after its last beat; the freed IDs then
+serve any port), the encoders stop producing output and close their streams, the placement
+channels write no further provisional bytes and skip the read-back, and each segment's done
+follows its stream's status (the writes already issued complete). The job's done goes out
+once, after every issued segment is done, with status ``ABORTED`` and error ``ABORTED``
+(``bytes_consumed``, ``bytes_produced`` and ``checksum`` are undefined). A done already taken
+by the queue manager is not repeated: the slot is free then and no slot matches the tag.
+Bytes that a segment's holding buffer held at the stop are still written through its stream
+when its offset becomes known (the writes of a stopped job are undefined output); this is the
+behaviour after an error as well.
 
 The job result is formed when every issued segment is done and the combine unit has
 accumulated the checksum of every issued segment (also for a stopped job, so that no
 contribution of it is still in the combine pipeline when the slot is reused):
 
-- status: the stop cause when stopped, else ``OK``; error code ``OUTPUT_FULL``, or
-  ``AXI_SLVERR`` / ``AXI_DECERR`` from the response;
+- status: the stop cause when stopped, else ``OK``, with the priority ``ABORTED``,
+  ``AXI_RD_ERR``, ``AXI_WR_ERR``, ``OUTPUT_OVERFLOW``; error code ``ABORTED``, ``OUTPUT_FULL``,
+  or ``AXI_SLVERR`` / ``AXI_DECERR`` from the response;
 - ``bytes_consumed = N``; ``bytes_produced`` = ``dst_cap`` for ``OUTPUT_OVERFLOW``, else the sum
   of the segments' written bytes (the write DMA's ``sts_bytes`` of every stream of the
   segment, passed through the encoder's done);
@@ -221,6 +249,13 @@ States ``FEED_IDLE``, ``FEED_PCMD`` (prime command), ``FEED_SCMD`` (segment comm
   end without an error.
 - The feeder starts its next segment only when the read port is idle again (``rd.idle``), so no
   beat of a stopped segment reaches the next one.
+- ``FEED_END`` waits for the final beat to be in the FIFO and for the checksum engine's last
+  beat. The FIFO is first-word fall-through and the packer combinational, so the lane can take
+  the final beat in the cycle after it was pushed, while ``FEED_END`` still waits for the engine's
+  grant; a flag records that the final beat was taken, and ``FEED_END`` then goes straight to
+  ``FEED_IDLE`` instead of ``FEED_DRAIN`` (which waits for a final beat). Without it a feeder
+  whose segment ended on a read error could wait in ``FEED_DRAIN`` for ever and its next segment
+  never started (the hang of ``tb_compress_split_err``).
 
 Checksum engine (amp_seg_cks)
 -----------------------------

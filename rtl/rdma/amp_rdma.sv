@@ -10,6 +10,7 @@
 // a port that stops taking data holds at most its cap and never blocks another's returns.
 // Latency: R beat that completes an output beat to rsp_valid 9 cycles; command to ARVALID
 // about 5 cycles.
+// pool_hold_i[p] keeps port p on its reserved minimum (no shared credit is taken while high).
 // Handshakes: valid/ready on cmd_* and rsp_*; abort is a one-cycle pulse, after which cmd_ready
 // stays low until the port has drained and idle is high; AXI AR valid/ready, R always ready.
 module amp_rdma
@@ -25,8 +26,9 @@ module amp_rdma
   // Clock and reset
   input  logic                            clk_i,
   input  logic                            rst_ni,
-  // Requester ports
+  // Requester ports, and per port a hold of the shared credits (registered by the requester)
          amp_rd_if.dma                    port         [NUM_PORTS],
+  input  logic         [   NUM_PORTS-1:0] pool_hold_i,
   // AXI4 manager, AR channel
   output logic         [             5:0] m_axi_arid,
   output logic         [            47:0] m_axi_araddr,
@@ -158,6 +160,7 @@ module amp_rdma
     .alloc_port_i (issue_port),
     .free_valid_i (free_valid),
     .free_id_i    (free_id),
+    .pool_hold_i  (pool_hold_i),
     .credit_ok_o  (credit_ok)
   );
 

@@ -6,8 +6,10 @@
 // after its release (margin for the reorder-buffer read of its last beat).
 // Credits: in_use[p] counts the IDs held by port p, shared_use the IDs held above the ports'
 // minimums. credit_ok_o[p]: in_use < PORT_MIN[p], or in_use < PORT_CAP[p] and shared_use below
-// the pool (OUTSTANDING - sum of PORT_MIN). At most OUTSTANDING IDs are ever held, so a port
-// with a credit always finds a free ID. Counters and credit_ok_o are registered state.
+// the pool (OUTSTANDING - sum of PORT_MIN), and the port's pool_hold_i is low (a requester that
+// cannot use more data soon gives its shared credits back as it drains). At most OUTSTANDING
+// IDs are ever held, so a port with a credit always finds a free ID. Counters are registered;
+// credit_ok_o is combinational from them and pool_hold_i (a registered signal of the requester).
 module amp_rdma_idfree
   import amp_pkg::*;
 #(
@@ -18,18 +20,19 @@ module amp_rdma_idfree
   localparam int unsigned PORT_W                 = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1,
   localparam int unsigned USE_W                  = $clog2(OUTSTANDING + 1)
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
   // Allocation
-  output logic                alloc_avail_o,
-  output logic [AXI_ID_W-1:0] alloc_id_o,
-  input  logic                alloc_i,
-  input  logic [  PORT_W-1:0] alloc_port_i,
+  output logic                 alloc_avail_o,
+  output logic [ AXI_ID_W-1:0] alloc_id_o,
+  input  logic                 alloc_i,
+  input  logic [   PORT_W-1:0] alloc_port_i,
   // Release, one per port and cycle
-  input  logic                free_valid_i [NUM_PORTS],
-  input  logic [AXI_ID_W-1:0] free_id_i    [NUM_PORTS],
-  // Credits
-  output logic                credit_ok_o  [NUM_PORTS]
+  input  logic                 free_valid_i [NUM_PORTS],
+  input  logic [ AXI_ID_W-1:0] free_id_i    [NUM_PORTS],
+  // Credits: no shared credit for a port while its hold is high
+  input  logic [NUM_PORTS-1:0] pool_hold_i,
+  output logic                 credit_ok_o  [NUM_PORTS]
 );
   initial begin
     if (OUTSTANDING < 1 || OUTSTANDING > 64) $error("amp_rdma_idfree: OUTSTANDING 1..64");
@@ -162,7 +165,8 @@ module amp_rdma_idfree
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       credit_ok_o[p] = (in_use_q[p] < USE_W'(PORT_MIN[p])) |
-          ((in_use_q[p] < USE_W'(PORT_CAP[p])) & (shared_use_q < USE_W'(POOL)));
+          ((in_use_q[p] < USE_W'(PORT_CAP[p])) & (shared_use_q < USE_W'(POOL)) &
+           ~pool_hold_i[p]);
     end
   end
 

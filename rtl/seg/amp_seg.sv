@@ -7,8 +7,8 @@
 // unit (amp_seg_comb) adds the segments' values into the job's. The placement block
 // (amp_seg_place) sits between the encoders' writer ports (enc_wr) and the lanes' write DMA
 // ports (wr) and places each segment's output at its offset in the destination. The job result
-// (done) follows the last segment's done. huff=dynamic and huff=auto jobs complete at once with
-// UNSUPPORTED / UNSUP_HUFF.
+// (done) follows the last segment's done. job_abort_i[t] (queue abort of job tag t) stops every
+// segment of the job like an error and gives its done the status ABORTED.
 // Handshakes: valid/ready on every interface; one segment per lane at a time; one done per job.
 // Latency: first segment command 7 cycles after the job is taken; checksums 14 cycles after the
 // stream's last beat entered the engine, combined 34 cycles later; done 2 cycles after the last
@@ -22,25 +22,32 @@ module amp_seg
   parameter int unsigned CWIN_BYTES  = SRV_CWIN_BYTES,
   parameter int unsigned HOLD_WORDS  = 256
 ) (
-  input logic           clk_i,
-  input logic           rst_ni,
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
   // Compress jobs from the queue manager and their results
-        amp_job_if.dst  job,
-        amp_done_if.src done,
+         amp_job_if.dst                       job,
+         amp_done_if.src                      done,
+  // Abort of job tags from the queue manager (bit t high while tag t is being aborted)
+  input  logic           [DCACHE_ENTRIES-1:0] job_abort_i,
   // Source reads, one read DMA requester port per lane (DATA_BYTES wide)
-        amp_rd_if.req   rd         [NUM_CLANES],
+         amp_rd_if.req                        rd         [NUM_CLANES],
   // Per lane: segment command and bytes to the match-search lane (CLANE_BYTES wide)
-        amp_seg_if.src  mlane_seg  [NUM_CLANES],
-        amp_bs_if.src   mlane_bytes[NUM_CLANES],
+         amp_seg_if.src                       mlane_seg  [NUM_CLANES],
+         amp_bs_if.src                        mlane_bytes[NUM_CLANES],
   // Per lane: segment command to the token buffer
-        amp_seg_if.src  tokbuf_seg [NUM_CLANES],
+         amp_seg_if.src                       tokbuf_seg [NUM_CLANES],
   // Per lane: segment command, checksums and segment done of the encoder
-        amp_seg_if.src  enc_seg    [NUM_CLANES],
-        amp_cks_if.src  enc_cks    [NUM_CLANES],
-        amp_done_if.dst enc_done   [NUM_CLANES],
+         amp_seg_if.src                       enc_seg    [NUM_CLANES],
+         amp_cks_if.src                       enc_cks    [NUM_CLANES],
+         amp_done_if.dst                      enc_done   [NUM_CLANES],
   // Per lane: the encoder's writer port, and the lane's write DMA port
-        amp_wr_if.dma   enc_wr     [NUM_CLANES],
-        amp_wr_if.wr    wr         [NUM_CLANES]
+         amp_wr_if.dma                        enc_wr     [NUM_CLANES],
+         amp_wr_if.wr                         wr         [NUM_CLANES],
+  // Output compaction: write DMA port (provisional writes) and read DMA port (read-back)
+         amp_wr_if.wr                         wr_comp,
+         amp_rd_if.req                        rd_comp,
+  // Per lane: the feeder's read port takes no shared read credits while its segment waits
+  output logic           [    NUM_CLANES-1:0] rd_hold_o
 );
   localparam int unsigned LANE_W = (NUM_CLANES > 1) ? $clog2(NUM_CLANES) : 1;
   localparam int unsigned CNT_W = $clog2(DATA_BYTES + 1);
@@ -113,6 +120,7 @@ module amp_seg
     .rst_ni           (rst_ni),
     .job              (job),
     .done             (done),
+    .job_abort_i      (job_abort_i),
     .lane_idle_i      (lane_idle),
     .lane_start_o     (lane_start),
     .start_cmd_o      (start_cmd),
@@ -212,6 +220,10 @@ module amp_seg
   logic [NUM_CLANES-1:0]                 pc_valid;
   logic [NUM_CLANES-1:0]                 pc_ready;
   logic [NUM_CLANES-1:0][           1:0] pc_seg;
+  logic [NUM_CLANES-1:0][     TAG_W-1:0] pc_tag;
+  logic [NUM_CLANES-1:0][     LEN_W-1:0] pc_start;
+  logic [NUM_CLANES-1:0][     LEN_W-1:0] pc_len;
+  logic [NUM_CLANES-1:0][           1:0] pc_huff;
   logic [NUM_CLANES-1:0][AXI_ADDR_W-1:0] pc_dst;
   logic [NUM_CLANES-1:0][     LEN_W-1:0] pc_cap;
 
@@ -226,13 +238,20 @@ module amp_seg
     .pc_ready_o  (pc_ready),
     .pc_slot_i   (lane_slot),
     .pc_seg_i    (pc_seg),
+    .pc_tag_i    (pc_tag),
+    .pc_start_i  (pc_start),
+    .pc_len_i    (pc_len),
+    .pc_huff_i   (pc_huff),
     .pc_dst_i    (pc_dst),
     .pc_cap_i    (pc_cap),
     .slot_start_i(slot_start),
     .slot_stop_i (slot_stop),
     .slot_full_o (slot_full),
+    .hold_o      (rd_hold_o),
     .enc_wr      (enc_wr),
-    .dma_wr      (wr)
+    .dma_wr      (wr),
+    .wr_comp     (wr_comp),
+    .rd_comp     (rd_comp)
   );
 
   // -------------------------------------------------------------------------------------------
@@ -269,6 +288,10 @@ module amp_seg
       .pc_valid_o    (pc_valid[l]),
       .pc_ready_i    (pc_ready[l]),
       .pc_seg_o      (pc_seg[l]),
+      .pc_tag_o      (pc_tag[l]),
+      .pc_start_o    (pc_start[l]),
+      .pc_len_o      (pc_len[l]),
+      .pc_huff_o     (pc_huff[l]),
       .pc_dst_o      (pc_dst[l]),
       .pc_cap_o      (pc_cap[l]),
       .enc_cks       (enc_cks[l]),

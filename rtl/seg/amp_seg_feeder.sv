@@ -72,6 +72,7 @@ module amp_seg_feeder
   logic                           in_seg_q;  // returned beats belong to the segment read
   logic                           cks_end_q;  // the checksum engine has had its last beat
   logic                           fin_pushed_q;  // the stream's final beat is in the FIFO
+  logic                           fin_taken_q;  // the lane has taken the stream's final beat
   // Beat FIFO
   logic                           push;
   logic                           push_ready;
@@ -158,13 +159,15 @@ module amp_seg_feeder
           state_d = rsp_err_beat ? FEED_END : FEED_DRAIN;
         end
       end
+      // The final beat passes the fall-through FIFO and the packer in one cycle, so the lane
+      // may take it while the checksum engine's last beat still waits here.
       FEED_END: begin
         if ((fin_pushed_q || end_push) && (cks_end_q || end_cks)) begin
-          state_d = FEED_DRAIN;
+          state_d = (fin_taken_q || fin_o) ? FEED_IDLE : FEED_DRAIN;
         end
       end
       FEED_DRAIN: begin
-        if (piece_fire && bytes_o.last) begin
+        if (fin_o) begin
           state_d = FEED_IDLE;
         end
       end
@@ -182,6 +185,7 @@ module amp_seg_feeder
       in_seg_q     <= 1'b0;
       cks_end_q    <= 1'b0;
       fin_pushed_q <= 1'b0;
+      fin_taken_q  <= 1'b0;
     end else begin
       state_q <= state_d;
       if (start_valid_i && start_ready_o) begin
@@ -190,6 +194,7 @@ module amp_seg_feeder
         in_seg_q     <= (start_cmd_i.prime_len == '0);
         cks_end_q    <= 1'b0;
         fin_pushed_q <= 1'b0;
+        fin_taken_q  <= 1'b0;
       end else begin
         if (take && rsp_err_beat) begin
           err_q  <= 1'b1;
@@ -204,6 +209,9 @@ module amp_seg_feeder
         end
         if ((take && (rsp_err_beat || rsp_seg_last)) || end_push) begin
           fin_pushed_q <= 1'b1;
+        end
+        if (fin_o) begin
+          fin_taken_q <= 1'b1;
         end
       end
     end

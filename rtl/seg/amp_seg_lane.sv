@@ -36,6 +36,10 @@ module amp_seg_lane
   output logic                            pc_valid_o,
   input  logic                            pc_ready_i,
   output logic           [           1:0] pc_seg_o,
+  output logic           [     TAG_W-1:0] pc_tag_o,
+  output logic           [     LEN_W-1:0] pc_start_o,
+  output logic           [     LEN_W-1:0] pc_len_o,
+  output logic           [           1:0] pc_huff_o,
   output logic           [AXI_ADDR_W-1:0] pc_dst_o,
   output logic           [     LEN_W-1:0] pc_cap_o,
   // Checksums to the encoder and segment done from it
@@ -127,6 +131,10 @@ module amp_seg_lane
   assign enc_seg.cmd       = cmd_q;
   assign pc_valid_o        = pc_pend_q;
   assign pc_seg_o          = seg_q;
+  assign pc_tag_o          = cmd_q.tag;
+  assign pc_start_o        = cmd_q.seg_start;
+  assign pc_len_o          = cmd_q.seg_len;
+  assign pc_huff_o         = cmd_q.huff;
   assign pc_dst_o          = cmd_q.dst_addr[AXI_ADDR_W-1:0];
   assign pc_cap_o          = cmd_q.dst_cap;
   assign feed_valid_o      = feed_pend_q;

@@ -2,12 +2,12 @@
 // job slots (JOB_SLOTS = NUM_CLANES), splits each (amp_seg_split) and issues its segments in
 // order, one per cycle at most, each to the idle lane with the lowest index (start pulse with
 // the segment command on a shared bus). Collects the lanes' segment results and stop events per
-// slot (read error, write error, overflow from the placement block): a stop is raised to the
-// lanes and the placement block and cancels the job's segments not yet issued. A job's result
-// (status by priority read error, write error, overflow; byte counts; combined checksum) is
-// formed when all its issued segments are done; results of the slots and of unsupported jobs
-// (huff=dynamic/auto: UNSUPPORTED / UNSUP_HUFF at once) go round robin into the done register,
-// which holds tag and result until done.ready. job.ready is high when the job can be taken.
+// slot (abort of the job's tag, read error, write error, overflow from the placement block): a
+// stop is raised to the lanes and the placement block and cancels the job's segments not yet
+// issued. A job's result (status by priority abort, read error, write error, overflow; byte
+// counts; combined checksum) is formed when all its issued segments are done; results of the
+// slots go round robin into the done register, which holds tag and result until done.ready.
+// job.ready is high when the job can be taken.
 // Latency: segment 0 six cycles after the job is taken, each next one four cycles after the
 // previous issue; a result reaches done one cycle after it is complete.
 module amp_seg_sched
@@ -18,43 +18,40 @@ module amp_seg_sched
   localparam int unsigned JOB_SLOTS  = NUM_CLANES,
   localparam int unsigned SLOT_W     = (JOB_SLOTS > 1) ? $clog2(JOB_SLOTS) : 1
 ) (
-  input  logic                                        clk_i,
-  input  logic                                        rst_ni,
+  input  logic                                            clk_i,
+  input  logic                                            rst_ni,
   // Jobs from the queue manager
-         amp_job_if.dst                               job,
+         amp_job_if.dst                                   job,
   // Results to the queue manager
-         amp_done_if.src                              done,
+         amp_done_if.src                                  done,
+  // Abort from the queue manager: bit t high while job tag t is being aborted
+  input  logic           [DCACHE_ENTRIES-1:0]             job_abort_i,
   // Segment start
-  input  logic           [NUM_CLANES-1:0]             lane_idle_i,
-  output logic           [NUM_CLANES-1:0]             lane_start_o,
-  output seg_cmd_t                                    start_cmd_o,
-  output logic           [    SLOT_W-1:0]             start_slot_o,
-  output logic           [     LEN_W-1:0]             start_after_o,
-  output logic           [           1:0]             start_seg_o,
+  input  logic           [    NUM_CLANES-1:0]             lane_idle_i,
+  output logic           [    NUM_CLANES-1:0]             lane_start_o,
+  output seg_cmd_t                                        start_cmd_o,
+  output logic           [        SLOT_W-1:0]             start_slot_o,
+  output logic           [         LEN_W-1:0]             start_after_o,
+  output logic           [               1:0]             start_seg_o,
   // Segment results (valid/ready) and read errors (pulse) of the lanes
-  input  logic           [NUM_CLANES-1:0]             lane_res_valid_i,
-  output logic           [NUM_CLANES-1:0]             lane_res_ready_o,
-  input  logic           [NUM_CLANES-1:0][SLOT_W-1:0] lane_slot_i,
-  input  logic           [NUM_CLANES-1:0][ LEN_W-1:0] lane_res_bytes_i,
-  input  logic           [NUM_CLANES-1:0][       7:0] lane_res_status_i,
-  input  logic           [NUM_CLANES-1:0][       7:0] lane_res_err_i,
-  input  logic           [NUM_CLANES-1:0]             lane_rderr_i,
-  input  logic           [NUM_CLANES-1:0][       1:0] lane_rderr_resp_i,
+  input  logic           [    NUM_CLANES-1:0]             lane_res_valid_i,
+  output logic           [    NUM_CLANES-1:0]             lane_res_ready_o,
+  input  logic           [    NUM_CLANES-1:0][SLOT_W-1:0] lane_slot_i,
+  input  logic           [    NUM_CLANES-1:0][ LEN_W-1:0] lane_res_bytes_i,
+  input  logic           [    NUM_CLANES-1:0][       7:0] lane_res_status_i,
+  input  logic           [    NUM_CLANES-1:0][       7:0] lane_res_err_i,
+  input  logic           [    NUM_CLANES-1:0]             lane_rderr_i,
+  input  logic           [    NUM_CLANES-1:0][       1:0] lane_rderr_resp_i,
   // Job slots: start (segment count to the combine unit), stop, overflow, combined checksums
-  output logic           [ JOB_SLOTS-1:0]             slot_start_o,
-  output logic           [           2:0]             slot_seg_cnt_o,
-  output logic           [ JOB_SLOTS-1:0]             slot_stop_o,
-  input  logic           [ JOB_SLOTS-1:0]             slot_full_i,
-  input  logic           [ JOB_SLOTS-1:0][       2:0] comb_cnt_i,
-  input  logic           [ JOB_SLOTS-1:0][      31:0] comb_crc32_i,
-  input  logic           [ JOB_SLOTS-1:0][      31:0] comb_adler32_i
+  output logic           [     JOB_SLOTS-1:0]             slot_start_o,
+  output logic           [               2:0]             slot_seg_cnt_o,
+  output logic           [     JOB_SLOTS-1:0]             slot_stop_o,
+  input  logic           [     JOB_SLOTS-1:0]             slot_full_i,
+  input  logic           [     JOB_SLOTS-1:0][       2:0] comb_cnt_i,
+  input  logic           [     JOB_SLOTS-1:0][      31:0] comb_crc32_i,
+  input  logic           [     JOB_SLOTS-1:0][      31:0] comb_adler32_i
 );
-  localparam int unsigned NUM_SRC = JOB_SLOTS + 1;  // slots, then the unsupported result
-  localparam int unsigned SRC_W = $clog2(NUM_SRC);
-  localparam int unsigned UNSUP_SRC = JOB_SLOTS;
   localparam int unsigned LANE_W = (NUM_CLANES > 1) ? $clog2(NUM_CLANES) : 1;
-  // Jobs the lanes run: every Huffman mode a valid descriptor can name (fixed, dynamic, auto).
-  localparam logic [1:0] HUFF_LAST_SUPPORTED = HUFF_AUTO;
 
   // Job slots
   logic        [ JOB_SLOTS-1:0]            slot_valid_q;
@@ -71,6 +68,7 @@ module amp_seg_sched
   logic        [ JOB_SLOTS-1:0]            slot_wrerr_q;
   logic        [ JOB_SLOTS-1:0][      7:0] slot_wrcode_q;
   logic        [ JOB_SLOTS-1:0]            slot_ovf_q;
+  logic        [ JOB_SLOTS-1:0]            slot_abort_q;
   logic        [ JOB_SLOTS-1:0][LEN_W-1:0] slot_bytes_q;
   logic        [ JOB_SLOTS-1:0]            slot_stop;
   logic        [ JOB_SLOTS-1:0]            slot_complete;
@@ -95,12 +93,7 @@ module amp_seg_sched
   logic                                    seg_first;
   logic                                    seg_last;
   // Job intake
-  logic                                    job_unsup;
   logic                                    take_job;
-  logic                                    take_unsup;
-  logic                                    unsup_valid_q;
-  logic        [     TAG_W-1:0]            unsup_tag_q;
-  job_result_t                             unsup_result;
   logic        [NUM_CLANES-1:0]            first_idle;
   // Lane results
   logic        [NUM_CLANES-1:0]            res_gnt;
@@ -108,9 +101,9 @@ module amp_seg_sched
   logic                                    res_valid;
   logic        [    SLOT_W-1:0]            res_slot;
   // Result selection
-  logic        [   NUM_SRC-1:0]            src_req;
-  logic        [   NUM_SRC-1:0]            src_gnt;
-  logic        [     SRC_W-1:0]            src_idx;
+  logic        [ JOB_SLOTS-1:0]            src_req;
+  logic        [ JOB_SLOTS-1:0]            src_gnt;
+  logic        [    SLOT_W-1:0]            src_idx;
   logic                                    src_valid;
   logic                                    load_done;
   logic                                    done_valid_q;
@@ -134,7 +127,6 @@ module amp_seg_sched
   // -------------------------------------------------------------------------------------------
   // Job intake
   // -------------------------------------------------------------------------------------------
-  assign job_unsup = (job.desc.ctrl.huff > HUFF_LAST_SUPPORTED);
   assign slot_free = ~slot_valid_q;
   assign slot_first_free = slot_free & (~slot_free + 1'b1);
 
@@ -147,9 +139,8 @@ module amp_seg_sched
     end
   end
 
-  assign job.ready  = job_unsup ? ~unsup_valid_q : (~split_busy & (slot_free != '0));
-  assign take_job   = job.valid & ~job_unsup & ~split_busy & (slot_free != '0);
-  assign take_unsup = job.valid & job_unsup & ~unsup_valid_q;
+  assign job.ready = ~split_busy & (slot_free != '0);
+  assign take_job  = job.valid & job.ready;
 
   always_ff @(posedge clk_i) begin
     if (take_job) begin
@@ -157,12 +148,6 @@ module amp_seg_sched
       cur_desc_q <= job.desc;
       cur_tag_q  <= job.tag;
     end
-  end
-
-  always_comb begin
-    unsup_result        = '0;
-    unsup_result.status = ST_UNSUPPORTED;
-    unsup_result.err    = ERR_UNSUP_HUFF;
   end
 
   // -------------------------------------------------------------------------------------------
@@ -221,10 +206,11 @@ module amp_seg_sched
   assign start_after_o = seg_after;
   assign start_seg_o   = seg_idx;
 
-  // The slot starts with its first segment: the combine unit and the placement block clear it.
+  // The slot starts with its first segment, or with the cancel of its first segment (a job
+  // aborted before any segment was issued): the combine unit and the placement block clear it.
   always_comb begin
     slot_start_o = '0;
-    if (seg_next && seg_first) begin
+    if ((seg_next || seg_cancel) && seg_first) begin
       slot_start_o[cur_slot_q] = 1'b1;
     end
   end
@@ -257,7 +243,7 @@ module amp_seg_sched
     logic res_here;
     logic issue_here;
 
-    assign slot_stop[s] = slot_rderr_q[s] | slot_wrerr_q[s] | slot_ovf_q[s];
+    assign slot_stop[s] = slot_abort_q[s] | slot_rderr_q[s] | slot_wrerr_q[s] | slot_ovf_q[s];
     assign res_here = res_valid & (res_slot == SLOT_W'(s));
     assign issue_here = seg_next & (cur_slot_q == SLOT_W'(s));
 
@@ -287,6 +273,7 @@ module amp_seg_sched
         slot_rderr_q[s]  <= 1'b0;
         slot_wrerr_q[s]  <= 1'b0;
         slot_ovf_q[s]    <= 1'b0;
+        slot_abort_q[s]  <= 1'b0;
         slot_n_q[s]      <= '0;
       end else if (take_job && slot_first_free[s]) begin
         slot_valid_q[s]  <= 1'b1;
@@ -296,6 +283,7 @@ module amp_seg_sched
         slot_rderr_q[s]  <= 1'b0;
         slot_wrerr_q[s]  <= 1'b0;
         slot_ovf_q[s]    <= 1'b0;
+        slot_abort_q[s]  <= 1'b0;
       end else begin
         if (load_done && src_gnt[s]) begin
           slot_valid_q[s] <= 1'b0;
@@ -307,9 +295,17 @@ module amp_seg_sched
             slot_n_q[s]     <= split_cnt;
           end
         end
-        // A cancelled job's count becomes the number of segments it issued.
+        // A cancelled job's count becomes the number of segments it issued (none when it was
+        // aborted before its first segment; its split is then known to be over as well).
         if (seg_cancel && cur_slot_q == SLOT_W'(s)) begin
           slot_n_q[s] <= slot_issued_q[s];
+          if (seg_first) begin
+            slot_split_q[s] <= 1'b1;
+          end
+        end
+        // The abort line of the slot's tag stays high until the slot's done is taken.
+        if (slot_valid_q[s] && job_abort_i[slot_tag_q[s]]) begin
+          slot_abort_q[s] <= 1'b1;
         end
         if (res_here) begin
           slot_done_q[s] <= slot_done_q[s] + 3'd1;
@@ -354,7 +350,10 @@ module amp_seg_sched
       slot_result[s].bytes_consumed = slot_len_q[s];
       slot_result[s].bytes_produced = slot_bytes_q[s];
       slot_result[s].checksum = (slot_fmt_q[s] == FMT_ZLIB) ? comb_adler32_i[s] : comb_crc32_i[s];
-      if (slot_rderr_q[s]) begin
+      if (slot_abort_q[s]) begin
+        slot_result[s].status = ST_ABORTED;
+        slot_result[s].err    = ERR_ABORTED;
+      end else if (slot_rderr_q[s]) begin
         slot_result[s].status = ST_AXI_RD_ERR;
         slot_result[s].err    = (slot_rdresp_q[s] == AXI_RESP_DECERR) ? ERR_AXI_DECERR
                                                                       : ERR_AXI_SLVERR;
@@ -377,11 +376,11 @@ module amp_seg_sched
   // -------------------------------------------------------------------------------------------
   // Result selection into the done register
   // -------------------------------------------------------------------------------------------
-  assign src_req = {unsup_valid_q, slot_complete};
+  assign src_req = slot_complete;
   assign load_done = src_valid & (~done_valid_q | done.ready);
 
   amp_rr_arb #(
-    .N(NUM_SRC)
+    .N(JOB_SLOTS)
   ) u_arb (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -392,26 +391,13 @@ module amp_seg_sched
     .gnt_valid_o(src_valid)
   );
 
-  always_comb begin
-    if (src_idx == SRC_W'(UNSUP_SRC)) begin
-      sel_tag    = unsup_tag_q;
-      sel_result = unsup_result;
-    end else begin
-      sel_tag    = slot_tag_q[SLOT_W'(src_idx)];
-      sel_result = slot_result[SLOT_W'(src_idx)];
-    end
-  end
+  assign sel_tag    = slot_tag_q[src_idx];
+  assign sel_result = slot_result[src_idx];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      unsup_valid_q <= 1'b0;
-      done_valid_q  <= 1'b0;
+      done_valid_q <= 1'b0;
     end else begin
-      if (take_unsup) begin
-        unsup_valid_q <= 1'b1;
-      end else if (load_done && src_gnt[UNSUP_SRC]) begin
-        unsup_valid_q <= 1'b0;
-      end
       if (load_done) begin
         done_valid_q <= 1'b1;
       end else if (done.ready) begin
@@ -421,9 +407,6 @@ module amp_seg_sched
   end
 
   always_ff @(posedge clk_i) begin
-    if (take_unsup) begin
-      unsup_tag_q <= job.tag;
-    end
     if (load_done) begin
       done_tag_q    <= sel_tag;
       done_result_q <= sel_result;

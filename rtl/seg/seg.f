@@ -7,6 +7,8 @@ rtl/seg/amp_seg_feeder.sv
 rtl/seg/amp_seg_lane.sv
 rtl/seg/amp_seg_split.sv
 rtl/seg/amp_seg_sched.sv
+rtl/seg/amp_seg_place_rule.sv
+rtl/seg/amp_seg_comp.sv
 rtl/seg/amp_seg_place_ch.sv
 rtl/seg/amp_seg_place.sv
 rtl/seg/amp_seg.sv

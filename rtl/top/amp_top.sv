@@ -122,18 +122,21 @@ module amp_top #(
   //   at 200-cycle memory), cap = minimum + pool (bring-up: 4, the 4 B/cycle at 100 cycles).
   // - Encoder re-reads: a minimum of one, since a feeder that stalls behind its own encoder
   //   may hold the whole pool while the encoder waits for its source bytes.
-  // - Descriptor fetch: a minimum of one (two on server), so fetch never waits for the pool.
+  // - Descriptor fetch: two on server, so fetch never waits for the pool; none on bring-up,
+  //   where it waits for the pool (no unit holding a credit waits for a fetch).
   // - Inflate lanes and context restores: a minimum on server; none on bring-up, where they
   //   wait for the pool (nothing they wait for depends on a compress port's progress).
+  // - Compaction read-back: a minimum of one: a lane whose segment waits for its read-back may
+  //   hold the pool, so the read-back must never wait for the pool.
   typedef int unsigned rd_share_t[NUM_RD];
 
   localparam bit RD_LARGE = (RD_OUTSTANDING >= 32);
-  localparam int unsigned RD_MIN_QM = RD_LARGE ? 2 : 1;
+  localparam int unsigned RD_MIN_QM = RD_LARGE ? 2 : 0;
   localparam int unsigned RD_MIN_FEED = (RD_OUTSTANDING / 9 > 0) ? RD_OUTSTANDING / 9 : 1;
   localparam int unsigned RD_MIN_ILANE = RD_LARGE ? RD_OUTSTANDING / 16 : 0;
   localparam int unsigned RD_MIN_ENC = RD_LARGE ? 2 : 1;
   localparam int unsigned RD_MIN_CTX = RD_LARGE ? 1 : 0;
-  localparam int unsigned RD_MIN_COMP = RD_LARGE ? 1 : 0;
+  localparam int unsigned RD_MIN_COMP = 1;
   localparam int unsigned RD_MIN_SUM = RD_MIN_QM + NUM_CLANES * (RD_MIN_FEED + RD_MIN_ENC) +
       NUM_ILANES * (RD_MIN_ILANE + RD_MIN_CTX) + RD_MIN_COMP;
   localparam int unsigned RD_POOL = (RD_MIN_SUM < RD_OUTSTANDING) ? RD_OUTSTANDING - RD_MIN_SUM : 0;
@@ -371,6 +374,11 @@ module amp_top #(
   // DMA
   // -----------------------------------------------------------------------------------------
   logic [NUM_RD-1:0] rd_evt_burst;
+  logic [NUM_RD-1:0] rd_pool_hold;  // feeders of waiting segments: no shared read credits
+  logic [NUM_CLANES-1:0] seg_rd_hold;
+  logic [DCACHE_ENTRIES-1:0] seg_job_abort;  // job_abort to the segment unit
+
+  assign rd_pool_hold = NUM_RD'(seg_rd_hold) << RD_FEED0;
   logic [NUM_WR-1:0] wr_evt_burst;
 
   amp_rdma #(
@@ -383,6 +391,7 @@ module amp_top #(
     .clk_i        (core_clk_i),
     .rst_ni       (core_rst_n),
     .port         (rd),
+    .pool_hold_i  (rd_pool_hold),
     .m_axi_arid   (m_axi_arid),
     .m_axi_araddr (m_axi_araddr),
     .m_axi_arlen  (m_axi_arlen),
@@ -466,6 +475,7 @@ module amp_top #(
     .rst_ni     (core_rst_n),
     .job        (cjob),
     .done       (cdone),
+    .job_abort_i(seg_job_abort),
     .rd         (rd[RD_FEED0:RD_ILANE0-1]),
     .mlane_seg  (mlane_seg),
     .mlane_bytes(mlane_bytes),
@@ -474,7 +484,10 @@ module amp_top #(
     .enc_cks    (enc_cks),
     .enc_done   (enc_done),
     .enc_wr     (enc_wr),
-    .wr         (wr[WR_ENC0:WR_ILANE0-1])
+    .wr         (wr[WR_ENC0:WR_ILANE0-1]),
+    .wr_comp    (wr[WR_COMP]),
+    .rd_comp    (rd[RD_COMP]),
+    .rd_hold_o  (seg_rd_hold)
   );
 
   for (genvar l = 0; l < NUM_CLANES; l++) begin : g_clane
@@ -637,18 +650,11 @@ module amp_top #(
   logic unused_interim;
   assign unused_interim = ^{job_abort, dispatch_halt, dispatch_step};
 
-  // Interim: the output compaction ports (segment unit) and the job trace port (debug and
-  // performance unit) are idle until those units drive them.
-  assign rd[RD_COMP].cmd_valid = 1'b0;
-  assign rd[RD_COMP].cmd_addr = '0;
-  assign rd[RD_COMP].cmd_len = '0;
-  assign rd[RD_COMP].cmd_tag = '0;
-  assign rd[RD_COMP].cmd_gather = 1'b0;
-  assign rd[RD_COMP].cmd_gather_cnt = '0;
-  assign rd[RD_COMP].cmd_skip = '0;
-  assign rd[RD_COMP].rsp_ready = 1'b1;
-  assign rd[RD_COMP].abort = 1'b0;
-  for (genvar p = WR_COMP; p <= WR_JTRACE; p++) begin : g_wr_interim
+  // Abort lines of the queue manager to the segment unit.
+  assign seg_job_abort  = job_abort;
+
+  // Interim: the job trace port (debug and performance unit) is idle until that unit drives it.
+  for (genvar p = WR_JTRACE; p <= WR_JTRACE; p++) begin : g_wr_interim
     assign wr[p].open_valid = 1'b0;
     assign wr[p].open_addr  = '0;
     assign wr[p].open_cap   = '0;

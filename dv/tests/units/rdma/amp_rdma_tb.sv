@@ -110,6 +110,7 @@ module amp_rdma_tb
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .port         (rd_port),
+    .pool_hold_i  ('0),
     .m_axi_arid   (m_axi_arid),
     .m_axi_araddr (m_axi_araddr),
     .m_axi_arlen  (m_axi_arlen),
