@@ -77,9 +77,9 @@ class TbQueueQosWrr(AmpBaseTest):
         counts = [sum(1 for c in cases[qs.q] if t_lo < c.entry.t_record_ps <= t_hi)
                   for qs in queues]
         left = [sum(1 for c in cases[qs.q] if c.entry.t_record_ps > t_hi) for qs in queues]
+        self.log.info("compress window %d cycles; jobs of each queue in it %s, left after it %s",
+                      (t_hi - t_lo) // self.clocks.core_period_ps, counts, left)
         assert min(left) >= 8, f"a queue was not backlogged through the window: left {left}"
-        self.log.info("compress window %d cycles; jobs left after it %s",
-                      (t_hi - t_lo) // self.clocks.core_period_ps, left)
         self.check_shares("completed compress jobs", counts)
 
     async def nop_phase(self, queues):
