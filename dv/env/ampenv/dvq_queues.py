@@ -16,15 +16,14 @@ from cocotb.utils import get_sim_time
 
 from . import regs
 
-# QCTRL and QSTATUS fields of the register map (amp_pkg QCTRL_* / QSTATUS_* positions).
-QCTRL_CLASS = 1 << 4
-QCTRL_WEIGHT_SHIFT = 8
-QCTRL_WEIGHT_MASK = 0xF << QCTRL_WEIGHT_SHIFT
-QCTRL_DRAIN = 1 << 16
-QCTRL_ABORT = 1 << 17
-QCTRL_RW_MASK = (regs.QCTRL_ENABLE | regs.QCTRL_MSI_ENABLE | QCTRL_CLASS | QCTRL_WEIGHT_MASK
-                 | QCTRL_DRAIN)
-QSTATUS_DRAINED = 1 << 10
+# QCTRL and QSTATUS fields of the register map (the register agent's constants).
+QCTRL_CLASS = regs.QCTRL_CLASS
+QCTRL_WEIGHT_SHIFT = regs.QCTRL_WEIGHT_SHIFT
+QCTRL_WEIGHT_MASK = regs.QCTRL_WEIGHT_MASK
+QCTRL_DRAIN = regs.QCTRL_DRAIN
+QCTRL_ABORT = regs.QCTRL_ABORT
+QCTRL_RW_MASK = regs.QCTRL_RW_NO_ABORT  # every QCTRL bit that reads back as written
+QSTATUS_DRAINED = regs.QSTATUS_DRAINED
 
 WBITS = {0: -15, 1: 15, 2: 31}
 
