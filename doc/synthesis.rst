@@ -26,8 +26,21 @@ Flow
   ``run`` target (the flow's libraries for the corner), then ``syn/synth_report.py``, which
   prints cells and RAM macro bits per unit, the worst slack per clock, the crossing exceptions
   and the worst paths. A report section that is missing or a line it cannot read fails the
-  target. ``AMP_UNIT=mlane syn/run_synth.sh`` synthesizes one match lane alone through its
-  flat-port top ``syn/amp_syn_mlane.sv`` (same config and SDC).
+  target. ``AMP_UNIT=<unit> syn/run_synth.sh`` synthesizes one unit alone through its
+  flat-port top ``syn/amp_syn_<unit>.sv`` (same config and SDC): ``mlane`` (one match lane),
+  ``htb`` (the table builder), ``ilane`` (one inflate lane with its copy engine). These tops
+  register every port once, the reset included, so that a unit's paths are timed from and to
+  flops as at the top level, not against the 40 % I/O budget; they are for timing only and are
+  never simulated.
+- Resets: ``amp_top`` loads one reset register per unit (per lane for the lane units) from the
+  core reset synchronizer; each unit's ``rst_ni`` is its register ANDed with the synchronized
+  reset, so that assertion reaches the units in the same cycle as the synchronizer's output and
+  release one ``core_clk`` cycle later. The synchronizer's net then has about 40 loads (the
+  registers and gates) instead of every flop of the domain, and each unit's reset net starts
+  at a gate of its own, which placement buffers on its own. The registers carry ``keep``: they
+  have the same input, and Yosys would otherwise merge them into one flop (checked on a small
+  design with the same Yosys and front end, not yet in a whole-design run). The report counts
+  paths from the synchronizer, from a reset register or from a unit run's reset port apart.
 - Timing before placement: the setup checks of each clock's path group (register data pins,
   macro input pins, output ports) at the slow corner. Recovery and removal checks of the reset
   synchronizers are not reported, as the reset nets are not buffered before placement; nor is
@@ -165,5 +178,47 @@ time, 1.4 GB peak.
 - ``core_clk`` worst slack +152.1 ps, no failing end point; the worst paths run from the byte
   count input (with its 800 ps input delay) into the assembler's record register.
 
-Not run: the whole design after the match lane's change (a whole run takes over two hours of
-wall time on the shared machine), placement and routing, the fast corner, hold.
+Third run: the whole design at commit 3c8af28 (``make synth``'s flow on a copy of the tree),
+2026-12-19. It failed in Yosys after 21 min, before any netlist: the flow's memory check found
+one array over ``SYNTH_MEMORY_MAX_BITS``, the table builder's sorter cell array
+(``amp_htb_pq`` in ``u_htb.u_front``, ``cell_t cell_q[N]``, 316 cells), which Yosys infers as
+an 8 x 2,304 memory (18,432 bits) although every cell is read and written each cycle; no other
+array was over 4,096 bits. Declared packed (``cell_t [N-1:0] cell_q``) the array is no memory
+(checked with Yosys on ``amp_htb_pq`` alone, server parameters); the fix belongs to the table
+builder. A later whole run on a copy with the limit raised to 20,000 bits (not a setting of
+this project) was ended by the machine's out-of-memory killer after 54 min of Yosys at
+11.0 GB, while other builds shared the machine. No whole-design figures exist for this tree.
+
+Unit runs, 2026-12-19, on copies of the tree, one unit through its registered flat-port top
+(``AMP_UNIT=<unit> syn/run_synth.sh``, the steps of ``make synth``), same config and SDC;
+Yosys took about 11 min of wall time and under 1 GB per lane, the timing step under 1 min:
+
+- Table builder (``AMP_UNIT=htb``, commit 3af53c9): fails the same memory check in 4 min. With
+  the sorter array declared packed in the copy only, the run was still in technology mapping
+  (ABC) of the sorter 47 min after its start when it was stopped to free memory for the whole
+  run; no figures.
+- Inflate lane (``AMP_UNIT=ilane``, commit acf2dcd): 167,674 cells (2,305 more in the boundary
+  registers), 267 macros, 2,187,264 macro bits. ``core_clk`` worst slack -877.7 ps, 2,774
+  failing end points, all inside the lane and all starting at the bit buffer register
+  ``u_bitrd/bb_o``: 271 end in the bit buffer itself (worst -877.7 ps), 633 in the decoder
+  (``u_dec``: ``end_rec_o``, ``sav_o``, ``v1_*``; worst -430.3 ps), 1,870 in the table build
+  (``u_build``: the code-length RAM ``u_lens`` flop array, ``valid_q``, ``ll_cnt_q``,
+  ``d_cnt_q``; worst -267.3 ps). The worst path has 66 cells in 2,859 ps: bit buffer, first
+  table lookup in ``u_lut`` (to 646 ps), decoder (to 1,040 ps), second lookup in ``u_lut`` (to
+  1,522 ps), decoder length and advance (to 2,184 ps), bit-buffer shift (to 2,859 ps): the
+  symbol loop with two chained lookups and the consume shift in one cycle. The build paths run
+  from the bit buffer through 31 cells of the decoder (to 1,404 ps) into the build's
+  counters and length writes. Before placement, without wire loads; the fix belongs to the
+  inflate lane.
+- Match lane (``AMP_UNIT=mlane``, commit 3af53c9 plus the lane's debug read ports, the RTL
+  of this commit): 327,049 cells (791 more in the boundary registers), 324 macros,
+  2,801,664 macro bits (hash table 288 macros of 256 x 34, history 36 register-file macros, as
+  in the second run). ``core_clk`` worst slack +728.4 ps, no failing end point; the worst
+  paths run from the selector's open-match registers (``u_sel/m_cap_q``) into the history
+  RAM's read address pins. The second run's worst path (+152.1 ps) started at an input port
+  with its 800 ps input delay; with registered ports that budget no longer applies. No path
+  of the lane fails, so no timing change was made in ``rtl/mlane``.
+
+Not run: a whole design of this tree (so the per-unit reset registers and the other units'
+timing are not yet measured), the table builder and the other units alone, placement and
+routing, the fast corner, hold.

@@ -43,6 +43,10 @@ signal              dir     width / type        function
                                                 cycle
 ``evt_match_o``     out     8                   match tokens in the ``tok`` beat taken this
                                                 cycle
+``dbg_hash``        --      ``amp_dbgrd_if      debug reads of the hash table (register map
+                            .unit``             target HASH)
+``dbg_chist``       --      ``amp_dbgrd_if      debug reads of the history RAM (register map
+                            .unit``             target CHIST)
 ==================  ======  ==================  ===============================================
 
 Behaviour
@@ -97,6 +101,39 @@ Events
   the number of its hashable positions that are dropped (0 .. ``W``), else 0 (registered).
 - ``evt_lit_o`` / ``evt_match_o``: the number of literals / matches of the ``tok`` beat that is
   taken (``valid && ready``) in this cycle, else 0.
+
+Debug reads
+~~~~~~~~~~~
+
+The two debug read ports follow the ``amp_dbgrd_if`` contract (one request outstanding, one
+``rsp_valid`` pulse per accepted request, in order) and the register map's section "Halt, step
+and debug reads".
+
+- ``req_ready`` is high unless a request is in flight. An accepted request is answered in the
+  second cycle after the one in which it is taken (``rsp_valid`` two cycles after
+  ``req_valid && req_ready``); a new request can be taken in the cycle of that response.
+- A request is served only when the lane has no segment (``seg.ready`` high in the cycle it is
+  taken) and its index is in range; otherwise the response has ``rsp_err`` set, ``rsp_data``
+  0, and no RAM is accessed.
+- ``dbg_hash``: index ``h``, the bucket index (0 .. ``H - 1``; bank ``h mod B``, row
+  ``h div B``). Data bit 63 the bucket's ``live`` bit, bit 62 slot 1's valid bit, bits 61:32
+  slot 1's position, bits 31:0 slot 0's position (each the lane position modulo
+  ``2^POS_W``, zero-extended), read from the copy that ``newest`` names. The bits are the
+  stored ones: slot 0's position and slot 1's fields mean nothing while ``live`` is 0, and
+  ``live`` is cleared when a segment starts.
+- ``dbg_chist``: index ``i``, the 8 bytes at history RAM byte address ``8i`` .. ``8i + 7``
+  (byte ``8i`` in bits 7:0); 0 .. ``HWORDS * W / 8 - 1`` (4,127 server, 527 bring-up). Lane
+  position ``p`` of the last segment is at byte address ``p mod (HWORDS * W)``: word ``y`` of
+  the RAM is beat ``y`` modulo ``HWORDS``.
+
+The reads use the RAM wrappers' debug read inputs, which take the RAM's own port (a read
+address multiplexer in front of the single port or the read port): the hash read goes to one
+copy of one bank, the history read to all four banks (``8 / W`` words are used). They never
+meet a user access, as the lane's RAMs are accessed only while it has a segment; the request
+cycle and the next are both earlier than the first RAM access of a segment taken in the same
+cycle. The ``newest`` and ``live`` bits are read in the request cycle, the RAM data in the
+next; the response register takes the selected fields, so no RAM output reaches the port
+without a register.
 
 Timing
 ------
@@ -487,5 +524,5 @@ already ends an open match at or before ``rem``.
 Parameter checks and not built
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The top checks the legal values above at elaboration. The RAM wrappers' debug read ports are
-tied off in this release (the debug unit's reads of the hash table and history are not wired).
+The top checks the legal values above at elaboration. The debug reads are tested at the top
+level by the debug unit's tests; the unit bench has a smoke test of both ports only.

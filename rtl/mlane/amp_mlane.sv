@@ -7,6 +7,7 @@
 // Pipeline (unstalled): the tokens of window y can be taken 18 cycles after the beat that
 // completes its look-ahead. Handshakes: valid/ready on seg, bytes_in and tok; a stage stalls
 // only its upstream; skid buffers around the selector. The unit page gives the stage timing.
+// Debug reads of the hash table and history (amp_dbgrd_if) are served while no segment runs.
 module amp_mlane
   import amp_pkg::*;
 #(
@@ -15,18 +16,21 @@ module amp_mlane
   parameter int unsigned HASH_BUCKETS = SRV_HASH_BUCKETS,  // buckets, all banks (H)
   parameter int unsigned CWIN_BYTES   = SRV_CWIN_BYTES     // compression window (WIN)
 ) (
-  input  logic                clk_i,
-  input  logic                rst_ni,
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
   // Segment command from the segment scheduler
-         amp_seg_if.dst       seg,
+         amp_seg_if.dst          seg,
   // Bytes of the segment's lane positions (CLANE_BYTES wide)
-         amp_bs_if.dst        bytes_in,
+         amp_bs_if.dst           bytes_in,
   // Tokens of the segment (N_TOK = CLANE_BYTES)
-         amp_tok_if.src       tok,
+         amp_tok_if.src          tok,
   // Events (per cycle)
-  output logic          [7:0] evt_drop_o,  // hashable positions dropped by bank conflicts
-  output logic          [7:0] evt_lit_o,   // literal tokens in the beat taken this cycle
-  output logic          [7:0] evt_match_o  // match tokens in the beat taken this cycle
+  output logic             [7:0] evt_drop_o,   // hashable positions dropped by bank conflicts
+  output logic             [7:0] evt_lit_o,    // literal tokens in the beat taken this cycle
+  output logic             [7:0] evt_match_o,  // match tokens in the beat taken this cycle
+  // Debug reads (debug and performance unit): hash table and history
+         amp_dbgrd_if.unit       dbg_hash,
+         amp_dbgrd_if.unit       dbg_chist
 );
   localparam int unsigned W = CLANE_BYTES;
   localparam int unsigned B = HASH_BANKS;
@@ -120,6 +124,15 @@ module amp_mlane
   logic                          grp_ready;
   logic [ GRP_W-1:0]             grp;
   logic [ CNT_W-1:0]             tok_count;
+  // Debug reads
+  logic                          ht_dbg_req;
+  logic [HASH_W-1:0]             ht_dbg_hash;
+  logic                          ht_dbg_live;
+  logic                          ht_dbg_s1_valid;
+  logic [ POS_W-1:0]             ht_dbg_s1_pos;
+  logic [ POS_W-1:0]             ht_dbg_s0_pos;
+  logic                          hr_dbg_req;
+  logic [ ROW_W-1:0]             hr_dbg_row;
 
   amp_mlane_ctrl u_ctrl (
     .clk_i      (clk_i),
@@ -187,25 +200,31 @@ module amp_mlane
     .H  (H),
     .WIN(WIN)
   ) u_htab (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .en_i         (fe_en),
-    .seg_start_i  (seg_start),
-    .ar_valid_i   (ar_valid),
-    .ar_rec_i     (ar_rec),
-    .ar_hashable_i(ar_hashable),
-    .ar_bank_i    (ar_bank),
-    .ar_idx_i     (ar_idx),
-    .ar_win_v_i   (ar_win_v),
-    .ar_win_oh_i  (ar_win_oh),
-    .ar_win_pos_i (ar_win_pos),
-    .ar_win_idx_i (ar_win_idx),
-    .rd_valid_o   (rd_valid),
-    .rd_rec_o     (rd_rec),
-    .rd_bank_o    (rd_bank),
-    .rd_served_o  (rd_served),
-    .rd_bucket_o  (rd_bucket),
-    .evt_drop_o   (evt_drop_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .en_i          (fe_en),
+    .seg_start_i   (seg_start),
+    .ar_valid_i    (ar_valid),
+    .ar_rec_i      (ar_rec),
+    .ar_hashable_i (ar_hashable),
+    .ar_bank_i     (ar_bank),
+    .ar_idx_i      (ar_idx),
+    .ar_win_v_i    (ar_win_v),
+    .ar_win_oh_i   (ar_win_oh),
+    .ar_win_pos_i  (ar_win_pos),
+    .ar_win_idx_i  (ar_win_idx),
+    .rd_valid_o    (rd_valid),
+    .rd_rec_o      (rd_rec),
+    .rd_bank_o     (rd_bank),
+    .rd_served_o   (rd_served),
+    .rd_bucket_o   (rd_bucket),
+    .evt_drop_o    (evt_drop_o),
+    .dbg_req_i     (ht_dbg_req),
+    .dbg_hash_i    (ht_dbg_hash),
+    .dbg_live_o    (ht_dbg_live),
+    .dbg_s1_valid_o(ht_dbg_s1_valid),
+    .dbg_s1_pos_o  (ht_dbg_s1_pos),
+    .dbg_s0_pos_o  (ht_dbg_s0_pos)
   );
 
   amp_mlane_cmp #(
@@ -260,8 +279,31 @@ module amp_mlane
     .re_i   (hr_re),
     .abank_i(hr_abank),
     .row0_i (hr_row0),
-    .row1_i (hr_row1),
-    .rdata_o(hr_rdata)
+    .row1_i   (hr_row1),
+    .rdata_o  (hr_rdata),
+    .dbg_req_i(hr_dbg_req),
+    .dbg_row_i(hr_dbg_row)
+  );
+
+  amp_mlane_dbg #(
+    .W  (W),
+    .H  (H),
+    .WIN(WIN)
+  ) u_dbg (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .idle_i       (seg.ready),
+    .dbg_hash     (dbg_hash),
+    .dbg_chist    (dbg_chist),
+    .ht_req_o     (ht_dbg_req),
+    .ht_hash_o    (ht_dbg_hash),
+    .ht_live_i    (ht_dbg_live),
+    .ht_s1_valid_i(ht_dbg_s1_valid),
+    .ht_s1_pos_i  (ht_dbg_s1_pos),
+    .ht_s0_pos_i  (ht_dbg_s0_pos),
+    .hr_req_o     (hr_dbg_req),
+    .hr_row_o     (hr_dbg_row),
+    .hr_rdata_i   (hr_rdata)
   );
 
   amp_mlane_sel #(

@@ -5,7 +5,8 @@
 // when k >= abank, else row1 (= row0 + 1, wrapped); the reader picks 2W bytes at any byte
 // offset from words a, a+1, a+2. Read data on rdata_o the cycle after re_i, held until the
 // next read. A read never needs the word written in the same cycle (the reader reads only
-// words written at least one cycle before).
+// words written at least one cycle before). Debug read (lane idle only): dbg_req_i reads row
+// dbg_row_i of all four banks through the wrappers' debug inputs, data on rdata_o as for re_i.
 module amp_mlane_hist #(
   parameter  int unsigned W      = 8,
   parameter  int unsigned WIN    = 32768,
@@ -25,7 +26,10 @@ module amp_mlane_hist #(
   input  logic [      1:0]          abank_i,
   input  logic [ROW_W-1:0]          row0_i,
   input  logic [ROW_W-1:0]          row1_i,
-  output logic [      3:0][W*8-1:0] rdata_o   // word of each bank
+  output logic [      3:0][W*8-1:0] rdata_o,    // word of each bank
+  // Debug read, only while the lane has no segment
+  input  logic                      dbg_req_i,
+  input  logic [ROW_W-1:0]          dbg_row_i
 );
   logic [3:0] below;  // banks below abank hold words a+1 .. a+3 of the next row
 
@@ -49,8 +53,8 @@ module amp_mlane_hist #(
       .re_i      (re_i),
       .raddr_i   (bank_raddr),
       .rdata_o   (rdata_o[k]),
-      .dbg_req_i (1'b0),
-      .dbg_addr_i('0)
+      .dbg_req_i (dbg_req_i),
+      .dbg_addr_i(dbg_row_i)
     );
   end
 endmodule : amp_mlane_hist

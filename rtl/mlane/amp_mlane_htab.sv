@@ -10,7 +10,8 @@
 // and when the written window enters a new epoch (WIN positions) the buckets last written two
 // epochs back are cleared, so a live bucket's positions are exact modulo 2^POS_W.
 // Stages move on en_i only (RAM accesses too); RAM read data holds while stalled.
-// Latency: AR -> RA -> RD, 2 cycles.
+// Latency: AR -> RA -> RD, 2 cycles. Debug read (lane idle only): the bucket of dbg_hash_i
+// from its newest copy through the RAM wrapper's debug input, its fields the cycle after.
 module amp_mlane_htab #(
   parameter  int unsigned W      = 8,
   parameter  int unsigned B      = 16,
@@ -34,28 +35,35 @@ module amp_mlane_htab #(
   localparam int unsigned SD_W   = 8 * (IMPL2 ? SB - 1 : SB),
   localparam int unsigned BKT_W  = (1 + POS_W + SD_W) + (POS_W + SD_W)
 ) (
-  input  logic                         clk_i,
-  input  logic                         rst_ni,
-  input  logic                         en_i,           // front enable
-  input  logic                         seg_start_i,    // segment starts: table empty
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+  input  logic                          en_i,            // front enable
+  input  logic                          seg_start_i,     // segment starts: table empty
   // AR stage register
-  input  logic                         ar_valid_i,
-  input  logic [REC_W-1:0]             ar_rec_i,
-  input  logic [    W-1:0]             ar_hashable_i,
-  input  logic [    W-1:0][BANK_W-1:0] ar_bank_i,
-  input  logic [    W-1:0][ IDX_W-1:0] ar_idx_i,
-  input  logic [    B-1:0]             ar_win_v_i,
-  input  logic [    B-1:0][     W-1:0] ar_win_oh_i,
-  input  logic [    B-1:0][    LW-1:0] ar_win_pos_i,
-  input  logic [    B-1:0][ IDX_W-1:0] ar_win_idx_i,
+  input  logic                          ar_valid_i,
+  input  logic [ REC_W-1:0]             ar_rec_i,
+  input  logic [     W-1:0]             ar_hashable_i,
+  input  logic [     W-1:0][BANK_W-1:0] ar_bank_i,
+  input  logic [     W-1:0][ IDX_W-1:0] ar_idx_i,
+  input  logic [     B-1:0]             ar_win_v_i,
+  input  logic [     B-1:0][     W-1:0] ar_win_oh_i,
+  input  logic [     B-1:0][    LW-1:0] ar_win_pos_i,
+  input  logic [     B-1:0][ IDX_W-1:0] ar_win_idx_i,
   // RD stage register
-  output logic                         rd_valid_o,
-  output logic [REC_W-1:0]             rd_rec_o,
-  output logic [    W-1:0][BANK_W-1:0] rd_bank_o,
-  output logic [    W-1:0]             rd_served_o,
-  output logic [    B-1:0][   BKT_W:0] rd_bucket_o,    // {live, bucket}
+  output logic                          rd_valid_o,
+  output logic [ REC_W-1:0]             rd_rec_o,
+  output logic [     W-1:0][BANK_W-1:0] rd_bank_o,
+  output logic [     W-1:0]             rd_served_o,
+  output logic [     B-1:0][   BKT_W:0] rd_bucket_o,     // {live, bucket}
   // Event
-  output logic [      7:0]             evt_drop_o      // dropped positions, one cycle after AR
+  output logic [       7:0]             evt_drop_o,      // dropped positions, one cycle after AR
+  // Debug read, only while the lane has no segment; fields valid the cycle after dbg_req_i
+  input  logic                          dbg_req_i,
+  input  logic [HASH_W-1:0]             dbg_hash_i,      // bucket index: {row, bank}
+  output logic                          dbg_live_o,
+  output logic                          dbg_s1_valid_o,
+  output logic [ POS_W-1:0]             dbg_s1_pos_o,
+  output logic [ POS_W-1:0]             dbg_s0_pos_o
 );
   typedef struct packed {
     logic [RB-1:0][7:0] bytes;
@@ -100,50 +108,58 @@ module amp_mlane_htab #(
   end
 
   // RA stage
-  logic                                       ra_valid_q;
-  logic    [REC_W-1:0]                        ra_rec_q;
-  logic    [    W-1:0][BANK_W-1:0]            ra_bank_q;
-  logic    [    W-1:0]                        ra_served_q;
-  logic    [    B-1:0]                        ra_win_v_q;
-  logic    [    B-1:0][     W-1:0]            ra_win_oh_q;
-  logic    [    B-1:0][    LW-1:0]            ra_win_pos_q;
-  logic    [    B-1:0][ IDX_W-1:0]            ra_win_idx_q;
-  logic    [    B-1:0]                        ra_rcopy_q;
-  logic    [    B-1:0]                        ra_live_q;
-  logic    [    B-1:0]                        ra_fwd1_q;
-  logic    [    B-1:0]                        ra_fwd2_q;
+  logic                                        ra_valid_q;
+  logic    [ REC_W-1:0]                        ra_rec_q;
+  logic    [     W-1:0][BANK_W-1:0]            ra_bank_q;
+  logic    [     W-1:0]                        ra_served_q;
+  logic    [     B-1:0]                        ra_win_v_q;
+  logic    [     B-1:0][     W-1:0]            ra_win_oh_q;
+  logic    [     B-1:0][    LW-1:0]            ra_win_pos_q;
+  logic    [     B-1:0][ IDX_W-1:0]            ra_win_idx_q;
+  logic    [     B-1:0]                        ra_rcopy_q;
+  logic    [     B-1:0]                        ra_live_q;
+  logic    [     B-1:0]                        ra_fwd1_q;
+  logic    [     B-1:0]                        ra_fwd2_q;
   // RD stage and write-back hold
-  logic    [    B-1:0]                        rd_win_v_q;
-  logic    [    B-1:0][ IDX_W-1:0]            rd_win_idx_q;
-  bucket_t [    B-1:0]                        rd_nb_q;
-  bucket_t [    B-1:0]                        wb_nb_q;
+  logic    [     B-1:0]                        rd_win_v_q;
+  logic    [     B-1:0][ IDX_W-1:0]            rd_win_idx_q;
+  bucket_t [     B-1:0]                        rd_nb_q;
+  bucket_t [     B-1:0]                        wb_nb_q;
   // Per bucket: newest copy, live, epoch parity of the last write
-  logic    [    B-1:0][  NBKT-1:0]            newest_q;
-  logic    [    B-1:0][  NBKT-1:0]            live_q;
-  logic    [    B-1:0][  NBKT-1:0]            ep_q;
-  logic                                       last_ep_q;
+  logic    [     B-1:0][  NBKT-1:0]            newest_q;
+  logic    [     B-1:0][  NBKT-1:0]            live_q;
+  logic    [     B-1:0][  NBKT-1:0]            ep_q;
+  logic                                        last_ep_q;
 
-  logic    [    W-1:0]                        served;
-  logic    [    B-1:0]                        rcopy;
-  logic    [    B-1:0]                        rlive;
-  logic    [    B-1:0]                        bkt_live;
-  logic                                       wr_ep;
-  logic                                       ep_step;
-  logic    [    B-1:0]                        wcopy;
-  logic    [    B-1:0]                        rd_has;
-  logic    [    B-1:0]                        wr_has;
-  logic    [    B-1:0]                        fwd1;
-  logic    [    B-1:0]                        fwd2;
-  logic    [    B-1:0][       1:0]            ram_req;
-  logic    [    B-1:0][       1:0]            ram_we;
-  logic    [    B-1:0][       1:0][IDX_W-1:0] ram_addr;
-  logic    [    B-1:0][       1:0][BKT_W-1:0] ram_wdata;
-  logic    [    B-1:0][       1:0][BKT_W-1:0] ram_rdata;
-  bucket_t [    B-1:0]                        bucket;
-  bucket_t [    B-1:0]                        nb;
-  rec_t                                       ra_rec;
-  rec_t                                       rd_rec;
-  logic    [      3:0]                        drop_cnt;
+  logic    [     W-1:0]                        served;
+  logic    [     B-1:0]                        rcopy;
+  logic    [     B-1:0]                        rlive;
+  logic    [     B-1:0]                        bkt_live;
+  logic                                        wr_ep;
+  logic                                        ep_step;
+  logic    [     B-1:0]                        wcopy;
+  logic    [     B-1:0]                        rd_has;
+  logic    [     B-1:0]                        wr_has;
+  logic    [     B-1:0]                        fwd1;
+  logic    [     B-1:0]                        fwd2;
+  logic    [     B-1:0][       1:0]            ram_req;
+  logic    [     B-1:0][       1:0]            ram_we;
+  logic    [     B-1:0][       1:0][IDX_W-1:0] ram_addr;
+  logic    [     B-1:0][       1:0][BKT_W-1:0] ram_wdata;
+  logic    [     B-1:0][       1:0][BKT_W-1:0] ram_rdata;
+  bucket_t [     B-1:0]                        bucket;
+  bucket_t [     B-1:0]                        nb;
+  rec_t                                        ra_rec;
+  rec_t                                        rd_rec;
+  logic    [       3:0]                        drop_cnt;
+  // Debug read
+  logic    [BANK_W-1:0]                        dbg_bank;
+  logic    [ IDX_W-1:0]                        dbg_idx;
+  logic    [     B-1:0][       1:0]            dbg_ram_req;
+  logic    [BANK_W-1:0]                        dbg_bank_q;
+  logic                                        dbg_copy_q;
+  logic                                        dbg_live_q;
+  bucket_t                                     dbg_bkt;
 
   assign ra_rec = rec_t'(ra_rec_q);
   assign rd_rec = rec_t'(rd_rec_o);
@@ -202,11 +218,40 @@ module amp_mlane_htab #(
         .addr_i    (ram_addr[b][c]),
         .wdata_i   (ram_wdata[b][c]),
         .rdata_o   (ram_rdata[b][c]),
-        .dbg_req_i (1'b0),
-        .dbg_addr_i('0)
+        .dbg_req_i (dbg_ram_req[b][c]),
+        .dbg_addr_i(dbg_idx)
       );
     end
   end
+
+  // -----------------------------------------------------------------------------------------
+  // Debug read: the newest copy of the bucket's bank, through the wrapper's debug input. The
+  // lane has no segment, so no user access is made to any copy in this cycle.
+  // -----------------------------------------------------------------------------------------
+  assign dbg_bank = dbg_hash_i[BANK_W-1:0];
+  assign dbg_idx  = dbg_hash_i[HASH_W-1:BANK_W];
+
+  always_comb begin
+    for (int unsigned b = 0; b < B; b++) begin
+      for (int unsigned c = 0; c < 2; c++) begin
+        dbg_ram_req[b][c] = dbg_req_i & (dbg_bank == BANK_W'(b)) & (newest_q[b][dbg_idx] == 1'(c));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dbg_req_i) begin
+      dbg_bank_q <= dbg_bank;
+      dbg_copy_q <= newest_q[dbg_bank][dbg_idx];
+      dbg_live_q <= live_q[dbg_bank][dbg_idx];
+    end
+  end
+
+  assign dbg_bkt        = bucket_t'(ram_rdata[dbg_bank_q][dbg_copy_q]);
+  assign dbg_live_o     = dbg_live_q;
+  assign dbg_s1_valid_o = dbg_bkt.s1.valid;
+  assign dbg_s1_pos_o   = dbg_bkt.s1.pos;
+  assign dbg_s0_pos_o   = dbg_bkt.s0.pos;
 
   // Newest-copy bits: set by every write. Without a live bucket the copy read does not matter,
   // so the bits are not cleared at a segment start.

@@ -211,6 +211,100 @@ module amp_top #(
     .rst_no(core_rst_n)
   );
 
+  // One reset register per unit, per lane for the lane units, loaded from the synchronized
+  // core reset. A unit's rst_ni is its register ANDed with the synchronized reset: assertion
+  // reaches every unit in the cycle it did before (so no unit is out of reset while the
+  // synchronizer holds reset, from the first clock edge on), release one core_clk cycle later,
+  // in the same cycle for all units. The synchronizer's net drives only these registers and
+  // gates, and each unit's reset net starts at its own gate, so each net is short in the
+  // floorplan and is buffered on its own. All of it is synchronous. The registers have the same
+  // input: keep stops synthesis from merging them into one.
+  logic                  csr_rst_q;
+  logic                  csr_rst_n;
+  logic                  qm_rst_q;
+  logic                  qm_rst_n;
+  logic                  rdma_rst_q;
+  logic                  rdma_rst_n;
+  logic                  wdma_rst_q;
+  logic                  wdma_rst_n;
+  logic                  seg_rst_q;
+  logic                  seg_rst_n;
+  logic                  htb_rst_q;
+  logic                  htb_rst_n;
+  logic [NUM_CLANES-1:0] mlane_rst_q;
+  logic [NUM_CLANES-1:0] mlane_rst_n;
+  logic [NUM_CLANES-1:0] tokbuf_rst_q;
+  logic [NUM_CLANES-1:0] tokbuf_rst_n;
+  logic [NUM_CLANES-1:0] enc_rst_q;
+  logic [NUM_CLANES-1:0] enc_rst_n;
+  logic [NUM_ILANES-1:0] ilane_rst_q;
+  logic [NUM_ILANES-1:0] ilane_rst_n;
+
+  (* keep *)
+  always_ff @(posedge core_clk_i) begin
+    csr_rst_q <= core_rst_n;
+  end
+
+  (* keep *)
+  always_ff @(posedge core_clk_i) begin
+    qm_rst_q <= core_rst_n;
+  end
+
+  (* keep *)
+  always_ff @(posedge core_clk_i) begin
+    rdma_rst_q <= core_rst_n;
+  end
+
+  (* keep *)
+  always_ff @(posedge core_clk_i) begin
+    wdma_rst_q <= core_rst_n;
+  end
+
+  (* keep *)
+  always_ff @(posedge core_clk_i) begin
+    seg_rst_q <= core_rst_n;
+  end
+
+  (* keep *)
+  always_ff @(posedge core_clk_i) begin
+    htb_rst_q <= core_rst_n;
+  end
+
+  for (genvar l = 0; l < NUM_CLANES; l++) begin : g_clane_rst
+    (* keep *)
+    always_ff @(posedge core_clk_i) begin
+      mlane_rst_q[l] <= core_rst_n;
+    end
+
+    (* keep *)
+    always_ff @(posedge core_clk_i) begin
+      tokbuf_rst_q[l] <= core_rst_n;
+    end
+
+    (* keep *)
+    always_ff @(posedge core_clk_i) begin
+      enc_rst_q[l] <= core_rst_n;
+    end
+  end
+
+  for (genvar l = 0; l < NUM_ILANES; l++) begin : g_ilane_rst
+    (* keep *)
+    always_ff @(posedge core_clk_i) begin
+      ilane_rst_q[l] <= core_rst_n;
+    end
+  end
+
+  assign csr_rst_n = csr_rst_q & core_rst_n;
+  assign qm_rst_n = qm_rst_q & core_rst_n;
+  assign rdma_rst_n = rdma_rst_q & core_rst_n;
+  assign wdma_rst_n = wdma_rst_q & core_rst_n;
+  assign seg_rst_n = seg_rst_q & core_rst_n;
+  assign htb_rst_n = htb_rst_q & core_rst_n;
+  assign mlane_rst_n = mlane_rst_q & {NUM_CLANES{core_rst_n}};
+  assign tokbuf_rst_n = tokbuf_rst_q & {NUM_CLANES{core_rst_n}};
+  assign enc_rst_n = enc_rst_q & {NUM_CLANES{core_rst_n}};
+  assign ilane_rst_n = ilane_rst_q & {NUM_ILANES{core_rst_n}};
+
   amp_cdc_rst_sync u_reg_rst_sync (
     .clk_i (reg_clk_i),
     .rst_ni(reg_rst_ni),
@@ -256,7 +350,7 @@ module amp_top #(
     .reg_clk_i     (reg_clk_i),
     .reg_rst_ni    (reg_rst_n),
     .core_clk_i    (core_clk_i),
-    .core_rst_ni   (core_rst_n),
+    .core_rst_ni   (csr_rst_n),
     .s_axil_awaddr (s_axil_awaddr),
     .s_axil_awprot (s_axil_awprot),
     .s_axil_awvalid(s_axil_awvalid),
@@ -320,7 +414,7 @@ module amp_top #(
     .DATA_BYTES(DATA_BYTES)
   ) u_qm (
     .clk_i              (core_clk_i),
-    .rst_ni             (core_rst_n),
+    .rst_ni             (qm_rst_n),
     .csr                (qm_csr),
     .enable_i           (ctl_enable),
     .cycle_i            (cycle),
@@ -389,7 +483,7 @@ module amp_top #(
     .PORT_CAP   (RD_CAP)
   ) u_rdma (
     .clk_i        (core_clk_i),
-    .rst_ni       (core_rst_n),
+    .rst_ni       (rdma_rst_n),
     .port         (rd),
     .pool_hold_i  (rd_pool_hold),
     .m_axi_arid   (m_axi_arid),
@@ -419,7 +513,7 @@ module amp_top #(
     .PRIORITY_PORTS(WR_PRIORITY)
   ) u_wdma (
     .clk_i        (core_clk_i),
-    .rst_ni       (core_rst_n),
+    .rst_ni       (wdma_rst_n),
     .port         (wr),
     .m_axi_awid   (m_axi_awid),
     .m_axi_awaddr (m_axi_awaddr),
@@ -459,6 +553,9 @@ module amp_top #(
   amp_htb_if htb_lane[NUM_CLANES] (.clk_i(core_clk_i));
   // Encoders' writer ports: through the output placement (in the segment unit) to the write DMA.
   amp_wr_if #(.DATA_BYTES(DATA_BYTES)) enc_wr[NUM_CLANES] (.clk_i(core_clk_i));
+  // Debug reads of the match lanes' hash tables and histories (debug unit, wired below).
+  amp_dbgrd_if dbg_hash[NUM_CLANES] (.clk_i(core_clk_i));
+  amp_dbgrd_if dbg_chist[NUM_CLANES] (.clk_i(core_clk_i));
 
   logic [NUM_CLANES-1:0][7:0] mlane_evt_drop;
   logic [NUM_CLANES-1:0][7:0] mlane_evt_lit;
@@ -472,7 +569,7 @@ module amp_top #(
     .HOLD_WORDS (HOLD_WORDS)
   ) u_seg (
     .clk_i      (core_clk_i),
-    .rst_ni     (core_rst_n),
+    .rst_ni     (seg_rst_n),
     .job        (cjob),
     .done       (cdone),
     .job_abort_i(seg_job_abort),
@@ -498,13 +595,15 @@ module amp_top #(
       .CWIN_BYTES  (CWIN_BYTES)
     ) u_mlane (
       .clk_i      (core_clk_i),
-      .rst_ni     (core_rst_n),
+      .rst_ni     (mlane_rst_n[l]),
       .seg        (mlane_seg[l]),
       .bytes_in   (mlane_bytes[l]),
       .tok        (sel_tok[l]),
       .evt_drop_o (mlane_evt_drop[l]),
       .evt_lit_o  (mlane_evt_lit[l]),
-      .evt_match_o(mlane_evt_match[l])
+      .evt_match_o(mlane_evt_match[l]),
+      .dbg_hash   (dbg_hash[l]),
+      .dbg_chist  (dbg_chist[l])
     );
 
     amp_tokbuf #(
@@ -512,7 +611,7 @@ module amp_top #(
       .DEPTH(TOKBUF_DEPTH)
     ) u_tokbuf (
       .clk_i  (core_clk_i),
-      .rst_ni (core_rst_n),
+      .rst_ni (tokbuf_rst_n[l]),
       .seg    (tokbuf_seg[l]),
       .tok_in (sel_tok[l]),
       .tok_out(blk_tok[l]),
@@ -525,7 +624,7 @@ module amp_top #(
       .CWIN_BYTES(CWIN_BYTES)
     ) u_enc (
       .clk_i (core_clk_i),
-      .rst_ni(core_rst_n),
+      .rst_ni(enc_rst_n[l]),
       .seg   (enc_seg[l]),
       .tok   (blk_tok[l]),
       .cks   (enc_cks[l]),
@@ -543,7 +642,7 @@ module amp_top #(
     .NUM_CLANES(NUM_CLANES)
   ) u_htb (
     .clk_i      (core_clk_i),
-    .rst_ni     (core_rst_n),
+    .rst_ni     (htb_rst_n),
     .lane       (htb_lane),
     .evt_block_o(htb_evt_block)
   );
@@ -556,7 +655,7 @@ module amp_top #(
       .DATA_BYTES(DATA_BYTES)
     ) u_ilane (
       .clk_i          (core_clk_i),
-      .rst_ni         (core_rst_n),
+      .rst_ni         (ilane_rst_n[l]),
       .job            (ijob[l]),
       .done           (idone[l]),
       .rd             (rd[RD_ILANE0+l]),
@@ -576,8 +675,6 @@ module amp_top #(
   logic dispatch_step;  // debug unit: one more job may be dispatched
   amp_halt_if enc_halt[NUM_CLANES] (.clk_i(core_clk_i));
   amp_halt_if ilane_halt[NUM_ILANES] (.clk_i(core_clk_i));
-  amp_dbgrd_if dbg_hash[NUM_CLANES] (.clk_i(core_clk_i));
-  amp_dbgrd_if dbg_chist[NUM_CLANES] (.clk_i(core_clk_i));
   amp_dbgrd_if dbg_hist[NUM_CLANES] (.clk_i(core_clk_i));
   amp_dbgrd_if dbg_code[NUM_CLANES] (.clk_i(core_clk_i));
   amp_dbgrd_if dbg_ihist[NUM_ILANES] (.clk_i(core_clk_i));
@@ -595,16 +692,8 @@ module amp_top #(
     assign enc_halt[l].stopped = 1'b1;  // Interim: encoder side
     assign dbg_hash[l].req_valid = 1'b0;  // Interim: debug unit side
     assign dbg_hash[l].req_addr = '0;  // Interim: debug unit side
-    assign dbg_hash[l].req_ready = 1'b1;  // Interim: match lane side
-    assign dbg_hash[l].rsp_valid = 1'b0;  // Interim: match lane side
-    assign dbg_hash[l].rsp_data = '0;  // Interim: match lane side
-    assign dbg_hash[l].rsp_err = 1'b0;  // Interim: match lane side
     assign dbg_chist[l].req_valid = 1'b0;  // Interim: debug unit side
     assign dbg_chist[l].req_addr = '0;  // Interim: debug unit side
-    assign dbg_chist[l].req_ready = 1'b1;  // Interim: match lane side
-    assign dbg_chist[l].rsp_valid = 1'b0;  // Interim: match lane side
-    assign dbg_chist[l].rsp_data = '0;  // Interim: match lane side
-    assign dbg_chist[l].rsp_err = 1'b0;  // Interim: match lane side
     assign dbg_hist[l].req_valid = 1'b0;  // Interim: debug unit side
     assign dbg_hist[l].req_addr = '0;  // Interim: debug unit side
     assign dbg_hist[l].req_ready = 1'b1;  // Interim: token buffer side

@@ -2,7 +2,8 @@
 // Instantiates the segment, byte-stream and token interfaces and the DUT and exposes them as
 // flat ports: the segment command as one packed seg_cmd_t vector, the byte beat as CLANE_BYTES
 // bytes (byte k at bits [8k+7:8k]), the token beat as CLANE_BYTES token_t words (slot k at
-// bits [24k+23:24k]). The event outputs (8-bit counts per cycle) pass through.
+// bits [24k+23:24k]). The event outputs (8-bit counts per cycle) pass through, and so do the
+// debug read ports (hash table and history, amp_dbgrd_if signals as flat ports).
 // No logic of its own: every signal is a wire between the flat ports and the interfaces, so the
 // wrapper adds no latency and no handshake of its own. Assertions start disabled and are enabled
 // at the first clock edge that samples reset low: with random initial state the simulator's
@@ -38,7 +39,21 @@ module amp_mlane_tb
   // Events
   output logic [                        7:0] evt_drop_o,
   output logic [                        7:0] evt_lit_o,
-  output logic [                        7:0] evt_match_o
+  output logic [                        7:0] evt_match_o,
+  // Debug read of the hash table
+  input  logic                               hash_req_valid_i,
+  output logic                               hash_req_ready_o,
+  input  logic [             DBG_ADDR_W-1:0] hash_req_addr_i,
+  output logic                               hash_rsp_valid_o,
+  output logic [             DBG_DATA_W-1:0] hash_rsp_data_o,
+  output logic                               hash_rsp_err_o,
+  // Debug read of the history
+  input  logic                               chist_req_valid_i,
+  output logic                               chist_req_ready_o,
+  input  logic [             DBG_ADDR_W-1:0] chist_req_addr_i,
+  output logic                               chist_rsp_valid_o,
+  output logic [             DBG_DATA_W-1:0] chist_rsp_data_o,
+  output logic                               chist_rsp_err_o
 );
 
   initial $assertoff;
@@ -50,6 +65,8 @@ module amp_mlane_tb
   amp_seg_if seg_if (.clk_i(clk_i));
   amp_bs_if #(.DATA_BYTES(CLANE_BYTES)) bytes_if (.clk_i(clk_i));
   amp_tok_if #(.N_TOK(CLANE_BYTES)) tok_if (.clk_i(clk_i));
+  amp_dbgrd_if hash_if (.clk_i(clk_i));
+  amp_dbgrd_if chist_if (.clk_i(clk_i));
 
   assign seg_if.valid = seg_valid_i;
   assign seg_if.cmd = seg_cmd_t'(seg_cmd_i);
@@ -68,6 +85,20 @@ module amp_mlane_tb
   assign tok_eob_o = tok_if.eob;
   assign tok_last_o = tok_if.last;
 
+  assign hash_if.req_valid = hash_req_valid_i;
+  assign hash_if.req_addr = hash_req_addr_i;
+  assign hash_req_ready_o = hash_if.req_ready;
+  assign hash_rsp_valid_o = hash_if.rsp_valid;
+  assign hash_rsp_data_o = hash_if.rsp_data;
+  assign hash_rsp_err_o = hash_if.rsp_err;
+
+  assign chist_if.req_valid = chist_req_valid_i;
+  assign chist_if.req_addr = chist_req_addr_i;
+  assign chist_req_ready_o = chist_if.req_ready;
+  assign chist_rsp_valid_o = chist_if.rsp_valid;
+  assign chist_rsp_data_o = chist_if.rsp_data;
+  assign chist_rsp_err_o = chist_if.rsp_err;
+
   amp_mlane #(
     .CLANE_BYTES (CLANE_BYTES),
     .HASH_BANKS  (HASH_BANKS),
@@ -81,7 +112,9 @@ module amp_mlane_tb
     .tok        (tok_if),
     .evt_drop_o (evt_drop_o),
     .evt_lit_o  (evt_lit_o),
-    .evt_match_o(evt_match_o)
+    .evt_match_o(evt_match_o),
+    .dbg_hash   (hash_if),
+    .dbg_chist  (chist_if)
   );
 
 endmodule : amp_mlane_tb
