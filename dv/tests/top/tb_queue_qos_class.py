@@ -8,7 +8,7 @@ Calibration, on an idle block: the doorbell-to-record latency ``L1`` of the clas
 compress on one lane) and ``S0`` of one flood job (a 4 KiB compress on one lane). Then class-0
 queues (five on the server, three on bring-up) each post 32 (server) or 16 (bring-up) flood jobs
 on one doorbell, which fill the descriptor cache and keep every compression lane busy; while
-they run, the class-1 queue posts its job six times, each 2,000 cycles after the previous one's
+they run, the class-1 queue posts its job six times, each 1,000 cycles after the previous one's
 record.
 
 Bound per class-1 job, from the doorbell's response to the record: ``L1 + 2 * S0 + FETCH``.
@@ -37,7 +37,7 @@ from compress_jobs import JobFactory  # noqa: E402
 
 N_FLOOD = {"server": 32, "bringup": 16}  # per flood queue
 N_HIGH = 6
-GAP_CYCLES = 2000
+GAP_CYCLES = 1000
 
 
 @pyuvm.test()
