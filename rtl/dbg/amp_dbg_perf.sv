@@ -113,13 +113,15 @@ module amp_dbg_perf
         cnt_q[n]    <= '0;
         shadow_q[n] <= '0;
       end else begin
-        // SNAPSHOT takes the value before a CLEAR or load of the same cycle.
+        // SNAPSHOT takes the value before a CLEAR or load of the same cycle; with both, the
+        // shadow keeps the snapshot and only the counter is cleared.
         if (snapshot_i) begin
           shadow_q[n] <= cnt_q[n];
+        end else if (clear_i) begin
+          shadow_q[n] <= '0;
         end
         if (clear_i) begin
-          cnt_q[n]    <= '0;
-          shadow_q[n] <= '0;
+          cnt_q[n] <= '0;
         end else if (load_i && (32'(load_idx_i) == n)) begin
           cnt_q[n].part    <= load_value_i;
           cnt_q[n].carry   <= '0;
