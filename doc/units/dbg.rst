@@ -426,9 +426,25 @@ queue 8 x 65 (1,560), tag tables 16 x 10, registers, halt and read engine about 
 queue 4 x 320 (1,280). Bring-up: 8 counters (about 1,300 counter and
 shadow flops), trace 256 x 64 (16,384 bits).
 
+Tests run
+---------
+
+Top-level tests on the server configuration, on a copy of the tree taken during integration
+(every unit's state of that time): ``tb_regs_basic``, ``tb_regs_ratio``, ``tb_dbg_counters``,
+``tb_dbg_jtrace``, ``tb_dbg_reads`` and ``tb_dbg_overhead`` passed; ``tb_dbg_overhead``
+measured a throughput loss with counters and traces enabled of 0.00 % on the 512 KiB
+four-lane dynamic compress job (21.239 input bytes per cycle with and without) and -0.13 % on
+two 16 KiB zlib level-6 inflate jobs (2.643 and 2.646 output bytes per cycle per lane), against
+the requirements' limit of 1 %. ``tb_dbg_halt_step`` fails: the halts and steps themselves
+follow the blocks, but when HALTED is 1 the bytes written lag the block boundary by more than
+the test's slack (87 bytes on the compress job, up to 220 on the inflate job), bytes still held
+in the write path of the stopped lane. On bring-up only ``tb_regs_basic`` and
+``tb_regs_ratio`` were run (passed).
+
 Not built or not measured
 -------------------------
 
-The unit has no unit testbench; its tests are the top-level tests. Synthesis of the unit has
-not been run; the figures above are counts from the RTL. The drop count of the job trace
-queue is not mapped to a register. A trigger fires only after ARM (TRACE_CTRL bit 1).
+The unit has no unit testbench; its tests are the top-level tests. The debug tests on the
+bring-up configuration were not run. Synthesis of the unit has not been run; the figures above
+are counts from the RTL. The drop count of the job trace queue is not mapped to a register. A
+trigger fires only after ARM (TRACE_CTRL bit 1).
