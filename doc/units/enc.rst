@@ -48,6 +48,10 @@ signal        dir     width / type         function
                                            re-reads of stored blocks
 ``wr``        --      ``amp_wr_if.wr``     write DMA writer port, ``DATA_BYTES`` wide
 ``done``      --      ``amp_done_if.src``  segment done with its result
+``halt``      --      ``amp_halt_if.unit`` block-boundary halt and step from the debug unit,
+                                           ``stopped`` to it
+``dbg_code``  --      ``amp_dbgrd_if``     debug reads of the code table (modport ``unit``,
+                                           target CODE)
 ============  ======  ===================  ========================================================
 
 Behaviour
@@ -129,6 +133,46 @@ with ``last`` also ends an open block (the token buffer always sets ``eob`` ther
 flags a ``last`` without it). A segment with no token (one beat, ``count = 0``, ``last``) has no
 block: a raw last segment of zero bytes is ``03 00``.
 
+Halt at a block boundary
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``halt`` (``amp_halt_if``, modport ``unit``; register map "Halt, step and debug reads"):
+
+- Block boundary: the sequencer is in ``ENC_TOK`` with no block open and none typed, so its next
+  token beat would start a block (after taking its type under ``huff = dynamic`` or ``auto``):
+  at a segment's first block, after the stream's zlib or gzip header, and after each block's
+  last bit (its end-of-block code, or a stored block's last payload beat).
+- While ``halt`` is high and no step is pending, no block starts there: no token beat with tokens
+  is taken and no block type is popped. Blocks already started run to their end; the segment's
+  final empty beat (a segment of zero bytes) still passes to the segment end, and the segment
+  end, trailer and ``done`` are not held (they start no token block). Segment commands are still
+  taken while halted; the new segment's stream open and header go out and it stops at its first
+  block.
+- ``stopped`` (a flop) is high in the cycle after one in which the sequencer was idle without
+  taking a command, or held at a block boundary with ``halt`` high and no step pending or
+  arriving; it is high after reset. It falls in the cycle after a step pulse.
+- ``step`` (a one-cycle pulse while stopped) gives one block credit: the next block starts
+  although ``halt`` is high, and the credit is used by that start; the encoder then stops at
+  the boundary after that block. A credit is dropped when ``halt`` falls.
+- The builder's results are taken while halted (table credit above), so a halted lane never
+  holds the table builder.
+
+Debug reads (target CODE)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``dbg_code`` (``amp_dbgrd_if``): ``req_ready`` is always high; each request is answered by one
+  ``rsp_valid`` pulse in the next cycle.
+- ``req_addr`` 0 .. 315 (literal/length symbols 0 .. 285, distance symbols at 286 .. 315):
+  ``rsp_data[3:0]`` is the code length and ``rsp_data[30:16]`` the code bits in stream order
+  (first bit in bit 16), of the table of the last dynamic block the encoder started; other bits
+  are 0; all 0 before the first dynamic block since reset.
+- Read through the lookup port of code-table copy 0 (its own read port, the one the packer's
+  slot 0 uses). ``rsp_err`` (data 0) when ``req_addr`` is above 315, when ``stopped`` is low, when
+  stage ``E2`` holds a dynamic token beat (its lookup data are held in that port's output
+  register) or a lookup is issued in the same cycle, or when that table's half has since been
+  reserved for a later table (the builder's next dynamic result for this lane may arrive while
+  the lane is stopped; the old table is then being overwritten).
+
 Timing
 ------
 
@@ -142,10 +186,15 @@ Timing
   further 64 header bits (at most 36 in all), one for the end-of-block code. Per stored block:
   its token beats are taken at one per cycle without coding, then about 6 cycles until the read
   command, the read latency, and one cycle per ``DATA_BYTES`` of payload.
-- Results from the builder are taken whenever there is room: the block type into a two-entry
-  queue, the code table into the free table half at one ``tbl`` beat per cycle, the header
-  beats at one per cycle, while the current block is being coded. A table half is free once
-  the block that used it has ended.
+- Results from the builder: ``res_ready`` is high only while the loader waits for a result
+  (not while it writes a table), the block-type queue (two entries) has room and one of the
+  two table halves is free (neither reserved, loading, loaded nor in use); a dynamic ``res``
+  beat reserves that half. ``tbl_ready`` and ``hdr_ready`` are then high for the whole table
+  (one ``tbl`` beat and one header beat per cycle), while the current block is being coded
+  and whatever the output does. A table half is free once the block that used it has ended.
+  This is the encoder's side of the table credit (table builder page, "Table credit"):
+  ``res_ready`` falls only with a ``res`` beat, so a token buffer that requests only while it is
+  high never makes the builder wait on this lane.
 - Per segment: the header, the segment end (one beat, two for a non-last segment) and the
   trailer each take one pipeline slot; the accumulator takes the next stream's first beat in
   the cycle the previous stream's final beat leaves it.
@@ -220,7 +269,7 @@ Dynamic code tables
   symbols per cycle, which no fixed banking gives.
 - Double buffering: the loader (``amp_enc_tbl``) writes the next table into one half
   (``ld_half``) while the sequencer's blocks read the other (``use_half``). A half is
-  allocated by the loader at its first ``tbl`` beat, counted as loaded after the header's last
+  allocated (reserved) by a dynamic ``res`` beat, counted as loaded after the header's last
   word is written, taken by the sequencer at the start of a dynamic block and freed at that
   block's end; at most two halves are allocated, so the loader never writes a half in use.
 - ``tbl`` beats: registered, the code reversed (15-bit reversal and a right shift by
@@ -311,7 +360,9 @@ States (``enc_state_e``): ``ENC_IDLE``, ``ENC_OPEN``, ``ENC_HDR``, ``ENC_TOK``, 
 - ``ENC_IDLE``: takes the segment command. ``ENC_OPEN``: presents the stream open and records
   the tag in the status queue on the handshake. ``ENC_HDR``: the zlib or gzip header beat (first
   segment, not raw). ``ENC_TOK``: token beats until the one with ``last``; a block is open from
-  its first token to the beat with ``eob``. In a segment that is not ``huff = fixed``, the
+  its first token to the beat with ``eob``; with no block open and none typed it is at a block
+  boundary, where ``hold`` (halt) keeps it from taking a beat with tokens or going to
+  ``ENC_BLK``. In a segment that is not ``huff = fixed``, the
   first token beat of a block is not taken before ``ENC_BLK`` has taken the block's type from
   the type queue: fixed goes back to ``ENC_TOK``; dynamic waits for a loaded table, then
   ``ENC_DRD`` reads header word 0 and ``ENC_DHDR`` issues the header words (the first with the
@@ -338,7 +389,8 @@ Reset
 ``rst_ni`` resets the sequencer state, the valid bits of every stage, ``fill`` and the flush
 flag, the checksum-held flag, the status queues and the ``done`` valid, the loader state and
 its half pointers and counts, the type queue, the byte-count pipeline's valid bits, the drop
-and stream-open flags and the re-read error flag. The token, code and bit
+and stream-open flags and the re-read error flag, the halt step credit and ``stopped`` (reset
+to 1), the debug-read response valid and the last-started table's flags (seen, half, stale). The token, code and bit
 registers and ``acc`` are datapath registers with enables and no reset.
 
 Modules
@@ -348,12 +400,14 @@ Modules
 - ``amp_enc_ctrl``: sequencer, stream open, checksum register, ``E1``.
 - ``amp_enc_code``: fixed-code lookup, literal/length and distance symbols and extra bits of
   one token (combinational, one per slot).
-- ``amp_enc_tbl``: builder results: type queue, table loader, code table RAMs (``N_TOK``
-  copies, two halves), header repacking and header RAM.
+- ``amp_enc_tbl``: builder results: type queue, table loader and its credit (``res_ready``),
+  code table RAMs (``N_TOK`` copies, two halves), header repacking and header RAM, debug reads
+  of the code table.
 - ``amp_enc_cnt``: source byte count per block and segment offset for stored blocks.
 - ``amp_enc_pack``: ``E2``, ``E3`` and the merge tree.
 - ``amp_enc_acc``: bit accumulator, flush, output beats.
 - ``amp_enc_sts``: status queue, result and ``done`` register.
+- ``amp_enc_halt``: block-boundary halt: step credit, ``hold`` to the sequencer, ``stopped``.
 
 Assertions (``dv/sva/enc/``)
 ----------------------------

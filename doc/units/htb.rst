@@ -112,21 +112,71 @@ taken:
 
 The ``tbl`` channel is valid only after the ``res`` beat has been taken, and ``hdr`` only after
 the last ``tbl`` beat. While a lane does not take its result, the results of the requests taken
-after it wait (one result port is served at a time): an encoder must take a result whenever it
-has a free table buffer, and the token buffer requests a block's table only when the encoder
-can hold it (the encoder's double-buffered tables and the token buffer's two halves guarantee
-that).
+after it wait (one result port is served at a time). The lanes therefore keep the table credit
+below, which makes every result beat be taken in the cycle it is presented.
+
+Table credit
+~~~~~~~~~~~~
+
+Results leave in request order over all lanes, so one lane that cannot take its result holds
+the builder for every lane. Without a bound this deadlocks: a later segment of a split job
+whose output waits (its holding buffer is full until segment 0 ends) stops its encoder in the
+middle of a block; its token buffer has already read that block out, so it closes and requests
+a third block while both encoder table halves are allocated (one in use, one loaded); the
+encoder takes the third result's ``res`` beat and waits for a free half before its ``tbl``
+beats; every later result waits behind it, segment 0's included, and segment 0 is what the
+waiting lane needs to end.
+
+The credit, per lane, kept by the lane's token buffer and encoder (their unit pages):
+
+- The encoder's ``res_ready`` is high only while its loader waits for a result, its block-type
+  queue has room and one of its two table halves is neither loading, loaded nor in use; a
+  dynamic ``res`` beat reserves that half, and ``tbl_ready`` and ``hdr_ready`` are high for the
+  whole table (the loader writes one beat per cycle and waits for nothing else).
+- The token buffer presents ``req_valid`` only while the lane has no request taken whose ``res``
+  beat has not been taken, and the encoder's ``res_ready`` is high.
+
+Argument: between the request handshake and its ``res`` beat nothing else of this lane reaches
+the encoder (its previous result's ``res`` was taken before the request, and a dynamic one's
+loader states hold ``res_ready`` low until its table is written, so the request waits for
+that too). Only ``res`` beats push the type queue and reserve halves, and the encoder only
+pops the queue and frees halves; so ``res_ready``, high at the request, stays high until the
+request's own ``res`` beat, which is taken in the cycle it is presented, and its ``tbl`` and
+``hdr`` beats go into the reserved half without a stall. The builder's back end therefore never
+waits on a lane, whatever that lane's output does; a lane whose encoder cannot take a result
+only withholds its own request (its token buffer then stops filling when both halves are held),
+which stalls that lane and no other. The arbiter skips a lane that does not present a request,
+so the other lanes' requests keep being taken.
+
+Cost: a lane has at most one request in the builder until its ``res`` beat, and a dynamic
+result's next request waits until the table is loaded, so one lane gets one table per result
+latency (about 850 cycles for full alphabets under ``huff = dynamic``, 1,220 under ``auto``
+ending dynamic). A server lane fills a 16K-token block in at least 2,048 cycles and a bring-up
+lane a 4K-token block in at least 1,024, so the credit stalls a lane only under ``huff = auto``
+on bring-up with blocks that end dynamic with full alphabets; the builder's rate over several
+lanes is not changed.
+
+Checks for the bound checkers (on each lane's port at the top level, where both sides of the
+credit are present): ``res_valid |-> res_ready``, ``tbl_valid |-> tbl_ready`` and
+``hdr_valid |-> hdr_ready`` (no result beat ever waits); on the token buffer's port,
+``req_valid |-> res_ready`` and no ``req_valid`` between a request handshake and the next
+``res`` handshake of that lane. The unit bench of the builder drives its own lane models and
+does not rely on the credit.
 
 Timing
 ------
 
 Figures measured in simulation are in *Measured latency and rate*. The structure:
 
-- The builder holds two requests at once: the front end (histogram, sort, trees, length counts)
-  works on one while the back end (symbol scan, run-length coding, code-length code, costs,
-  results) works on the previous one. A request is taken while the front end is idle and one
-  of its two buffers (frequency and rank RAM halves) is free; the back end takes the front
-  end's results in request order when it is idle.
+- The builder holds three requests at once: the front end (histogram, sort, trees, length
+  counts) works on one, the cost stage (``huff = auto`` only: a symbol scan, run-length coding
+  and code-length code for the dynamic and fixed costs) on the previous one, and the back end
+  (block type, symbol scan with ``tbl`` beats, run-length coding, code-length code, header,
+  results) on the one before. A request is taken while the front end is idle, its previous
+  result has moved to the cost stage register and one of the three buffers (frequency and rank
+  RAM thirds) is free; results move front end to cost stage to back end in request order, each
+  when the next stage is free (a ``huff = dynamic`` request passes the cost stage in one
+  cycle).
 - Request to the first histogram read: 1 cycle; the reads run at one per cycle while the data
   queue has room. The non-zero counters enter the sorter four per cycle (a read whose counters
   are all zero costs one cycle).
@@ -142,10 +192,12 @@ Figures measured in simulation are in *Measured latency and rate*. The structure
   one word of four run-length items per cycle and one 32-bit beat per cycle, about
   ``8 + ceil(items / 4)`` cycles. A run-length item rate above one per symbol never stalls the
   ``tbl`` beats (two items leave the coder per cycle).
-- Back end, ``huff = auto``: the scan without ``tbl`` beats (316 cycles), the code-length code
-  and 4 cycles of costs before ``res``; a dynamic block then takes a second scan for its
-  ``tbl`` beats and the header, so an ``auto`` block that ends dynamic costs about 360 cycles
-  more than a ``dynamic`` one.
+- ``huff = auto``: the cost stage takes the scan (316 cycles and about 6 of pipeline), the
+  code-length code and 2 cycles; the back end then takes 3 cycles of costs and choice before
+  ``res``, and for a block that ends dynamic the same scan, code-length code and header as
+  under ``huff = dynamic``. So an ``auto`` block that ends dynamic has about 370 cycles more
+  latency than a ``dynamic`` one, but the cost stage works beside the back end: the sustained
+  rate is that of the slowest of the three stages, not their sum.
 - Backpressure on ``res``, ``tbl`` or ``hdr`` stalls only the back end; the front end goes on
   with the next request.
 
@@ -159,7 +211,9 @@ Modules
 module                 function
 =====================  ========================================================================
 ``amp_htb``            lane arbiter, request capture, histogram-read and result multiplexers,
-                       front-to-back hand-off, frequency and rank RAMs
+                       buffer rotation, cost stage register, frequency and rank RAMs
+``amp_htb_cost``       cost stage of ``huff = auto``: scan, run-length counts, code-length code,
+                       dynamic and fixed costs
 ``amp_htb_front``      histogram read, compaction of non-zero counters (four per cycle), trees
                        of both alphabets, one length counter per alphabet
 ``amp_htb_sort4``      key sort of the (up to four) leaves inserted in one cycle
@@ -240,9 +294,13 @@ Back end
   ``len_d[0 .. HDIST-1]`` to the run-length coder and accumulates ``f * (len + extra)`` and the
   fixed-code cost; then the code-length code; then the header, beside the three cost cycles
   and the ``pos`` update.
-- ``huff = auto``: the scan without ``tbl`` beats first, the code-length code and the costs,
-  the type; then ``res``; for a dynamic block a second scan for the ``tbl`` beats and the
-  header.
+- ``huff = auto``: the cost stage (``amp_htb_cost``, its own ``amp_htb_scan`` without ``tbl``
+  beats, ``amp_htb_rle`` counting only and ``amp_htb_cl``, on the second copy of the RAMs) gives
+  the dynamic and fixed costs; the back end computes the stored cost from the lane's ``pos``,
+  chooses the type, advances ``pos``, sends ``res`` and, for a dynamic block, runs the scan,
+  code-length code and header as under ``huff = dynamic`` (without a second ``pos`` update).
+  The code-length code is therefore computed twice for such a block (once per stage), which
+  costs a second 19-cell array instead of a 195-bit copy of its results per request.
 - The run-length coder emits greedily as the specification's loop does, from the runs of the
   sequence: a run of a non-zero value sends the value first and a ``16`` at every 6 repeats, a
   run of zeros an ``18`` at every 138; at the end of a run the rest gives one ``16``, ``17`` or
@@ -268,8 +326,10 @@ All through ``amp_ram_1r1w``:
 ==================  ============  ==========================================================
 RAM                 words x bits  content
 ==================  ============  ==========================================================
-frequency           80 x 120      two buffers x 40 histogram reads (8 counters)
-rank                632 x 9       two buffers x 316 symbols: rank within its alphabet
+frequency (x 2)     120 x 120     three buffers x 40 histogram reads (8 counters); two copies
+                                  written alike, one read by the cost stage, one by the back end
+rank (x 2)          948 x 9       three buffers x 316 symbols: rank within its alphabet; two
+                                  copies as above
 leaf banks          2 x 158 x 18  even / odd leaf index: symbol and rank
 tree (ll)           286 x 9       ``CF(k)`` of the literal/length tree
 tree (distance)     30 x 9        ``CF(k)`` of the distance tree
@@ -302,19 +362,37 @@ full alphabets, ``huff = auto`` (fixed)     286 / 30    796            --       
 
 The latency is therefore about ``70 + m_ll + m_d + 2 (depth of the deeper tree) + 316 + 40
 + items / 4`` cycles for ``huff = dynamic``, where the first terms (the front end) are at least
-about 60 and ``items`` is the number of run-length items of the header (at most 316). The unit
-bench's rate test (``tb_htb_rate``, its own full-alphabet histograms) measured 817 (server) and
-851 (bring-up) cycles worst case against the budget of about 900, and 425 (server, four lanes
-requesting) and 426 (bring-up, two lanes) cycles per table sustained against the budget of 512.
-At the top level, with a segment scheduler that passes ``huff = dynamic`` and ``auto`` jobs
-(not yet the case in the repository), ``tb_compress_dynamic``, ``tb_compress_htb_contend`` and
-``tb_compress_huff_corner`` passed on the server configuration; ``tb_compress_latency_dyn``
-was not run against this version of the builder.
+about 60 and ``items`` is the number of run-length items of the header (at most 316). The
+table above was measured before the cost stage was added; the ``huff = dynamic`` path through
+the back end is unchanged by it (the request passes the cost stage register in one cycle).
 
-``huff = auto``: the type is known only after the scan and the code-length code, so ``res``
-comes about 360 cycles later than under ``huff = dynamic``, and a block that ends dynamic then
-takes a second scan: the bench measured ``res`` after 784 (server) and 790 (bring-up) cycles and
-1,157 cycles to the end for such a full-alphabet block (bring-up). The back end works on one request at a time, so full-alphabet ``auto`` blocks that
-end dynamic are limited to about one per 770 cycles; the 512-cycle budget is met for
-``huff = dynamic`` and for ``auto`` blocks that end fixed or stored, not for ``auto`` blocks
-that end dynamic with large alphabets.
+Measured with the three-stage builder (cost stage, three buffers), unit bench, Verilator, no
+backpressure, full alphabets:
+
+- ``tb_htb_rate`` (the bench's own full-alphabet histograms, ``huff = dynamic``): latency
+  request to ``res`` / last ``tbl`` / last ``hdr`` 427 / 745 / 805 to 818 cycles (server) and
+  427 / 745 / 814 to 852 (bring-up), worst 818 and 852 against the budget of about 900;
+  sustained 426.0 (server, four lanes requesting) and 427.0 (bring-up, two lanes) cycles per
+  table against the budget of 512. Its one ``huff = auto`` request ended fixed on server (786
+  cycles to ``res``) and dynamic on bring-up (792 to ``res``, 1,198 to the end).
+- ``huff = auto`` with every block ending dynamic (full alphabets with 300 added to each of
+  12 random literals, so that the dynamic code is cheapest), measured with a modified copy of
+  the bench's rate test that is not in the repository (the bench's ``tb_htb_rate`` measures
+  the sustained rate under ``huff = dynamic`` only): latency 789 to 797 cycles to ``res`` and
+  1,208 to 1,232 to the last ``hdr`` beat; sustained 426.1 cycles per table on server (four
+  lanes requesting, 40 of 40 results dynamic) and 423.5 on bring-up (two lanes, 20 of 20),
+  against about 770 with the former single back end that scanned twice. So the
+  512-cycle budget now holds for ``auto`` blocks that end dynamic; the latency of such a block
+  is about 1,220 cycles, over the 900 of the budget, which the architecture sets for the
+  ``huff = dynamic`` 4 KiB target.
+- The rate is set by the front end (about 425 cycles for full alphabets); the cost stage
+  (about 370) and the back end (about 400 with the header) are each below it.
+- Top level (``AMP_TOP_BUILD`` of this change, both configurations): ``tb_compress_dynamic``,
+  ``tb_compress_split`` and ``tb_compress_latency_dyn`` pass; ``tb_compress_latency_dyn``
+  measured 1,704, 2,036 and 2,212 cycles from doorbell to record on server (text, binary,
+  mixed 4 KiB; target 2,400) and 2,575, 2,985 and 3,375 on bring-up, with the rest of the
+  design as it was in the repository at the time (other units had changed since the figures
+  on the encoder page). ``tb_compress_htb_contend`` fails on both: with the table credit no
+  lane presents a request while its previous one waits for its ``res`` beat, so at most
+  ``NUM_CLANES - 1`` lanes wait at once (3 of 4 on server, 1 of 2 on bring-up); its outputs
+  match the model.

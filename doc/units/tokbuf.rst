@@ -40,6 +40,12 @@ signal           dir     width / type        function
                                              the encoder
 ``htb``          --      ``amp_htb_if.tb``   block requests and histogram reads of the table
                                              builder (this lane's port)
+``htb_res``      --      ``amp_htb_if.mon``  the same port, observed: the encoder's ``res``
+                                             handshake and ``res_ready`` (table credit)
+``halt_mon``     --      ``amp_halt_if.mon`` the lane encoder's halt port, observed: its
+                                             ``stopped`` (debug reads)
+``dbg_hist``     --      ``amp_dbgrd_if``    debug reads of the counters (modport ``unit``,
+                                             target HIST)
 ===============  ======  ==================  ====================================================
 
 Behaviour
@@ -100,6 +106,29 @@ Histograms and table-builder requests (buffered path)
   is not used while no taken request waits for its ``hist_done``.
 - The histogram of a request stays unchanged from the request handshake until ``hist_done``;
   ``hist_done`` (one pulse per taken request, in request order) releases it.
+- Table credit (the table builder page, "Table credit", gives the argument): the head of the
+  request queue is presented (``req_valid``) only while the lane has no request whose ``res``
+  beat has not been taken (from the request handshake to the ``res`` handshake seen on
+  ``htb_res``) and the encoder's ``res_ready`` is high; once presented it stays presented
+  until taken, since ``res_ready`` falls only with a ``res`` beat. A closed block whose request
+  waits for the credit keeps its half (the fill stalls when both halves are held); nothing of
+  another lane waits for it.
+
+Debug reads (target HIST)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``dbg_hist`` (``amp_dbgrd_if``, register map "Halt, step and debug reads"): ``req_ready`` is
+  always high; each request is answered by one ``rsp_valid`` pulse in the next cycle.
+- ``req_addr`` 0 .. 315 (``s < 286`` is ``f_ll[s]``, ``286 + d`` is ``f_d[d]``): ``rsp_data`` is
+  that counter of the most recently closed buffered block of the lane, zero-extended; 0 before
+  the first block has closed since reset.
+- ``rsp_err`` (data 0) when ``req_addr`` is above 315, when the lane's encoder is not stopped
+  (``halt_mon.stopped`` low), or when a taken request still waits for its ``hist_done`` (the
+  builder may read the counters then). The read uses the counters' own read register and
+  multiplexer, the one the builder's reads use; a served read never coincides with a builder
+  read. A set keeps its counts after ``hist_done`` until the first update of the next block
+  filling that half, and that block closes only after the other half's block, so the most
+  recently closed set is intact whenever it is read.
 - The block's tokens are drained to ``tok_out`` independently of the builder; the encoder
   holds them (``tok_out.ready`` low) until it has the block's type and code table.
 
@@ -265,9 +294,11 @@ Reset
 
 ``rst_ni`` resets the valid bits of every stage, the segment and split flags, the block state,
 the ping-pong state (full flags, fill and drain halves, pointers), the drain queue, the
-histogram pipeline's valid bits, the ``fresh`` and ``hist_held`` flags, the first-block flag
-and both request queues. Token registers, sums, counters and RAM contents are not reset and are
-never read before written (a counter is written by its set's first update before any read).
+histogram pipeline's valid bits, the ``fresh`` and ``hist_held`` flags, the first-block flag,
+both request queues, the table-credit flag (a request waits for its ``res`` beat), the debug
+response valid and the last-closed-block flags. Token registers, sums, counters and RAM
+contents are not reset and are never read before written (a counter is written by its set's
+first update before any read; a debug read before the first close answers 0).
 
 Modules
 -------
@@ -323,5 +354,7 @@ Verification
 Limits
 ------
 
-- The RAM wrappers' debug read ports are tied off in this release.
+- The token RAM wrappers' debug read ports are tied off (no debug target reads the tokens).
+- The table credit is not checked by a bound property yet; the properties to add are on the
+  table builder page ("Table credit").
 - The checker (``dv/sva/tokbuf``) does not yet cover the ``htb`` port.

@@ -6,6 +6,8 @@
 // segment end, the zlib or gzip header on the first segment and the trailer on the last, writes
 // the bytes to a write DMA port (full DATA_BYTES beats but the last), stops output early once
 // the capacity is reached (dat_full), and reports the segment done after the write status.
+// Halt (amp_enc_halt): no block starts at a block boundary while halt is high; stopped when idle
+// or held there; dbg_code reads the last dynamic block's code table while stopped.
 // Handshakes: valid/ready on seg, tok, cks, htb, src_rd, wr and done; registered ready on tok
 // and registered valid on wr data (skid buffers).
 // Throughput: one token beat and one output beat per cycle. Latency: a token beat's bits are in
@@ -18,22 +20,26 @@ module amp_enc
   parameter int unsigned DATA_BYTES = SRV_AXI_DATA_W / 8,  // write port bytes per beat
   parameter int unsigned CWIN_BYTES = SRV_CWIN_BYTES       // compression window (zlib CINFO)
 ) (
-  input logic           clk_i,
-  input logic           rst_ni,
+  input logic             clk_i,
+  input logic             rst_ni,
   // Segment command from the segment scheduler
-        amp_seg_if.dst  seg,
+        amp_seg_if.dst    seg,
   // Tokens with block ends from the token buffer
-        amp_tok_if.dst  tok,
+        amp_tok_if.dst    tok,
   // Checksums of the segment's bytes (trailer of the last segment)
-        amp_cks_if.dst  cks,
+        amp_cks_if.dst    cks,
   // Table builder results (block type, code table, header) of this lane
-        amp_htb_if.enc  htb,
+        amp_htb_if.enc    htb,
   // Source re-read of stored blocks (read DMA requester port)
-        amp_rd_if.req   src_rd,
+        amp_rd_if.req     src_rd,
   // Write DMA writer port
-        amp_wr_if.wr    wr,
+        amp_wr_if.wr      wr,
   // Segment done to the segment scheduler
-        amp_done_if.src done
+        amp_done_if.src   done,
+  // Block-boundary halt from the debug unit
+        amp_halt_if.unit  halt,
+  // Debug reads of the code table (target CODE)
+        amp_dbgrd_if.unit dbg_code
 );
   localparam int unsigned CNT_W = $clog2(N_TOK + 1);
   localparam int unsigned OCNT_W = $clog2(DATA_BYTES + 1);
@@ -73,6 +79,13 @@ module amp_enc
   logic     [       CNT_W-1:0]            t_count;
   logic                                   t_eob;
   logic                                   t_last;
+  // Halt
+  logic                                   hold;
+  logic                                   seq_idle;
+  logic                                   seq_bnd;
+  logic                                   seq_bnd_stay;
+  logic                                   blk_start;
+  logic                                   lk_busy;
   // Sequencer and E1
   seg_cmd_t                               seg_cmd;
   logic                                   sq_room;
@@ -198,6 +211,11 @@ module amp_enc
     .open_tag_o         (wr.open_tag),
     .sq_room_i          (sq_room),
     .drop_i             (drop_q),
+    .hold_i             (hold),
+    .idle_o             (seq_idle),
+    .bnd_o              (seq_bnd),
+    .bnd_stay_o         (seq_bnd_stay),
+    .blk_start_o        (blk_start),
     .bt_valid_i         (bt_valid),
     .bt_type_i          (bt_type),
     .bt_pop_o           (bt_pop),
@@ -251,6 +269,19 @@ module amp_enc
     .e1_thalf_o         (e1_thalf)
   );
 
+  // Halt at a block boundary: the sequencer starts no block while hold is high.
+  amp_enc_halt u_halt (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .halt       (halt),
+    .idle_i     (seq_idle),
+    .seg_fire_i (seg.valid && seg.ready),
+    .bnd_i      (seq_bnd),
+    .bnd_stay_i (seq_bnd_stay),
+    .blk_start_i(blk_start),
+    .hold_o     (hold)
+  );
+
   // ---------------------------------------------------------------------------------------------
   // Builder results (types, code tables, headers) and block byte count
   // ---------------------------------------------------------------------------------------------
@@ -279,7 +310,9 @@ module amp_enc
     .lk_ll_i       (lk_ll),
     .lk_d_i        (lk_d),
     .lk_ll_o       (lk_ll_data),
-    .lk_d_o        (lk_d_data)
+    .lk_d_o        (lk_d_data),
+    .dbg_ok_i      (halt.stopped && !lk_busy),
+    .dbg           (dbg_code)
   );
 
   amp_enc_cnt #(
@@ -325,6 +358,7 @@ module amp_enc
     .lk_d_o     (lk_d),
     .lk_ll_i    (lk_ll_data),
     .lk_d_i     (lk_d_data),
+    .lk_busy_o  (lk_busy),
     .out_valid_o(v_valid),
     .out_val_o  (v_val),
     .out_len_o  (v_len),

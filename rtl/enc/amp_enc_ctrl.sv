@@ -7,6 +7,7 @@
 // builder's queue first: dynamic (header words, token beats coded with the table half, the
 // end-of-block code) or stored (tokens dropped, source re-read, header, LEN/NLEN, payload).
 // In early stop (drop_i) tokens are taken and dropped. Takes one checksum beat per segment.
+// Halt (hold_i, from amp_enc_halt): no block starts while it is high at a block boundary.
 // Handshakes: seg, tokens, cks, stream open, read command and response valid/ready; E1 loads
 // when pipe_en_i is high. Latency: one cycle from a token beat taken to E1.
 module amp_enc_ctrl
@@ -51,6 +52,12 @@ module amp_enc_ctrl
   input  logic                        sq_room_i,
   // Early stop: the stream has reached its capacity
   input  logic                        drop_i,
+  // Halt at a block boundary (amp_enc_halt)
+  input  logic                        hold_i,
+  output logic                        idle_o,
+  output logic                        bnd_o,
+  output logic                        bnd_stay_o,
+  output logic                        blk_start_o,
   // Block types and code tables (amp_enc_tbl)
   input  logic                        bt_valid_i,
   input  logic     [             1:0] bt_type_i,
@@ -202,6 +209,8 @@ module amp_enc_ctrl
   logic                          level_fast;
   logic                          tok_hdr;
   logic                          tok_eob;
+  logic                          at_bnd;
+  logic                          blk_hold;
   // E1 contents
   logic                          issue;
   logic                          beat_ctl;
@@ -218,6 +227,15 @@ module amp_enc_ctrl
   assign blk_dyn = !seg_fixed && (blk_type_q == BT_DYNAMIC);
   // The first beat of a block in a segment that is not fixed waits for the block's type.
   assign need_type = !seg_fixed && !blk_open_q && !blk_typed_q && (t_count_i != '0);
+  // Block boundary: no block open and none typed, so the next token beat starts a block (after
+  // its type under huff = dynamic or auto). A held boundary takes no beat with tokens; a
+  // segment's final empty beat still passes to the segment end.
+  assign at_bnd = (state_q == ENC_TOK) && !blk_open_q && !blk_typed_q;
+  assign blk_hold = at_bnd && hold_i;
+  assign idle_o = (state_q == ENC_IDLE);
+  assign bnd_o = at_bnd;
+  assign bnd_stay_o = at_bnd && (state_d == ENC_TOK) && !t_fire;
+  assign blk_start_o = at_bnd && ((t_valid_i && need_type && !blk_hold) || (t_fire && tok_hdr));
 
   // ---------------------------------------------------------------------------------------------
   // Handshakes
@@ -229,8 +247,8 @@ module amp_enc_ctrl
   assign open_addr_o = dst_addr_q;
   assign open_cap_o = dst_cap_q;
   assign open_tag_o = tag_q;
-  assign t_ready_o = ((state_q == ENC_TOK) && (pipe_en_i || drop_i) && !need_type) ||
-                     (state_q == ENC_SDROP);
+  assign t_ready_o = ((state_q == ENC_TOK) && (pipe_en_i || drop_i) && !need_type &&
+                      !(blk_hold && (t_count_i != '0))) || (state_q == ENC_SDROP);
   assign t_fire = t_valid_i && t_ready_o;
   assign cks_ready_o = (state_q != ENC_IDLE) && !cks_have_q;
   assign cks_fire = cks_valid_i && cks_ready_o;
@@ -299,7 +317,7 @@ module amp_enc_ctrl
         end
       end
       ENC_TOK: begin
-        if (t_valid_i && need_type) begin
+        if (t_valid_i && need_type && !blk_hold) begin
           state_d = ENC_BLK;
         end else if (t_fire && tok_eob && blk_dyn) begin
           state_d = ENC_DEOB;

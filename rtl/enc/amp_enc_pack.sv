@@ -42,6 +42,7 @@ module amp_enc_pack
   output logic   [  N_TOK-1:0][      4:0] lk_d_o,
   input  logic   [  N_TOK-1:0][ENT_W-1:0] lk_ll_i,
   input  logic   [  N_TOK-1:0][ENT_W-1:0] lk_d_i,
+  output logic                            lk_busy_o,    // E2 uses the lookups' read data
   // Merged beat
   output logic                            out_valid_o,
   output logic   [    V_W-1:0]            out_val_o,
@@ -123,6 +124,7 @@ module amp_enc_pack
   assign lk_half_o = e1_thalf_i;
   assign lk_ll_o   = ll_sym;
   assign lk_d_o    = d_sym;
+  assign lk_busy_o = e2_valid_q && e2_dyn_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

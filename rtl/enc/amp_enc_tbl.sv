@@ -5,8 +5,14 @@
 // 64-bit words of a header RAM (address {half, word}). The table of a half counts as loaded
 // after its last header word is written; the sequencer takes it at a dynamic block's start
 // (tbl_take_i) and frees it at the block's end (tbl_free_i); at most two halves are allocated.
+// Credit: res_ready is high only while the loader waits for a result, the type queue has room and
+// a half is free; a dynamic res beat reserves that half, so tbl and hdr beats are never stalled.
 // Lookups: lk_re_i reads one literal/length and one distance entry per slot, data the next cycle
 // (held until the next read); hdr_re_i reads a header word of the half in use likewise.
+// Debug reads (amp_dbgrd_if, target CODE): symbol i of the last dynamic block started, read
+// through the lookup port of copy 0, only while dbg_ok_i (the encoder stopped and no lookup
+// data in use); answered the next cycle, rsp_err for i > 315, when not dbg_ok_i, or when that
+// table's half has since been reserved for a later table.
 // Handshakes: res, tbl and hdr valid/ready. Latency: a table is loaded 3 cycles after hdr_last.
 module amp_enc_tbl
   import amp_pkg::*;
@@ -44,11 +50,13 @@ module amp_enc_tbl
   input logic [N_TOK-1:0][8:0] lk_ll_i,
   input logic [N_TOK-1:0][4:0] lk_d_i,
   output logic [N_TOK-1:0][ENT_W-1:0] lk_ll_o,
-  output logic [N_TOK-1:0][ENT_W-1:0] lk_d_o
+  output logic [N_TOK-1:0][ENT_W-1:0] lk_d_o,
+  // Debug reads of the code table (served only while dbg_ok_i)
+  input logic dbg_ok_i,
+  amp_dbgrd_if.unit dbg
 );
   typedef enum logic [2:0] {
     L_RES   = 3'd0,  // waits for a res beat
-    L_ALLOC = 3'd1,  // dynamic: waits for a free half
     L_TBL   = 3'd2,  // takes tbl beats up to symbol 315
     L_HDR   = 3'd3,  // takes hdr beats up to hdr_last
     L_FLUSH = 3'd4   // writes the last header word
@@ -116,7 +124,9 @@ module amp_enc_tbl
   // ---------------------------------------------------------------------------------------------
   // Loader state
   // ---------------------------------------------------------------------------------------------
-  assign htb.res_ready = (ld_state_q == L_RES) && bt_push_ready;
+  // The token buffer requests a table only while res_ready is high and no result of its own is
+  // outstanding (table credit); res_ready therefore stays high until a res beat is taken.
+  assign htb.res_ready = (ld_state_q == L_RES) && bt_push_ready && (alloc_cnt_q != 2'd2);
   assign htb.tbl_ready = (ld_state_q == L_TBL);
   assign htb.hdr_ready = (ld_state_q == L_HDR);
   assign res_fire = htb.res_valid && htb.res_ready;
@@ -129,11 +139,6 @@ module amp_enc_tbl
     unique case (ld_state_q)
       L_RES: begin
         if (res_fire && (htb.res_btype == BT_DYNAMIC)) begin
-          ld_state_d = L_ALLOC;
-        end
-      end
-      L_ALLOC: begin
-        if (alloc_cnt_q != 2'd2) begin
           ld_state_d = L_TBL;
         end
       end
@@ -156,8 +161,8 @@ module amp_enc_tbl
     endcase
   end
 
-  // Half counts. A half is allocated when the loader leaves L_ALLOC and freed by the end of the
-  // block that used it; free and allocation may fall in one cycle.
+  // Half counts. A half is allocated by a dynamic res beat (res_ready guarantees one is free) and
+  // freed by the end of the block that used it; free and allocation may fall in one cycle.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       ld_state_q   <= L_RES;
@@ -173,8 +178,7 @@ module amp_enc_tbl
       if (tbl_free_i) begin
         use_half_q <= !use_half_q;
       end
-      alloc_cnt_q <= alloc_cnt_q + 2'((ld_state_q == L_ALLOC) && (alloc_cnt_q != 2'd2)) -
-                     2'(tbl_free_i);
+      alloc_cnt_q  <= alloc_cnt_q + 2'(res_fire && (htb.res_btype == BT_DYNAMIC)) - 2'(tbl_free_i);
       loaded_cnt_q <= loaded_cnt_q + 2'(loaded) - 2'(tbl_take_i);
     end
   end
@@ -243,6 +247,91 @@ module amp_enc_tbl
     end
   end
 
+  // ---------------------------------------------------------------------------------------------
+  // Debug reads: copy 0's read port, while the lookups do not use it (dbg_ok_i: the encoder is
+  // stopped and E2 holds no dynamic beat; no lookup is issued in the same cycle either).
+  // ---------------------------------------------------------------------------------------------
+  logic code_seen_q;  // a dynamic block has started
+  logic code_half_q;  // half of the last one started
+  logic code_stale_q;  // that half is reserved for a later table
+  logic dbg_fire;
+  logic dbg_in_range;
+  logic dbg_serve;
+  logic dbg_rd;
+  logic [HTB_IDX_W-1:0] dbg_sym;
+  logic rsp_valid_q;
+  logic rsp_err_q;
+  logic rsp_ll_q;
+  logic rsp_zero_q;
+  logic [ENT_W-1:0] rsp_ent;
+  logic [N_TOK-1:0][$clog2(LL_DEPTH)-1:0] ll_raddr;
+  logic [N_TOK-1:0][$clog2(D_DEPTH)-1:0] d_raddr;
+  logic [N_TOK-1:0] ll_re;
+  logic [N_TOK-1:0] d_re;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      code_seen_q  <= 1'b0;
+      code_half_q  <= 1'b0;
+      code_stale_q <= 1'b0;
+    end else if (tbl_take_i) begin
+      code_seen_q  <= 1'b1;
+      code_half_q  <= use_half_q;
+      code_stale_q <= 1'b0;
+    end else if (res_fire && (htb.res_btype == BT_DYNAMIC) && (ld_half_q == code_half_q)) begin
+      code_stale_q <= 1'b1;
+    end
+  end
+
+  assign dbg.req_ready = 1'b1;
+  assign dbg_fire = dbg.req_valid;
+  assign dbg_sym = HTB_IDX_W'(dbg.req_addr);
+  assign dbg_in_range = (dbg.req_addr < DBG_ADDR_W'(HTB_SYMS));
+  assign dbg_serve = dbg_fire && dbg_in_range && dbg_ok_i && !lk_re_i &&
+      !(code_seen_q && code_stale_q);
+  assign dbg_rd = dbg_serve && code_seen_q;
+
+  always_comb begin
+    for (int unsigned s = 0; s < N_TOK; s++) begin
+      ll_re[s]    = lk_re_i;
+      d_re[s]     = lk_re_i;
+      ll_raddr[s] = {lk_ll_i[s], lk_half_i};
+      d_raddr[s]  = {lk_d_i[s], lk_half_i};
+    end
+    if (dbg_rd && (dbg_sym < HTB_IDX_W'(LITLEN_SYMS))) begin
+      ll_re[0]    = 1'b1;
+      ll_raddr[0] = {dbg_sym, code_half_q};
+    end
+    if (dbg_rd && (dbg_sym >= HTB_IDX_W'(LITLEN_SYMS))) begin
+      d_re[0]    = 1'b1;
+      d_raddr[0] = {5'(dbg_sym - HTB_IDX_W'(LITLEN_SYMS)), code_half_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= dbg_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dbg_fire) begin
+      rsp_err_q  <= !dbg_serve;
+      rsp_ll_q   <= (dbg_sym < HTB_IDX_W'(LITLEN_SYMS));
+      rsp_zero_q <= !code_seen_q;
+    end
+  end
+
+  // Data: [3:0] code length, [30:16] the code in stream order (the entries hold it reversed:
+  // first stream bit in bit 0), zero above.
+  assign rsp_ent = rsp_ll_q ? lk_ll_o[0] : lk_d_o[0];
+  assign dbg.rsp_valid = rsp_valid_q;
+  assign dbg.rsp_err = rsp_err_q;
+  assign dbg.rsp_data = (rsp_zero_q || rsp_err_q) ? '0 :
+      DBG_DATA_W'({rsp_ent[MAX_CODE_LEN-1:0], 12'd0, rsp_ent[ENT_W-1-:4]});
+
   for (genvar s = 0; s < N_TOK; s++) begin : g_copy
     amp_ram_1r1w #(
       .DEPTH(LL_DEPTH),
@@ -252,8 +341,8 @@ module amp_enc_tbl
       .we_i      (ll_we),
       .waddr_i   (ll_waddr),
       .wdata_i   (t1_ent),
-      .re_i      (lk_re_i),
-      .raddr_i   ({lk_ll_i[s], lk_half_i}),
+      .re_i      (ll_re[s]),
+      .raddr_i   (ll_raddr[s]),
       .rdata_o   (lk_ll_o[s]),
       .dbg_req_i (1'b0),
       .dbg_addr_i('0)
@@ -267,8 +356,8 @@ module amp_enc_tbl
       .we_i      (d_we),
       .waddr_i   (d_waddr),
       .wdata_i   (t1_ent),
-      .re_i      (lk_re_i),
-      .raddr_i   ({lk_d_i[s], lk_half_i}),
+      .re_i      (d_re[s]),
+      .raddr_i   (d_raddr[s]),
       .rdata_o   (lk_d_o[s]),
       .dbg_req_i (1'b0),
       .dbg_addr_i('0)

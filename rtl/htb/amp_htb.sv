@@ -1,11 +1,13 @@
 // amp_htb: Huffman table builder shared by NUM_CLANES compression lanes (contract: amp_htb_if).
 // A round-robin arbiter takes one lane's request while the front end (amp_htb_front: histogram,
-// sort, trees, length counts) is idle and one of the two buffers (frequency and rank RAM
-// halves) is free; the front end reads that lane's histogram and pulses its hist_done. The back
-// end (amp_htb_back: lengths, codes, run-length coding, code-length code, costs, type, results)
-// takes the front end's results in request order and delivers res, tbl and hdr beats on the
-// requesting lane's port. Front and back work on two requests at once. evt_block_o pulses for
-// every res beat taken. Latency and rate: see the unit page.
+// sort, trees, length counts) is idle and one of the three buffers (frequency and rank RAM
+// thirds) is free; the front end reads that lane's histogram and pulses its hist_done. Its
+// results move, in request order, to the cost stage register; a huff = auto request runs the
+// cost stage there (amp_htb_cost: dynamic and fixed costs). The back end (amp_htb_back: type,
+// lengths, codes, run-length coding, code-length code, results) takes them in request order and
+// delivers res, tbl and hdr beats on the requesting lane's port. Front end, cost stage and back
+// end work on three requests at once. evt_block_o pulses for every res beat taken. Latency and
+// rate: see the unit page.
 module amp_htb
   import amp_pkg::*;
 #(
@@ -24,12 +26,14 @@ module amp_htb
     $error("amp_htb: NUM_CLANES must be 1 to 4");
   end
 
+  localparam int unsigned NBUF = 3;  // request buffers: front end, cost stage, back end
   localparam int unsigned CNT_W = $clog2(HTB_SYMS + 1);
   localparam int unsigned NRD = (HTB_SYMS + HIST_RD_N - 1) / HIST_RD_N;
-  localparam int unsigned FQ_AW = $clog2(2 * NRD);
+  localparam int unsigned FQ_AW = $clog2(NBUF * NRD);
   localparam int unsigned FQ_W = HIST_RD_N * HIST_W;
-  localparam int unsigned RK_AW = $clog2(2 * HTB_SYMS);
+  localparam int unsigned RK_AW = $clog2(NBUF * HTB_SYMS);
   localparam int unsigned NB_W = $clog2(HTB_HDR_W + 1);
+  localparam int unsigned COST_W = 32;
 
   // ---------------------------------------------------------------------------------------------
   // Lane ports as vectors
@@ -52,7 +56,7 @@ module amp_htb
   logic f_start;
   logic f_busy;
   logic f_done;
-  logic f_buf_q;
+  logic [1:0] f_buf_q;
   logic [LANE_W-1:0] f_lane_q;
   logic [1:0] f_huff_q;
   logic f_first_q;
@@ -61,14 +65,43 @@ module amp_htb
   logic [HTB_IDX_W-1:0] f_rd_idx;
   logic f_hist_done;
 
-  // Buffers and the request waiting for the back end
+  // Front-end results (held until its next done)
+  logic [CNT_W-1:0] f_m_ll;
+  logic [CNT_W-1:0] f_m_d;
+  logic [HTB_IDX_W-1:0] f_max_ll;
+  logic [4:0] f_max_d;
+  logic [MAX_CODE_LEN-1:1][CNT_W-1:0] f_gt_ll;
+  logic [MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] f_nc_ll;
+  logic [MAX_CODE_LEN-1:1][CNT_W-1:0] f_gt_d;
+  logic [MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] f_nc_d;
+
+  // Buffers, the front end's held result and the cost stage register (P)
   logic [1:0] nfull_q;  // buffers with front-end results the back end has not finished
-  logic pend_q;  // front-end results waiting for the back end
-  logic p_buf_q;
+  logic pend_q;  // the front end's outputs hold a result not yet in P
+  logic [1:0] f_buf_done_q;  // buffer of that result
+  logic p_load;
+  logic p_valid_q;
+  logic p_ready;  // P may go to the back end (cost stage done for huff = auto)
+  logic p_cost_q;  // huff = auto: the cost stage has finished P's request
+  logic c_start_q;
+  logic c_done;
+  logic [COST_W-1:0] c_dyn;
+  logic [COST_W-1:0] c_fix;
+  logic [1:0] p_buf_q;
   logic [LANE_W-1:0] p_lane_q;
   logic [1:0] p_huff_q;
   logic p_first_q;
   logic [HTB_SRC_W-1:0] p_src_q;
+  logic [CNT_W-1:0] p_m_ll_q;
+  logic [CNT_W-1:0] p_m_d_q;
+  logic [HTB_IDX_W-1:0] p_hlit_q;
+  logic [5:0] p_hdist_q;
+  logic [MAX_CODE_LEN-1:1][CNT_W-1:0] p_gt_ll_q;
+  logic [MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] p_nc_ll_q;
+  logic [MAX_CODE_LEN-1:1][CNT_W-1:0] p_gt_d_q;
+  logic [MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] p_nc_d_q;
+  logic [HTB_IDX_W-1:0] hi_ll;  // highest literal/length symbol with a length
+  logic [4:0] hi_d;
 
   // Back end
   logic b_start;
@@ -127,8 +160,9 @@ module amp_htb
     .gnt_valid_o(gnt_valid)
   );
 
-  // A request is taken while the front end is idle and a buffer is free.
-  assign accept  = gnt_valid && !f_busy && (nfull_q < 2'd2);
+  // A request is taken while the front end is idle, its previous result has moved on (its
+  // outputs are overwritten only by the next done) and a buffer is free.
+  assign accept  = gnt_valid && !f_busy && !pend_q && (nfull_q < 2'(NBUF));
   assign f_start = accept;
 
   always_ff @(posedge clk_i) begin
@@ -140,19 +174,20 @@ module amp_htb
     end
   end
 
+  // Buffers are used in rotation and freed in request order (the back end's done).
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      f_buf_q <= 1'b0;
+      f_buf_q <= '0;
       nfull_q <= '0;
       pend_q  <= 1'b0;
     end else begin
       if (f_done) begin
-        f_buf_q <= ~f_buf_q;
+        f_buf_q <= (f_buf_q == 2'(NBUF - 1)) ? '0 : (f_buf_q + 2'd1);
       end
       nfull_q <= nfull_q + 2'(f_done) - 2'(b_done);
       if (f_done) begin
         pend_q <= 1'b1;
-      end else if (b_start) begin
+      end else if (p_load) begin
         pend_q <= 1'b0;
       end
     end
@@ -160,72 +195,114 @@ module amp_htb
 
   always_ff @(posedge clk_i) begin
     if (f_done) begin
-      p_buf_q   <= f_buf_q;
-      p_lane_q  <= f_lane_q;
-      p_huff_q  <= f_huff_q;
-      p_first_q <= f_first_q;
-      p_src_q   <= f_src_q;
+      f_buf_done_q <= f_buf_q;
     end
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Frequency and rank RAMs (two buffers each)
+  // Cost stage register: the front end's results of one request, held from the move out of the
+  // front end until the back end copies them at its start (the front end meanwhile works on the
+  // next request). HLIT and HDIST: with fewer than two used symbols the partner symbol 0 or 1
+  // also has a length.
   // ---------------------------------------------------------------------------------------------
-  logic             fq_we;
-  logic [FQ_AW-1:0] fq_waddr;
-  logic [ FQ_W-1:0] fq_wdata;
-  logic             fq_re;
-  logic [FQ_AW-1:0] fq_raddr;
-  logic [ FQ_W-1:0] fq_rdata;
-  logic             rk_we;
-  logic [RK_AW-1:0] rk_waddr;
-  logic [CNT_W-1:0] rk_wdata;
-  logic             rk_re;
-  logic [RK_AW-1:0] rk_raddr;
-  logic [CNT_W-1:0] rk_rdata;
+  assign p_load = pend_q && (!p_valid_q || b_start);
+  assign p_ready = p_valid_q && ((p_huff_q != HUFF_AUTO) || p_cost_q);
 
-  amp_ram_1r1w #(
-    .DEPTH(2 * NRD),
-    .WIDTH(FQ_W)
-  ) u_fq_ram (
-    .clk_i     (clk_i),
-    .we_i      (fq_we),
-    .waddr_i   (fq_waddr),
-    .wdata_i   (fq_wdata),
-    .re_i      (fq_re),
-    .raddr_i   (fq_raddr),
-    .rdata_o   (fq_rdata),
-    .dbg_req_i (1'b0),
-    .dbg_addr_i('0)
-  );
+  assign hi_ll = ((f_m_ll >= CNT_W'(2)) || ((f_m_ll == CNT_W'(1)) && (f_max_ll != '0))) ?
+      f_max_ll : HTB_IDX_W'(1);
+  assign hi_d = ((f_m_d >= CNT_W'(2)) || ((f_m_d == CNT_W'(1)) && (f_max_d != '0))) ?
+      f_max_d : 5'd1;
 
-  amp_ram_1r1w #(
-    .DEPTH(2 * HTB_SYMS),
-    .WIDTH(CNT_W)
-  ) u_rk_ram (
-    .clk_i     (clk_i),
-    .we_i      (rk_we),
-    .waddr_i   (rk_waddr),
-    .wdata_i   (rk_wdata),
-    .re_i      (rk_re),
-    .raddr_i   (rk_raddr),
-    .rdata_o   (rk_rdata),
-    .dbg_req_i (1'b0),
-    .dbg_addr_i('0)
-  );
+  always_ff @(posedge clk_i) begin
+    if (p_load) begin
+      p_buf_q   <= f_buf_done_q;
+      p_lane_q  <= f_lane_q;
+      p_huff_q  <= f_huff_q;
+      p_first_q <= f_first_q;
+      p_src_q   <= f_src_q;
+      p_m_ll_q  <= f_m_ll;
+      p_m_d_q   <= f_m_d;
+      p_hlit_q  <= (hi_ll < HTB_IDX_W'(256)) ? HTB_IDX_W'(257) : (hi_ll + HTB_IDX_W'(1));
+      p_hdist_q <= 6'(hi_d) + 6'd1;
+      p_gt_ll_q <= f_gt_ll;
+      p_nc_ll_q <= f_nc_ll;
+      p_gt_d_q  <= f_gt_d;
+      p_nc_d_q  <= f_nc_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      p_valid_q <= 1'b0;
+      p_cost_q  <= 1'b0;
+      c_start_q <= 1'b0;
+    end else begin
+      if (p_load) begin
+        p_valid_q <= 1'b1;
+      end else if (b_start) begin
+        p_valid_q <= 1'b0;
+      end
+      if (p_load) begin
+        p_cost_q <= 1'b0;
+      end else if (c_done) begin
+        p_cost_q <= 1'b1;
+      end
+      c_start_q <= p_load && (f_huff_q == HUFF_AUTO);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Frequency and rank RAMs (three buffers each), two copies written alike by the front end: one
+  // read by the cost stage (index 0), one by the back end (index 1), so both scan at once.
+  // ---------------------------------------------------------------------------------------------
+  logic                        fq_we;
+  logic [FQ_AW-1:0]            fq_waddr;
+  logic [ FQ_W-1:0]            fq_wdata;
+  logic [      1:0]            fq_re;
+  logic [      1:0][FQ_AW-1:0] fq_raddr;
+  logic [      1:0][ FQ_W-1:0] fq_rdata;
+  logic                        rk_we;
+  logic [RK_AW-1:0]            rk_waddr;
+  logic [CNT_W-1:0]            rk_wdata;
+  logic [      1:0]            rk_re;
+  logic [      1:0][RK_AW-1:0] rk_raddr;
+  logic [      1:0][CNT_W-1:0] rk_rdata;
+
+  for (genvar c = 0; c < 2; c++) begin : g_copy
+    amp_ram_1r1w #(
+      .DEPTH(NBUF * NRD),
+      .WIDTH(FQ_W)
+    ) u_fq_ram (
+      .clk_i     (clk_i),
+      .we_i      (fq_we),
+      .waddr_i   (fq_waddr),
+      .wdata_i   (fq_wdata),
+      .re_i      (fq_re[c]),
+      .raddr_i   (fq_raddr[c]),
+      .rdata_o   (fq_rdata[c]),
+      .dbg_req_i (1'b0),
+      .dbg_addr_i('0)
+    );
+
+    amp_ram_1r1w #(
+      .DEPTH(NBUF * HTB_SYMS),
+      .WIDTH(CNT_W)
+    ) u_rk_ram (
+      .clk_i     (clk_i),
+      .we_i      (rk_we),
+      .waddr_i   (rk_waddr),
+      .wdata_i   (rk_wdata),
+      .re_i      (rk_re[c]),
+      .raddr_i   (rk_raddr[c]),
+      .rdata_o   (rk_rdata[c]),
+      .dbg_req_i (1'b0),
+      .dbg_addr_i('0)
+    );
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Front end
   // ---------------------------------------------------------------------------------------------
-  logic [       CNT_W-1:0]                   f_m_ll;
-  logic [       CNT_W-1:0]                   f_m_d;
-  logic [   HTB_IDX_W-1:0]                   f_max_ll;
-  logic [             4:0]                   f_max_d;
-  logic [MAX_CODE_LEN-1:1][       CNT_W-1:0] f_gt_ll;
-  logic [  MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] f_nc_ll;
-  logic [MAX_CODE_LEN-1:1][       CNT_W-1:0] f_gt_d;
-  logic [  MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] f_nc_d;
-
   amp_htb_front u_front (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -254,9 +331,36 @@ module amp_htb
   );
 
   // ---------------------------------------------------------------------------------------------
+  // Cost stage (huff = auto)
+  // ---------------------------------------------------------------------------------------------
+  amp_htb_cost u_cost (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .start_i   (c_start_q),
+    .buf_i     (p_buf_q),
+    .m_ll_i    (p_m_ll_q),
+    .m_d_i     (p_m_d_q),
+    .gt_ll_i   (p_gt_ll_q),
+    .nc_ll_i   (p_nc_ll_q),
+    .gt_d_i    (p_gt_d_q),
+    .nc_d_i    (p_nc_d_q),
+    .hlit_i    (p_hlit_q),
+    .hdist_i   (p_hdist_q),
+    .done_o    (c_done),
+    .cost_dyn_o(c_dyn),
+    .cost_fix_o(c_fix),
+    .fq_re_o   (fq_re[0]),
+    .fq_raddr_o(fq_raddr[0]),
+    .fq_rdata_i(fq_rdata[0]),
+    .rk_re_o   (rk_re[0]),
+    .rk_raddr_o(rk_raddr[0]),
+    .rk_rdata_i(rk_rdata[0])
+  );
+
+  // ---------------------------------------------------------------------------------------------
   // Back end
   // ---------------------------------------------------------------------------------------------
-  assign b_start = pend_q && !b_busy;
+  assign b_start = p_ready && !b_busy;
 
   amp_htb_back #(
     .NUM_CLANES(NUM_CLANES)
@@ -269,22 +373,24 @@ module amp_htb
     .huff_i     (p_huff_q),
     .first_i    (p_first_q),
     .src_bytes_i(p_src_q),
-    .m_ll_i     (f_m_ll),
-    .m_d_i      (f_m_d),
-    .max_ll_i   (f_max_ll),
-    .max_d_i    (f_max_d),
-    .gt_ll_i    (f_gt_ll),
-    .nc_ll_i    (f_nc_ll),
-    .gt_d_i     (f_gt_d),
-    .nc_d_i     (f_nc_d),
+    .m_ll_i     (p_m_ll_q),
+    .m_d_i      (p_m_d_q),
+    .hlit_i     (p_hlit_q),
+    .hdist_i    (p_hdist_q),
+    .gt_ll_i    (p_gt_ll_q),
+    .nc_ll_i    (p_nc_ll_q),
+    .gt_d_i     (p_gt_d_q),
+    .nc_d_i     (p_nc_d_q),
+    .pre_dyn_i  (c_dyn),
+    .pre_fix_i  (c_fix),
     .busy_o     (b_busy),
     .done_o     (b_done),
-    .fq_re_o    (fq_re),
-    .fq_raddr_o (fq_raddr),
-    .fq_rdata_i (fq_rdata),
-    .rk_re_o    (rk_re),
-    .rk_raddr_o (rk_raddr),
-    .rk_rdata_i (rk_rdata),
+    .fq_re_o    (fq_re[1]),
+    .fq_raddr_o (fq_raddr[1]),
+    .fq_rdata_i (fq_rdata[1]),
+    .rk_re_o    (rk_re[1]),
+    .rk_raddr_o (rk_raddr[1]),
+    .rk_rdata_i (rk_rdata[1]),
     .lane_o     (b_lane),
     .res_valid_o(b_res_valid),
     .res_ready_i(res_ready[b_lane]),

@@ -2,39 +2,44 @@
 // results (copied at start_i). huff = dynamic: the res beat, and from the same cycle one symbol
 // scan that sends the tbl beats (once res is taken) and feeds the run-length coder and the cost
 // sums, then the code-length code (amp_htb_cl), then the header (amp_htb_hdr) beside the costs
-// and pos. huff = auto: the scan without
-// tbl beats, the code-length code and the costs, the block type, the res beat, and for a dynamic
-// block a second scan for the tbl beats, then the header. Costs: 3 cycles (sums, compares,
-// choice). Per lane pos register (0 at a segment's first block, then advanced by the chosen
-// type's cost). The result channels are the requesting lane's (lane_o); done_o pulses after
-// the last beat of the request was taken.
+// and pos. huff = auto: the dynamic and fixed costs come with the request (amp_htb_cost ran
+// before); 3 cycles of costs (stored cost, compares, choice), the res beat, and for a dynamic
+// block the same scan, code-length code and header as under huff = dynamic. Per lane pos
+// register (0 at a segment's first block, then advanced by the chosen type's cost), updated
+// once per request. The result channels are the requesting lane's (lane_o); done_o pulses
+// after the last beat of the request was taken.
 module amp_htb_back
   import amp_pkg::*;
 #(
-  parameter  int unsigned NUM_CLANES = SRV_NUM_CLANES,
-  localparam int unsigned LANE_W     = (NUM_CLANES > 1) ? $clog2(NUM_CLANES) : 1,
-  localparam int unsigned CNT_W      = $clog2(HTB_SYMS + 1),
-  localparam int unsigned NRD        = (HTB_SYMS + HIST_RD_N - 1) / HIST_RD_N,
-  localparam int unsigned FQ_AW      = $clog2(2 * NRD),
-  localparam int unsigned RK_AW      = $clog2(2 * HTB_SYMS)
+  localparam int unsigned NBUF = 3,  // request buffers of the table builder (amp_htb)
+  parameter int unsigned NUM_CLANES = SRV_NUM_CLANES,
+  localparam int unsigned LANE_W = (NUM_CLANES > 1) ? $clog2(NUM_CLANES) : 1,
+  localparam int unsigned CNT_W = $clog2(HTB_SYMS + 1),
+  localparam int unsigned NRD = (HTB_SYMS + HIST_RD_N - 1) / HIST_RD_N,
+  localparam int unsigned FQ_AW = $clog2(NBUF * NRD),
+  localparam int unsigned RK_AW = $clog2(NBUF * HTB_SYMS),
+  localparam int unsigned COST_W = 32
 ) (
   input  logic                                             clk_i,
   input  logic                                             rst_ni,
   // Start of a request: its lane, mode and the front end's results
   input  logic                                             start_i,
-  input  logic                                             buf_i,
+  input  logic [                    1:0]                   buf_i,
   input  logic [             LANE_W-1:0]                   lane_i,
   input  logic [                    1:0]                   huff_i,
   input  logic                                             first_i,
   input  logic [          HTB_SRC_W-1:0]                   src_bytes_i,
   input  logic [              CNT_W-1:0]                   m_ll_i,
   input  logic [              CNT_W-1:0]                   m_d_i,
-  input  logic [          HTB_IDX_W-1:0]                   max_ll_i,
-  input  logic [                    4:0]                   max_d_i,
+  input  logic [          HTB_IDX_W-1:0]                   hlit_i,
+  input  logic [                    5:0]                   hdist_i,
   input  logic [       MAX_CODE_LEN-1:1][       CNT_W-1:0] gt_ll_i,
   input  logic [         MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] nc_ll_i,
   input  logic [       MAX_CODE_LEN-1:1][       CNT_W-1:0] gt_d_i,
   input  logic [         MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] nc_d_i,
+  // huff = auto: dynamic and fixed costs of the request (amp_htb_cost)
+  input  logic [             COST_W-1:0]                   pre_dyn_i,
+  input  logic [             COST_W-1:0]                   pre_fix_i,
   output logic                                             busy_o,
   output logic                                             done_o,
   // Frequency and rank RAM read ports
@@ -60,8 +65,6 @@ module amp_htb_back
   output logic [$clog2(HTB_HDR_W+1)-1:0]                   hdr_nbits_o,
   output logic                                             hdr_last_o
 );
-  localparam int unsigned COST_W = 32;
-
   typedef enum logic [3:0] {
     BK_IDLE,
     BK_RES,
@@ -71,7 +74,6 @@ module amp_htb_back
     BK_COST0,  // costs
     BK_COST1,  // compares
     BK_COST2,  // choice and pos
-    BK_HDR_START,
     BK_HDR,
     BK_DONE
   } bk_state_e;
@@ -81,7 +83,7 @@ module amp_htb_back
   // ---------------------------------------------------------------------------------------------
   // Request context
   // ---------------------------------------------------------------------------------------------
-  logic                                           buf_q;
+  logic      [             1:0]                   buf_q;
   logic      [      LANE_W-1:0]                   lane_q;
   logic                                           auto_q;
   logic                                           first_q;
@@ -94,14 +96,8 @@ module amp_htb_back
   logic      [  MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] nc_d_q;
   logic      [   HTB_IDX_W-1:0]                   hlit_q;
   logic      [             5:0]                   hdist_q;
-  logic      [   HTB_IDX_W-1:0]                   hi_ll;  // highest symbol with a length
-  logic      [             4:0]                   hi_d;
-
-  // With fewer than two used symbols the partner symbol 0 or 1 also has a length.
-  assign hi_ll = ((m_ll_i >= CNT_W'(2)) || ((m_ll_i == CNT_W'(1)) && (max_ll_i != '0))) ?
-      max_ll_i : HTB_IDX_W'(1);
-  assign hi_d = ((m_d_i >= CNT_W'(2)) || ((m_d_i == CNT_W'(1)) && (max_d_i != '0))) ?
-      max_d_i : 5'd1;
+  logic      [      COST_W-1:0]                   pre_dyn_q;
+  logic      [      COST_W-1:0]                   pre_fix_q;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
@@ -116,8 +112,10 @@ module amp_htb_back
       nc_ll_q     <= nc_ll_i;
       gt_d_q      <= gt_d_i;
       nc_d_q      <= nc_d_i;
-      hlit_q      <= (hi_ll < HTB_IDX_W'(256)) ? HTB_IDX_W'(257) : (hi_ll + HTB_IDX_W'(1));
-      hdist_q     <= 6'(hi_d) + 6'd1;
+      hlit_q      <= hlit_i;
+      hdist_q     <= hdist_i;
+      pre_dyn_q   <= pre_dyn_i;
+      pre_fix_q   <= pre_fix_i;
     end
   end
 
@@ -125,11 +123,10 @@ module amp_htb_back
   // Scan, run-length coder, code-length code, header
   // ---------------------------------------------------------------------------------------------
   logic res_sent_q;
-  logic stats_done_q;  // costs and header content are known
+  logic decided_q;  // block type chosen and pos advanced
   logic scan_start;
   logic scan_done;
   logic scan_done_q;
-  logic stat_en_q;
   logic rle_valid;
   logic rle_ready;
   logic [3:0] rle_len;
@@ -156,25 +153,21 @@ module amp_htb_back
   logic scan_started_q;  // the scan of the dynamic path runs from the res beat's first cycle
   logic hdr_done_q;
 
+  // huff = dynamic: the scan starts with the res beat; huff = auto: after the res beat of a
+  // block that is dynamic. The header starts with the code-length code's result (res is taken
+  // by then: the scan's tbl beats follow it).
   assign scan_start = (state_q == BK_SCAN_START) ||
-      ((state_q == BK_RES) && !stats_done_q && !scan_started_q);
-  assign cl_start = (state_q == BK_SCAN) && scan_done_q && (rle_done_q || !stat_en_q) &&
-      !stats_done_q;
-  assign hdr_start = (state_q == BK_HDR_START) || ((state_q == BK_CL) && cl_done && res_sent_q);
-
-  always_ff @(posedge clk_i) begin
-    if (scan_start) begin
-      stat_en_q <= !stats_done_q;
-    end
-  end
+      ((state_q == BK_RES) && !auto_q && !scan_started_q);
+  assign cl_start = (state_q == BK_SCAN) && scan_done_q && rle_done_q;
+  assign hdr_start = (state_q == BK_CL) && cl_done;
 
   amp_htb_scan u_scan (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .start_i     (scan_start),
-    .tbl_en_i    (!auto_q || stats_done_q),
+    .tbl_en_i    (1'b1),
     .tbl_go_i    (res_sent_q),
-    .stat_en_i   (!stats_done_q),
+    .stat_en_i   (1'b1),
     .buf_i       (buf_q),
     .m_ll_i      (m_ll_q),
     .m_d_i       (m_d_q),
@@ -209,7 +202,7 @@ module amp_htb_back
   amp_htb_rle u_rle (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
-    .start_i   (scan_start && !stats_done_q),
+    .start_i   (scan_start),
     .in_valid_i(rle_valid),
     .in_ready_o(rle_ready),
     .in_len_i  (rle_len),
@@ -308,10 +301,13 @@ module amp_htb_back
   // Zero bits from after the 3 header bits to the byte boundary: (8 - (pos + 3) mod 8) mod 8
   assign sto_pad  = 3'd5 - pos_used;
 
+  // Costs: huff = auto takes the dynamic and fixed costs computed before (amp_htb_cost); under
+  // huff = dynamic they come from this request's scan and code-length code.
   always_ff @(posedge clk_i) begin
     if (state_q == BK_COST0) begin
-      cost_dyn_q <= COST_W'(17) + COST_W'(3 * hclen) + COST_W'(cl_bits) + data_bits;
-      cost_fix_q <= COST_W'(3) + fixed_bits;
+      cost_dyn_q <= auto_q ? pre_dyn_q :
+          (COST_W'(17) + COST_W'(3 * hclen) + COST_W'(cl_bits) + data_bits);
+      cost_fix_q <= auto_q ? pre_fix_q : (COST_W'(3) + fixed_bits);
       // 3 header bits, zero bits to the byte boundary, LEN and NLEN, the bytes
       cost_sto_q <= COST_W'(35) + COST_W'(sto_pad) + (COST_W'(src_bytes_q) << 3);
     end
@@ -347,7 +343,7 @@ module amp_htb_back
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       pos_q <= '0;
-    end else if (state_q == BK_COST2) begin
+    end else if ((state_q == BK_COST2) && !decided_q) begin
       pos_q[lane_q] <= pos_used + cost_chosen;
     end
   end
@@ -355,7 +351,7 @@ module amp_htb_back
   always_ff @(posedge clk_i) begin
     if (start_i) begin
       btype_q <= BT_DYNAMIC;
-    end else if (state_q == BK_COST2) begin
+    end else if ((state_q == BK_COST2) && !decided_q) begin
       btype_q <= btype_d;
     end
   end
@@ -365,22 +361,22 @@ module amp_htb_back
   // ---------------------------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      state_q      <= BK_IDLE;
-      res_sent_q   <= 1'b0;
-      stats_done_q <= 1'b0;
+      state_q    <= BK_IDLE;
+      res_sent_q <= 1'b0;
+      decided_q  <= 1'b0;
     end else begin
       unique case (state_q)
         BK_IDLE: begin
           if (start_i) begin
-            state_q      <= (huff_i == HUFF_AUTO) ? BK_SCAN_START : BK_RES;
-            res_sent_q   <= 1'b0;
-            stats_done_q <= 1'b0;
+            state_q    <= (huff_i == HUFF_AUTO) ? BK_COST0 : BK_RES;
+            res_sent_q <= 1'b0;
+            decided_q  <= 1'b0;
           end
         end
         BK_RES: begin
           if (res_ready_i) begin
             res_sent_q <= 1'b1;
-            if (!stats_done_q) begin
+            if (!auto_q) begin
               state_q <= BK_SCAN;
             end else if (btype_q == BT_DYNAMIC) begin
               state_q <= BK_SCAN_START;
@@ -391,22 +387,21 @@ module amp_htb_back
         end
         BK_SCAN_START: state_q <= BK_SCAN;
         BK_SCAN: begin
-          if (scan_done_q && (rle_done_q || !stat_en_q)) begin
-            state_q <= stats_done_q ? BK_HDR_START : BK_CL;
+          if (scan_done_q && rle_done_q) begin
+            state_q <= BK_CL;
           end
         end
         BK_CL: begin
           if (cl_done) begin
-            state_q <= BK_COST0;
+            state_q <= auto_q ? BK_HDR : BK_COST0;
           end
         end
         BK_COST0:      state_q <= BK_COST1;
         BK_COST1:      state_q <= BK_COST2;
         BK_COST2: begin
-          stats_done_q <= 1'b1;
-          state_q      <= res_sent_q ? BK_HDR : BK_RES;
+          decided_q <= 1'b1;
+          state_q   <= auto_q ? BK_RES : BK_HDR;
         end
-        BK_HDR_START:  state_q <= BK_HDR;
         BK_HDR: begin
           if (hdr_done || hdr_done_q) begin
             state_q <= BK_DONE;

@@ -10,20 +10,21 @@
 module amp_htb_front
   import amp_pkg::*;
 #(
-  localparam int unsigned CNT_W  = $clog2(HTB_SYMS + 1),
+  localparam int unsigned NBUF = 3,  // request buffers of the table builder (amp_htb)
+  localparam int unsigned CNT_W = $clog2(HTB_SYMS + 1),
   localparam int unsigned NODE_W = $clog2(HTB_SYMS),
-  localparam int unsigned WGT_W  = HIST_W + HTB_IDX_W,
-  localparam int unsigned NRD    = (HTB_SYMS + HIST_RD_N - 1) / HIST_RD_N,
-  localparam int unsigned RD_W   = $clog2(NRD + 1),
-  localparam int unsigned FQ_AW  = $clog2(2 * NRD),
-  localparam int unsigned FQ_W   = HIST_RD_N * HIST_W,
-  localparam int unsigned RK_AW  = $clog2(2 * HTB_SYMS)
+  localparam int unsigned WGT_W = HIST_W + HTB_IDX_W,
+  localparam int unsigned NRD = (HTB_SYMS + HIST_RD_N - 1) / HIST_RD_N,
+  localparam int unsigned RD_W = $clog2(NRD + 1),
+  localparam int unsigned FQ_AW = $clog2(NBUF * NRD),
+  localparam int unsigned FQ_W = HIST_RD_N * HIST_W,
+  localparam int unsigned RK_AW = $clog2(NBUF * HTB_SYMS)
 ) (
   input  logic                                      clk_i,
   input  logic                                      rst_ni,
   // Start of a request
   input  logic                                      start_i,
-  input  logic                                      buf_i,
+  input  logic [             1:0]                   buf_i,
   output logic                                      busy_o,
   output logic                                      done_o,
   // Histogram read (the requesting lane's, multiplexed outside)
@@ -62,7 +63,7 @@ module amp_htb_front
   } fe_state_e;
 
   fe_state_e state_q;
-  logic buf_q;
+  logic [1:0] buf_q;
 
   // ---------------------------------------------------------------------------------------------
   // Histogram reads and data queue
@@ -122,7 +123,9 @@ module amp_htb_front
   assign hist_done_o = last_taken_q;
 
   assign fq_we_o = hd_v_q;
-  assign fq_addr_o = FQ_AW'(hd_word_q) + (buf_q ? FQ_AW'(NRD) : '0);
+  logic [FQ_AW-1:0] fq_base;  // first address of the buffer
+  assign fq_base = (buf_q == 2'd2) ? FQ_AW'(2 * NRD) : ((buf_q == 2'd1) ? FQ_AW'(NRD) : '0);
+  assign fq_addr_o = FQ_AW'(hd_word_q) + fq_base;
   assign fq_wdata_o = hd_q;
 
   amp_fifo_sync #(

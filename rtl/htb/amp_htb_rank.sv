@@ -8,17 +8,18 @@
 module amp_htb_rank
   import amp_pkg::*;
 #(
+  localparam int unsigned NBUF = 3,  // request buffers of the table builder (amp_htb)
   localparam int unsigned CNT_W = $clog2(HTB_SYMS + 1),
-  localparam int unsigned ROWS  = HTB_SYMS / 2,
+  localparam int unsigned ROWS = HTB_SYMS / 2,
   localparam int unsigned ROW_W = $clog2(ROWS),
-  localparam int unsigned RK_AW = $clog2(2 * HTB_SYMS),
+  localparam int unsigned RK_AW = $clog2(NBUF * HTB_SYMS),
   localparam int unsigned ENT_W = HTB_IDX_W + CNT_W
 ) (
   input  logic                            clk_i,
   input  logic                            rst_ni,
   // Request start
   input  logic                            start_i,
-  input  logic                            buf_i,
+  input  logic [      1:0]                buf_i,
   // Leaves from the tree, slot 0 first
   input  logic [      1:0]                leaf_vld_i,
   input  logic [      1:0][HTB_IDX_W-1:0] leaf_sym_i,
@@ -30,7 +31,7 @@ module amp_htb_rank
   // Status
   output logic                            busy_o
 );
-  logic                            buf_q;
+  logic [          1:0]            buf_q;
   logic [    CNT_W-1:0]            wr_idx_q;  // leaves written to the banks
   logic [    CNT_W-1:0]            rd_idx_q;  // leaves read back
   logic                            rd_q;  // a bank read is in flight
@@ -130,11 +131,14 @@ module amp_htb_rank
     end
   end
 
-  assign rd_sym = ent_q[ENT_W-1-:HTB_IDX_W];
+  assign rd_sym  = ent_q[ENT_W-1-:HTB_IDX_W];
   assign rd_rank = ent_q[CNT_W-1:0];
 
   assign rk_we_o = ent_v_q;
-  assign rk_addr_o = RK_AW'(rd_sym) + (buf_q ? RK_AW'(HTB_SYMS) : '0);
+  logic [RK_AW-1:0] rk_base;  // first address of the buffer
+  assign rk_base = (buf_q == 2'd2) ? RK_AW'(2 * HTB_SYMS) :
+      ((buf_q == 2'd1) ? RK_AW'(HTB_SYMS) : '0);
+  assign rk_addr_o = RK_AW'(rd_sym) + rk_base;
   assign rk_wdata_o = rd_rank;
   assign busy_o = rd_issue | rd_q | ent_v_q;
 endmodule : amp_htb_rank

@@ -11,10 +11,11 @@
 module amp_htb_scan
   import amp_pkg::*;
 #(
+  localparam int unsigned NBUF = 3,  // request buffers of the table builder (amp_htb)
   localparam int unsigned CNT_W = $clog2(HTB_SYMS + 1),
-  localparam int unsigned NRD   = (HTB_SYMS + HIST_RD_N - 1) / HIST_RD_N,
-  localparam int unsigned FQ_AW = $clog2(2 * NRD),
-  localparam int unsigned RK_AW = $clog2(2 * HTB_SYMS),
+  localparam int unsigned NRD = (HTB_SYMS + HIST_RD_N - 1) / HIST_RD_N,
+  localparam int unsigned FQ_AW = $clog2(NBUF * NRD),
+  localparam int unsigned RK_AW = $clog2(NBUF * HTB_SYMS),
   localparam int unsigned ACC_W = 32
 ) (
   input logic clk_i,
@@ -24,7 +25,7 @@ module amp_htb_scan
   input logic tbl_en_i,
   input logic tbl_go_i,  // tbl beats may leave (the res beat was taken)
   input logic stat_en_i,
-  input logic buf_i,
+  input logic [1:0] buf_i,
   input logic [CNT_W-1:0] m_ll_i,
   input logic [CNT_W-1:0] m_d_i,
   input logic [MAX_CODE_LEN-1:1][CNT_W-1:0] gt_ll_i,
@@ -86,11 +87,16 @@ module amp_htb_scan
   // ---------------------------------------------------------------------------------------------
   // S0: reads
   // ---------------------------------------------------------------------------------------------
-  assign issue = active_q && (s_q < CNT_W'(HTB_SYMS)) && (!v1_q || adv1);
+  assign issue   = active_q && (s_q < CNT_W'(HTB_SYMS)) && (!v1_q || adv1);
   assign rk_re_o = issue;
-  assign rk_raddr_o = RK_AW'(s_q) + (buf_i ? RK_AW'(HTB_SYMS) : '0);
+  logic [RK_AW-1:0] rk_base;  // first address of the buffer
+  assign rk_base = (buf_i == 2'd2) ? RK_AW'(2 * HTB_SYMS) :
+      ((buf_i == 2'd1) ? RK_AW'(HTB_SYMS) : '0);
+  assign rk_raddr_o = RK_AW'(s_q) + rk_base;
   assign fq_re_o = issue && (s_q[2:0] == 3'd0);
-  assign fq_raddr_o = FQ_AW'(s_q >> 3) + (buf_i ? FQ_AW'(NRD) : '0);
+  logic [FQ_AW-1:0] fq_base;  // first address of the buffer
+  assign fq_base = (buf_i == 2'd2) ? FQ_AW'(2 * NRD) : ((buf_i == 2'd1) ? FQ_AW'(NRD) : '0);
+  assign fq_raddr_o = FQ_AW'(s_q >> 3) + fq_base;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -7,5 +7,6 @@ rtl/htb/amp_htb_scan.sv
 rtl/htb/amp_htb_rle.sv
 rtl/htb/amp_htb_cl.sv
 rtl/htb/amp_htb_hdr.sv
+rtl/htb/amp_htb_cost.sv
 rtl/htb/amp_htb_back.sv
 rtl/htb/amp_htb.sv

@@ -6,6 +6,10 @@
 // amp_ram_1r1w, 2 * DEPTH / N_TOK x 24 bits) and drained from there, one half filling while the
 // other drains; its literal/length and distance histograms are counted beside the fill, and
 // the block is requested from the table builder on htb (histogram reads until hist_done).
+// Table credit: a block is requested only while no result of this lane is outstanding (from a
+// request handshake to its res beat, seen on htb_res) and the encoder's res_ready is high (it
+// has a free table half and room for the type), so the builder is never stalled by this lane.
+// Debug reads (dbg_hist): the last closed block's counters, while the lane's encoder is stopped.
 // Handshakes: valid/ready on seg, tok_in, tok_out and htb requests; a segment's tokens are
 // taken only after its command; a segment's beats leave only after every beat of the previous
 // segment.
@@ -26,7 +30,13 @@ module amp_tokbuf
   // Tokens with block ends to the encoder
   amp_tok_if.src tok_out,
   // Block requests and histogram reads of the table builder
-  amp_htb_if.tb  htb
+  amp_htb_if.tb  htb,
+  // The same lane port, observed: the encoder's res handshake (table credit)
+  amp_htb_if.mon htb_res,
+  // The lane encoder's halt port, observed: debug reads only while it is stopped
+  amp_halt_if.mon halt_mon,
+  // Debug reads of the histogram counters (target HIST)
+  amp_dbgrd_if.unit dbg_hist
 );
   localparam int unsigned CNT_W = $clog2(N_TOK + 1);
   localparam int unsigned ROWS = DEPTH / N_TOK;
@@ -84,6 +94,9 @@ module amp_tokbuf
   logic                              ct_valid;
   seg_cmd_t                          seg_cmd;
   logic                              in_eob;
+  // Table credit
+  logic                              res_wait_q;  // a request is taken, its res beat not yet
+  logic                              req_credit;
 
   // ---------------------------------------------------------------------------------------------
   // Segment command: opens a segment at the input; the input beat with last closes it.
@@ -217,25 +230,47 @@ module amp_tokbuf
   amp_tokbuf_hist #(
     .N_TOK(N_TOK)
   ) u_hist (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .f_fire_i (f_fire),
-    .f_tok_i  (h_tok),
-    .f_count_i(h_count),
-    .f_close_i(f_close),
-    .f_last_i (h_last),
-    .f_half_i (f_half),
-    .f_huff_i (h_huff),
-    .held_o   (hist_held),
-    .htb      (htb)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .f_fire_i    (f_fire),
+    .f_tok_i     (h_tok),
+    .f_count_i   (h_count),
+    .f_close_i   (f_close),
+    .f_last_i    (h_last),
+    .f_half_i    (f_half),
+    .f_huff_i    (h_huff),
+    .held_o      (hist_held),
+    .req_credit_i(req_credit),
+    .dbg_ok_i    (halt_mon.stopped),
+    .dbg         (dbg_hist),
+    .htb         (htb)
   );
+
+  // ---------------------------------------------------------------------------------------------
+  // Table credit. The builder delivers results in request order over all lanes, so a result
+  // that this lane's encoder could not take at once would stall every other lane. A request is
+  // presented only while this lane has no result outstanding and the encoder's res_ready is
+  // high; res_ready then stays high (only a res beat lowers it), and a dynamic res beat
+  // reserves a free table half, so res, tbl and hdr beats are all taken without a stall.
+  // ---------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      res_wait_q <= 1'b0;
+    end else if (htb.req_valid && htb.req_ready) begin
+      res_wait_q <= 1'b1;
+    end else if (htb_res.res_valid && htb_res.res_ready) begin
+      res_wait_q <= 1'b0;
+    end
+  end
+
+  assign req_credit = !res_wait_q && htb_res.res_ready;
 
   // ---------------------------------------------------------------------------------------------
   // Output: the drain queue or the cut-through beat (never both valid)
   // ---------------------------------------------------------------------------------------------
   assign tok_out.valid = dq_valid || ct_valid;
-  assign tok_out.tok   = dq_valid ? dq_tok : h_tok;
+  assign tok_out.tok = dq_valid ? dq_tok : h_tok;
   assign tok_out.count = dq_valid ? dq_count : h_count;
-  assign tok_out.eob   = dq_valid ? dq_eob : h_eob;
-  assign tok_out.last  = dq_valid ? dq_last : h_last;
+  assign tok_out.eob = dq_valid ? dq_eob : h_eob;
+  assign tok_out.last = dq_valid ? dq_last : h_last;
 endmodule : amp_tokbuf

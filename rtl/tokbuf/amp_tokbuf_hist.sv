@@ -7,29 +7,38 @@
 // half; a set's first update after its release writes the increment alone (no clearing pass),
 // the end-of-block count included. A half's set is held from the block's close to hist_done;
 // held_o stops the fill from entering it.
-// Handshakes: req valid/ready (two-entry queue); hist_rd_en returns 8 counters the next cycle,
+// Handshakes: req valid/ready (two-entry queue; the head is presented only with req_credit_i,
+// which stays high until the request is taken); hist_rd_en returns 8 counters the next cycle,
 // from the set of the oldest taken request without hist_done. Latency: a block's request is
 // valid 3 cycles after its closing beat is written.
+// Debug reads (amp_dbgrd_if, target HIST): counter i of the most recently closed block through
+// the same row register, while dbg_ok_i and no taken request awaits its hist_done (the builder
+// may read then); answered the next cycle; rsp_err otherwise or for i > 315.
 module amp_tokbuf_hist
   import amp_pkg::*;
 #(
   parameter  int unsigned N_TOK = SRV_CLANE_BYTES,
   localparam int unsigned CNT_W = $clog2(N_TOK + 1)
 ) (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
+  input  logic                         clk_i,
+  input  logic                         rst_ni,
   // Beats written into the token RAM (close: the beat closes its half)
-  input  logic                     f_fire_i,
-  input  token_t       [N_TOK-1:0] f_tok_i,
-  input  logic         [CNT_W-1:0] f_count_i,
-  input  logic                     f_close_i,
-  input  logic                     f_last_i,
-  input  logic                     f_half_i,
-  input  logic         [      1:0] f_huff_i,
+  input  logic                         f_fire_i,
+  input  token_t           [N_TOK-1:0] f_tok_i,
+  input  logic             [CNT_W-1:0] f_count_i,
+  input  logic                         f_close_i,
+  input  logic                         f_last_i,
+  input  logic                         f_half_i,
+  input  logic             [      1:0] f_huff_i,
   // Half holds a histogram not yet released by hist_done
-  output logic         [      1:0] held_o,
+  output logic             [      1:0] held_o,
+  // Table credit: the lane's encoder can take the next result at once
+  input  logic                         req_credit_i,
+  // Debug reads of the counters (served only while dbg_ok_i)
+  input  logic                         dbg_ok_i,
+         amp_dbgrd_if.unit             dbg,
   // Table builder: requests and histogram reads
-         amp_htb_if.tb             htb
+         amp_htb_if.tb                 htb
 );
   localparam int unsigned INC_W = $clog2(N_TOK + 1);  // merged increment of one bin
   localparam int unsigned BSUM_W = 12;  // bytes of one beat, at most 8 * 258
@@ -92,6 +101,7 @@ module amp_tokbuf_hist
   logic [            1:0]                              rq_level;
   logic                                                rq_half;
   logic                                                req_fire;
+  logic                                                rq_valid;
   logic                                                pd_valid;
   logic                                                pd_half;
   logic                                                pd_push_ready;
@@ -277,11 +287,13 @@ module amp_tokbuf_hist
     .push_valid_i(c2_valid_q && c2_close_q),
     .push_ready_o(rq_push_ready),
     .push_data_i (rq_push_data),
-    .pop_valid_o (htb.req_valid),
-    .pop_ready_i (htb.req_ready),
+    .pop_valid_o (rq_valid),
+    .pop_ready_i (htb.req_ready && req_credit_i),
     .pop_data_o  (rq_pop_data),
     .level_o     (rq_level)
   );
+
+  assign htb.req_valid = rq_valid && req_credit_i;
 
   assign {rq_half, htb.req_first, htb.req_src_bytes, htb.req_huff} = rq_pop_data;
   assign req_fire = htb.req_valid && htb.req_ready;
@@ -302,20 +314,73 @@ module amp_tokbuf_hist
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Histogram read: a row of 8 counters of the set of the oldest taken request
+  // Debug reads: the most recently closed block's set (a set keeps its counts after hist_done
+  // until the next block that fills its half makes its first update, and that block closes
+  // after the other half's, so the last closed set is always intact).
   // ---------------------------------------------------------------------------------------------
+  logic       closed_q;  // a block has closed since reset
+  logic       closed_half_q;  // half of the most recently closed block
+  logic       dbg_fire;
+  logic       dbg_serve;
+  logic       rd_half;
+  logic       rsp_valid_q;
+  logic       rsp_err_q;
+  logic       rsp_zero_q;
+  logic [2:0] rsp_col_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      closed_q      <= 1'b0;
+      closed_half_q <= 1'b0;
+    end else if (c2_valid_q && c2_close_q) begin
+      closed_q      <= 1'b1;
+      closed_half_q <= c2_half_q;
+    end
+  end
+
+  assign dbg.req_ready = 1'b1;
+  assign dbg_fire = dbg.req_valid;
+  assign dbg_serve = dbg_fire && dbg_ok_i && !pd_valid && (dbg.req_addr < DBG_ADDR_W'(HTB_SYMS));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= dbg_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dbg_fire) begin
+      rsp_err_q  <= !dbg_serve;
+      rsp_zero_q <= !closed_q;
+      rsp_col_q  <= dbg.req_addr[2:0];
+    end
+  end
+
+  assign dbg.rsp_valid = rsp_valid_q;
+  assign dbg.rsp_err = rsp_err_q;
+  assign dbg.rsp_data = (rsp_err_q || rsp_zero_q) ? '0 : DBG_DATA_W'(rd_data_q[rsp_col_q]);
+
+  // ---------------------------------------------------------------------------------------------
+  // Histogram read: a row of 8 counters of the set of the oldest taken request, or of the last
+  // closed block for a debug read (never both: a debug read is served only without a request)
+  // ---------------------------------------------------------------------------------------------
+  assign rd_half = dbg_serve ? closed_half_q : pd_half;
+
   always_comb begin
     rd_bins = '0;
     for (int unsigned b = 0; b < LITLEN_SYMS; b++) begin
-      rd_bins[b] = ll_cnt_q[pd_half][b];
+      rd_bins[b] = ll_cnt_q[rd_half][b];
     end
     for (int unsigned b = 0; b < DIST_SYMS; b++) begin
-      rd_bins[LITLEN_SYMS+b] = d_cnt_q[pd_half][b];
+      rd_bins[LITLEN_SYMS+b] = d_cnt_q[rd_half][b];
     end
   end
 
   // Reads are whole rows: hist_rd_idx is a multiple of 8 by the interface contract.
-  assign rd_row = htb.hist_rd_idx[HTB_IDX_W-1-:ROW_W];
+  assign rd_row = dbg_serve ? dbg.req_addr[HTB_IDX_W-1-:ROW_W] :
+      htb.hist_rd_idx[HTB_IDX_W-1-:ROW_W];
   assign unused_idx_lo = htb.hist_rd_idx[2:0];
 
   always_comb begin
@@ -328,7 +393,7 @@ module amp_tokbuf_hist
   end
 
   always_ff @(posedge clk_i) begin
-    if (htb.hist_rd_en) begin
+    if (htb.hist_rd_en || dbg_serve) begin
       rd_data_q <= rd_data_d;
     end
   end

@@ -556,6 +556,10 @@ module amp_top #(
   // Debug reads of the match lanes' hash tables and histories (debug unit, wired below).
   amp_dbgrd_if dbg_hash[NUM_CLANES] (.clk_i(core_clk_i));
   amp_dbgrd_if dbg_chist[NUM_CLANES] (.clk_i(core_clk_i));
+  // Encoder halt and the token buffer's and encoder's debug reads (debug unit <-> lanes)
+  amp_halt_if enc_halt[NUM_CLANES] (.clk_i(core_clk_i));
+  amp_dbgrd_if dbg_hist[NUM_CLANES] (.clk_i(core_clk_i));
+  amp_dbgrd_if dbg_code[NUM_CLANES] (.clk_i(core_clk_i));
 
   logic [NUM_CLANES-1:0][7:0] mlane_evt_drop;
   logic [NUM_CLANES-1:0][7:0] mlane_evt_lit;
@@ -610,12 +614,15 @@ module amp_top #(
       .N_TOK(CLANE_BYTES),
       .DEPTH(TOKBUF_DEPTH)
     ) u_tokbuf (
-      .clk_i  (core_clk_i),
-      .rst_ni (tokbuf_rst_n[l]),
-      .seg    (tokbuf_seg[l]),
-      .tok_in (sel_tok[l]),
-      .tok_out(blk_tok[l]),
-      .htb    (htb_lane[l])
+      .clk_i   (core_clk_i),
+      .rst_ni  (tokbuf_rst_n[l]),
+      .seg     (tokbuf_seg[l]),
+      .tok_in  (sel_tok[l]),
+      .tok_out (blk_tok[l]),
+      .htb     (htb_lane[l]),
+      .htb_res (htb_lane[l]),
+      .halt_mon(enc_halt[l]),
+      .dbg_hist(dbg_hist[l])
     );
 
     amp_enc #(
@@ -623,15 +630,17 @@ module amp_top #(
       .DATA_BYTES(DATA_BYTES),
       .CWIN_BYTES(CWIN_BYTES)
     ) u_enc (
-      .clk_i (core_clk_i),
-      .rst_ni(enc_rst_n[l]),
-      .seg   (enc_seg[l]),
-      .tok   (blk_tok[l]),
-      .cks   (enc_cks[l]),
-      .htb   (htb_lane[l]),
-      .src_rd(rd[RD_ENC0+l]),
-      .wr    (enc_wr[l]),
-      .done  (enc_done[l])
+      .clk_i   (core_clk_i),
+      .rst_ni  (enc_rst_n[l]),
+      .seg     (enc_seg[l]),
+      .tok     (blk_tok[l]),
+      .cks     (enc_cks[l]),
+      .htb     (htb_lane[l]),
+      .src_rd  (rd[RD_ENC0+l]),
+      .wr      (enc_wr[l]),
+      .done    (enc_done[l]),
+      .halt    (enc_halt[l]),
+      .dbg_code(dbg_code[l])
     );
   end
 
@@ -673,10 +682,7 @@ module amp_top #(
   logic [DCACHE_ENTRIES-1:0] job_abort;  // queue manager: tag t is being aborted
   logic dispatch_halt;  // debug unit: the queue manager dispatches no new job
   logic dispatch_step;  // debug unit: one more job may be dispatched
-  amp_halt_if enc_halt[NUM_CLANES] (.clk_i(core_clk_i));
   amp_halt_if ilane_halt[NUM_ILANES] (.clk_i(core_clk_i));
-  amp_dbgrd_if dbg_hist[NUM_CLANES] (.clk_i(core_clk_i));
-  amp_dbgrd_if dbg_code[NUM_CLANES] (.clk_i(core_clk_i));
   amp_dbgrd_if dbg_ihist[NUM_ILANES] (.clk_i(core_clk_i));
 
   // Interim: until the queue manager, the lanes and the debug unit drive them, these are idle.
@@ -689,23 +695,14 @@ module amp_top #(
   for (genvar l = 0; l < NUM_CLANES; l++) begin : g_clane_interim
     assign enc_halt[l].halt = 1'b0;  // Interim: debug unit side
     assign enc_halt[l].step = 1'b0;  // Interim: debug unit side
-    assign enc_halt[l].stopped = 1'b1;  // Interim: encoder side
     assign dbg_hash[l].req_valid = 1'b0;  // Interim: debug unit side
     assign dbg_hash[l].req_addr = '0;  // Interim: debug unit side
     assign dbg_chist[l].req_valid = 1'b0;  // Interim: debug unit side
     assign dbg_chist[l].req_addr = '0;  // Interim: debug unit side
     assign dbg_hist[l].req_valid = 1'b0;  // Interim: debug unit side
     assign dbg_hist[l].req_addr = '0;  // Interim: debug unit side
-    assign dbg_hist[l].req_ready = 1'b1;  // Interim: token buffer side
-    assign dbg_hist[l].rsp_valid = 1'b0;  // Interim: token buffer side
-    assign dbg_hist[l].rsp_data = '0;  // Interim: token buffer side
-    assign dbg_hist[l].rsp_err = 1'b0;  // Interim: token buffer side
     assign dbg_code[l].req_valid = 1'b0;  // Interim: debug unit side
     assign dbg_code[l].req_addr = '0;  // Interim: debug unit side
-    assign dbg_code[l].req_ready = 1'b1;  // Interim: encoder side
-    assign dbg_code[l].rsp_valid = 1'b0;  // Interim: encoder side
-    assign dbg_code[l].rsp_data = '0;  // Interim: encoder side
-    assign dbg_code[l].rsp_err = 1'b0;  // Interim: encoder side
     logic unused_clane_interim;  // Interim
     assign unused_clane_interim = ^{  // Interim
         enc_halt[l].halt, enc_halt[l].step, enc_halt[l].stopped,  // Interim
