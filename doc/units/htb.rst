@@ -395,4 +395,7 @@ backpressure, full alphabets:
   on the encoder page). ``tb_compress_htb_contend`` fails on both: with the table credit no
   lane presents a request while its previous one waits for its ``res`` beat, so at most
   ``NUM_CLANES - 1`` lanes wait at once (3 of 4 on server, 1 of 2 on bring-up); its outputs
-  match the model.
+  match the model. ``tb_compress_table_credit`` (a split dynamic job whose later segment waits
+  on its full holding buffer while the other lane needs tables) passes on bring-up; it was not
+  run on server, and not run without the credit, so it is not shown to have deadlocked
+  before.
