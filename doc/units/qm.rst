@@ -777,11 +777,49 @@ measured figure:
   record open) + 6 (record beats) + 200 (record B response) + 2 = about 420 cycles, so about
   16 / 420, i.e. 38 jobs per 1,000 cycles, when the queue has 16 or more posted descriptors.
   As built (one record round trip of about 215 cycles per job): about 4.6 per 1,000 cycles.
+- Measured with the pipelined rule (private build of the server configuration with the four
+  properties of Assertions relaxed; ``tb_cmpl_pipelined``: one queue, MSIs on, 40-cycle reads,
+  200-cycle write responses): 60 NOPs at 19.44 jobs per 1,000 cycles and 12 4 KiB compress
+  jobs at 4.00 jobs per 1,000 cycles, at most 4 record bursts in flight at once; records in
+  ring order and each MSI after its record's B response, as the test checks. The NOP figure is
+  half the estimate above: no more than 4 records were in flight, which matches the write
+  DMA's 4 stream slots per port (``amp_wdma_sts``, ``STREAM_SLOTS``), read in its source, not
+  tried with more. The same test was not run as built.
 - 4 KiB compress jobs: the lanes bound the rate (a job needs about 512 cycles of search at 8
   B/cycle, plus its source reads and output writes; small jobs go whole to free lanes, four
   lanes), about 4 jobs per (512 + 2 x 200 + about 300) cycles, i.e. about 3 jobs per 1,000
   cycles; the completion path is not the bound with the pipelined rule, and close to it as
   built (4.6 per 1,000 cycles).
+
+Runs of this state
+------------------
+
+Top-level tests, server configuration only (the bring-up configuration was linted and
+elaborated, not simulated, in this state):
+
+- As built (one record in flight per queue; tests of the repository before the new queue
+  tests): ``tb_nop_single``, ``tb_nop_multi``, ``tb_nop_latency``, ``tb_queue_control``,
+  ``tb_queue_order``, ``tb_qerr_multi``, ``tb_cmpl_addr_high``, ``tb_cmpl_error_resume``,
+  ``tb_cmpl_write_error``, ``tb_fetch_error``, ``tb_invalid_desc``, ``tb_regs_ratio``,
+  ``tb_compress_basic``, ``tb_compress_latency`` (944 and 942 cycles, target 1,200),
+  ``tb_compress_latency_dyn`` (1,705 and 2,037 cycles, target 2,400), ``tb_inflate_stateful``,
+  ``tb_inflate_stateful_err`` passed; ``tb_regs_basic`` failed in its version before the new
+  ``QCTRL`` fields (a write of all ones starts an abort), since replaced.
+- With the pipelined candidate rule and the four properties relaxed (private build, with the
+  verification engineer's new tests): ``tb_queue_drain``, ``tb_queue_qos_class`` (class-1 job
+  824 to 866 cycles against a bound of 1,994), ``tb_queue_abort_err``, ``tb_queue_control``,
+  ``tb_queue_order``, ``tb_regs_basic``, ``tb_cmpl_pipelined``, ``tb_cmpl_addr_high``,
+  ``tb_nop_multi``, ``tb_qerr_multi``, ``tb_inflate_stateful``, ``tb_inflate_stateful_err``
+  passed. ``tb_cmpl_write_error`` and ``tb_cmpl_error_resume`` failed: they expect no record
+  of a later job to be written after a failing record or MSI, which the pipelined rule allows
+  (Errors). ``tb_queue_abort`` failed in its second round ("no job of A got an ABORTED record"):
+  every fetched job of the aborted queue had already been handed to a unit, and the segment
+  scheduler and inflate lanes of that build did not act on ``job_abort`` yet.
+  ``tb_queue_qos_wrr`` (its version before the printing of the window counts) failed its
+  backlog check: jobs left after the window end were 35, 28 and 7 for WEIGHT 0, 1 and 3, and
+  the weight-3 queue has 7 left by the window's definition (its 53rd of 60 records); the shares
+  inside the window were not printed by that version, so the weighted round robin of dispatch
+  is not shown either way by this run.
 
 Assertions
 ----------
