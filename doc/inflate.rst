@@ -151,6 +151,11 @@ Completion record of a decompress job
   if the error had not occurred. A read error on the context record (restore) or a write error
   on it (save) is reported the same way, with bytes consumed and produced 0 for a restore
   error.
+- ``ABORTED`` (queue abort, register map "Abort"): error ``ABORTED``; counts, bit offset and
+  checksum are undefined (the lane reports 0). The output written before the abort (a prefix
+  of the job's output) stays in the destination; a stateful job writes no context record for
+  it unless its save had already begun. A job that had completed before the abort reached it
+  keeps its own record.
 
 Stateful jobs
 -------------

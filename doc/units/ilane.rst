@@ -42,6 +42,16 @@ Ports and parameters
    * - ``ctx_wr``
      - ``amp_wr_if.wr``
      - context save: one stream of ``512 + h`` bytes at ``ctx_addr``, capacity 33,280
+   * - ``job_abort_i``
+     - in, ``DCACHE_ENTRIES`` bits
+     - bit ``t`` high while job tag ``t`` is being aborted (queue manager; register map,
+       "Abort")
+   * - ``halt``
+     - ``amp_halt_if.unit``
+     - block-boundary halt and step from the debug and performance unit; ``stopped`` out
+   * - ``dbg``
+     - ``amp_dbgrd_if.unit``
+     - debug reads of the history (target IHIST)
    * - ``evt_out_bytes_o``
      - out, 8 bits
      - output bytes accepted by the write DMA in this cycle
@@ -57,18 +67,21 @@ Structure
    rd --> amp_ilane_inbuf --16 B chunks--> amp_ilane_bitrd (256-bit bit buffer)
                                                  |  window, bit count, position
                                                  v
-          amp_ilane_build --writes--> amp_ilane_lut <--candidate reads-- amp_ilane_dec
-          (code-length store 320x4,   (L1: LL x 4, D x 17,     framing: amp_ilane_frame,
-           counts, canonical build)    L2 one entry per long   dynamic header: amp_ilane_dhdr
-                ^ lengths               code)                            v
+          amp_ilane_build --writes--> amp_ilane_lut <--reads-- amp_ilane_dec
+          (code-length store 320x4,   (L1: LL 1024 entries     framing: amp_ilane_frame,
+           counts, canonical build)    in two halves x 2       dynamic header: amp_ilane_dhdr,
+                ^ lengths              copies, D 64 x 1;       loop: amp_ilane_loop,
+                |                      L2 one entry per long   long-code rank: amp_ilane_l2rank,
+                |                      code; loop tables)      record state: amp_ilane_dsav
+                |                                                        v
                 +-- amp_ilane_dhdr / amp_ilane_ctx            command FIFO (4 entries)
                                                                          v
                                    amp_ilane_copy (history 16 x 2048 x 8, recent 48 bytes)
                                          v 16 B beats                    v save beats
                                    amp_ilane_out --> wr      amp_ilane_ctx <--> ctx_rd, ctx_wr
                                    (capacity cut), packer --> amp_seg_cks
-   amp_ilane: job control, read command and abort, write open and status, running checksums
-   (amp_ilane_ckcomb), result
+   amp_ilane: job control, read command and abort, job abort, write open and status, running
+   checksums (amp_ilane_ckcomb), result, halt; amp_ilane_dbgrd: history debug reads
 
 Job control (``amp_ilane``)
 ---------------------------
@@ -114,6 +127,54 @@ stream order and ignores later beats. Offsets are stream bit positions (51 bits:
 ``in_total`` (0 when smaller): for ``AXI_WR_ERR``, ``OUTPUT_OVERFLOW`` and ``AXI_RD_ERR`` the
 decoder's position when the output ended, for ``DIST_TOO_FAR`` and the trailer mismatches the
 error's bit offset divided by 8, for a suspended job the end of its source (``src_len``).
+
+Job abort
+~~~~~~~~~
+
+``job_abort_i[tag]`` (register map, "Abort") is taken while the job is in the lane and its done
+is not yet presented (states ``RESTORE`` to ``WAIT``); it sets a flag that holds until the next
+job. Then:
+
+- ``RESTORE``: the restore runs to its end (its reads are the context port's own and bounded:
+  512 bytes plus the history), then the job goes to ``DONE``: no source read, no stream.
+- ``RUN``: the input side (input buffer, bit reader, decoder) is cleared at once, so no further
+  command is decoded; the read command, if not yet taken, is still presented until taken (a
+  presented command is not withdrawn), then ``rd.abort`` is pulsed once (the read DMA discards
+  the outstanding beats and frees each ID after its last beat); the output stage takes no
+  further beat (the copy engine drains its commands into beats that are dropped), writes the
+  bytes already in its write packer (at most 47) and closes the stream. ``RUN`` then ends as
+  usual, without the checksum combine.
+- ``COMB``, ``CHECK``: as usual, but no context save follows.
+- ``SAVE``: a save that has started runs to its end (its stream is open); the job is still
+  reported aborted.
+- ``ABORT`` / ``WAIT``: as usual (``ABORT`` waits for the read command to have been taken).
+
+The result is ``ABORTED`` / ``ERR_ABORTED`` with counts, offset and checksum 0 (the register map
+leaves them undefined). It is written in every cycle of states ``RESTORE`` to ``WAIT`` while
+the flag is set; a line that rises once ``DONE`` presents the result is ignored (the job has
+been reported). ``WAIT`` still waits for the stream's status and for ``rd.idle``, so the
+writes already issued complete and every ID of the job is free before done.
+
+Halt, step and debug reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While ``halt.halt`` is high the decoder waits in its block-header state before it looks at the
+header's bits (``held``): the next block boundary, after the end of block (or the stored
+block's last byte) of the previous block, or after the zlib or gzip header for the first block;
+never inside a stream header or a block. ``halt.stopped`` (a flop) is high when the lane is
+idle, or held with the command FIFO and the copy engine empty, so that the history banks' read
+port is free. A ``halt.step`` pulse while held lets exactly one block header through; the lane
+stops again at the next boundary (or ends the job and is idle). A step while not held is
+ignored. Output stage and write stream keep running while held (they do not use the history).
+
+``amp_ilane_dbgrd`` serves ``dbg`` (target IHIST): index ``i`` below 4,096 returns the 8
+bytes at history RAM address ``8i`` (byte ``8i`` in bits 7:0), that is row ``i / 2`` of the 16
+byte-wide banks, banks 0 to 7 for an even index and 8 to 15 for an odd one, read through the
+banks' own read port (the RAM wrapper's debug address) while the lane is stopped or idle;
+the response follows the request by one cycle. A request while the lane is not stopped, or
+with an index of 4,096 or more, is answered with ``rsp_err`` and reads nothing. ``req_ready``
+is always high. The byte of output position ``p`` of the stream sits at address
+``p mod 32768``.
 
 Input: read beats to a bit window
 ---------------------------------
@@ -165,12 +226,14 @@ tables hold the fixed code (built on demand, and once after reset), then runs th
 Dynamic: the dynamic header decoder runs (below), then the table build; its code errors end the
 job at the bit after the last code length; then the symbol loop.
 
-Symbol loop. The loop itself needs only the number of bits each step consumes, so it runs on
-two *loop tables* held in flops next to the first-level RAMs and written with them by the build:
-for each first-level index of the literal/length table the kind of its code (literal, length,
-end of block, or *slow*: a long code or no code) and its bits (code length, plus the extra bits
-for a length), 512 x 7 bits; for each index of the distance table whether it is a first-level
-distance code and its bits with the extra bits, 64 x 6 bits. They are read in the cycle, at any
+Symbol loop (``amp_ilane_loop``, with the value stages). The loop itself needs only the number
+of bits each step consumes, so it runs on two *loop tables* held in flops next to the
+first-level RAMs and written with them by the build: for each first-level index of the
+literal/length table the kind of its code (literal, length, end of block, or *slow*: a long
+code, or no code) and its bits (code length, plus the extra bits for a length; 0 for a pattern
+with no code, which tells it from a long code), 1,024 x 7 bits; for each index of the distance
+table whether it is a first-level distance code and its bits with the extra bits (0 for no
+code), 64 x 6 bits. They are read in the cycle, at any
 offset of the registered window: entry ``e0`` at offset 0; ``e1`` at offset ``e0.t`` (the
 second literal); the distance entry ``ed`` at offset ``e0.t`` (the distance after a length) or
 at 0 (a pending distance). One step per cycle:
@@ -183,12 +246,12 @@ at 0 (a pending distance). One step per cycle:
 - the end of block (once the value stages are empty);
 - else the single-step path (below).
 
-A step is taken when at least 48 bits are present (the longest first-level pair, 14 + 28 bits,
+A step is taken when at least 48 bits are present (the longest first-level pair, 15 + 19 bits,
 fits) or the source has ended (then only steps whose bits are all present), and when the
 command FIFO has room for it after every push still in the value stages. The path from the
 registered window through the loop tables to the consumption and the bit reader's shift holds
-no RAM: a 512-to-1 multiplexer, a 10-to-1 offset multiplexer, a second table read, a 5-bit add
-and the 256-bit shift.
+no RAM: a 1,024-to-1 multiplexer, a 10-to-1 offset multiplexer, a second table read, a 5-bit
+add and the 256-bit shift.
 
 Value stages. The step's registered window (48 bits), kind, second offset and position go to
 ``V1``, which reads the first-level RAMs from those registers: literal/length copy 0 at the
@@ -199,19 +262,26 @@ command). The RAM latency thus adds no bubble to the loop, and no RAM output fee
 (the V1 addresses come from registers). Two RAM copies of the literal/length first level and one
 of the distance first level remain.
 
-Single-step path. A step the loop does not take (slow entry, or the last step at the end of the
-source that does not fit) waits for the value stages to drain, reads the first-level RAMs at the
+Single-step path. A long code at the current position (a slow loop-table entry with a non-zero
+bit count) goes straight to ``L2`` (below). Any other step the loop does not take (no-code
+pattern, or the last step at the end of the source that does not fit) waits for the value
+stages to drain, reads the first-level RAMs at the
 current position (``SLOW``) and decodes one step from the entry (``SLOWU``) as a single-symbol
 decoder: literal, length, distance, end of block, a long code, or the errors and the truncation
 or suspend in stream order. Then the loop resumes.
 
-Long codes. A first-level entry of kind link marks a code longer than the first level (9 bits
-literal/length, 6 bits distance). The single-step path then spends three more cycles: ``L2A`` forms the code's
-rank among the table's long codes from the registered window (the 15 next bits, most
-significant first, compared with the limit of each long code length; the shortest length whose
-limit exceeds them is the code's length; rank = rank base of that length plus the code minus
-the first code of that length) and registers it; ``L2`` reads the second-level RAM at the rank;
-``L2W`` takes the entry (full code length) as a normal step.
+Long codes. A first-level entry of kind link marks a code longer than the first level (10 bits
+literal/length, 6 bits distance). The code's rank among the table's long codes comes from the
+registered window (``amp_ilane_l2rank``: the 15 next bits, most significant first, compared
+with the limit of each long code length; the shortest length whose limit exceeds them is the
+code's length; rank = rank base of that length plus the code minus the first code of that
+length). From the loop (``SYM``), when the loop table marks a long code at the current position,
+the rank is registered in that cycle and the lane goes to ``L2`` without waiting for the value
+stages: ``L2`` reads the second-level RAM at the rank, ``L2W`` takes the entry (full code
+length) as a normal step and pushes its command, two cycles after the last loop step's push
+(a step pushes two cycles after it is taken, and no loop step is taken in ``SYM``'s last
+cycle), so commands stay in stream order. A long code costs 3 cycles. A link entry found by the
+first-level read of ``SLOWU`` goes through ``L2A``, which registers the rank, as before.
 
 Entry (26 bits): kind (literal, length, end of block, bad symbol, link, distance), code length,
 extra bits, value (literal byte, length base, distance base).
@@ -222,7 +292,8 @@ of the source; ``BAD_LITLEN_SYM`` / ``BAD_DIST_SYM`` at the symbol's first bit (
 a lone length stays in a register until its distance is decoded; the copy command carries the
 distance symbol's bit offset so that the copy engine can report ``DIST_TOO_FAR`` in stream
 order. The single-step path stalls while fewer than 28 bits are present and the source has not
-ended, and while the command FIFO is full.
+ended, and while the command FIFO is full. The state the context record saves at the end of a
+job is formed by ``amp_ilane_dsav`` from the decoder's place and fields.
 
 Suspend. In a job without ``last``, every truncation (a field cut by the end of the source, in
 the block decoder, the framing parser or the dynamic header decoder) ends the decoding with a
@@ -271,15 +342,18 @@ ones) runs:
 - ``WALK``: the lengths in index order, literal/length then distance, read from the store one
   cycle ahead (the read of the next length is issued in the cycle the current symbol finishes).
   A symbol of length ``L`` takes the next code of its length; ``L <= root``: its entry is
-  written at every first-level index whose low ``L`` bits are the bit-reversed code,
-  ``2^(root - L)`` cycles, all copies and the loop table in the same cycle; ``L > root``: one cycle,
-  a link entry at its first-level prefix and its entry at its rank in the second level (two
-  write ports). A symbol without a code takes one cycle.
-- ``PAD``: for a single one-bit code, the no-code entry at the other one-bit pattern (256 or 32
-  writes); for an empty distance code, the no-code entry at all 64 indices.
+  written at every first-level index whose low ``L`` bits are the bit-reversed code, all copies
+  and the loop table in the same cycle: ``2^(root - L)`` cycles for a distance code; a
+  literal/length code with ``L < root`` (root 10) writes the same row of both halves of its
+  table in each cycle, ``2^(root - 1 - L)`` cycles; ``L = root`` one cycle, one half;
+  ``L > root``: one cycle, a link entry at its first-level prefix and its entry at its rank in
+  the second level (two write ports). A symbol without a code takes one cycle.
+- ``PAD``: for a single one-bit code, the no-code entry at the other one-bit pattern (256
+  paired writes for literal/length, 32 for distance); for an empty distance code, the no-code
+  entry at all 64 indices.
 
-Build time per block: ``17 + sum over the symbols of max(1, 2^(root - L))`` cycles (``L = 0``
-counts 1) plus the pad; for a complete literal/length code this is at most
+Build time per block: ``17 + sum over the symbols of max(1, fill)`` cycles, ``fill`` as above
+(``L = 0`` counts 1), plus the pad; for a complete literal/length code this is at most
 ``17 + 512 + HLIT`` plus at most ``64 + HDIST`` for the distances, about 900 cycles; the fixed
 code takes 593 cycles and is rebuilt only when a dynamic block has overwritten it. The build of
 a block overlaps the copy engine's and the output's drain of the previous block (the FIFO and
@@ -291,14 +365,25 @@ code-length symbols) take about 1,100 cycles; such a block carries 16,383 symbol
 Lookup tables (``amp_ilane_lut``)
 ---------------------------------
 
-First level literal/length: 512 entries (9 bits) x 2 copies (13,312 bits each); distance: 64
-entries (6 bits) x 1 copy; second level one entry per long code at its rank: 288
-literal/length, 32 distance entries. All are ``amp_ram_1r1w``. The loop tables (512 x 7 and
-64 x 6 bits) are flops with combinational reads, written with the first-level entries; they are
-the only arrays of the lane outside the RAM wrappers, because the loop reads them in the cycle
-at a data-dependent offset (a synchronous RAM cannot), and they replace the 17 distance copies
-and 2 literal/length copies of the prefetch design. The first-level write port writes all
-copies and the loop table of a table in the same cycle.
+First level literal/length: 1,024 entries (10 bits) x 2 copies, each copy two RAMs of 512 x 26
+bits (13,312 bits each), the half selected by index bit 9 (registered with the read, then a
+2-to-1 multiplexer on the RAM outputs), so that a code shorter than 10 bits fills both halves
+at once; distance: 64 entries (6 bits) x 1 copy; second level one entry per long code at its
+rank: 288 literal/length, 32 distance entries. All are ``amp_ram_1r1w`` (five literal/length
+and distance first-level RAMs in all: 4 x 13,312 + 1,664 bits). The loop tables (1,024 x 7 and
+64 x 6 bits, 7,552 flops, each with its write enable from the address decode) are flops with
+combinational reads, written with the first-level entries; they are the only arrays of the lane
+outside the RAM wrappers, because the loop reads them in the cycle at a data-dependent offset (a
+synchronous RAM cannot), and they replace the 17 distance copies and 2 literal/length copies of
+the prefetch design. The first-level write port writes all copies and the loop table of a table
+in the same cycle.
+
+Cost of the first level at 10 bits instead of 9: the literal/length loop table doubles (3,584 to
+7,168 flops, and its read multiplexers gain one level: 1,024-to-1), and the literal/length RAM
+bits double (2 x 13,312 to 4 x 13,312). The gain: on the requirements' text-and-binary mix at
+zlib level 6, about a sixth of the literals have 10-bit codes (2,155 of 13,815 in one 64 KiB
+stream),
+which the 9-bit first level sent to the long-code path at 7 cycles each.
 
 Copy engine (``amp_ilane_copy``)
 --------------------------------
@@ -404,12 +489,12 @@ every beat:
 - Huffman blocks: one loop step per cycle: two literals (both codes in the first level), one
   literal, or a length with its distance (both first-level codes), so literal runs decode at up
   to two literals and match runs at one match per cycle, sustained; a distance code longer than
-  the first level makes the length a step of its own (the distance then takes the single-step
-  path), and every long code or no-code pattern costs the drain of the value stages (2 cycles)
-  plus 2 (single-step) or 5 (long code) cycles. The copy engine spends ``ceil(length / 16)``
-  cycles on a match and one on each literal command, overlapped with the decoding of the next
-  steps through the 4-entry command FIFO; the loop takes a step only with a FIFO entry free for
-  it after the pushes still in the value stages.
+  the first level makes the length a step of its own (the distance then takes the long-code
+  path); a long code costs 3 cycles (``SYM``, ``L2``, ``L2W``), a no-code pattern or a step cut
+  by the end of the source the drain of the value stages (2 cycles) plus 2. The copy engine spends
+  ``ceil(length / 16)`` cycles on a match and one on each literal command, overlapped with the
+  decoding of the next steps through the 4-entry command FIFO; the loop takes a step only with a
+  FIFO entry free for it after the pushes still in the value stages.
 - Dynamic block header and table build: see the build section (about 1,100 cycles per
   typical block); the fixed-code build once after reset and after each dynamic block that a
   fixed block follows.
@@ -420,18 +505,46 @@ every beat:
 Measured on the unit bench (``tb_ilane_rate_dynamic``, ``tb_ilane_rate_fixed``,
 ``tb_ilane_rate_stored``, server configuration, read and write ports at full rate): dynamic
 blocks of 4-bit literal codes 2.00 symbols (2.00 B) per cycle; dynamic blocks of matches of 3 to
-6 bytes 1.00 match per cycle (4.50 B/cycle); zlib level 6 text 4.46 B/cycle, zlib level 6
-binary 3.44 B/cycle (64 KiB each, job to result); fixed code: text 6.28, literals 2.00, runs
+6 bytes 1.00 match per cycle (4.50 B/cycle); zlib level 6 text 5.40 B/cycle, zlib level 6
+binary 3.60 B/cycle (64 KiB each, first to last output beat; 4.46 and 3.44 with the 9-bit
+first level and the 7-cycle long-code path); fixed code: text 6.28, literals 2.00, runs
 13.76 B/cycle; stored blocks 15.98 B/cycle. The top-level figure with both lanes busy and
-200-cycle memory is the test report's (``tb_inflate_throughput``).
+200-cycle memory is below.
+
+Throughput at the top: where the time went. ``tb_inflate_throughput`` measured 1.78 output
+B/cycle per lane with the 9-bit first level. A probe of the lane's ports in that test (counts
+per cycle of the job's ``RUN`` state, lane 1, 36,176 cycles) showed the read port not to be the
+limit: a source beat was waiting for the lane (``rsp_valid`` and not ``rsp_ready``) in 96 % of
+the cycles, the bit buffer held 183 bits on average, the command FIFO was empty or held one
+command in 98 % of the cycles, and the write port never refused a beat; the decoder consumed
+bits in only 52 % of the cycles. The stream (the test's text-and-binary mix, 2 KiB stretches
+alternating, zlib level 6; 65,536 bytes in 32,299 and 32,675 for the two lanes) has flat
+literal statistics: 2,155 of 13,815 and 2,099 of 13,969 literals have 10-bit codes, and each
+took the 7-cycle long-code path. The unit bench
+reproduces the figure with the same streams and a 200-cycle read latency (1.80 B/cycle job to
+result). With the 10-bit first level and the 3-cycle long-code path the unit bench gives 3.31
+and 3.29 B/cycle on those two streams at 200-cycle read latency, job to result (3.54 and 3.51
+first to last output beat), and ``tb_inflate_throughput`` (server, fixed seed) 3.21 output
+B/cycle per lane with both lanes busy (131,072 bytes in 20,409 cycles, first doorbell to last
+record; the two jobs 3.26 and 3.22 B/cycle doorbell to record), against the requirements' 3.
+Beside it in the same test, not checked: literals only 1.12 and matches only 2.05 B/cycle per
+lane on 4 KiB jobs, where the job's fixed costs (descriptor fetch, read latency, table build,
+record) weigh more.
 
 Limits of this release
 ----------------------
 
-- Codes longer than the first level (9 bits literal/length, 6 bits distance) leave the loop:
-  streams with many such codes (large alphabets with flat statistics) decode more slowly.
+- Codes longer than the first level (10 bits literal/length, 6 bits distance) leave the loop
+  for 3 cycles each: streams with many such codes decode more slowly.
+- A job abort during a context restore or a context save takes effect when that restore or
+  save has ended (both are bounded: at most 33,280 bytes).
+- The unit bench does not drive ``job_abort_i``, ``halt`` or ``dbg`` (its wrapper holds them
+  idle); abort, halt and debug reads are exercised only by top-level tests.
 - The loop's timing at 500 MHz (the path through the two table reads to the bit reader's
-  shift) is estimated from its structure only; no timing run of the lane was made here.
+  shift) is estimated from its structure only; no timing run of the lane was made here. The
+  10-bit first level adds one multiplexer level to each of the two loop-table reads on that
+  path. The synthesis flow's unit top of the lane (``syn/amp_syn_ilane.sv``) had reported no
+  run when this page was written.
 - For ``OUTPUT_OVERFLOW`` and AXI errors ``bytes_consumed`` is the decoder's position when the
   job ended (the decoder runs ahead of the output by up to the command FIFO); the specification
   does not predict it.

@@ -12,6 +12,11 @@
 // -> ABORT (one-cycle rd.abort when source beats are still to come) -> WAIT (read port idle,
 // command FIFO empty) -> DONE (done.valid until taken). The input side is held cleared outside
 // RUN, the copy engine outside RESTORE .. SAVE. Rates: see the unit page.
+// Abort (job_abort_i[tag]): the decoder stops, the read is aborted, the output ends with the
+// bytes already packed and the stream's status is awaited; no save; done with ABORTED (after
+// a context restore in progress). Halt (amp_halt_if): the decoder waits before a block header;
+// stopped while so held with the copy engine empty, or idle. Debug reads of the history
+// (amp_ilane_dbgrd) only while stopped.
 // Handshakes: valid/ready on every port.
 module amp_ilane
   import amp_pkg::*;
@@ -19,21 +24,26 @@ module amp_ilane
 #(
   parameter int unsigned DATA_BYTES = SRV_AXI_DATA_W / 8  // AXI bytes per beat
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
   // Decompress job from the queue manager
-         amp_job_if.dst        job,
+  amp_job_if.dst job,
   // Job result to the queue manager
-         amp_done_if.src       done,
+  amp_done_if.src done,
   // Source reads (read DMA requester port)
-         amp_rd_if.req         rd,
+  amp_rd_if.req rd,
   // Output stream (write DMA writer port)
-         amp_wr_if.wr          wr,
+  amp_wr_if.wr wr,
   // Context record restore (read DMA requester port) and save (write DMA writer port)
-         amp_rd_if.req         ctx_rd,
-         amp_wr_if.wr          ctx_wr,
+  amp_rd_if.req ctx_rd,
+  amp_wr_if.wr ctx_wr,
+  // Abort of job tag t (queue manager): high from the abort until done for t is taken
+  input logic [DCACHE_ENTRIES-1:0] job_abort_i,
+  // Block-boundary halt and history debug reads (debug and performance unit)
+  amp_halt_if.unit halt,
+  amp_dbgrd_if.unit dbg,
   // Events
-  output logic           [7:0] evt_out_bytes_o  // output bytes accepted in this cycle
+  output logic [7:0] evt_out_bytes_o  // output bytes accepted in this cycle
 );
   if ((DATA_BYTES != 16) && (DATA_BYTES != 32)) begin : g_param_check
     $error("amp_ilane: DATA_BYTES must be 16 or 32");
@@ -64,6 +74,15 @@ module amp_ilane
   logic                                       job_fire;
   logic                                       rd_last_fire;
   logic                                       post_abort;
+  logic                                       abort_q;
+  logic                                       abort_hit;
+  logic                                       rd_aborted_q;
+  logic                                       dec_held;
+  logic                                       copy_idle;
+  logic                                       stopped_q;
+  logic                                       hist_req;
+  logic        [    HROW_W-1:0]               hist_row;
+  logic        [    LANE_W-1:0]               hist_data;
   // Job parameters
   logic        [     TAG_W-1:0]               tag_q;
   logic        [AXI_ADDR_W-1:0]               src_addr_q;
@@ -116,6 +135,7 @@ module amp_ilane
   logic                                       w1_we;
   logic                                       w1_dist;
   logic        [  LL1_BITS-1:0]               w1_addr;
+  logic                                       w1_pair;
   lut_ent_t                                   w1_data;
   logic                                       w2_we;
   logic                                       w2_dist;
@@ -234,7 +254,7 @@ module amp_ilane
   assign job.ready = (state_q == J_IDLE);
   assign job_fire = job.valid & job.ready;
   assign rd_last_fire = rd.rsp_valid & rd.rsp_ready & rd.rsp_last;
-  assign clr = (state_q != J_RUN);
+  assign clr = (state_q != J_RUN) | abort_q;
   assign clr_copy = (state_q == J_IDLE) | (state_q == J_ABORT) | (state_q == J_WAIT) |
       (state_q == J_DONE);
   assign unused_qid = job.qid;
@@ -242,28 +262,42 @@ module amp_ilane
   assign unused_sts = {wr.sts_bytes, wr.sts_overflow, wr.dat_full};
   assign unused_rs = rs_busy;
   assign unused_rec = {fin_rec_q.susp, fin_rec_q.ended};
-  // After CHECK or SAVE: a one-cycle abort when source beats are still to come.
-  assign post_abort = ~(rd_last_q | rd_last_fire);
+  // After CHECK or SAVE: a one-cycle abort when source beats are still to come (and the read
+  // was not aborted already by a job abort).
+  assign post_abort = ~(rd_last_q | rd_last_fire | rd_aborted_q);
   assign rs_start = job_fire & ~job.desc.ctrl.flag_first;
-  assign cb_start = (state_q == J_RUN) & out_fin & ~first_q;
-  assign sv_start = (state_q == J_CHECK) & sts_seen_q & ~last_q & (res_d.status == ST_OK);
+  assign cb_start = (state_q == J_RUN) & out_fin & ~first_q & ~abort_q;
+  assign sv_start = (state_q == J_CHECK) & sts_seen_q & ~last_q & (res_d.status == ST_OK) &
+      ~abort_q;
+  // A job abort is taken while the job is in the lane and its done not yet presented.
+  assign abort_hit = job_abort_i[tag_q] & (state_q != J_IDLE) & (state_q != J_DONE);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      state_q     <= J_IDLE;
-      start_q     <= 1'b0;
-      cmd_done_q  <= 1'b0;
-      open_done_q <= 1'b0;
-      rd_last_q   <= 1'b0;
-      sts_seen_q  <= 1'b0;
+      state_q      <= J_IDLE;
+      start_q      <= 1'b0;
+      cmd_done_q   <= 1'b0;
+      open_done_q  <= 1'b0;
+      rd_last_q    <= 1'b0;
+      sts_seen_q   <= 1'b0;
+      abort_q      <= 1'b0;
+      rd_aborted_q <= 1'b0;
     end else begin
       start_q <= 1'b0;
+      if (abort_hit) begin
+        abort_q <= 1'b1;
+      end
+      if (rd.abort) begin
+        rd_aborted_q <= 1'b1;
+      end
       case (state_q)
         J_IDLE: begin
-          cmd_done_q  <= 1'b0;
-          open_done_q <= 1'b0;
-          rd_last_q   <= 1'b0;
-          sts_seen_q  <= 1'b0;
+          cmd_done_q   <= 1'b0;
+          open_done_q  <= 1'b0;
+          rd_last_q    <= 1'b0;
+          sts_seen_q   <= 1'b0;
+          abort_q      <= 1'b0;
+          rd_aborted_q <= 1'b0;
           if (job_fire) begin
             state_q <= job.desc.ctrl.flag_first ? J_RUN : J_RESTORE;
             start_q <= job.desc.ctrl.flag_first;
@@ -271,13 +305,13 @@ module amp_ilane
         end
         J_RESTORE: begin
           if (rs_done) begin
-            state_q <= (rs_err || rs_bad) ? J_DONE : J_RUN;
-            start_q <= ~(rs_err | rs_bad);
+            state_q <= (rs_err || rs_bad || abort_q) ? J_DONE : J_RUN;
+            start_q <= ~(rs_err | rs_bad | abort_q);
           end
         end
         J_RUN: begin
           if (out_fin) begin
-            state_q <= first_q ? J_CHECK : J_COMB;
+            state_q <= (first_q || abort_q) ? J_CHECK : J_COMB;
           end
         end
         J_COMB: begin
@@ -296,7 +330,12 @@ module amp_ilane
             state_q <= post_abort ? J_ABORT : J_WAIT;
           end
         end
-        J_ABORT: state_q <= J_WAIT;
+        // The abort is issued once the read command was taken.
+        J_ABORT: begin
+          if (cmd_done_q) begin
+            state_q <= J_WAIT;
+          end
+        end
         J_WAIT: begin
           if (sts_seen_q && rd.idle && (cmd_level == '0)) begin
             state_q <= J_DONE;
@@ -368,14 +407,18 @@ module amp_ilane
   end
 
   // Read command, write open and status
-  assign rd.cmd_valid = (state_q == J_RUN) & ~cmd_done_q;
+  // Presented from RUN until taken (an aborted job can leave RUN first).
+  assign rd.cmd_valid = ~cmd_done_q & ((state_q == J_RUN) | (state_q == J_COMB) |
+      (state_q == J_CHECK) | (state_q == J_SAVE) | (state_q == J_ABORT));
   assign rd.cmd_addr = src_addr_q;
   assign rd.cmd_len = src_len_q;
   assign rd.cmd_tag = tag_q;
   assign rd.cmd_gather = gather_q;
   assign rd.cmd_gather_cnt = gather_cnt_q;
   assign rd.cmd_skip = '0;
-  assign rd.abort = (state_q == J_ABORT);
+  // One abort pulse per job: in ABORT, or in RUN as soon as a job abort is seen.
+  assign rd.abort = cmd_done_q & ~rd_last_q & ~rd_aborted_q &
+      ((state_q == J_ABORT) | ((state_q == J_RUN) & abort_q));
   assign wr.open_valid = (state_q == J_RUN) & ~open_done_q;
   assign wr.open_addr = dst_addr_q;
   assign wr.open_cap = dst_cap_q;
@@ -442,6 +485,13 @@ module amp_ilane
       res_q.status         <= ST_AXI_WR_ERR;
       res_q.err            <= (sv_resp == AXI_RESP_DECERR) ? ERR_AXI_DECERR : ERR_AXI_SLVERR;
       res_q.err_bit_offset <= '0;
+    end
+    // An aborted job reports ABORTED (its counts and checksum are undefined); the result is
+    // fixed once done is presented.
+    if (abort_q && (state_q != J_IDLE) && (state_q != J_DONE)) begin
+      res_q        <= '0;
+      res_q.status <= ST_ABORTED;
+      res_q.err    <= ERR_ABORTED;
     end
   end
 
@@ -526,6 +576,7 @@ module amp_ilane
     .w1_we_o    (w1_we),
     .w1_dist_o  (w1_dist),
     .w1_addr_o  (w1_addr),
+    .w1_pair_o  (w1_pair),
     .w1_data_o  (w1_data),
     .w2_we_o    (w2_we),
     .w2_dist_o  (w2_dist),
@@ -544,6 +595,7 @@ module amp_ilane
     .w1_we_i    (w1_we),
     .w1_dist_i  (w1_dist),
     .w1_addr_i  (w1_addr),
+    .w1_pair_i  (w1_pair),
     .w1_data_i  (w1_data),
     .w2_we_i    (w2_we),
     .w2_dist_i  (w2_dist),
@@ -577,6 +629,9 @@ module amp_ilane
     .rs_valid_i (~first_q),
     .rs_i       (rs_state),
     .in_total_i (in0_q),
+    .halt_i     (halt.halt),
+    .step_i     (halt.step),
+    .held_o     (dec_held),
     .bb_i       (bb),
     .bcnt_i     (bcnt),
     .end_i      (in_end),
@@ -661,7 +716,11 @@ module amp_ilane
     .beat_valid_o(beat_valid),
     .beat_ready_i(beat_ready),
     .beat_o      (beat),
-    .dist_off_o  (dist_off)
+    .dist_off_o  (dist_off),
+    .idle_o      (copy_idle),
+    .dbg_req_i   (hist_req),
+    .dbg_row_i   (hist_row),
+    .dbg_data_o  (hist_data)
   );
 
   // Save beats (ctx) go to the context record, the others to the output.
@@ -676,6 +735,7 @@ module amp_ilane
     .start_i     (start_q),
     .cap_i       (dst_cap_q),
     .open_done_i (open_done_q),
+    .abort_i     (abort_q),
     .beat_valid_i(beat_valid & ~beat.ctx),
     .beat_ready_o(out_beat_ready),
     .beat_i      (beat),
@@ -751,5 +811,33 @@ module amp_ilane
     .hb_n_i        (beat.n),
     .ctx_rd        (ctx_rd),
     .ctx_wr        (ctx_wr)
+  );
+
+  // -------------------------------------------------------------------------------------------
+  // Halt and debug reads: stopped when idle, or held before a block header with the command
+  // FIFO and the copy engine empty (nothing then uses the history banks' read port).
+  // -------------------------------------------------------------------------------------------
+  logic stop_now;
+
+  assign stop_now = (state_q == J_IDLE) | (dec_held & (cmd_level == '0) & copy_idle);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stopped_q <= 1'b0;
+    end else begin
+      stopped_q <= stop_now;
+    end
+  end
+
+  assign halt.stopped = stopped_q;
+
+  amp_ilane_dbgrd u_dbgrd (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .dbg        (dbg),
+    .allow_i    (stop_now),
+    .hist_req_o (hist_req),
+    .hist_row_o (hist_row),
+    .hist_data_i(hist_data)
   );
 endmodule : amp_ilane

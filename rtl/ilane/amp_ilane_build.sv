@@ -4,10 +4,12 @@
 // dynamic block) runs: K, 15 cycles, the unused-code count (oversubscribed, incomplete), the
 // first canonical code of each length, the long-code limits and ranks;
 // then W, one symbol per cycle in index order, each code written at every first-level index whose
-// low bits are its bit-reversed code (2^(root - length) cycles), or, for a code longer than the
-// first level, a link entry at its first-level prefix and its entry at its rank in the
-// second-level table; then the no-code entries of a single one-bit code or an empty distance
-// code. Build time: 15 + 2 + sum over symbols of max(1, 2^(root - length)) cycles (fixed code 593).
+// low bits are its bit-reversed code (2^(root - length) cycles; a literal/length code shorter
+// than its root writes both halves of its table at once, w1_pair_o, 2^(root - 1 - length)
+// cycles), or, for a code longer than the first level, a link entry at its first-level prefix
+// and its entry at its rank in the second-level table; then the no-code entries of a single
+// one-bit code or an empty distance code. Build time: 15 + 2 + sum over symbols of max(1, fill)
+// cycles (fixed code 593).
 // Handshakes: req_* pulse while idle; done_o pulses at the end with fail_o and fail_err_o on a
 // code error (the tables are then not written). Length reads (len_re_i) return one cycle later.
 module amp_ilane_build
@@ -40,6 +42,7 @@ module amp_ilane_build
   output logic                               w1_we_o,
   output logic                               w1_dist_o,
   output logic     [LL1_BITS-1:0]            w1_addr_o,
+  output logic                               w1_pair_o,    // also at w1_addr_o + LL1_HALF
   output lut_ent_t                           w1_data_o,
   output logic                               w2_we_o,
   output logic                               w2_dist_o,
@@ -115,6 +118,7 @@ module amp_ilane_build
   logic         [LL1_BITS-1:0]            rev;
   logic         [         3:0]            root;
   logic                                   is_long;
+  logic                                   pair;
   logic         [     J_W-1:0]            j_last;
   logic                                   cur_fin;
   logic                                   adv;
@@ -284,7 +288,9 @@ module amp_ilane_build
   assign root = cur_dist ? 4'(D1_BITS) : 4'(LL1_BITS);
   assign is_long = (cur_len > root);
   assign code = first_q ? (cur_dist ? d_next_q[cur_len] : ll_next_q[cur_len]) : code_q;
-  assign j_last = is_long ? '0 : J_W'((1 << (root - cur_len)) - 1);
+  // A literal/length code shorter than the root fills both halves of the table together.
+  assign pair = ~cur_dist & (cur_len < root);
+  assign j_last = is_long ? '0 : J_W'((1 << (root - cur_len - 4'(pair))) - 1);
   assign cur_fin = (cur_len == '0) | (j_q == j_last);
   assign adv = (state_q == B_WALK) & (~cur_v_q | cur_fin) & (k_q < nall_q);
 
@@ -327,12 +333,13 @@ module amp_ilane_build
   // No-code entries: code 1 of length 1 (single one-bit code), or all indices (no code).
   assign pad_len = ((state_q == B_PAD_D) && (d_total_q == '0)) ? 4'd0 : 4'd1;
   assign pad_last = (state_q == B_PAD_D) ? J_W'((1 << (4'(D1_BITS) - pad_len)) - 1) :
-      J_W'((1 << (LL1_BITS - 1)) - 1);
+      J_W'((1 << (LL1_BITS - 2)) - 1);
 
   always_comb begin
     w1_we_o = 1'b0;
     w1_dist_o = cur_dist;
     w1_addr_o = LL1_BITS'(rev) | LL1_BITS'(LL1_BITS'(j_q) << cur_len);
+    w1_pair_o = pair;
     w1_data_o = ent;
     w2_we_o = 1'b0;
     w2_dist_o = cur_dist;
@@ -354,6 +361,7 @@ module amp_ilane_build
     end else if ((state_q == B_PAD_LL) || (state_q == B_PAD_D)) begin
       w1_we_o        = 1'b1;
       w1_dist_o      = (state_q == B_PAD_D);
+      w1_pair_o      = (state_q == B_PAD_LL);
       w1_addr_o      = LL1_BITS'((LL1_BITS'(j_q) << pad_len) | LL1_BITS'(pad_len != '0));
       w1_data_o      = '0;
       w1_data_o.kind = ENT_BAD;

@@ -13,25 +13,32 @@
 // History commands (context restore) are written like literals but give no beat; save commands
 // (context save, accepted also after the end beat) read up to 16 history bytes like a copy but
 // write nothing, move no position and give a beat marked ctx.
+// Debug reads (dbg_req_i, only while idle_o): every bank at row dbg_row_i, the 16 bytes on
+// dbg_data_o one cycle later, through the banks' own read port.
 // No RAM-to-RAM path. Handshakes: command valid/ready (pop), beat valid/ready; latency 3
 // cycles; one beat per cycle.
 module amp_ilane_copy
   import amp_pkg::*;
   import amp_ilane_pkg::*;
 (
-  input  logic              clk_i,
-  input  logic              rst_ni,
-  input  logic              clr_i,
+  input  logic               clk_i,
+  input  logic               rst_ni,
+  input  logic               clr_i,
   // Commands
-  input  logic              cmd_valid_i,
-  output logic              cmd_ready_o,
-  input  cmd_t              cmd_i,
+  input  logic               cmd_valid_i,
+  output logic               cmd_ready_o,
+  input  cmd_t               cmd_i,
   // Beats
-  output logic              beat_valid_o,
-  input  logic              beat_ready_i,
-  output beat_t             beat_o,
+  output logic               beat_valid_o,
+  input  logic               beat_ready_i,
+  output beat_t              beat_o,
   // Offset of the distance that went too far
-  output logic  [POS_W-1:0] dist_off_o
+  output logic  [ POS_W-1:0] dist_off_o,
+  // Debug reads of the history (16 bytes of one row of every bank)
+  output logic               idle_o,
+  input  logic               dbg_req_i,
+  input  logic  [HROW_W-1:0] dbg_row_i,
+  output logic  [LANE_W-1:0] dbg_data_o
 );
   localparam int unsigned NBANK = LANE_BYTES;
   localparam int unsigned ROWS = IHIST_BYTES / NBANK;
@@ -285,8 +292,8 @@ module amp_ilane_copy
       .re_i      (s1_adv && (s1_kind_q == B_COPY) && (s1_d_q >= RAM_MIN_DIST)),
       .raddr_i   (rrow),
       .rdata_o   (bank_rd[b]),
-      .dbg_req_i (1'b0),
-      .dbg_addr_i('0)
+      .dbg_req_i (dbg_req_i),
+      .dbg_addr_i(dbg_row_i)
     );
   end
 
@@ -391,4 +398,7 @@ module amp_ilane_copy
   assign beat_o.n        = s3_n_q;
   assign beat_o.data     = s3_out_q;
   assign dist_off_o      = dist_off_q;
+  // Nothing in the stages or being split: the banks' read port is free for a debug read.
+  assign idle_o          = ~busy_q & ~s1_valid_q & ~s2_valid_q & ~s3_valid_q;
+  assign dbg_data_o      = bank_rd;
 endmodule : amp_ilane_copy

@@ -1,21 +1,18 @@
 // amp_ilane_dec: block decoder of the inflate lane. Runs the framing parser (amp_ilane_frame),
 // block headers, dynamic block headers (amp_ilane_dhdr, then the table build of amp_ilane_build),
-// stored blocks (up to 16 payload bytes per cycle) and the Huffman symbol loop; pushes literal,
-// copy and end commands to the copy engine in stream order.
-// Symbol loop: one step per cycle from the loop tables (flops, kind and bits of each
-// first-level code, read at any offset of the registered window in the same cycle): two
-// literals, one literal, a length with its distance, a lone length or distance, or the end of
-// block. The loop needs only the bits each step consumes; the symbol values follow two stages
-// behind (V1: first-level RAM reads at the step's offsets from the registered window of the
-// step; V2: values with their extra bits, the command pushed). A code longer than the first
-// level or a bit pattern with no code goes to the single-step path once the stages are empty:
-// one RAM read at the current position, then the step (a long code through its rank among the
-// long codes and a second-level read, three more cycles).
+// stored blocks (up to 16 payload bytes per cycle) and the Huffman symbol loop (amp_ilane_loop:
+// one step per cycle from the loop tables, values two stages behind); pushes literal, copy and
+// end commands to the copy engine in stream order.
+// A code longer than the first level or a bit pattern with no code goes to the single-step path
+// once the loop's value stages are empty: one RAM read at the current position, then the step
+// (a long code through its rank among the long codes, amp_ilane_l2rank, and a second-level
+// read, three more cycles).
 // A job that is not the stream's last stops before the first field cut by the end of its
 // source (suspend); a restore starts at the phase of a context record. sav_o is the state at
-// the end of the job (valid with end_rec_o). Handshake: cmd_valid_o is a push, issued only
-// while cmd_room (FIFO not full, registered). end_rec_o holds the verdict from the END
-// command on, until clr_i.
+// the end of the job (amp_ilane_dsav, valid with end_rec_o). Handshake: cmd_valid_o is a push,
+// issued only while cmd_room (FIFO not full, registered). end_rec_o holds the verdict from the
+// END command on, until clr_i. Halt: while halt_i is high the decoder waits before each block
+// header (held_o); a step_i pulse lets one more block header through.
 module amp_ilane_dec
   import amp_pkg::*;
   import amp_ilane_pkg::*;
@@ -30,6 +27,10 @@ module amp_ilane_dec
   input  logic                                    rs_valid_i,
   input  ctx_state_t                              rs_i,
   input  logic       [ SBYTE_W-1:0]               in_total_i,
+  // Block-boundary halt
+  input  logic                                    halt_i,
+  input  logic                                    step_i,
+  output logic                                    held_o,
   // Bit reader
   input  logic       [    BB_W-1:0]               bb_i,
   input  logic       [  BCNT_W-1:0]               bcnt_i,
@@ -108,108 +109,83 @@ module amp_ilane_dec
     D_HALT
   } dec_state_e;
 
-  // Steps of the symbol loop, carried through the value stages.
-  typedef enum logic [2:0] {
-    SK_NONE,
-    SK_LIT1,
-    SK_LIT2,
-    SK_PAIR,
-    SK_LEN,
-    SK_DIST,
-    SK_EOB,
-    SK_SLOW
-  } step_e;
-
-  dec_state_e                         state_q;
-  dec_state_e                         state_d;
-  logic                               bfinal_q;
-  logic                               dyn_q;
-  logic                               want_dist_q;
-  logic                               want_dist_d;
-  logic         [          8:0]       len_q;
-  logic         [          8:0]       len_d;
-  logic                               len_we;
-  logic         [         15:0]       srem_q;
-  logic         [         15:0]       srem_d;
-  logic         [    L2_AW-1:0]       l2_addr_q;
-  logic                               l2_bad_q;
-  logic                               breq_q;
-  dec_end_t                           end_q;
-  dec_end_t                           err_rec;
-  logic                               err_set;
-  logic         [          7:0]       err_st;
-  logic         [          7:0]       err_code;
-  logic         [    POS_W-1:0]       err_off;
-  logic                               susp;
-  ctx_state_t                         sav_q;
-  ctx_state_t                         sav_d;
+  dec_state_e                     state_q;
+  dec_state_e                     state_d;
+  logic                           bfinal_q;
+  logic                           dyn_q;
+  logic                           want_dist_q;
+  logic                           want_dist_d;
+  logic         [       8:0]      len_q;
+  logic         [       8:0]      len_d;
+  logic                           len_we;
+  logic         [      15:0]      srem_q;
+  logic         [      15:0]      srem_d;
+  logic         [ L2_AW-1:0]      l2_addr_q;
+  logic                           l2_bad_q;
+  logic                           breq_q;
+  logic                           step_q;
+  dec_end_t                       end_q;
+  dec_end_t                       err_rec;
+  logic                           err_set;
+  logic         [       7:0]      err_st;
+  logic         [       7:0]      err_code;
+  logic         [ POS_W-1:0]      err_off;
+  logic                           susp;
+  ctx_state_t                     sav_q;
+  ctx_state_t                     sav_d;
   // Framing parser
-  logic                               fr_hdr_start;
-  logic                               fr_trl_start;
-  logic                               fr_hdr_done;
-  logic         [          5:0]       fr_cons;
-  logic                               fr_end;
-  dec_end_t                           fr_rec;
-  logic         [          4:0]       fr_state;
-  logic         [          7:0]       fr_flg;
-  logic         [         15:0]       fr_cnt;
-  logic         [         31:0]       fr_crc;
+  logic                           fr_hdr_start;
+  logic                           fr_trl_start;
+  logic                           fr_hdr_done;
+  logic         [       5:0]      fr_cons;
+  logic                           fr_end;
+  dec_end_t                       fr_rec;
+  logic         [       4:0]      fr_state;
+  logic         [       7:0]      fr_flg;
+  logic         [      15:0]      fr_cnt;
+  logic         [      31:0]      fr_crc;
   // Dynamic header
-  logic                               dh_start;
-  logic                               dh_rs;
-  logic         [          4:0]       dh_cons;
-  logic                               dh_done;
-  logic                               dh_fail;
-  logic         [          7:0]       dh_err;
-  logic                               dh_susp;
-  phase_e                             dh_phase;
-  logic         [          4:0]       dh_hclen;
-  logic         [          8:0]       dh_n_read;
-  logic         [          3:0]       dh_prev;
-  logic         [   NCLSYM-1:0][ 2:0] dh_cl_len;
+  logic                           dh_start;
+  logic                           dh_rs;
+  logic         [       4:0]      dh_cons;
+  logic                           dh_done;
+  logic                           dh_fail;
+  logic         [       7:0]      dh_err;
+  logic                           dh_susp;
+  phase_e                         dh_phase;
+  logic         [       4:0]      dh_hclen;
+  logic         [       8:0]      dh_n_read;
+  logic         [       3:0]      dh_prev;
+  logic         [NCLSYM-1:0][2:0] dh_cl_len;
   // Symbol step
-  lut_ent_t                           ent;
-  logic                               bits_ok;
-  logic                               has_xb;
-  logic         [          4:0]       need;
-  logic         [         12:0]       xval;
-  logic                               trunc;
-  logic         [   CONS_W-1:0]       cons;
-  copy_fields_t                       cf;
+  lut_ent_t                       ent;
+  logic                           bits_ok;
+  logic                           has_xb;
+  logic         [       4:0]      need;
+  logic         [      12:0]      xval;
+  logic                           trunc;
+  logic         [CONS_W-1:0]      cons;
+  copy_fields_t                   cf;
   // Long codes
-  logic         [         14:0]       lv;
-  logic         [ LL_NLONG-1:0][15:0] lc_ll;
-  logic         [  D_NLONG-1:0][15:0] lc_d;
-  logic         [    L2_AW-1:0]       l2_rank;
-  logic                               l2_hit;
-  // Loop and value stages
-  tll_t                               e0;
-  tll_t                               e1;
-  td_t                                ed;
-  step_e                              lp_kind;
-  logic         [   CONS_W-1:0]       lp_cons;
-  logic         [          4:0]       lp_l1;
-  logic                               lp_go;
-  logic                               pipe_empty;
-  logic                               room_ok;
-  logic                               v1_valid_q;
-  step_e                              v1_kind_q;
-  logic         [LOOP_BITS-1:0]       v1_w_q;
-  logic         [          4:0]       v1_l1_q;
-  logic         [    POS_W-1:0]       v1_pos_q;
-  logic                               v2_valid_q;
-  step_e                              v2_kind_q;
-  logic         [LOOP_BITS-1:0]       v2_w_q;
-  logic         [          4:0]       v2_l1_q;
-  logic         [    POS_W-1:0]       v2_pos_q;
-  logic                               v2_push;
-  cmd_t                               v2_cmd;
-  logic         [          8:0]       v2_len;
-  logic                               cmd_room;
+  logic         [ L2_AW-1:0]      l2_rank;
+  logic                           l2_hit;
+  // Symbol loop
+  step_e                          lp_kind;
+  logic         [CONS_W-1:0]      lp_cons;
+  logic                           lp_go;
+  logic                           lp_link;
+  logic                           l2_fast;
+  logic                           pipe_empty;
+  logic                           v2_push;
+  cmd_t                           v2_cmd;
+  logic                           v2_len_we;
+  logic         [       8:0]      v2_len;
+  logic                           cmd_room;
+  sav_src_e                       sav_src;
   // Stored blocks
-  logic         [          4:0]       s_nb;
-  logic         [         12:0]       s_avail;
-  logic         [          2:0]       pad_bits;
+  logic         [       4:0]      s_nb;
+  logic         [      12:0]      s_avail;
+  logic         [       2:0]      pad_bits;
 
   amp_ilane_frame u_frame (
     .clk_i      (clk_i),
@@ -273,157 +249,63 @@ module amp_ilane_dec
       ((rs_i.phase == PH_DYN_COUNTS) | (rs_i.phase == PH_DYN_CLCODE) | (rs_i.phase == PH_DYN_LENS));
 
   // -------------------------------------------------------------------------------------------
-  // Symbol loop: bits of the next step from the loop tables at the registered window
+  // Symbol loop and value stages
   // -------------------------------------------------------------------------------------------
-  assign tll0_addr_o = bb_i[LL1_BITS-1:0];
-  assign tll1_addr_o = bb_i[8'(tll0_i.t)+:LL1_BITS];
-  assign td_addr_o = want_dist_q ? bb_i[D1_BITS-1:0] : bb_i[8'(tll0_i.t)+:D1_BITS];
-  assign e0 = tll0_i;
-  assign e1 = tll1_i;
-  assign ed = td_i;
+  amp_ilane_loop u_loop (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clr_i      (clr_i),
+    .sym_i      (state_q == D_SYM),
+    .want_dist_i(want_dist_q),
+    .len_i      (len_q),
+    .bb_i       (bb_i),
+    .bcnt_i     (bcnt_i),
+    .end_i      (end_i),
+    .pos_i      (pos_i),
+    .tll0_addr_o(tll0_addr_o),
+    .tll1_addr_o(tll1_addr_o),
+    .td_addr_o  (td_addr_o),
+    .tll0_i     (tll0_i),
+    .tll1_i     (tll1_i),
+    .td_i       (td_i),
+    .ll1_addr_o (ll1_addr_o),
+    .d1_addr_o  (d1_addr_o),
+    .ll1_ent_i  (ll1_ent_i),
+    .d1_ent_i   (d1_ent_i),
+    .cmd_level_i(cmd_level_i),
+    .step_o     (lp_kind),
+    .cons_o     (lp_cons),
+    .go_o       (lp_go),
+    .link_o     (lp_link),
+    .empty_o    (pipe_empty),
+    .push_o     (v2_push),
+    .cmd_o      (v2_cmd),
+    .len_we_o   (v2_len_we),
+    .len_o      (v2_len)
+  );
 
-  always_comb begin
-    lp_kind = SK_SLOW;
-    lp_cons = '0;
-    lp_l1   = '0;
-    if (!want_dist_q) begin
-      if (BCNT_W'(e0.t) > bcnt_i) begin
-        lp_kind = SK_SLOW;
-      end else begin
-        case (e0.k)
-          TK_LIT: begin
-            lp_l1 = e0.t;
-            if ((e1.k == TK_LIT) && (BCNT_W'(e0.t) + BCNT_W'(e1.t) <= bcnt_i)) begin
-              lp_kind = SK_LIT2;
-              lp_cons = CONS_W'(e0.t) + CONS_W'(e1.t);
-            end else begin
-              lp_kind = SK_LIT1;
-              lp_cons = CONS_W'(e0.t);
-            end
-          end
-          TK_LEN: begin
-            lp_l1 = e0.t;
-            if (ed.ok && (BCNT_W'(e0.t) + BCNT_W'(ed.t) <= bcnt_i)) begin
-              lp_kind = SK_PAIR;
-              lp_cons = CONS_W'(e0.t) + CONS_W'(ed.t);
-            end else begin
-              lp_kind = SK_LEN;
-              lp_cons = CONS_W'(e0.t);
-            end
-          end
-          TK_EOB: begin
-            lp_kind = SK_EOB;
-            lp_cons = CONS_W'(e0.t);
-          end
-          default: lp_kind = SK_SLOW;
-        endcase
-      end
-    end else if (ed.ok && (BCNT_W'(ed.t) <= bcnt_i)) begin
-      lp_kind = SK_DIST;
-      lp_cons = CONS_W'(ed.t);
-    end
-  end
-
-  // A step is taken with its bits present (or at the end of the source) and room in the
-  // command FIFO for every push still in the value stages; the end of block and the
-  // single-step path wait until the value stages are empty (commands stay in stream order).
-  assign pipe_empty = ~v1_valid_q & ~v2_valid_q;
-  assign room_ok = (4'(cmd_level_i) + 4'(v1_valid_q) + 4'(v2_valid_q) + 4'd1) <= 4'(CMD_DEPTH);
-  assign lp_go = (state_q == D_SYM) & (end_i | (bcnt_i >= BCNT_W'(LOOP_BITS))) & room_ok &
-      (lp_kind != SK_SLOW) & ((lp_kind != SK_EOB) | pipe_empty);
-
-  // -------------------------------------------------------------------------------------------
-  // Value stages. V1: first-level RAM reads at the step's offsets (copy 0 at the step, copy 1 at
-  // the second literal, the distance copy at the distance code); with the stages empty the
-  // reads serve the single-step path at the current position. V2: values and the command.
-  // -------------------------------------------------------------------------------------------
   assign re_o = 1'b1;
-  always_comb begin
-    if (v1_valid_q) begin
-      ll1_addr_o[0] = v1_w_q[LL1_BITS-1:0];
-      ll1_addr_o[1] = v1_w_q[6'(v1_l1_q)+:LL1_BITS];
-      d1_addr_o[0]  = (v1_kind_q == SK_DIST) ? v1_w_q[D1_BITS-1:0] : v1_w_q[6'(v1_l1_q)+:D1_BITS];
-    end else begin
-      ll1_addr_o[0] = bb_i[LL1_BITS-1:0];
-      ll1_addr_o[1] = bb_i[LL1_BITS-1:0];
-      d1_addr_o[0]  = bb_i[D1_BITS-1:0];
-    end
-  end
 
-  always_comb begin
-    logic         [ 4:0] lx;
-    logic         [12:0] dx;
-    logic         [ 5:0] dofs;
-    copy_fields_t        vf;
-    lx = 5'((v2_w_q >> ll1_ent_i[0].cl) & ((LOOP_BITS'(1) << ll1_ent_i[0].xb) - 1'b1));
-    dofs = (v2_kind_q == SK_DIST) ? 6'd0 : 6'(v2_l1_q);
-    dx = 13'((v2_w_q >> (dofs + 6'(d1_ent_i[0].cl))) & ((LOOP_BITS'(1) << d1_ent_i[0].xb) - 1'b1));
-    v2_len = ll1_ent_i[0].val[8:0] + 9'(lx);
-    vf = '0;
-    vf.off = v2_pos_q + POS_W'(dofs);
-    vf.distance = 16'(d1_ent_i[0].val) + 16'(dx);
-    vf.len = (v2_kind_q == SK_DIST) ? len_q : v2_len;
-    v2_cmd = '0;
-    v2_push = v2_valid_q & (v2_kind_q != SK_LEN);
-    case (v2_kind_q)
-      SK_LIT1: begin
-        v2_cmd.kind = CMD_LIT;
-        v2_cmd.n    = 5'd1;
-        v2_cmd.data = LANE_W'(ll1_ent_i[0].val[7:0]);
-      end
-      SK_LIT2: begin
-        v2_cmd.kind = CMD_LIT;
-        v2_cmd.n    = 5'd2;
-        v2_cmd.data = LANE_W'({ll1_ent_i[1].val[7:0], ll1_ent_i[0].val[7:0]});
-      end
-      default: begin
-        v2_cmd.kind = CMD_COPY;
-        v2_cmd.data = LANE_W'(vf);
-      end
-    endcase
-  end
-
-  // Long code: the code length is the shortest length above the first level whose limit
-  // exceeds the leading bits (most significant first); the rank is its offset from the first
-  // code of that length plus the long codes of shorter lengths.
-  always_comb begin
-    for (int unsigned i = 0; i < 15; i++) begin
-      lv[14-i] = bb_i[i];
-    end
-    for (int unsigned k = 0; k < D_NLONG; k++) begin
-      lc_d[k] = 16'(lv >> (MAX_CL - D1_BITS - 1 - k));
-    end
-    for (int unsigned k = 0; k < LL_NLONG; k++) begin
-      lc_ll[k] = 16'(lv >> (MAX_CL - LL1_BITS - 1 - k));
-    end
-  end
-
-  always_comb begin
-    l2_hit  = 1'b0;
-    l2_rank = '0;
-    if (want_dist_q) begin
-      for (int k = D_NLONG - 1; k >= 0; k--) begin
-        if (lc_d[k] < d_lim_i[k]) begin
-          l2_hit  = 1'b1;
-          l2_rank = d_rbase_i[k] + L2_AW'(lc_d[k] - d_first_i[k]);
-        end
-      end
-    end else begin
-      for (int k = LL_NLONG - 1; k >= 0; k--) begin
-        if (lc_ll[k] < ll_lim_i[k]) begin
-          l2_hit  = 1'b1;
-          l2_rank = ll_rbase_i[k] + L2_AW'(lc_ll[k] - ll_first_i[k]);
-        end
-      end
-    end
-  end
+  // Long code: its rank among the table's long codes, registered in D_L2A.
+  amp_ilane_l2rank u_l2rank (
+    .dist_i    (want_dist_q),
+    .bits_i    (bb_i[MAX_CL-1:0]),
+    .ll_first_i(ll_first_i),
+    .ll_lim_i  (ll_lim_i),
+    .ll_rbase_i(ll_rbase_i),
+    .d_first_i (d_first_i),
+    .d_lim_i   (d_lim_i),
+    .d_rbase_i (d_rbase_i),
+    .hit_o     (l2_hit),
+    .rank_o    (l2_rank)
+  );
 
   assign l2_re_o = (state_q == D_L2);
   assign ll2_addr_o = l2_addr_q;
   assign d2_addr_o = D2_AW'(l2_addr_q);
 
   // -------------------------------------------------------------------------------------------
-  // Symbol step (the loop: entry -> consumption -> next entry select)
+  // Single-step path: one symbol from a first-level or second-level entry
   // -------------------------------------------------------------------------------------------
   always_comb begin
     if (state_q == D_L2W) begin
@@ -481,6 +363,7 @@ module amp_ilane_dec
     cmd_o        = '0;
     cmd_o.kind   = CMD_LIT;
     fr_trl_start = 1'b0;
+    l2_fast      = 1'b0;
     dh_start     = 1'b0;
     err_set      = 1'b0;
     err_st       = ST_DATA_ERR;
@@ -496,7 +379,9 @@ module amp_ilane_dec
         end
       end
       D_BHDR: begin
-        if (bcnt_i < BCNT_W'(3)) begin
+        if (held_o) begin
+          // Halted before the block header: nothing consumed.
+        end else if (bcnt_i < BCNT_W'(3)) begin
           err_set = end_i;
         end else if (bb_i[2:1] == 2'b00) begin
           cons    = CONS_W'(3);
@@ -589,9 +474,17 @@ module amp_ilane_dec
             end
             default: ;
           endcase
-        end else if ((lp_kind == SK_SLOW) && pipe_empty &&
-                     (end_i || (bcnt_i >= BCNT_W'(LOOP_BITS)))) begin
-          state_d = D_SLOW;
+        end else if ((lp_kind == SK_SLOW) && (end_i || (bcnt_i >= BCNT_W'(LOOP_BITS)))) begin
+          // A long code at the current position: its rank is registered now and the
+          // second-level read follows. Its command comes from D_L2W, two cycles on, after the
+          // last push of the value stages (a step of the previous cycle pushes in the next).
+          // Any other entry waits for the value stages to empty, then reads the first level.
+          if (lp_link) begin
+            l2_fast = 1'b1;
+            state_d = D_L2;
+          end else if (pipe_empty) begin
+            state_d = D_SLOW;
+          end
         end
       end
       // Single-step path: the read of D_SLOW at the current position gives the entry.
@@ -697,6 +590,7 @@ module amp_ilane_dec
   end
 
   assign cons_o = cons;
+  assign held_o = (state_q == D_BHDR) & halt_i & ~step_q;
   assign cmd_room = (cmd_level_i < CMDL_W'(CMD_DEPTH));
   assign end_rec_o = end_q;
   assign pos_o = pos_i;
@@ -707,65 +601,42 @@ module amp_ilane_dec
   // State at the end of the job (context save): the field the stream continues with
   // -------------------------------------------------------------------------------------------
   always_comb begin
-    sav_d             = '0;
-    sav_d.residue     = bb_i[31:0];
-    sav_d.residue_cnt = 6'(bcnt_i);
     case (state_q)
-      D_HDR: begin
-        sav_d.phase     = PH_STREAM_HDR;
-        sav_d.hdr_state = fr_state;
-        sav_d.hdr_cnt   = fr_cnt;
-        sav_d.hdr_crc   = (fmt_i == FMT_GZIP) ? fr_crc : 32'h0;
-      end
-      D_BHDR:  sav_d.phase = PH_BLOCK_HDR;
-      D_SLEN: begin
-        sav_d.phase  = PH_STORED_LEN;
-        sav_d.bfinal = bfinal_q;
-      end
-      D_SCOPY: begin
-        sav_d.phase      = PH_STORED_DATA;
-        sav_d.bfinal     = bfinal_q;
-        sav_d.stored_rem = srem_q;
-      end
-      D_DYN: begin
-        sav_d.phase  = dh_phase;
-        sav_d.bfinal = bfinal_q;
-        sav_d.dyn    = 1'b1;
-        if (dh_phase != PH_DYN_COUNTS) begin
-          sav_d.hlit   = hlit_o;
-          sav_d.hdist  = hdist_o;
-          sav_d.hclen  = dh_hclen;
-          sav_d.cl_len = dh_cl_len;
-        end
-        sav_d.n_read   = dh_n_read;
-        sav_d.prev_len = ((dh_phase == PH_DYN_LENS) && (dh_n_read != '0)) ? dh_prev : 4'd0;
-      end
-      D_SYM, D_SLOW, D_SLOWU, D_L2A, D_L2, D_L2W: begin
-        sav_d.phase    = PH_HUFF;
-        sav_d.bfinal   = bfinal_q;
-        sav_d.dyn      = dyn_q;
-        sav_d.pend     = want_dist_q;
-        sav_d.pend_len = want_dist_q ? len_q : 9'd0;
-        if (dyn_q) begin
-          sav_d.hlit  = hlit_o;
-          sav_d.hdist = hdist_o;
-          sav_d.hclen = dh_hclen;
-        end
-      end
-      D_TRL: begin
-        sav_d.phase     = fr_end && fr_rec.ended ? PH_END : PH_TRAILER;
-        sav_d.hdr_state = fr_state;
-      end
-      default: sav_d.phase = PH_END;
+      D_HDR:                                      sav_src = SV_HDR;
+      D_BHDR:                                     sav_src = SV_BHDR;
+      D_SLEN:                                     sav_src = SV_SLEN;
+      D_SCOPY:                                    sav_src = SV_SCOPY;
+      D_DYN:                                      sav_src = SV_DYN;
+      D_SYM, D_SLOW, D_SLOWU, D_L2A, D_L2, D_L2W: sav_src = SV_HUFF;
+      D_TRL:                                      sav_src = SV_TRL;
+      default:                                    sav_src = SV_END;
     endcase
-    if (sav_d.phase == PH_END) begin
-      sav_d       = '0;
-      sav_d.phase = PH_END;
-    end
-    // The gzip FLG byte stays from its read to the end of the stream (0 before and for zlib
-    // and raw streams: the parser clears it at the start of a stream).
-    sav_d.gz_flg = fr_flg;
   end
+
+  amp_ilane_dsav u_dsav (
+    .src_i      (sav_src),
+    .fmt_i      (fmt_i),
+    .bits_i     (bb_i[31:0]),
+    .cnt_i      (bcnt_i[5:0]),
+    .bfinal_i   (bfinal_q),
+    .dyn_i      (dyn_q),
+    .want_dist_i(want_dist_q),
+    .len_i      (len_q),
+    .srem_i     (srem_q),
+    .fr_state_i (fr_state),
+    .fr_cnt_i   (fr_cnt),
+    .fr_crc_i   (fr_crc),
+    .fr_flg_i   (fr_flg),
+    .fr_ended_i (fr_end && fr_rec.ended),
+    .dh_phase_i (dh_phase),
+    .hlit_i     (hlit_o),
+    .hdist_i    (hdist_o),
+    .hclen_i    (dh_hclen),
+    .n_read_i   (dh_n_read),
+    .prev_len_i (dh_prev),
+    .cl_len_i   (dh_cl_len),
+    .sav_o      (sav_d)
+  );
 
   assign sav_o = sav_q;
 
@@ -777,7 +648,14 @@ module amp_ilane_dec
       state_q     <= D_IDLE;
       want_dist_q <= 1'b0;
       breq_q      <= 1'b0;
+      step_q      <= 1'b0;
     end else begin
+      // A step permits one block header; it is used when the header is taken.
+      if (step_i && held_o) begin
+        step_q <= 1'b1;
+      end else if ((state_q == D_BHDR) && (state_d != D_BHDR)) begin
+        step_q <= 1'b0;
+      end
       if (start_i && rs_valid_i) begin
         case (rs_i.phase)
           PH_STREAM_HDR:                             state_q <= D_HDR;
@@ -804,32 +682,6 @@ module amp_ilane_dec
     end
   end
 
-  // Value stages: V1 takes the loop's step with the window it was decoded from, V2 follows.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || clr_i) begin
-      v1_valid_q <= 1'b0;
-      v2_valid_q <= 1'b0;
-    end else begin
-      v1_valid_q <= lp_go & (lp_kind != SK_EOB);
-      v2_valid_q <= v1_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (lp_go) begin
-      v1_kind_q <= lp_kind;
-      v1_w_q    <= bb_i[LOOP_BITS-1:0];
-      v1_l1_q   <= lp_l1;
-      v1_pos_q  <= pos_i;
-    end
-    if (v1_valid_q) begin
-      v2_kind_q <= v1_kind_q;
-      v2_w_q    <= v1_w_q;
-      v2_l1_q   <= v1_l1_q;
-      v2_pos_q  <= v1_pos_q;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (start_i && rs_valid_i) begin
       len_q <= rs_i.pend_len;
@@ -840,7 +692,7 @@ module amp_ilane_dec
     end else begin
       if (len_we) begin
         len_q <= len_d;
-      end else if (v2_valid_q && (v2_kind_q == SK_LEN)) begin
+      end else if (v2_len_we) begin
         len_q <= v2_len;
       end
       srem_q <= srem_d;
@@ -849,7 +701,7 @@ module amp_ilane_dec
         dyn_q    <= (bb_i[2:1] == 2'b10);
       end
     end
-    if (state_q == D_L2A) begin
+    if ((state_q == D_L2A) || l2_fast) begin
       l2_addr_q <= l2_rank;
       l2_bad_q  <= ~l2_hit;
     end

@@ -1,10 +1,11 @@
 // amp_ilane_lut: lookup tables of the inflate lane. First level literal/length (2^LL1_BITS
-// entries, NCAND RAM copies) and distance (2^D1_BITS entries, NDCAND copies), each copy read at
-// its own address in every cycle; second level (one entry per long code, LL2_DEPTH and
-// D2_DEPTH) per table, one read port. Loop tables in flops, one per first-level table (kind
-// and bits of each entry, tll_t and td_t), with three combinational read ports for the symbol
-// loop. Two write ports, first level and second level: a first-level write goes to all copies
-// of its table and to its loop table in the same cycle.
+// entries in two halves of LL1_HALF, NCAND RAM copies) and distance (2^D1_BITS entries, NDCAND
+// copies), each copy read at its own address in every cycle; second level (one entry per long
+// code, LL2_DEPTH and D2_DEPTH) per table, one read port. Loop tables in flops, one per
+// first-level table (kind and bits of each entry, tll_t and td_t), with three combinational read
+// ports for the symbol loop. Two write ports, first level and second level: a first-level write
+// goes to all copies of its table and to its loop table in the same cycle, to both halves of the
+// literal/length table when w1_pair_i is set.
 // Latency: RAM read data one cycle after re_i (held until the next read); a read of an entry
 // written in the same cycle returns the old entry; loop-table reads in the same cycle. No
 // handshake.
@@ -17,6 +18,7 @@ module amp_ilane_lut
   input  logic                                  w1_we_i,
   input  logic                                  w1_dist_i,
   input  logic     [LL1_BITS-1:0]               w1_addr_i,
+  input  logic                                  w1_pair_i,
   input  lut_ent_t                              w1_data_i,
   input  logic                                  w2_we_i,
   input  logic                                  w2_dist_i,
@@ -42,26 +44,65 @@ module amp_ilane_lut
   output lut_ent_t                              ll2_ent_o,
   output lut_ent_t                              d2_ent_o
 );
-  tll_t tll_q [2**LL1_BITS];
-  td_t  td_q  [ 2**D1_BITS];
-  tll_t tll_w;
-  td_t  td_w;
+  localparam int unsigned HALF_W = LL1_BITS - 1;
+
+  tll_t              tll_lo_q[  LL1_HALF];
+  tll_t              tll_hi_q[  LL1_HALF];
+  td_t               td_q    [2**D1_BITS];
+  tll_t              tll_w;
+  td_t               td_w;
+  logic              we_lo;
+  logic              we_hi;
+  logic [HALF_W-1:0] w1_row;
+
+  // A write goes to the half its index selects, or to both halves (same row) with w1_pair_i.
+  assign w1_row = w1_addr_i[HALF_W-1:0];
+  assign we_lo  = w1_we_i & ~w1_dist_i & (w1_pair_i | ~w1_addr_i[HALF_W]);
+  assign we_hi  = w1_we_i & ~w1_dist_i & (w1_pair_i | w1_addr_i[HALF_W]);
 
   for (genvar c = 0; c < NCAND; c++) begin : g_cand
+    lut_ent_t ent_lo;
+    lut_ent_t ent_hi;
+    logic     sel_q;
+
     amp_ram_1r1w #(
-      .DEPTH(2 ** LL1_BITS),
+      .DEPTH(LL1_HALF),
       .WIDTH(ENT_W)
-    ) u_ll1 (
+    ) u_ll1_lo (
       .clk_i     (clk_i),
-      .we_i      (w1_we_i && !w1_dist_i),
-      .waddr_i   (w1_addr_i),
+      .we_i      (we_lo),
+      .waddr_i   (w1_row),
       .wdata_i   (w1_data_i),
       .re_i      (re_i),
-      .raddr_i   (ll1_addr_i[c]),
-      .rdata_o   (ll1_ent_o[c]),
+      .raddr_i   (ll1_addr_i[c][HALF_W-1:0]),
+      .rdata_o   (ent_lo),
       .dbg_req_i (1'b0),
       .dbg_addr_i('0)
     );
+
+    amp_ram_1r1w #(
+      .DEPTH(LL1_HALF),
+      .WIDTH(ENT_W)
+    ) u_ll1_hi (
+      .clk_i     (clk_i),
+      .we_i      (we_hi),
+      .waddr_i   (w1_row),
+      .wdata_i   (w1_data_i),
+      .re_i      (re_i),
+      .raddr_i   (ll1_addr_i[c][HALF_W-1:0]),
+      .rdata_o   (ent_hi),
+      .dbg_req_i (1'b0),
+      .dbg_addr_i('0)
+    );
+
+    // The half of the read, registered with the read like the RAM outputs.
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        sel_q <= ll1_addr_i[c][HALF_W];
+      end
+    end
+
+    assign ll1_ent_o[c] = sel_q ? ent_hi : ent_lo;
   end
 
   for (genvar c = 0; c < NDCAND; c++) begin : g_dcand
@@ -81,9 +122,13 @@ module amp_ilane_lut
     );
   end
 
-  // Loop-table entries of a first-level write: the bits a step consumes with the entry.
+  // Loop-table entries of a first-level write: the bits a step consumes with the entry; 0 for
+  // a pattern with no code (so that the loop tells it from a link entry).
   always_comb begin
     tll_w.t = w1_data_i.cl + ((w1_data_i.kind == ENT_LEN) ? 5'(w1_data_i.xb) : 5'd0);
+    if (w1_data_i.kind == ENT_BAD) begin
+      tll_w.t = '0;
+    end
     case (w1_data_i.kind)
       ENT_LIT: tll_w.k = TK_LIT;
       ENT_LEN: tll_w.k = TK_LEN;
@@ -91,21 +136,26 @@ module amp_ilane_lut
       default: tll_w.k = TK_SLOW;
     endcase
     td_w.ok = (w1_data_i.kind == ENT_DIST);
-    td_w.t  = 5'(w1_data_i.cl) + 5'(w1_data_i.xb);
+    td_w.t  = (w1_data_i.kind == ENT_BAD) ? 5'd0 : 5'(w1_data_i.cl) + 5'(w1_data_i.xb);
   end
 
   always_ff @(posedge clk_i) begin
-    if (w1_we_i && !w1_dist_i) begin
-      tll_q[w1_addr_i] <= tll_w;
+    if (we_lo) begin
+      tll_lo_q[w1_row] <= tll_w;
+    end
+    if (we_hi) begin
+      tll_hi_q[w1_row] <= tll_w;
     end
     if (w1_we_i && w1_dist_i) begin
       td_q[w1_addr_i[D1_BITS-1:0]] <= td_w;
     end
   end
 
-  assign tll0_o = tll_q[tll0_addr_i];
-  assign tll1_o = tll_q[tll1_addr_i];
-  assign td_o   = td_q[td_addr_i];
+  assign tll0_o = tll0_addr_i[HALF_W] ? tll_hi_q[tll0_addr_i[HALF_W-1:0]] :
+      tll_lo_q[tll0_addr_i[HALF_W-1:0]];
+  assign tll1_o = tll1_addr_i[HALF_W] ? tll_hi_q[tll1_addr_i[HALF_W-1:0]] :
+      tll_lo_q[tll1_addr_i[HALF_W-1:0]];
+  assign td_o = td_q[td_addr_i];
 
   amp_ram_1r1w #(
     .DEPTH(LL2_DEPTH),

@@ -5,7 +5,9 @@
 // at the end) and a 64-byte packer that gives full 32-byte beats to the checksum engine
 // (amp_seg_cks, one context, a beat at most every second cycle: 16 B/cycle), flushed with a
 // last beat. fin_o rises when the checksum result is in (14 cycles after the last beat) and the
-// stream is closed, and holds with the counts until clr_i.
+// stream is closed, and holds with the counts until clr_i. abort_i (job abort) ends the output
+// at once: no further beat is taken (they are dropped), the bytes already in the write packer
+// are written and the stream is closed.
 // Handshakes: beat valid/ready in (taken when both packers have room), write port data
 // valid/ready out, checksum beats by request/grant.
 module amp_ilane_out
@@ -22,6 +24,7 @@ module amp_ilane_out
   input  logic                     start_i,
   input  logic  [       LEN_W-1:0] cap_i,
   input  logic                     open_done_i,
+  input  logic                     abort_i,
   // Beats from the copy engine
   input  logic                     beat_valid_i,
   output logic                     beat_ready_o,
@@ -96,8 +99,8 @@ module amp_ilane_out
   assign n_out = cut ? NB_W'(rem_q) : beat_i.n;
   assign pk_room = (lvl_q <= PKL_W'(PK_BYTES - LANE_BYTES));
   assign op_room = (op_lvl_q <= OPL_W'(OP_BYTES - LANE_BYTES));
-  assign take = beat_valid_i & pk_room & op_room & (state_q == O_RUN);
-  assign beat_ready_o = take | (beat_valid_i & (state_q != O_RUN));
+  assign take = beat_valid_i & pk_room & op_room & (state_q == O_RUN) & ~abort_i;
+  assign beat_ready_o = take | (beat_valid_i & ((state_q != O_RUN) | abort_i));
 
   // Write packer: a 16-byte beat when 16 bytes are in, the rest (0 to 15 bytes) with dat_last
   // once the output has ended.
@@ -147,7 +150,9 @@ module amp_ilane_out
     end else begin
       case (state_q)
         O_RUN: begin
-          if (take && (beat_i.is_end || cut)) begin
+          if (abort_i) begin
+            state_q <= O_FLUSH;
+          end else if (take && (beat_i.is_end || cut)) begin
             state_q <= O_FLUSH;
             ovf_q   <= cut;
             derr_q  <= beat_i.dist_err;

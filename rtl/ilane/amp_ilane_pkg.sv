@@ -7,6 +7,7 @@ package amp_ilane_pkg;
 
   localparam int unsigned LANE_BYTES = 16;  // bytes per cycle inside the lane
   localparam int unsigned LANE_W = LANE_BYTES * 8;
+  localparam int unsigned HROW_W = $clog2(IHIST_BYTES / LANE_BYTES);  // history bank row
   localparam int unsigned NB_W = 5;  // byte count of a chunk or beat, 0 .. 16
   localparam int unsigned BB_W = 256;  // bit buffer
   localparam int unsigned BCNT_W = 9;  // valid bits in the bit buffer, 0 .. 256
@@ -15,9 +16,12 @@ package amp_ilane_pkg;
   localparam int unsigned POS_W = SBYTE_W + 3;  // stream bit position
   localparam int unsigned STEP_BITS = 28;  // most bits of one code with its extra bits
 
-  // Lookup tables: first level indexed by the next LL1_BITS / D1_BITS bits, one RAM copy per
-  // prefetch candidate; second level for longer codes.
-  localparam int unsigned LL1_BITS = 9;
+  // Lookup tables: first level indexed by the next LL1_BITS / D1_BITS bits; second level for
+  // longer codes. The literal/length first level is two halves of LL1_HALF entries (index bit
+  // LL1_BITS - 1 selects the half), so that a code shorter than LL1_BITS writes both halves in
+  // one cycle and the table fill takes no longer than with LL1_BITS - 1 bits.
+  localparam int unsigned LL1_BITS = 10;
+  localparam int unsigned LL1_HALF = 2 ** (LL1_BITS - 1);
   localparam int unsigned D1_BITS = 6;
   // Second level: codes longer than the first level, one entry per long code at its rank
   // among the long codes of its table (canonical order).
@@ -56,6 +60,30 @@ package amp_ilane_pkg;
     logic       ok;  // a distance code of the first level
     logic [4:0] t;   // code length + extra bits
   } td_t;
+
+  // Steps of the symbol loop, carried through its value stages.
+  typedef enum logic [2:0] {
+    SK_NONE,
+    SK_LIT1,  // one literal
+    SK_LIT2,  // two literals
+    SK_PAIR,  // a length with its distance
+    SK_LEN,   // a lone length (its distance follows as a step of its own)
+    SK_DIST,  // the distance of a lone length
+    SK_EOB,   // end of block
+    SK_SLOW   // not a loop step: the single-step path decodes it
+  } step_e;
+
+  // Place of the block decoder whose state the context record saves.
+  typedef enum logic [2:0] {
+    SV_HDR,    // stream header
+    SV_BHDR,   // block header
+    SV_SLEN,   // stored LEN and NLEN
+    SV_SCOPY,  // stored payload
+    SV_DYN,    // dynamic block header
+    SV_HUFF,   // Huffman symbols
+    SV_TRL,    // trailer
+    SV_END     // the stream has ended
+  } sav_src_e;
 
   // Number of code lengths of a dynamic header (literal/length then distance) and of the
   // code-length alphabet.

@@ -656,25 +656,6 @@ module amp_top #(
     .evt_block_o(htb_evt_block)
   );
 
-  // Inflate path: one inflate lane (with its copy engine) per dispatch port of the queue manager.
-  logic [NUM_ILANES-1:0][7:0] ilane_evt_out;
-
-  for (genvar l = 0; l < NUM_ILANES; l++) begin : g_ilane
-    amp_ilane #(
-      .DATA_BYTES(DATA_BYTES)
-    ) u_ilane (
-      .clk_i          (core_clk_i),
-      .rst_ni         (ilane_rst_n[l]),
-      .job            (ijob[l]),
-      .done           (idone[l]),
-      .rd             (rd[RD_ILANE0+l]),
-      .wr             (wr[WR_ILANE0+l]),
-      .ctx_rd         (rd[RD_CTX0+l]),
-      .ctx_wr         (wr[WR_CTX0+l]),
-      .evt_out_bytes_o(ilane_evt_out[l])
-    );
-  end
-
   // -----------------------------------------------------------------------------------------
   // Abort, halt and debug-read wiring between the queue manager, the lanes and the debug and
   // performance unit (register map, "Abort" and "Halt, step and debug reads")
@@ -719,13 +700,8 @@ module amp_top #(
   for (genvar l = 0; l < NUM_ILANES; l++) begin : g_ilane_interim
     assign ilane_halt[l].halt = 1'b0;  // Interim: debug unit side
     assign ilane_halt[l].step = 1'b0;  // Interim: debug unit side
-    assign ilane_halt[l].stopped = 1'b1;  // Interim: inflate lane side
     assign dbg_ihist[l].req_valid = 1'b0;  // Interim: debug unit side
     assign dbg_ihist[l].req_addr = '0;  // Interim: debug unit side
-    assign dbg_ihist[l].req_ready = 1'b1;  // Interim: inflate lane side
-    assign dbg_ihist[l].rsp_valid = 1'b0;  // Interim: inflate lane side
-    assign dbg_ihist[l].rsp_data = '0;  // Interim: inflate lane side
-    assign dbg_ihist[l].rsp_err = 1'b0;  // Interim: inflate lane side
     logic unused_ilane_interim;  // Interim
     assign unused_ilane_interim = ^{  // Interim
         ilane_halt[l].halt, ilane_halt[l].step, ilane_halt[l].stopped,  // Interim
@@ -738,6 +714,28 @@ module amp_top #(
 
   // Abort lines of the queue manager to the segment unit.
   assign seg_job_abort  = job_abort;
+
+  // Inflate path: one inflate lane (with its copy engine) per dispatch port of the queue manager.
+  logic [NUM_ILANES-1:0][7:0] ilane_evt_out;
+
+  for (genvar l = 0; l < NUM_ILANES; l++) begin : g_ilane
+    amp_ilane #(
+      .DATA_BYTES(DATA_BYTES)
+    ) u_ilane (
+      .clk_i          (core_clk_i),
+      .rst_ni         (ilane_rst_n[l]),
+      .job            (ijob[l]),
+      .done           (idone[l]),
+      .rd             (rd[RD_ILANE0+l]),
+      .wr             (wr[WR_ILANE0+l]),
+      .ctx_rd         (rd[RD_CTX0+l]),
+      .ctx_wr         (wr[WR_CTX0+l]),
+      .job_abort_i    (job_abort),
+      .halt           (ilane_halt[l]),
+      .dbg            (dbg_ihist[l]),
+      .evt_out_bytes_o(ilane_evt_out[l])
+    );
+  end
 
   // Interim: the job trace port (debug and performance unit) is idle until that unit drives it.
   for (genvar p = WR_JTRACE; p <= WR_JTRACE; p++) begin : g_wr_interim

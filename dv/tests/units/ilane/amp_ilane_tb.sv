@@ -123,6 +123,14 @@ module amp_ilane_tb
   amp_wr_if #(.DATA_BYTES(DATA_BYTES)) wr_if (.clk_i(clk_i));
   amp_rd_if #(.DATA_BYTES(DATA_BYTES)) ctx_rd_if (.clk_i(clk_i));
   amp_wr_if #(.DATA_BYTES(DATA_BYTES)) ctx_wr_if (.clk_i(clk_i));
+  amp_halt_if halt_if (.clk_i(clk_i));
+  amp_dbgrd_if dbg_if (.clk_i(clk_i));
+
+  // The bench has no abort, halt or debug-read model yet: those inputs are held idle.
+  assign halt_if.halt = 1'b0;
+  assign halt_if.step = 1'b0;
+  assign dbg_if.req_valid = 1'b0;
+  assign dbg_if.req_addr = '0;
 
   assign cr_cmd_valid_o = ctx_rd_if.cmd_valid;
   assign ctx_rd_if.cmd_ready = cr_cmd_ready_i;
@@ -218,6 +226,9 @@ module amp_ilane_tb
     .wr             (wr_if),
     .ctx_rd         (ctx_rd_if),
     .ctx_wr         (ctx_wr_if),
+    .job_abort_i    ('0),
+    .halt           (halt_if),
+    .dbg            (dbg_if),
     .evt_out_bytes_o(evt_out_bytes_o)
   );
 

@@ -1,0 +1,216 @@
+// amp_ilane_loop: symbol loop and value stages of the inflate lane's block decoder. The loop
+// decides each cycle, from the loop tables (flops, kind and bits of each first-level code) read
+// at offsets of the registered window, the step the decoder takes: two literals, one literal, a
+// length with its distance, a lone length or distance, or the end of block (step_o, with the
+// bits it consumes in cons_o); go_o says the step is taken (sym_i, bits present, room in the
+// command FIFO for every push still in the value stages). The symbol values follow two stages
+// behind: V1 reads the first-level RAMs at the step's offsets from the registered window of the
+// step; V2 forms the literal bytes or the copy fields and pushes the command (push_o, cmd_o; a
+// lone length loads len_we_o / len_o instead). With the stages empty (empty_o) the V1 addresses
+// serve the decoder's single-step path at the current position.
+// Latency: the command of a step two cycles after the step. No handshake: pushes are issued
+// only when the registered FIFO level, counted with the stages, leaves room.
+module amp_ilane_loop
+  import amp_pkg::*;
+  import amp_ilane_pkg::*;
+(
+  input  logic                                  clk_i,
+  input  logic                                  rst_ni,
+  input  logic                                  clr_i,
+  // Decoder state
+  input  logic                                  sym_i,        // the decoder is in the loop
+  input  logic                                  want_dist_i,  // a length waits for its distance
+  input  logic     [         8:0]               len_i,        // length of the pending distance
+  // Bit reader window
+  input  logic     [    BB_W-1:0]               bb_i,
+  input  logic     [  BCNT_W-1:0]               bcnt_i,
+  input  logic                                  end_i,
+  input  logic     [   POS_W-1:0]               pos_i,
+  // Loop tables (combinational reads)
+  output logic     [LL1_BITS-1:0]               tll0_addr_o,
+  output logic     [LL1_BITS-1:0]               tll1_addr_o,
+  output logic     [ D1_BITS-1:0]               td_addr_o,
+  input  tll_t                                  tll0_i,
+  input  tll_t                                  tll1_i,
+  input  td_t                                   td_i,
+  // First-level RAM reads (data one cycle after the address)
+  output logic     [   NCAND-1:0][LL1_BITS-1:0] ll1_addr_o,
+  output logic     [  NDCAND-1:0][ D1_BITS-1:0] d1_addr_o,
+  input  lut_ent_t [   NCAND-1:0]               ll1_ent_i,
+  input  lut_ent_t [  NDCAND-1:0]               d1_ent_i,
+  // Step of this cycle
+  input  logic     [  CMDL_W-1:0]               cmd_level_i,
+  output step_e                                 step_o,
+  output logic     [  CONS_W-1:0]               cons_o,
+  output logic                                  go_o,
+  output logic                                  link_o,       // a long code at offset 0
+  output logic                                  empty_o,
+  // V2: command push, or the length of a lone length step
+  output logic                                  push_o,
+  output cmd_t                                  cmd_o,
+  output logic                                  len_we_o,
+  output logic     [         8:0]               len_o
+);
+  tll_t                  e0;
+  tll_t                  e1;
+  td_t                   ed;
+  step_e                 lp_kind;
+  logic  [   CONS_W-1:0] lp_cons;
+  logic  [          4:0] lp_l1;
+  logic                  room_ok;
+  logic                  v1_valid_q;
+  step_e                 v1_kind_q;
+  logic  [LOOP_BITS-1:0] v1_w_q;
+  logic  [          4:0] v1_l1_q;
+  logic  [    POS_W-1:0] v1_pos_q;
+  logic                  v2_valid_q;
+  step_e                 v2_kind_q;
+  logic  [LOOP_BITS-1:0] v2_w_q;
+  logic  [          4:0] v2_l1_q;
+  logic  [    POS_W-1:0] v2_pos_q;
+  logic  [          8:0] v2_len;
+
+  // -------------------------------------------------------------------------------------------
+  // Step selection: bits of the next step from the loop tables at the registered window
+  // -------------------------------------------------------------------------------------------
+  assign tll0_addr_o = bb_i[LL1_BITS-1:0];
+  assign tll1_addr_o = bb_i[8'(tll0_i.t)+:LL1_BITS];
+  assign td_addr_o = want_dist_i ? bb_i[D1_BITS-1:0] : bb_i[8'(tll0_i.t)+:D1_BITS];
+  assign e0 = tll0_i;
+  assign e1 = tll1_i;
+  assign ed = td_i;
+
+  always_comb begin
+    lp_kind = SK_SLOW;
+    lp_cons = '0;
+    lp_l1   = '0;
+    if (!want_dist_i) begin
+      if (BCNT_W'(e0.t) > bcnt_i) begin
+        lp_kind = SK_SLOW;
+      end else begin
+        case (e0.k)
+          TK_LIT: begin
+            lp_l1 = e0.t;
+            if ((e1.k == TK_LIT) && (BCNT_W'(e0.t) + BCNT_W'(e1.t) <= bcnt_i)) begin
+              lp_kind = SK_LIT2;
+              lp_cons = CONS_W'(e0.t) + CONS_W'(e1.t);
+            end else begin
+              lp_kind = SK_LIT1;
+              lp_cons = CONS_W'(e0.t);
+            end
+          end
+          TK_LEN: begin
+            lp_l1 = e0.t;
+            if (ed.ok && (BCNT_W'(e0.t) + BCNT_W'(ed.t) <= bcnt_i)) begin
+              lp_kind = SK_PAIR;
+              lp_cons = CONS_W'(e0.t) + CONS_W'(ed.t);
+            end else begin
+              lp_kind = SK_LEN;
+              lp_cons = CONS_W'(e0.t);
+            end
+          end
+          TK_EOB: begin
+            lp_kind = SK_EOB;
+            lp_cons = CONS_W'(e0.t);
+          end
+          default: lp_kind = SK_SLOW;
+        endcase
+      end
+    end else if (ed.ok && (BCNT_W'(ed.t) <= bcnt_i)) begin
+      lp_kind = SK_DIST;
+      lp_cons = CONS_W'(ed.t);
+    end
+  end
+
+  // A step is taken with its bits present (or at the end of the source) and room in the
+  // command FIFO for every push still in the value stages; the end of block waits until the
+  // value stages are empty (commands stay in stream order), as does the single-step path.
+  assign empty_o = ~v1_valid_q & ~v2_valid_q;
+  assign room_ok = (4'(cmd_level_i) + 4'(v1_valid_q) + 4'(v2_valid_q) + 4'd1) <= 4'(CMD_DEPTH);
+  assign go_o = sym_i & (end_i | (bcnt_i >= BCNT_W'(LOOP_BITS))) & room_ok &
+      (lp_kind != SK_SLOW) & ((lp_kind != SK_EOB) | empty_o);
+  // The loop tables mark a long code (link entry) by a non-zero bit count and a pattern with no
+  // code by zero, both of the slow kind.
+  assign link_o = want_dist_i ? (~ed.ok & (ed.t != '0)) : ((e0.k == TK_SLOW) & (e0.t != '0));
+  assign step_o = lp_kind;
+  assign cons_o = lp_cons;
+
+  // -------------------------------------------------------------------------------------------
+  // Value stages. V1: first-level RAM reads at the step's offsets (copy 0 at the step, copy 1 at
+  // the second literal, the distance copy at the distance code); with the stages empty the
+  // reads serve the single-step path at the current position. V2: values and the command.
+  // -------------------------------------------------------------------------------------------
+  always_comb begin
+    if (v1_valid_q) begin
+      ll1_addr_o[0] = v1_w_q[LL1_BITS-1:0];
+      ll1_addr_o[1] = v1_w_q[6'(v1_l1_q)+:LL1_BITS];
+      d1_addr_o[0]  = (v1_kind_q == SK_DIST) ? v1_w_q[D1_BITS-1:0] : v1_w_q[6'(v1_l1_q)+:D1_BITS];
+    end else begin
+      ll1_addr_o[0] = bb_i[LL1_BITS-1:0];
+      ll1_addr_o[1] = bb_i[LL1_BITS-1:0];
+      d1_addr_o[0]  = bb_i[D1_BITS-1:0];
+    end
+  end
+
+  always_comb begin
+    logic         [ 4:0] lx;
+    logic         [12:0] dx;
+    logic         [ 5:0] dofs;
+    copy_fields_t        vf;
+    lx = 5'((v2_w_q >> ll1_ent_i[0].cl) & ((LOOP_BITS'(1) << ll1_ent_i[0].xb) - 1'b1));
+    dofs = (v2_kind_q == SK_DIST) ? 6'd0 : 6'(v2_l1_q);
+    dx = 13'((v2_w_q >> (dofs + 6'(d1_ent_i[0].cl))) & ((LOOP_BITS'(1) << d1_ent_i[0].xb) - 1'b1));
+    v2_len = ll1_ent_i[0].val[8:0] + 9'(lx);
+    vf = '0;
+    vf.off = v2_pos_q + POS_W'(dofs);
+    vf.distance = 16'(d1_ent_i[0].val) + 16'(dx);
+    vf.len = (v2_kind_q == SK_DIST) ? len_i : v2_len;
+    cmd_o = '0;
+    push_o = v2_valid_q & (v2_kind_q != SK_LEN);
+    case (v2_kind_q)
+      SK_LIT1: begin
+        cmd_o.kind = CMD_LIT;
+        cmd_o.n    = 5'd1;
+        cmd_o.data = LANE_W'(ll1_ent_i[0].val[7:0]);
+      end
+      SK_LIT2: begin
+        cmd_o.kind = CMD_LIT;
+        cmd_o.n    = 5'd2;
+        cmd_o.data = LANE_W'({ll1_ent_i[1].val[7:0], ll1_ent_i[0].val[7:0]});
+      end
+      default: begin
+        cmd_o.kind = CMD_COPY;
+        cmd_o.data = LANE_W'(vf);
+      end
+    endcase
+  end
+
+  assign len_we_o = v2_valid_q & (v2_kind_q == SK_LEN);
+  assign len_o    = v2_len;
+
+  // V1 takes the loop's step with the window it was decoded from, V2 follows.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clr_i) begin
+      v1_valid_q <= 1'b0;
+      v2_valid_q <= 1'b0;
+    end else begin
+      v1_valid_q <= go_o & (lp_kind != SK_EOB);
+      v2_valid_q <= v1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (go_o) begin
+      v1_kind_q <= lp_kind;
+      v1_w_q    <= bb_i[LOOP_BITS-1:0];
+      v1_l1_q   <= lp_l1;
+      v1_pos_q  <= pos_i;
+    end
+    if (v1_valid_q) begin
+      v2_kind_q <= v1_kind_q;
+      v2_w_q    <= v1_w_q;
+      v2_l1_q   <= v1_l1_q;
+      v2_pos_q  <= v1_pos_q;
+    end
+  end
+endmodule : amp_ilane_loop
