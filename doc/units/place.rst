@@ -79,8 +79,9 @@ Per lane a channel (``amp_seg_place_ch``):
    them). In the six cycles after the command, ``amp_seg_place_rule`` computes the segment's
    provisional region (below): its offset ``base_k`` from ``dst`` and its ``room_k`` in bytes;
 3. while the offset is not known, the FIFO holds ``HOLD_WORDS - 2`` beats or more, the job is
-   not stopped and the room has two beats left, gives its oldest beats to the compaction
-   engine, which writes them in order to ``dst + base_k`` onwards (``pv_bytes`` counts them);
+   not stopped, the room has two beats left and ``base_k + pv_bytes`` lies four beats below
+   the job's output bound (below), gives its oldest beats to the compaction engine, which
+   writes them in order to ``dst + base_k`` onwards (``pv_bytes`` counts them);
 4. when the segment's offset is known, opens the write DMA stream at ``dst_addr + off_k`` with
    capacity ``dst_cap - off_k`` (0 when ``off_k >= dst_cap``) and the job's tag (so do the
    compaction engine's streams and reads). Once no provisional beat is
@@ -192,6 +193,17 @@ cycles, shifts only):
 
 The region is ``[dst + base_k, dst + base_k + room_k)``; the channel writes at most ``room_k``
 bytes there (two beats of margin with its registered count) and then waits as before.
+
+**Nothing left past the stream.** A provisional byte is written only at an offset below a lower
+bound of the job's final output size: the sum of the byte counts of the job's active channels
+(each count is at most its segment's final size, and each active channel holds a different
+segment of the job), summed in three register stages from one snapshot of the counts, and
+compared with ``base_k + pv_bytes`` (two cycles old, four beats of margin). Every byte of
+``[dst, dst + total)`` is written by some segment's final stream, after the read-back of any
+region it lies in (below), so every provisional byte is overwritten with its final value and
+nothing is written past the job's output. In practice a later segment writes provisionally
+only once the earlier segments have produced most of their output (the bound lags the region's
+base by the earlier segments' worst-case excess), so the wait is shortened, not removed.
 
 **Why it is safe.** (a) The earlier segments' final bytes end at ``off_k <= lin(S_k) + k * C <=
 base_k``: they never reach the region. (b) Segment ``k``'s final bytes end at ``off_k + size_k

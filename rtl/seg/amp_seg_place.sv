@@ -60,6 +60,12 @@ module amp_seg_place
   logic [   JOB_SLOTS-1:0][             2:0] next_seg_q;
   logic [   JOB_SLOTS-1:0][       LEN_W-1:0] next_off_q;
   logic [  NUM_CLANES-1:0]                   ch_is_next;  // the channel places its slot's next_seg
+  // Lower bound of each job's output size: the sum of its channels' byte counts
+  logic [  NUM_CLANES-1:0][       LEN_W-1:0] cnt_snap_q;  // count of an active channel, else 0
+  logic [  NUM_CLANES-1:0][      SLOT_W-1:0] slot_snap_q;
+  logic [   JOB_SLOTS-1:0][       LEN_W-1:0] lb_lo_q;  // channels 0 and 1 of the slot
+  logic [   JOB_SLOTS-1:0][       LEN_W-1:0] lb_hi_q;  // channels 2 and 3 of the slot
+  logic [   JOB_SLOTS-1:0][       LEN_W-1:0] lb_q;
   // Channels and the compaction engine
   logic [  NUM_CLANES-1:0]                   pv_valid;
   logic [  NUM_CLANES-1:0]                   pv_ready;
@@ -117,6 +123,7 @@ module amp_seg_place
       .off_valid_i (ch_off_valid[l]),
       .off_i       (ch_base[l]),
       .base_i      (ch_base[l]),
+      .out_lb_i    (lb_q[ch_slot[l]]),
       .stop_i      (ch_stop[l]),
       .over_o      (ch_over[l]),
       .hold_o      (hold_o[l]),
@@ -144,6 +151,36 @@ module amp_seg_place
       .enc         (enc_wr[l]),
       .dma         (dma_wr[l])
     );
+  end
+
+  // -------------------------------------------------------------------------------------------
+  // Output lower bound per slot, in three register stages from one snapshot of the channels'
+  // counts. A count never exceeds its segment's final size and every active channel of a slot
+  // holds a different segment of its job, so the sum never exceeds the job's output size; a
+  // segment that has left its channel only makes the bound smaller.
+  // -------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < NUM_CLANES; l++) begin
+      cnt_snap_q[l]  <= ch_active[l] ? ch_size[l] : '0;
+      slot_snap_q[l] <= ch_slot[l];
+    end
+  end
+
+  for (genvar s = 0; s < JOB_SLOTS; s++) begin : g_lb
+    logic [3:0][LEN_W-1:0] part;  // the slot's share of each channel (0 past NUM_CLANES)
+
+    always_comb begin
+      part = '0;
+      for (int unsigned l = 0; l < NUM_CLANES; l++) begin
+        part[l] = (slot_snap_q[l] == SLOT_W'(s)) ? cnt_snap_q[l] : '0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      lb_lo_q[s] <= part[0] + part[1];
+      lb_hi_q[s] <= part[2] + part[3];
+      lb_q[s]    <= lb_lo_q[s] + lb_hi_q[s];
+    end
   end
 
   // -------------------------------------------------------------------------------------------

@@ -4,7 +4,8 @@
 // a holding FIFO of HOLD_WORDS beats (amp_rdma_fifo on amp_ram_1r1w). Its provisional region
 // (amp_seg_place_rule) gives base and room. While the offset is unknown and the FIFO is nearly
 // full, its oldest beats go to the compaction engine (pv_*) for the provisional region at
-// dst + base, up to room bytes; with no room left the encoder waits. When the offset is known
+// dst + base, up to room bytes and below out_lb_i (a lower bound of the job's output size, so
+// that final bytes overwrite them all); past that the encoder waits. When the offset is known
 // the stream opens at dst + offset with capacity dst_cap - offset (0 past it); the provisional
 // bytes are read back (rb_*, after they are durable) into it first, then the FIFO drains.
 // size_valid_o: the encoder's last beat has entered and the read-back is over. dat_full: the
@@ -46,6 +47,7 @@ module amp_seg_place_ch
   input logic off_valid_i,  // the segment's offset is known
   input logic [LEN_W-1:0] off_i,
   input logic [LEN_W-1:0] base_i,  // lower bound of the offset (the slot's next)
+  input logic [LEN_W-1:0] out_lb_i,  // lower bound of the job's output size
   input logic stop_i,  // the job is stopped
   output logic over_o,  // the job's output certainly passes dst_cap
   output logic hold_o,  // waiting on the FIFO: no shared read credits
@@ -83,6 +85,8 @@ module amp_seg_place_ch
   localparam int unsigned PV_LEVEL = HOLD_WORDS - 2;
   localparam int unsigned HOLD_LEVEL = HOLD_WORDS - HOLD_WORDS / 4;
   localparam logic [LEN_W-1:0] PV_MARGIN = LEN_W'(2 * DATA_BYTES);
+  // The output bound is compared with an offset two cycles old: four beats of margin.
+  localparam logic [LEN_W-1:0] LB_MARGIN = LEN_W'(4 * DATA_BYTES);
 
   typedef enum logic [1:0] {
     CH_IDLE = 2'd0,  // no segment
@@ -115,6 +119,8 @@ module amp_seg_place_ch
   logic      [AXI_ADDR_W-1:0] pv_base_q;  // dst + base
   logic      [     LEN_W-1:0] pv_bytes_q;  // bytes written provisionally
   logic                       room_ok_q;  // room for two more beats
+  logic      [     LEN_W-1:0] pv_off_q;  // base + bytes written provisionally
+  logic                       lb_ok_q;  // the next beats lie below the job's output bound
   logic                       level_pv_q;  // FIFO at the provisional level
   logic                       level_hold_q;  // FIFO at the hold level
   logic                       pv_hold_q;  // a provisional beat is offered and not taken
@@ -277,7 +283,7 @@ module amp_seg_place_ch
 
   // New provisional beats only while the offset is unknown and the job runs; an offered beat is
   // held until the engine takes it.
-  assign pv_cond = (state_q == CH_RUN) & ~known_q & ~stop_i & room_ok_q & level_pv_q;
+  assign pv_cond = (state_q == CH_RUN) & ~known_q & ~stop_i & room_ok_q & lb_ok_q & level_pv_q;
   assign pv_valid_o = f_head_valid & (pv_cond | pv_hold_q);
   assign pv_fire = pv_valid_o & pv_ready_i;
   assign pv_addr_o = pv_base_q + AXI_ADDR_W'(pv_bytes_q);
@@ -289,6 +295,7 @@ module amp_seg_place_ch
     if (!rst_ni) begin
       pv_hold_q    <= 1'b0;
       room_ok_q    <= 1'b0;
+      lb_ok_q      <= 1'b0;
       level_pv_q   <= 1'b0;
       level_hold_q <= 1'b0;
       hold_q       <= 1'b0;
@@ -297,6 +304,10 @@ module amp_seg_place_ch
       // With the count one beat behind, two beats of margin keep every beat inside the room.
       room_ok_q    <= (state_q == CH_RUN) & rule_done & (rule_room >= PV_MARGIN) &
           (pv_bytes_q <= rule_room - PV_MARGIN);
+      // A provisional byte is written only below a lower bound of the job's final output
+      // size, so a final byte overwrites it and nothing is left past the stream.
+      lb_ok_q <= (state_q == CH_RUN) & rule_done & (out_lb_i >= LB_MARGIN) &
+          (pv_off_q <= out_lb_i - LB_MARGIN);
       level_pv_q <= (f_count >= FCOUNT_W'(PV_LEVEL));
       level_hold_q <= (f_count >= FCOUNT_W'(HOLD_LEVEL));
       hold_q <= (state_q == CH_RUN) & ~known_q & level_hold_q & ~(room_ok_q & ~stop_i);
@@ -310,6 +321,7 @@ module amp_seg_place_ch
       pv_bytes_q <= pv_bytes_q + LEN_W'(pv_nbytes_o);
     end
     pv_base_q <= dst_q + AXI_ADDR_W'(rule_base);
+    pv_off_q  <= rule_base + pv_bytes_q;
   end
 
   assign hold_o = hold_q;
