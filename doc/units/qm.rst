@@ -794,8 +794,7 @@ measured figure:
 Runs of this state
 ------------------
 
-Top-level tests, server configuration only (the bring-up configuration was linted and
-elaborated, not simulated, in this state):
+Top-level tests of the server configuration, and of the bring-up configuration as built:
 
 - As built (one record in flight per queue; tests of the repository before the new queue
   tests): ``tb_nop_single``, ``tb_nop_multi``, ``tb_nop_latency``, ``tb_queue_control``,
@@ -820,6 +819,18 @@ elaborated, not simulated, in this state):
   the weight-3 queue has 7 left by the window's definition (its 53rd of 60 records); the shares
   inside the window were not printed by that version, so the weighted round robin of dispatch
   is not shown either way by this run.
+- Bring-up configuration as built (the repository's tests at the commit of this state):
+  ``tb_nop_single``, ``tb_nop_multi``, ``tb_queue_order``, ``tb_queue_control``,
+  ``tb_queue_drain``, ``tb_queue_qos_class`` (class-1 job 1,744 to 2,593 cycles against a bound
+  of 3,198), ``tb_queue_abort`` (9 ABORTED records in 2 rounds), ``tb_qerr_multi``,
+  ``tb_cmpl_addr_high``, ``tb_cmpl_error_resume``, ``tb_cmpl_write_error``,
+  ``tb_cmpl_pipelined`` (NOPs 2.33 and 4 KiB compress jobs 0.97 per 1,000 cycles, one record in
+  flight), ``tb_regs_basic``, ``tb_inflate_stateful``, ``tb_inflate_stateful_err`` passed.
+  ``tb_queue_qos_wrr`` failed only its backlog check (left 41, 32 and 7; the weight-3 queue has
+  7 left by the window's definition); its window shares were 14, 25 and 45 jobs (0.167, 0.298,
+  0.536 against 1/7, 2/7, 4/7, within its tolerance of 0.06). ``tb_queue_abort_err`` failed its
+  own construction check ("an injected error range was never read": 6 of the 7 fetched jobs of
+  the aborted queue were cancelled before reading their sources).
 
 Assertions
 ----------
