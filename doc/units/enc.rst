@@ -451,6 +451,11 @@ Verification
   (written on every third ``tbl`` beat, which arrive in symbol order) would cut that to 2 per
   copy.
 
+- Halt and the CODE debug reads were run at the top level on bring-up only, with the debug
+  unit's connection as it stood in the working tree (not yet in the repository):
+  ``tb_dbg_halt_step`` passed (a 10,192-byte compress job of 4 blocks: 4 halts, 4 steps) and
+  ``tb_dbg_reads`` passed (8 CODE reads, all equal to the model's codes). Not run on server.
+
 Limits
 ------
 

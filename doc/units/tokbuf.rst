@@ -351,6 +351,13 @@ Verification
   count error that changes neither is not seen there. They need the segment scheduler to
   dispatch dynamic and auto jobs to the lanes.
 
+- The HIST debug reads: ``tb_dbg_reads`` passed on bring-up (10 reads equal to the model's
+  counts) with the debug unit's connection as it stood in the working tree; not run on server.
+- The table credit: ``tb_compress_table_credit`` passed on bring-up; ``tb_compress_dynamic``,
+  ``tb_compress_split`` and ``tb_compress_latency_dyn`` passed on both configurations;
+  ``tb_compress_htb_contend`` fails on server with it (table builder page, "Measured latency
+  and rate").
+
 Limits
 ------
 
