@@ -352,6 +352,13 @@ reached under this split rule: its last segment alone takes ``N / 25.9`` cycles.
 stagger (``STAGGER_SHIFT = 6`` or 7) raises that bound to 28.0 or 29.3 B/cycle but leaves a
 longer tail; the rule belongs to the compression page and is not changed here.
 
+Measured after the abort, compaction and credit-hold changes (top-level tests, one run each):
+``tb_compress_split_err`` passes on server and bring-up (both rounds; the failed jobs read
+24.1 % and 7.3 % of their source); ``tb_compress_throughput`` on bring-up completes in 217,303
+cycles (2.41 input B/cycle; before, the job did not finish in 400,000 cycles);
+``tb_compress_split``, ``tb_compress_lanes``, ``tb_compress_compaction`` and ``tb_rd_throughput``
+(31.89 B/cycle) pass on server. The abort path has not been run by a test.
+
 Resets and errors
 -----------------
 
