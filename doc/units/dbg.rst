@@ -347,12 +347,14 @@ the trace entries of one cycle):
      - 1
      - queue manager ``qm_rec_i``; info = status
 
-The queue manager's pulses come one cycle after the handshakes they report; the lane
-handshakes are registered once so that they line up with them. Every entry therefore carries
-the cycle after its handshake, and a job's entries keep their type order (an inflate lane's
-LANE_START falls in the cycle of its JOB_DISPATCH and is written after it). The queue of a
-LANE_START or LANE_DONE entry of a compression lane, and of a LANE_DONE entry of an inflate
-lane, comes from a tag-to-queue table (16 x 6 flops) written at JOB_CACHED.
+The queue manager's pulses come after the handshakes they report: a done pulse one cycle
+after, a dispatch pulse one to 1 + NUM_ILANES cycles after (simultaneous dispatches are
+reported one per cycle). The lane handshakes are therefore delayed before they enter their
+slots, LANE_DONE by one cycle and LANE_START by 1 + NUM_ILANES cycles, so that a job's entries
+keep their type order (CACHED, DISPATCH, lane events, JOB_DONE, RECORD); an entry carries the
+cycle it enters its slot. The queue of a LANE_START or LANE_DONE entry of a compression lane,
+and of a LANE_DONE entry of an inflate lane, comes from a tag-to-queue table (16 x 6 flops)
+written at JOB_CACHED.
 
 The slots are registered with the cycle stamp (``cycle_i[31:0]``), a "trigger match" bit per
 slot (the trigger rule of ``TRACE_TRIG`` evaluated on the slot, with the full 32-bit job ID
@@ -431,14 +433,17 @@ Tests run
 
 Top-level tests on the server configuration, on a copy of the tree taken during integration
 (every unit's state of that time): ``tb_regs_basic``, ``tb_regs_ratio``, ``tb_dbg_counters``,
-``tb_dbg_jtrace``, ``tb_dbg_reads`` and ``tb_dbg_overhead`` passed; ``tb_dbg_overhead``
+``tb_dbg_jtrace``, ``tb_dbg_reads``, ``tb_dbg_snapshot_freeze`` and ``tb_dbg_overhead``
+passed; ``tb_dbg_overhead``
 measured a throughput loss with counters and traces enabled of 0.00 % on the 512 KiB
 four-lane dynamic compress job (21.239 input bytes per cycle with and without) and -0.13 % on
 two 16 KiB zlib level-6 inflate jobs (2.643 and 2.646 output bytes per cycle per lane), against
 the requirements' limit of 1 %. ``tb_dbg_halt_step`` fails: the halts and steps themselves
 follow the blocks, but when HALTED is 1 the bytes written lag the block boundary by more than
 the test's slack (87 bytes on the compress job, up to 220 on the inflate job), bytes still held
-in the write path of the stopped lane. On bring-up only ``tb_regs_basic`` and
+in the write path of the stopped lane. ``tb_dbg_trace_trigger`` failed on a JOB_DISPATCH entry
+written after its job's LANE_START (two dispatches in one cycle); the LANE_START delay above
+is the change for it and has not been simulated yet. On bring-up only ``tb_regs_basic`` and
 ``tb_regs_ratio`` were run (passed).
 
 Not built or not measured

@@ -3,10 +3,9 @@
 // and JOB_DONE from the queue manager's debug outputs, LANE_START and LANE_DONE from the lane
 // handshakes (compression lanes, then inflate lanes), RECORD from the queue manager's issued
 // record. The queue of a LANE_START or LANE_DONE entry comes from a tag-to-queue table written
-// at JOB_CACHED; the other events carry their queue. The queue manager's pulses come one cycle
-// after the handshakes they report, so the lane handshakes are registered once first: every
-// entry is stamped with the cycle after its handshake, and a job's entries keep their type
-// order (an inflate lane's LANE_START falls in the cycle of its JOB_DISPATCH).
+// at JOB_CACHED; the other events carry their queue. The queue manager's pulses come after the
+// handshakes they report, so the lane handshakes are delayed first (LANE_DONE 1 cycle,
+// LANE_START 1 + NUM_ILANES cycles): a job's entries keep their type order.
 // Latency: the slots are registered once more (slot_*_o one cycle after the pulse, with the
 // cycle stamp of the pulse cycle). Handshakes: none.
 module amp_dbg_tevt
@@ -85,16 +84,27 @@ module amp_dbg_tevt
   logic [       N_SLOTS-1:0]            id_match_q;
   logic [              31:0]            cycle_q;
 
-  // Lane handshakes, registered to line up with the queue manager's pulses
-  logic [    NUM_CLANES-1:0]            cstart_q;
-  logic [    NUM_CLANES-1:0][TAG_W-1:0] cstart_tag_q;
-  logic [    NUM_CLANES-1:0]            cend_q;
-  logic [    NUM_CLANES-1:0][TAG_W-1:0] cend_tag_q;
-  logic [    NUM_ILANES-1:0]            istart_q;
-  logic [    NUM_ILANES-1:0][TAG_W-1:0] istart_tag_q;
-  logic [    NUM_ILANES-1:0][QID_W-1:0] istart_qid_q;
-  logic [    NUM_ILANES-1:0]            iend_q;
-  logic [    NUM_ILANES-1:0][TAG_W-1:0] iend_tag_q;
+  // Lane handshakes, delayed to line up with the queue manager's pulses. A done pulse comes one
+  // cycle after its handshake; a dispatch pulse up to 1 + NUM_ILANES cycles after (the queue
+  // manager reports simultaneous dispatches one per cycle), and a lane starts a job at the
+  // earliest in its dispatch cycle. So LANE_DONE is delayed one cycle and LANE_START
+  // START_DELAY cycles: a job's entries keep their type order.
+  localparam int unsigned START_DELAY = 1 + NUM_ILANES;
+
+  logic [START_DELAY-1:0][NUM_CLANES-1:0]            cstart_q;
+  logic [START_DELAY-1:0][NUM_CLANES-1:0][TAG_W-1:0] cstart_tag_q;
+  logic [START_DELAY-1:0][NUM_ILANES-1:0]            istart_q;
+  logic [START_DELAY-1:0][NUM_ILANES-1:0][TAG_W-1:0] istart_tag_q;
+  logic [START_DELAY-1:0][NUM_ILANES-1:0][QID_W-1:0] istart_qid_q;
+  logic [ NUM_CLANES-1:0]                            cend_q;
+  logic [ NUM_CLANES-1:0][     TAG_W-1:0]            cend_tag_q;
+  logic [ NUM_ILANES-1:0]                            iend_q;
+  logic [ NUM_ILANES-1:0][     TAG_W-1:0]            iend_tag_q;
+  logic [ NUM_CLANES-1:0]                            cstart_d;
+  logic [ NUM_CLANES-1:0][     TAG_W-1:0]            cstart_tag_d;
+  logic [ NUM_ILANES-1:0]                            istart_d;
+  logic [ NUM_ILANES-1:0][     TAG_W-1:0]            istart_tag_d;
+  logic [ NUM_ILANES-1:0][     QID_W-1:0]            istart_qid_d;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -103,20 +113,26 @@ module amp_dbg_tevt
       istart_q <= '0;
       iend_q   <= '0;
     end else begin
-      cstart_q <= cstart_i;
+      cstart_q <= {cstart_q[START_DELAY-2:0], cstart_i};
+      istart_q <= {istart_q[START_DELAY-2:0], istart_i};
       cend_q   <= cend_i;
-      istart_q <= istart_i;
       iend_q   <= iend_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    cstart_tag_q <= cstart_tag_i;
+    cstart_tag_q <= {cstart_tag_q[START_DELAY-2:0], cstart_tag_i};
+    istart_tag_q <= {istart_tag_q[START_DELAY-2:0], istart_tag_i};
+    istart_qid_q <= {istart_qid_q[START_DELAY-2:0], istart_qid_i};
     cend_tag_q   <= cend_tag_i;
-    istart_tag_q <= istart_tag_i;
-    istart_qid_q <= istart_qid_i;
     iend_tag_q   <= iend_tag_i;
   end
+
+  assign cstart_d     = cstart_q[START_DELAY-1];
+  assign cstart_tag_d = cstart_tag_q[START_DELAY-1];
+  assign istart_d     = istart_q[START_DELAY-1];
+  assign istart_tag_d = istart_tag_q[START_DELAY-1];
+  assign istart_qid_d = istart_qid_q[START_DELAY-1];
 
   // Tag-to-queue table: a tag is cached before any lane starts it.
   always_ff @(posedge clk_i) begin
@@ -139,16 +155,16 @@ module amp_dbg_tevt
     valid_d[S_DISP] = disp_i;
     word_d[S_DISP] = entry(TEV_JOB_DISPATCH, 3'd0, disp_qid_i, disp_tag_i, INFO_W'(disp_opcode_i));
     for (int unsigned l = 0; l < NUM_CLANES; l++) begin
-      valid_d[S_START+l] = cstart_q[l];
+      valid_d[S_START+l] = cstart_d[l];
       word_d[S_START+l] =
-          entry(TEV_LANE_START, 3'(l), tag_qid_q[cstart_tag_q[l]], cstart_tag_q[l], '0);
+          entry(TEV_LANE_START, 3'(l), tag_qid_q[cstart_tag_d[l]], cstart_tag_d[l], '0);
       valid_d[S_LDONE+l] = cend_q[l];
       word_d[S_LDONE+l] = entry(TEV_LANE_DONE, 3'(l), tag_qid_q[cend_tag_q[l]], cend_tag_q[l], '0);
     end
     for (int unsigned l = 0; l < NUM_ILANES; l++) begin
-      valid_d[S_START+NUM_CLANES+l] = istart_q[l];
+      valid_d[S_START+NUM_CLANES+l] = istart_d[l];
       word_d[S_START+NUM_CLANES+l] =
-          entry(TEV_LANE_START, 3'(ILANE_UNIT0 + l), istart_qid_q[l], istart_tag_q[l], '0);
+          entry(TEV_LANE_START, 3'(ILANE_UNIT0 + l), istart_qid_d[l], istart_tag_d[l], '0);
       valid_d[S_LDONE+NUM_CLANES+l] = iend_q[l];
       word_d[S_LDONE+NUM_CLANES+l] =
           entry(TEV_LANE_DONE, 3'(ILANE_UNIT0 + l), tag_qid_q[iend_tag_q[l]], iend_tag_q[l], '0);
