@@ -87,8 +87,8 @@ module amp_htb_pq #(
   logic p_valid_q;
   logic [WGT_W-1:0] p_wgt_q;
 
-  cell_t cell_q[N];
-  cell_t cell_d[N];
+  cell_t [N-1:0] cell_q;  // packed: a flop array read in parallel, never a memory
+  cell_t [N-1:0] cell_d;
   logic [N+1:0] gt;  // cell i has a larger key than the compared key (or is empty)
   logic [KEY_W-1:0] cmp_key;
   op_e op;
