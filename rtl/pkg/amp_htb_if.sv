@@ -14,12 +14,9 @@
 // unused symbol), then hdr beats (valid/ready) carrying the block header after BTYPE: HLIT,
 // HDIST, HCLEN, the code-length code lengths and the run-length coded code lengths with their
 // extra bits, in stream order, least significant bit first, hdr_last on the final beat.
-// Table credit: the encoder's res_ready is a level that is high only while it can take a whole
-// result at once (a free table half, room for the block type); it falls only with a res beat,
-// and once a dynamic res beat is taken tbl_ready and hdr_ready stay high to the last beat. The
-// token buffer (through modport mon of the same lane) presents req_valid only while res_ready
-// is high and none of its requests waits for its res beat, so the builder never waits on a
-// lane and a lane that cannot take a result holds back only its own request.
+// Table credit: res_ready is high only while the encoder can take a whole result (it falls only
+// with a res beat; tbl_ready and hdr_ready then stay high); the token buffer (modport mon) raises
+// req_valid only while res_ready is high and none of its requests waits for its res beat.
 interface amp_htb_if
   import amp_pkg::*;
 (
