@@ -1,11 +1,12 @@
 // amp_csr: register unit top. AXI4-Lite subordinate on reg_clk (amp_csr_axil), one access at a
 // time across amp_cdc_handshake to the register file on core_clk (amp_csr_regfile), which holds
 // the global registers and forwards mapped queue-window accesses to the queue manager over
-// amp_csr_if (qm_csr). amp_csr_rst_hs on each side resets both halves of the crossing together
+// amp_csr_if (qm_csr) and mapped debug-window accesses to the debug and performance unit
+// (dbg_csr). amp_csr_rst_hs on each side resets both halves of the crossing together
 // when either domain is reset; an access cut by such a reset, or made while the crossing is in
 // reset, is answered SLVERR.
 // Latency: about 7 reg_clk cycles (35 ns with core_clk at 500 MHz) from the address handshake
-// to BVALID/RVALID for a global register; a queue-window access adds the queue manager's latency.
+// to BVALID/RVALID for a global register; a forwarded access adds its target's latency.
 // Handshakes: AXI4-Lite valid/ready (AW and W in either order); amp_csr_if valid/ready request
 // with one response pulse, at most one outstanding. irq_o, enable_o and cycle_o come from flops.
 module amp_csr
@@ -21,7 +22,8 @@ module amp_csr
   parameter int unsigned CWIN_BYTES     = SRV_CWIN_BYTES,
   parameter int unsigned TOKBUF_DEPTH   = SRV_TOKBUF_DEPTH,
   parameter int unsigned RD_OUTSTANDING = SRV_RD_OUTSTANDING,
-  parameter int unsigned WR_OUTSTANDING = SRV_WR_OUTSTANDING
+  parameter int unsigned WR_OUTSTANDING = SRV_WR_OUTSTANDING,
+  parameter int unsigned NUM_COUNTERS   = SRV_NUM_COUNTERS
 ) (
   // Register clock domain (reset already synchronized)
   input logic reg_clk_i,
@@ -55,6 +57,8 @@ module amp_csr
   input logic s_axil_rready,
   // Queue-register window to the queue manager (core_clk)
   amp_csr_if.host qm_csr,
+  // Debug and performance window to the debug unit (core_clk)
+  amp_csr_if.host dbg_csr,
   // Status from the units (core_clk)
   input logic [IRQ_W-1:0] irq_evt_i,  // one-cycle events that set IRQ_STATUS bits
   input logic [MAX_QUEUES-1:0] qerr_i,  // QSTATUS.ERROR of each queue (level)
@@ -91,6 +95,7 @@ module amp_csr
   localparam bit TOKBUF_DEPTH_OK = TOKBUF_DEPTH_POW2 && TOKBUF_DEPTH_RANGE;
   localparam bit RD_OUTSTANDING_OK = (RD_OUTSTANDING >= 1) && (RD_OUTSTANDING <= 64);
   localparam bit WR_OUTSTANDING_OK = (WR_OUTSTANDING >= 1) && (WR_OUTSTANDING <= 64);
+  localparam bit NUM_COUNTERS_OK = (NUM_COUNTERS >= 1) && (NUM_COUNTERS <= 48);
 
   if (!NUM_CLANES_OK) begin : g_bad_num_clanes
     $error("amp_csr: NUM_CLANES must be 1 to 4");
@@ -124,6 +129,9 @@ module amp_csr
   end
   if (!WR_OUTSTANDING_OK) begin : g_bad_wr_outstanding
     $error("amp_csr: WR_OUTSTANDING must be 1 to 64");
+  end
+  if (!NUM_COUNTERS_OK) begin : g_bad_num_counters
+    $error("amp_csr: NUM_COUNTERS must be 1 to 48");
   end
 
   localparam logic [31:0] CONFIG0_WORD = {
@@ -261,6 +269,7 @@ module amp_csr
   // ---------------------------------------------------------------------------------------------
   amp_csr_regfile #(
     .NUM_QUEUES  (NUM_QUEUES),
+    .NUM_COUNTERS(NUM_COUNTERS),
     .CONFIG0_WORD(CONFIG0_WORD),
     .CONFIG1_WORD(CONFIG1_WORD),
     .CONFIG2_WORD(CONFIG2_WORD)
@@ -277,6 +286,7 @@ module amp_csr
     .rsp_rdata_o(core_rsp_rdata),
     .rsp_resp_o (core_rsp_resp),
     .qm_csr     (qm_csr),
+    .dbg_csr    (dbg_csr),
     .irq_evt_i  (irq_evt_i),
     .qerr_i     (qerr_i),
     .idle_i     (idle_i),

@@ -1,10 +1,11 @@
 // amp_csr_regfile: register file and window decode (core_clk). Takes one request at a time from
 // the crossing (req_valid_i held until rsp_valid_o pulses), decodes it per the register map and
 // either performs a global register access or forwards a mapped queue-window access over
-// amp_csr_if to the queue manager; unmapped words get DECERR, misaligned accesses, partial
-// strobes and writes to read-only registers SLVERR, answered here.
+// amp_csr_if to the queue manager (qm_csr) or a mapped debug-window access to the debug and
+// performance unit (dbg_csr); unmapped words get DECERR, misaligned accesses, partial strobes
+// and writes to read-only registers SLVERR, answered here.
 // Latency: a global access is performed in the cycle it is taken and answered the next cycle;
-// a forwarded access is answered the cycle after the queue manager's rsp_valid.
+// a forwarded access is answered the cycle after the target's rsp_valid.
 // If the crossing's half is reset while an access is in progress (half_rst_ni low), the access
 // is completed and its response discarded; a forwarded request is always completed on
 // amp_csr_if before the next request is taken.
@@ -14,6 +15,7 @@ module amp_csr_regfile
   import amp_pkg::*;
 #(
   parameter int unsigned NUM_QUEUES = SRV_NUM_QUEUES,
+  parameter int unsigned NUM_COUNTERS = SRV_NUM_COUNTERS,
   parameter logic [31:0] CONFIG0_WORD = '0,
   parameter logic [31:0] CONFIG1_WORD = '0,
   parameter logic [31:0] CONFIG2_WORD = '0
@@ -34,6 +36,8 @@ module amp_csr_regfile
   output logic           [           1:0] rsp_resp_o,
   // Queue-register window
          amp_csr_if.host                  qm_csr,
+  // Debug and performance window
+         amp_csr_if.host                  dbg_csr,
   // Status inputs
   input  logic           [     IRQ_W-1:0] irq_evt_i,
   input  logic           [MAX_QUEUES-1:0] qerr_i,
@@ -46,8 +50,8 @@ module amp_csr_regfile
   typedef enum logic [1:0] {
     RF_IDLE  = 2'd0,  // decode a pending request; perform a global access
     RF_RESP  = 2'd1,  // return the registered response
-    RF_QREQ  = 2'd2,  // forwarded request presented on amp_csr_if
-    RF_QWAIT = 2'd3   // waiting for the queue manager's response
+    RF_QREQ  = 2'd2,  // forwarded request presented on amp_csr_if (qm_csr or dbg_csr)
+    RF_QWAIT = 2'd3   // waiting for the target's response
   } rf_state_e;
 
   // Word index (addr[5:2]) of the global registers.
@@ -72,6 +76,7 @@ module amp_csr_regfile
   localparam logic [3:0] QBLOCK_PAGE = 4'(QREG_BASE >> 12);
   localparam logic [MAX_QUEUES-1:0] QUEUE_MASK = MAX_QUEUES'((65'd1 << NUM_QUEUES) - 65'd1);
   localparam logic [CSR_STRB_W-1:0] STRB_ALL = '1;
+  localparam logic [3:0] DBLOCK_PAGE = 4'(DBG_BASE >> 12);
 
   rf_state_e                  state_q;
   rf_state_e                  state_d;
@@ -81,6 +86,13 @@ module amp_csr_regfile
   logic      [           3:0] word;
   logic                       global_hit;
   logic                       queue_hit;
+  logic                       dbg_hit;
+  logic                       dbg_ro;
+  logic                       fwd_dbg_q;
+  logic                       fwd_req_ready;
+  logic                       fwd_rsp_valid;
+  logic      [CSR_DATA_W-1:0] fwd_rsp_rdata;
+  logic                       fwd_rsp_err;
   logic                       global_ro;
   logic                       misaligned;
   logic                       bad_strb;
@@ -130,6 +142,48 @@ module amp_csr_regfile
     queue_hit  = queue_hit & (word <= QW_LAST);
   end
 
+  // Debug window: the words the register map lists (counter words of n < NUM_COUNTERS).
+  // w: the word address, byte offset bits 11:2 within the window.
+  function automatic logic dbg_mapped(input logic [11:2] w);
+    if (w[11:10] == 2'b01) begin
+      return 32'(w[9:2]) < NUM_COUNTERS;
+    end else if (w[11:10] == 2'b10) begin
+      return 32'(w[9:3]) < NUM_COUNTERS;
+    end else if (w[11:10] == 2'b11) begin
+      return 1'b0;
+    end
+    unique case ({
+      w, 2'b00
+    })
+      DREG_PERF_CTRL[11:0], DREG_PERF_INFO[11:0], DREG_PERF_OVF_LO[11:0],
+      DREG_PERF_OVF_HI[11:0], DREG_JTRACE_BASE_LO[11:0], DREG_JTRACE_BASE_HI[11:0],
+      DREG_JTRACE_SIZE[11:0], DREG_JTRACE_HEAD[11:0], DREG_JTRACE_CTRL[11:0],
+      DREG_TRACE_CTRL[11:0], DREG_TRACE_TRIG[11:0], DREG_TRACE_TRIG_ID[11:0],
+      DREG_TRACE_POST[11:0], DREG_TRACE_STATUS[11:0], DREG_TRACE_RD_IDX[11:0],
+      DREG_TRACE_RD_LO[11:0], DREG_TRACE_RD_HI[11:0], DREG_DBG_HALT[11:0],
+      DREG_DBG_STEP[11:0], DREG_DBG_STATUS[11:0], DREG_DBG_RD_SEL[11:0],
+      DREG_DBG_RD_ADDR[11:0], DREG_DBG_RD_CTRL[11:0], DREG_DBG_RD_DATA_LO[11:0],
+      DREG_DBG_RD_DATA_HI[11:0]:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic dbg_read_only(input logic [11:2] w);
+    unique case ({
+      w, 2'b00
+    })
+      DREG_PERF_INFO[11:0], DREG_JTRACE_HEAD[11:0], DREG_TRACE_STATUS[11:0],
+      DREG_TRACE_RD_LO[11:0], DREG_TRACE_RD_HI[11:0], DREG_DBG_STATUS[11:0],
+      DREG_DBG_RD_DATA_LO[11:0], DREG_DBG_RD_DATA_HI[11:0]:
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  assign dbg_hit = (req_addr_i[15:12] == DBLOCK_PAGE) & dbg_mapped(req_addr_i[11:2]);
+  assign dbg_ro  = dbg_read_only(req_addr_i[11:2]);
+
   always_comb begin
     unique case (word)
       W_CONTROL, W_SCRATCH, W_IRQ_STATUS, W_IRQ_ENABLE: global_ro = 1'b0;
@@ -139,10 +193,10 @@ module amp_csr_regfile
 
   assign misaligned = (req_addr_i[1:0] != 2'b00);
   assign bad_strb   = req_we_i & (req_wstrb_i != STRB_ALL);
-  assign ro_write   = req_we_i & (global_hit ? global_ro : (word == QW_HEAD));
+  assign ro_write   = req_we_i & (global_hit ? global_ro : dbg_hit ? dbg_ro : (word == QW_HEAD));
 
   always_comb begin
-    if (!global_hit && !queue_hit) begin
+    if (!global_hit && !queue_hit && !dbg_hit) begin
       resp_code = AXI_RESP_DECERR;
     end else if (misaligned || bad_strb || ro_write) begin
       resp_code = AXI_RESP_SLVERR;
@@ -151,7 +205,7 @@ module amp_csr_regfile
     end
   end
 
-  assign forward = take & queue_hit & (resp_code == AXI_RESP_OKAY);
+  assign forward = take & (queue_hit | dbg_hit) & (resp_code == AXI_RESP_OKAY);
   assign local_ok = take & global_hit & (resp_code == AXI_RESP_OKAY);
   assign local_wr = local_ok & req_we_i;
   assign local_rd = local_ok & ~req_we_i;
@@ -159,8 +213,14 @@ module amp_csr_regfile
   // -------------------------------------------------------------------------------------------
   // Access state
   // -------------------------------------------------------------------------------------------
-  assign q_rsp_take = ((state_q == RF_QREQ) & qm_csr.req_ready | (state_q == RF_QWAIT))
-                    & qm_csr.rsp_valid;
+  // The forwarded target: the queue manager or the debug and performance unit.
+  assign fwd_req_ready = fwd_dbg_q ? dbg_csr.req_ready : qm_csr.req_ready;
+  assign fwd_rsp_valid = fwd_dbg_q ? dbg_csr.rsp_valid : qm_csr.rsp_valid;
+  assign fwd_rsp_rdata = fwd_dbg_q ? dbg_csr.rsp_rdata : qm_csr.rsp_rdata;
+  assign fwd_rsp_err = fwd_dbg_q ? dbg_csr.rsp_err : qm_csr.rsp_err;
+
+  assign q_rsp_take = ((state_q == RF_QREQ) & fwd_req_ready | (state_q == RF_QWAIT))
+                    & fwd_rsp_valid;
 
   always_comb begin
     state_d = state_q;
@@ -175,7 +235,7 @@ module amp_csr_regfile
       RF_QREQ: begin
         if (q_rsp_take) begin
           state_d = RF_RESP;
-        end else if (qm_csr.req_ready) begin
+        end else if (fwd_req_ready) begin
           state_d = RF_QWAIT;
         end
       end
@@ -205,9 +265,9 @@ module amp_csr_regfile
       end
     end else if (q_rsp_take) begin
       rsp_load   = 1'b1;
-      rsp_resp_d = qm_csr.rsp_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-      if (!q_we_q && !qm_csr.rsp_err) begin
-        rsp_rdata_d = qm_csr.rsp_rdata;
+      rsp_resp_d = fwd_rsp_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+      if (!q_we_q && !fwd_rsp_err) begin
+        rsp_rdata_d = fwd_rsp_rdata;
       end
     end
   end
@@ -217,8 +277,12 @@ module amp_csr_regfile
       state_q    <= RF_IDLE;
       abandon_q  <= 1'b0;
       rsp_resp_q <= AXI_RESP_OKAY;
+      fwd_dbg_q  <= 1'b0;
     end else begin
       state_q <= state_d;
+      if (forward) begin
+        fwd_dbg_q <= dbg_hit;
+      end
       if (state_d == RF_IDLE) begin
         abandon_q <= 1'b0;
       end else if (!half_rst_ni) begin
@@ -241,21 +305,26 @@ module amp_csr_regfile
     end
   end
 
-  assign rsp_valid_o      = (state_q == RF_RESP) & ~abandon_q & half_rst_ni;
-  assign rsp_rdata_o      = rsp_rdata_q;
-  assign rsp_resp_o       = rsp_resp_q;
+  assign rsp_valid_o       = (state_q == RF_RESP) & ~abandon_q & half_rst_ni;
+  assign rsp_rdata_o       = rsp_rdata_q;
+  assign rsp_resp_o        = rsp_resp_q;
 
   // Forwarded request; only full-strobe accesses are forwarded.
-  assign qm_csr.req_valid = (state_q == RF_QREQ);
-  assign qm_csr.req_we    = q_we_q;
-  assign qm_csr.req_addr  = q_addr_q;
-  assign qm_csr.req_wdata = q_wdata_q;
-  assign qm_csr.req_wstrb = STRB_ALL;
+  assign qm_csr.req_valid  = (state_q == RF_QREQ) & ~fwd_dbg_q;
+  assign qm_csr.req_we     = q_we_q;
+  assign qm_csr.req_addr   = q_addr_q;
+  assign qm_csr.req_wdata  = q_wdata_q;
+  assign qm_csr.req_wstrb  = STRB_ALL;
+  assign dbg_csr.req_valid = (state_q == RF_QREQ) & fwd_dbg_q;
+  assign dbg_csr.req_we    = q_we_q;
+  assign dbg_csr.req_addr  = q_addr_q;
+  assign dbg_csr.req_wdata = q_wdata_q;
+  assign dbg_csr.req_wstrb = STRB_ALL;
 
   // -------------------------------------------------------------------------------------------
   // Global registers
   // -------------------------------------------------------------------------------------------
-  assign qerr_masked      = qerr_i & QUEUE_MASK;
+  assign qerr_masked       = qerr_i & QUEUE_MASK;
 
   always_comb begin
     unique case (word)

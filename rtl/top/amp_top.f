@@ -10,4 +10,5 @@
 -f rtl/enc/enc.f
 -f rtl/htb/htb.f
 -f rtl/ilane/ilane.f
+-f rtl/dbg/dbg.f
 rtl/top/amp_top.sv

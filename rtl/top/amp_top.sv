@@ -231,6 +231,8 @@ module amp_top #(
   logic                  seg_rst_n;
   logic                  htb_rst_q;
   logic                  htb_rst_n;
+  logic                  dbg_rst_q;
+  logic                  dbg_rst_n;
   logic [NUM_CLANES-1:0] mlane_rst_q;
   logic [NUM_CLANES-1:0] mlane_rst_n;
   logic [NUM_CLANES-1:0] tokbuf_rst_q;
@@ -270,6 +272,11 @@ module amp_top #(
     htb_rst_q <= core_rst_n;
   end
 
+  (* keep *)
+  always_ff @(posedge core_clk_i) begin
+    dbg_rst_q <= core_rst_n;
+  end
+
   for (genvar l = 0; l < NUM_CLANES; l++) begin : g_clane_rst
     (* keep *)
     always_ff @(posedge core_clk_i) begin
@@ -300,6 +307,7 @@ module amp_top #(
   assign wdma_rst_n = wdma_rst_q & core_rst_n;
   assign seg_rst_n = seg_rst_q & core_rst_n;
   assign htb_rst_n = htb_rst_q & core_rst_n;
+  assign dbg_rst_n = dbg_rst_q & core_rst_n;
   assign mlane_rst_n = mlane_rst_q & {NUM_CLANES{core_rst_n}};
   assign tokbuf_rst_n = tokbuf_rst_q & {NUM_CLANES{core_rst_n}};
   assign enc_rst_n = enc_rst_q & {NUM_CLANES{core_rst_n}};
@@ -315,6 +323,7 @@ module amp_top #(
   // Unit interconnect
   // -----------------------------------------------------------------------------------------
   amp_csr_if qm_csr (.clk_i(core_clk_i));
+  amp_csr_if dbg_csr (.clk_i(core_clk_i));
   amp_rd_if #(.DATA_BYTES(DATA_BYTES)) rd[NUM_RD] (.clk_i(core_clk_i));
   amp_wr_if #(.DATA_BYTES(DATA_BYTES)) wr[NUM_WR] (.clk_i(core_clk_i));
   amp_job_if cjob (.clk_i(core_clk_i));
@@ -328,8 +337,10 @@ module amp_top #(
   logic [MAX_QUEUES-1:0] qm_qerr;
   logic                  qm_idle;
   logic [     IRQ_W-1:0] irq_evt;
+  logic                  dbg_ovf_evt;
 
-  assign irq_evt = IRQ_W'(qm_qerr_evt) << IRQ_QUEUE_ERROR;
+  assign irq_evt = (IRQ_W'(qm_qerr_evt) << IRQ_QUEUE_ERROR) |
+      (IRQ_W'(dbg_ovf_evt) << IRQ_COUNTER_OVF);
 
   // -----------------------------------------------------------------------------------------
   // Register path
@@ -345,7 +356,8 @@ module amp_top #(
     .CWIN_BYTES    (CWIN_BYTES),
     .TOKBUF_DEPTH  (TOKBUF_DEPTH),
     .RD_OUTSTANDING(RD_OUTSTANDING),
-    .WR_OUTSTANDING(WR_OUTSTANDING)
+    .WR_OUTSTANDING(WR_OUTSTANDING),
+    .NUM_COUNTERS  (NUM_COUNTERS)
   ) u_csr (
     .reg_clk_i     (reg_clk_i),
     .reg_rst_ni    (reg_rst_n),
@@ -371,6 +383,7 @@ module amp_top #(
     .s_axil_rvalid (s_axil_rvalid),
     .s_axil_rready (s_axil_rready),
     .qm_csr        (qm_csr),
+    .dbg_csr       (dbg_csr),
     .irq_evt_i     (irq_evt),
     .qerr_i        (qm_qerr),
     .idle_i        (qm_idle),
@@ -454,15 +467,6 @@ module amp_top #(
     .rec_opcode_o       (qm_rec_opcode),
     .rec_ilane_o        (qm_rec_ilane)
   );
-
-  // Interim: debug unit side; the debug and performance unit reads these.
-  logic unused_qm_debug;  // Interim: debug unit side
-  assign unused_qm_debug = ^{qm_jobs_running, qm_evt_cached, qm_evt_cached_tag,  // Interim
-      qm_evt_cached_qid, qm_evt_cached_job_id, qm_evt_cached_opcode, qm_evt_disp,  // Interim
-      qm_evt_disp_tag, qm_evt_disp_qid, qm_evt_disp_job_id, qm_evt_disp_opcode,  // Interim
-      qm_evt_disp_ilane, qm_evt_done, qm_evt_done_tag, qm_evt_done_qid,  // Interim
-      qm_evt_done_opcode, qm_evt_done_status, qm_rec_evt, qm_rec_tag, qm_rec,  // Interim
-      qm_rec_opcode, qm_rec_ilane};  // Interim
 
   // -----------------------------------------------------------------------------------------
   // DMA
@@ -671,44 +675,6 @@ module amp_top #(
   assign job_abort = qm_job_abort;
   assign qm_dispatch_halt = dispatch_halt;
   assign qm_dispatch_step = dispatch_step;
-  assign dispatch_halt = 1'b0;  // Interim: debug unit side
-  assign dispatch_step = 1'b0;  // Interim: debug unit side
-  for (genvar l = 0; l < NUM_CLANES; l++) begin : g_clane_interim
-    assign enc_halt[l].halt = 1'b0;  // Interim: debug unit side
-    assign enc_halt[l].step = 1'b0;  // Interim: debug unit side
-    assign dbg_hash[l].req_valid = 1'b0;  // Interim: debug unit side
-    assign dbg_hash[l].req_addr = '0;  // Interim: debug unit side
-    assign dbg_chist[l].req_valid = 1'b0;  // Interim: debug unit side
-    assign dbg_chist[l].req_addr = '0;  // Interim: debug unit side
-    assign dbg_hist[l].req_valid = 1'b0;  // Interim: debug unit side
-    assign dbg_hist[l].req_addr = '0;  // Interim: debug unit side
-    assign dbg_code[l].req_valid = 1'b0;  // Interim: debug unit side
-    assign dbg_code[l].req_addr = '0;  // Interim: debug unit side
-    logic unused_clane_interim;  // Interim
-    assign unused_clane_interim = ^{  // Interim
-        enc_halt[l].halt, enc_halt[l].step, enc_halt[l].stopped,  // Interim
-        dbg_hash[l].req_valid, dbg_hash[l].req_addr, dbg_hash[l].req_ready,  // Interim
-        dbg_hash[l].rsp_valid, dbg_hash[l].rsp_data, dbg_hash[l].rsp_err,  // Interim
-        dbg_chist[l].req_valid, dbg_chist[l].req_addr, dbg_chist[l].req_ready,  // Interim
-        dbg_chist[l].rsp_valid, dbg_chist[l].rsp_data, dbg_chist[l].rsp_err,  // Interim
-        dbg_hist[l].req_valid, dbg_hist[l].req_addr, dbg_hist[l].req_ready,  // Interim
-        dbg_hist[l].rsp_valid, dbg_hist[l].rsp_data, dbg_hist[l].rsp_err,  // Interim
-        dbg_code[l].req_valid, dbg_code[l].req_addr, dbg_code[l].req_ready,  // Interim
-        dbg_code[l].rsp_valid, dbg_code[l].rsp_data, dbg_code[l].rsp_err  // Interim
-        };
-  end
-  for (genvar l = 0; l < NUM_ILANES; l++) begin : g_ilane_interim
-    assign ilane_halt[l].halt = 1'b0;  // Interim: debug unit side
-    assign ilane_halt[l].step = 1'b0;  // Interim: debug unit side
-    assign dbg_ihist[l].req_valid = 1'b0;  // Interim: debug unit side
-    assign dbg_ihist[l].req_addr = '0;  // Interim: debug unit side
-    logic unused_ilane_interim;  // Interim
-    assign unused_ilane_interim = ^{  // Interim
-        ilane_halt[l].halt, ilane_halt[l].step, ilane_halt[l].stopped,  // Interim
-        dbg_ihist[l].req_valid, dbg_ihist[l].req_addr, dbg_ihist[l].req_ready,  // Interim
-        dbg_ihist[l].rsp_valid, dbg_ihist[l].rsp_data, dbg_ihist[l].rsp_err  // Interim
-        };
-  end
   logic unused_interim;
   assign unused_interim = ^{job_abort, dispatch_halt, dispatch_step};
 
@@ -737,22 +703,203 @@ module amp_top #(
     );
   end
 
-  // Interim: the job trace port (debug and performance unit) is idle until that unit drives it.
-  for (genvar p = WR_JTRACE; p <= WR_JTRACE; p++) begin : g_wr_interim
-    assign wr[p].open_valid = 1'b0;
-    assign wr[p].open_addr  = '0;
-    assign wr[p].open_cap   = '0;
-    assign wr[p].open_tag   = '0;
-    assign wr[p].dat_valid  = 1'b0;
-    assign wr[p].dat_data   = '0;
-    assign wr[p].dat_nbytes = '0;
-    assign wr[p].dat_last   = 1'b0;
-    assign wr[p].sts_ready  = 1'b1;
+  // -----------------------------------------------------------------------------------------
+  // Debug and performance unit. Events derived from the interfaces and the units' event
+  // outputs (register map, "Performance events"), bus entry kind << 3 | instance; the unit
+  // registers the bus once. Kinds that need state are computed in the unit from the side
+  // inputs below.
+  // -----------------------------------------------------------------------------------------
+  localparam int unsigned N_EVT = 1 << EVT_SEL_W;
+  localparam int unsigned N_EVT_INST = 1 << EVT_INST_W;
+  localparam int unsigned N_WR_GROUPS = 6;  // STALL_WR instances
+
+  function automatic int unsigned evt_idx(input evt_kind_e kind, input int unsigned inst);
+    return (int'(kind) << EVT_INST_W) | inst;
+  endfunction
+
+  // MATCH_LEN_BIN bin of a match token's length field (length - 3): 3-4, 5-8, 9-16, 17-32,
+  // 33-64, 65-128, 129-257, 258.
+  function automatic logic [EVT_INST_W-1:0] len_bin(input logic [7:0] len_m3);
+    if (len_m3 == 8'd255) return 3'd7;
+    else if (len_m3 >= 8'd126) return 3'd6;
+    else if (len_m3 >= 8'd62) return 3'd5;
+    else if (len_m3 >= 8'd30) return 3'd4;
+    else if (len_m3 >= 8'd14) return 3'd3;
+    else if (len_m3 >= 8'd6) return 3'd2;
+    else if (len_m3 >= 8'd2) return 3'd1;
+    else return 3'd0;
+  endfunction
+
+  amp_evt_if #(.N_EVT(N_EVT)) dbg_evt (.clk_i(core_clk_i));
+
+  logic [ NUM_CLANES-1:0][           7:0]      evt_cl_in;
+  logic [ NUM_CLANES-1:0][           7:0]      evt_cl_out;
+  logic [ NUM_CLANES-1:0]                      evt_enc_stall;
+  logic [ NUM_ILANES-1:0][           7:0]      evt_il_in;
+  logic [ NUM_ILANES-1:0]                      evt_il_out_stall;
+  logic [     NUM_WR-1:0]                      evt_wr_stall;
+  logic [N_WR_GROUPS-1:0]                      evt_wr_group;
+  logic [ NUM_CLANES-1:0]                      dbg_clane_in_valid;
+  logic [ NUM_CLANES-1:0]                      dbg_clane_in_end;
+  logic [ NUM_CLANES-1:0][N_EVT_INST-1:0][3:0] dbg_clane_len_bin;
+  logic [ NUM_CLANES-1:0]                      dbg_htb_req_valid;
+  logic [ NUM_CLANES-1:0]                      dbg_htb_req_take;
+  logic [ NUM_CLANES-1:0]                      dbg_htb_res_valid;
+  logic [ NUM_CLANES-1:0]                      dbg_htb_res_take;
+  logic [ NUM_ILANES-1:0]                      dbg_ilane_in_valid;
+
+  for (genvar l = 0; l < NUM_CLANES; l++) begin : g_evt_clane
+    logic                       in_take;
+    logic                       tok_take;
+    logic [N_EVT_INST-1:0][3:0] len_cnt;
+
+    assign in_take = mlane_bytes[l].valid & mlane_bytes[l].ready;
+    assign tok_take = sel_tok[l].valid & sel_tok[l].ready;
+    assign evt_cl_in[l] = in_take ? 8'(mlane_bytes[l].nbytes) : 8'd0;
+    assign evt_cl_out[l] = (enc_wr[l].dat_valid & enc_wr[l].dat_ready) ?
+        8'(enc_wr[l].dat_nbytes) : 8'd0;
+    assign evt_enc_stall[l] = enc_wr[l].dat_valid & ~enc_wr[l].dat_ready;
+    assign dbg_clane_in_valid[l] = mlane_bytes[l].valid;
+    assign dbg_clane_in_end[l] = in_take & mlane_bytes[l].last;
+    assign dbg_htb_req_valid[l] = htb_lane[l].req_valid;
+    assign dbg_htb_req_take[l] = htb_lane[l].req_valid & htb_lane[l].req_ready;
+    assign dbg_htb_res_valid[l] = htb_lane[l].res_valid;
+    assign dbg_htb_res_take[l] = htb_lane[l].res_valid & htb_lane[l].res_ready;
+
+    always_comb begin
+      len_cnt = '0;
+      for (int unsigned t = 0; t < CLANE_BYTES; t++) begin
+        if (tok_take && (t < 32'(sel_tok[l].count)) && sel_tok[l].tok[t].is_match) begin
+          len_cnt[len_bin(sel_tok[l].tok[t].lit_or_len)] += 4'd1;
+        end
+      end
+    end
+
+    assign dbg_clane_len_bin[l] = len_cnt;
   end
 
-  // Event outputs feed the debug and performance unit, which is not built yet.
+  for (genvar l = 0; l < NUM_ILANES; l++) begin : g_evt_ilane
+    assign evt_il_in[l] = (rd[RD_ILANE0+l].rsp_valid & rd[RD_ILANE0+l].rsp_ready) ?
+        8'(rd[RD_ILANE0+l].rsp_nbytes) : 8'd0;
+    assign evt_il_out_stall[l] = wr[WR_ILANE0+l].dat_valid & ~wr[WR_ILANE0+l].dat_ready;
+    assign dbg_ilane_in_valid[l] = rd[RD_ILANE0+l].rsp_valid;
+  end
+
+  for (genvar p = 0; p < NUM_WR; p++) begin : g_evt_wr
+    assign evt_wr_stall[p] = wr[p].dat_valid & ~wr[p].dat_ready;
+  end
+
+  // Write port groups: 0 records and MSI, 1 encoders, 2 inflate lanes, 3 context saves,
+  // 4 compaction, 5 job trace.
+  always_comb begin
+    evt_wr_group = '0;
+    for (int unsigned p = 0; p < NUM_WR; p++) begin
+      if (p <= WR_MSI) evt_wr_group[0] = evt_wr_group[0] | evt_wr_stall[p];
+      else if (p < WR_ILANE0) evt_wr_group[1] = evt_wr_group[1] | evt_wr_stall[p];
+      else if (p < WR_CTX0) evt_wr_group[2] = evt_wr_group[2] | evt_wr_stall[p];
+      else if (p < WR_COMP) evt_wr_group[3] = evt_wr_group[3] | evt_wr_stall[p];
+      else if (p < WR_JTRACE) evt_wr_group[4] = evt_wr_group[4] | evt_wr_stall[p];
+      else evt_wr_group[5] = evt_wr_group[5] | evt_wr_stall[p];
+    end
+  end
+
+  always_comb begin
+    dbg_evt.inc = '0;
+    for (int unsigned i = 0; i < N_EVT_INST; i++) begin
+      dbg_evt.inc[evt_idx(EVK_CYCLES, i)] = 8'd1;
+      dbg_evt.inc[evt_idx(EVK_RD_BURSTS, i)] = {7'd0, m_axi_arvalid & m_axi_arready};
+      dbg_evt.inc[evt_idx(EVK_WR_BURSTS, i)] = {7'd0, m_axi_awvalid & m_axi_awready};
+      dbg_evt.inc[evt_idx(EVK_JOBS_DONE, i)] = {7'd0, qm_rec_evt};
+      dbg_evt.inc[evt_idx(EVK_HTB_TABLES, i)] = {7'd0, htb_evt_block};
+    end
+    dbg_evt.inc[evt_idx(EVK_ERRORS, 0)] = {7'd0, qm_rec_evt & (qm_rec.hdr.status != ST_OK)};
+    for (int unsigned s = 1; s < N_EVT_INST; s++) begin
+      dbg_evt.inc[evt_idx(EVK_ERRORS, s)] = {7'd0, qm_rec_evt & (qm_rec.hdr.status == 8'(s))};
+    end
+    for (int unsigned l = 0; l < NUM_CLANES; l++) begin
+      dbg_evt.inc[evt_idx(EVK_CL_BYTES_IN, l)] = evt_cl_in[l];
+      dbg_evt.inc[evt_idx(EVK_CL_BYTES_OUT, l)] = evt_cl_out[l];
+      dbg_evt.inc[evt_idx(EVK_LIT_TOKENS, l)] = mlane_evt_lit[l];
+      dbg_evt.inc[evt_idx(EVK_MATCH_TOKENS, l)] = mlane_evt_match[l];
+      dbg_evt.inc[evt_idx(EVK_HASH_BANK_DROP, l)] = mlane_evt_drop[l];
+      dbg_evt.inc[evt_idx(EVK_STALL_ENC_OUT, l)] = {7'd0, evt_enc_stall[l]};
+    end
+    for (int unsigned g = 0; g < N_WR_GROUPS; g++) begin
+      dbg_evt.inc[evt_idx(EVK_STALL_WR, g)] = {7'd0, evt_wr_group[g]};
+    end
+    for (int unsigned l = 0; l < NUM_ILANES; l++) begin
+      dbg_evt.inc[evt_idx(EVK_IL_BYTES_IN, l)]  = evt_il_in[l];
+      dbg_evt.inc[evt_idx(EVK_IL_BYTES_OUT, l)] = ilane_evt_out[l];
+      dbg_evt.inc[evt_idx(EVK_STALL_IL_OUT, l)] = {7'd0, evt_il_out_stall[l]};
+    end
+  end
+
+  amp_dbg #(
+    .NUM_CLANES  (NUM_CLANES),
+    .NUM_ILANES  (NUM_ILANES),
+    .DATA_BYTES  (DATA_BYTES),
+    .NUM_COUNTERS(NUM_COUNTERS),
+    .TRACE_DEPTH (TRACE_DEPTH)
+  ) u_dbg (
+    .clk_i             (core_clk_i),
+    .rst_ni            (dbg_rst_n),
+    .csr               (dbg_csr),
+    .cycle_i           (cycle),
+    .ovf_evt_o         (dbg_ovf_evt),
+    .evt               (dbg_evt),
+    .clane_in_valid_i  (dbg_clane_in_valid),
+    .clane_in_end_i    (dbg_clane_in_end),
+    .clane_len_bin_i   (dbg_clane_len_bin),
+    .htb_req_valid_i   (dbg_htb_req_valid),
+    .htb_req_take_i    (dbg_htb_req_take),
+    .htb_res_valid_i   (dbg_htb_res_valid),
+    .htb_res_take_i    (dbg_htb_res_take),
+    .ilane_in_valid_i  (dbg_ilane_in_valid),
+    .ar_valid_i        (m_axi_arvalid),
+    .ar_ready_i        (m_axi_arready),
+    .ar_id_i           (m_axi_arid),
+    .r_valid_i         (m_axi_rvalid),
+    .r_ready_i         (m_axi_rready),
+    .r_id_i            (m_axi_rid),
+    .r_last_i          (m_axi_rlast),
+    .qm_jobs_running_i (qm_jobs_running),
+    .qm_cached_i       (qm_evt_cached),
+    .qm_cached_tag_i   (qm_evt_cached_tag),
+    .qm_cached_qid_i   (qm_evt_cached_qid),
+    .qm_cached_job_id_i(qm_evt_cached_job_id),
+    .qm_disp_i         (qm_evt_disp),
+    .qm_disp_tag_i     (qm_evt_disp_tag),
+    .qm_disp_qid_i     (qm_evt_disp_qid),
+    .qm_disp_opcode_i  (qm_evt_disp_opcode),
+    .qm_done_i         (qm_evt_done),
+    .qm_done_tag_i     (qm_evt_done_tag),
+    .qm_done_qid_i     (qm_evt_done_qid),
+    .qm_done_status_i  (qm_evt_done_status),
+    .qm_rec_i          (qm_rec_evt),
+    .qm_rec_tag_i      (qm_rec_tag),
+    .qm_rec_data_i     (qm_rec),
+    .qm_rec_opcode_i   (qm_rec_opcode),
+    .qm_rec_ilane_i    (qm_rec_ilane),
+    .cjob              (cjob),
+    .ijob              (ijob),
+    .idone             (idone),
+    .clane_seg         (mlane_seg),
+    .enc_done          (enc_done),
+    .jtrace_wr         (wr[WR_JTRACE]),
+    .dispatch_halt_o   (dispatch_halt),
+    .dispatch_step_o   (dispatch_step),
+    .enc_halt          (enc_halt),
+    .ilane_halt        (ilane_halt),
+    .dbg_hash          (dbg_hash),
+    .dbg_hist          (dbg_hist),
+    .dbg_code          (dbg_code),
+    .dbg_chist         (dbg_chist),
+    .dbg_ihist         (dbg_ihist)
+  );
+
+  // Queue manager debug fields the debug unit does not use; per-port burst events, which no
+  // performance event counts; the test enable, used by no clock gate yet.
   logic unused_evt;
-  assign unused_evt = ^{rd_evt_burst, wr_evt_burst, mlane_evt_drop, mlane_evt_lit, mlane_evt_match,
-                        ilane_evt_out, htb_evt_block,
-                        test_en_i};
+  assign unused_evt = ^{rd_evt_burst, wr_evt_burst, qm_evt_cached_opcode, qm_evt_disp_job_id,
+                        qm_evt_disp_ilane, qm_evt_done_opcode, test_en_i};
 endmodule : amp_top
