@@ -3,7 +3,7 @@ Register unit (csr)
 
 The ``csr`` unit is the block's register path: an AXI4-Lite subordinate on ``reg_clk``, one
 request/response crossing to ``core_clk``, and the register file that holds the global registers
-and decodes the queue-register window. The register map and the response rules are on the
+and decodes the queue-register window and the debug window. The register map and the response rules are on the
 register map page; this page describes how the unit implements them.
 
 Structure
@@ -138,11 +138,21 @@ Window decode (combinational in ``RF_IDLE``, from the request flops of the cross
   DECERR.
 - ``addr[15:12] == 1``: queue ``q = addr[11:6]``; mapped when ``q < NUM_QUEUES`` and the offset
   ``addr[5:0] <= 0x27`` (words 0x00 to 0x24), else DECERR.
+- ``addr[15:12] == 2``: the debug and performance block; mapped are the words the register map
+  lists (``DREG_*`` of ``amp_pkg``), ``PERF_SEL[n]`` at 0x400 + 4n and ``PERF_CNT_LO/HI[n]``
+  at 0x800 + 8n for ``n < NUM_COUNTERS`` (module parameter, from the top); every other word
+  is DECERR.
 - Any other address: DECERR.
 - Then, in this order: ``addr[1:0] != 0`` is SLVERR; a write with ``wstrb != 4'b1111`` is SLVERR;
   a write to a read-only global register (ID, VERSION, CONFIG0 to 2, STATUS, QERR_LO/HI,
-  CYCLE_LO/HI) or to ``QHEAD`` is SLVERR. A mapped queue access that passes these checks is
-  forwarded with its full 16-bit address; the queue manager decodes the offset and the queue.
+  CYCLE_LO/HI), to ``QHEAD`` or to a read-only debug register (PERF_INFO, JTRACE_HEAD,
+  TRACE_STATUS, TRACE_RD_LO/HI, DBG_STATUS, DBG_RD_DATA_LO/HI) is SLVERR. A mapped queue
+  access that passes these checks is forwarded over ``qm_csr`` with its full 16-bit address
+  (the queue manager decodes the offset and the queue), a mapped debug access over ``dbg_csr``
+  to the debug and performance unit. Both windows share ``RF_QREQ`` / ``RF_QWAIT``; a flop
+  set with the forward selects the target whose ``req_ready``, ``rsp_valid`` and response are
+  used.
+- ``IRQ_STATUS.COUNTER_OVF`` is set by the debug unit's overflow event (``irq_evt_i[1]``).
 
 Global registers:
 
