@@ -3,8 +3,8 @@ Register unit (csr)
 
 The ``csr`` unit is the block's register path: an AXI4-Lite subordinate on ``reg_clk``, one
 request/response crossing to ``core_clk``, and the register file that holds the global registers
-and decodes the queue-register window and the debug window. The register map and the response rules are on the
-register map page; this page describes how the unit implements them.
+and decodes the queue-register window and the debug window. The register map and the response
+rules are on the register map page; this page describes how the unit implements them.
 
 Structure
 ---------
