@@ -18,27 +18,33 @@ module amp_syn_ilane
   localparam int unsigned WR_OUT_W   = 1 + AXI_ADDR_W + LEN_W + TAG_W + 1 + DATA_BYTES * 8 + CNT_W
                                        + 1 + 1
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input  logic                      clk_i,
+  input  logic                      rst_ni,
   // Job: {valid, tag, qid, desc} in, ready out
-  input  logic [  JOB_IN_W-1:0] job_in_i,
-  output logic                  job_ready_o,
+  input  logic [      JOB_IN_W-1:0] job_in_i,
+  output logic                      job_ready_o,
   // Done: ready in, {valid, tag, result} out
-  input  logic                  done_ready_i,
-  output logic [DONE_OUT_W-1:0] done_out_o,
+  input  logic                      done_ready_i,
+  output logic [    DONE_OUT_W-1:0] done_out_o,
   // Source reads: modport req inputs and outputs
-  input  logic [   RD_IN_W-1:0] rd_in_i,
-  output logic [  RD_OUT_W-1:0] rd_out_o,
+  input  logic [       RD_IN_W-1:0] rd_in_i,
+  output logic [      RD_OUT_W-1:0] rd_out_o,
   // Output stream: modport wr inputs and outputs
-  input  logic [   WR_IN_W-1:0] wr_in_i,
-  output logic [  WR_OUT_W-1:0] wr_out_o,
+  input  logic [       WR_IN_W-1:0] wr_in_i,
+  output logic [      WR_OUT_W-1:0] wr_out_o,
   // Context restore reads and save writes
-  input  logic [   RD_IN_W-1:0] ctx_rd_in_i,
-  output logic [  RD_OUT_W-1:0] ctx_rd_out_o,
-  input  logic [   WR_IN_W-1:0] ctx_wr_in_i,
-  output logic [  WR_OUT_W-1:0] ctx_wr_out_o,
+  input  logic [       RD_IN_W-1:0] ctx_rd_in_i,
+  output logic [      RD_OUT_W-1:0] ctx_rd_out_o,
+  input  logic [       WR_IN_W-1:0] ctx_wr_in_i,
+  output logic [      WR_OUT_W-1:0] ctx_wr_out_o,
+  // Abort lines, block-boundary halt {halt, step} in and stopped out, debug read
+  input  logic [DCACHE_ENTRIES-1:0] job_abort_i,
+  input  logic [               1:0] halt_in_i,
+  output logic                      halt_stopped_o,
+  input  logic [      DBG_ADDR_W:0] dbg_in_i,
+  output logic [    DBG_DATA_W+2:0] dbg_out_o,
   // Event
-  output logic [           7:0] evt_out_bytes_o
+  output logic [               7:0] evt_out_bytes_o
 );
   amp_job_if job_if (.clk_i(clk_i));
   amp_done_if done_if (.clk_i(clk_i));
@@ -46,15 +52,20 @@ module amp_syn_ilane
   amp_wr_if #(.DATA_BYTES(DATA_BYTES)) wr_if (.clk_i(clk_i));
   amp_rd_if #(.DATA_BYTES(DATA_BYTES)) ctx_rd_if (.clk_i(clk_i));
   amp_wr_if #(.DATA_BYTES(DATA_BYTES)) ctx_wr_if (.clk_i(clk_i));
+  amp_halt_if halt_if (.clk_i(clk_i));
+  amp_dbgrd_if dbg_if (.clk_i(clk_i));
 
-  logic                rst_q;
-  logic [JOB_IN_W-1:0] job_in_q;
-  logic                done_ready_q;
-  logic [ RD_IN_W-1:0] rd_in_q;
-  logic [ WR_IN_W-1:0] wr_in_q;
-  logic [ RD_IN_W-1:0] ctx_rd_in_q;
-  logic [ WR_IN_W-1:0] ctx_wr_in_q;
-  logic [         7:0] evt_out_bytes;
+  logic                      rst_q;
+  logic [      JOB_IN_W-1:0] job_in_q;
+  logic                      done_ready_q;
+  logic [       RD_IN_W-1:0] rd_in_q;
+  logic [       WR_IN_W-1:0] wr_in_q;
+  logic [       RD_IN_W-1:0] ctx_rd_in_q;
+  logic [       WR_IN_W-1:0] ctx_wr_in_q;
+  logic [               7:0] evt_out_bytes;
+  logic [DCACHE_ENTRIES-1:0] job_abort_q;
+  logic [               1:0] halt_in_q;
+  logic [      DBG_ADDR_W:0] dbg_in_q;
 
   always_ff @(posedge clk_i) begin
     rst_q        <= rst_ni;
@@ -64,7 +75,13 @@ module amp_syn_ilane
     wr_in_q      <= wr_in_i;
     ctx_rd_in_q  <= ctx_rd_in_i;
     ctx_wr_in_q  <= ctx_wr_in_i;
+    job_abort_q  <= job_abort_i;
+    halt_in_q    <= halt_in_i;
+    dbg_in_q     <= dbg_in_i;
   end
+
+  assign {halt_if.halt, halt_if.step} = halt_in_q;
+  assign {dbg_if.req_valid, dbg_if.req_addr} = dbg_in_q;
 
   assign {job_if.valid, job_if.tag, job_if.qid, job_if.desc} = job_in_q;
   assign done_if.ready = done_ready_q;
@@ -127,6 +144,8 @@ module amp_syn_ilane
       ctx_wr_if.sts_ready
     };
     evt_out_bytes_o <= evt_out_bytes;
+    halt_stopped_o <= halt_if.stopped;
+    dbg_out_o <= {dbg_if.req_ready, dbg_if.rsp_valid, dbg_if.rsp_data, dbg_if.rsp_err};
   end
 
   amp_ilane #(
@@ -140,6 +159,9 @@ module amp_syn_ilane
     .wr             (wr_if),
     .ctx_rd         (ctx_rd_if),
     .ctx_wr         (ctx_wr_if),
+    .job_abort_i    (job_abort_q),
+    .halt           (halt_if),
+    .dbg            (dbg_if),
     .evt_out_bytes_o(evt_out_bytes)
   );
 endmodule : amp_syn_ilane
