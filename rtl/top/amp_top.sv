@@ -670,16 +670,12 @@ module amp_top #(
   amp_halt_if ilane_halt[NUM_ILANES] (.clk_i(core_clk_i));
   amp_dbgrd_if dbg_ihist[NUM_ILANES] (.clk_i(core_clk_i));
 
-  // Interim: until the queue manager, the lanes and the debug unit drive them, these are idle.
-  // Each owner deletes the lines of its side when it connects its port.
+  // The queue manager and the segment unit are instantiated above these declarations: their
+  // ports take the aliases qm_* and seg_job_abort.
   assign job_abort = qm_job_abort;
   assign qm_dispatch_halt = dispatch_halt;
   assign qm_dispatch_step = dispatch_step;
-  logic unused_interim;
-  assign unused_interim = ^{job_abort, dispatch_halt, dispatch_step};
-
-  // Abort lines of the queue manager to the segment unit.
-  assign seg_job_abort  = job_abort;
+  assign seg_job_abort = job_abort;
 
   // Inflate path: one inflate lane (with its copy engine) per dispatch port of the queue manager.
   logic [NUM_ILANES-1:0][7:0] ilane_evt_out;
