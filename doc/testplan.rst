@@ -159,10 +159,37 @@ Queues, descriptors, records and interrupts
      - ``tb_dma_backpressure``
      - pauses on all five channels; unaligned records (asserted)
      - exists
-   * - Queue classes, weighted round robin, drain, abort
-     - ``tb_qos_*``, ``tb_abort_*``
-     - abort while reads return and IDs are reused
-     - planned (not built)
+   * - Weighted round robin inside a class: shares of completed jobs and of fetched NOP
+       descriptors in the ratio of WEIGHT + 1 (1:2:4) over the backlogged window
+     - ``tb_queue_qos_wrr``
+     - three queues backlogged at once (asserted)
+     - exists
+   * - Strict priority between the classes: each class-1 job's latency under a class-0 flood
+       bounded by the jobs in service and one fetch
+     - ``tb_queue_qos_class``
+     - the flood outlasts every class-1 job (asserted)
+     - exists
+   * - Drain: no fetch after DRAIN, jobs in the cache complete, DRAINED only then, doorbells
+       kept, resume
+     - ``tb_queue_drain``
+     - doorbells during the drain (asserted)
+     - exists
+   * - Abort under traffic: records in ring order, each the model's or ABORTED, ABORT and
+       ENABLE cleared, QHEAD one past the last fetched, other queues byte for byte, restart;
+       with an AXI read error on another queue's job
+     - ``tb_queue_abort``, ``tb_queue_abort_err``; ``amp_qm_abort_chk`` in every top test
+     - abort while the aborted jobs' reads return and their IDs are reused by other queues
+       (asserted, counted)
+     - exists
+   * - Completions of one queue at 200-cycle write responses: ring order, each MSI after its
+       own record's B; jobs per 1,000 cycles printed (NOP and 4 KiB compress)
+     - ``tb_cmpl_pipelined``
+     - records in flight counted and printed
+     - exists
+   * - Table-builder wait of a lane whose holding buffer is full (per-lane table credit)
+     - ``tb_compress_table_credit``
+     - segment 1's output larger than its holding buffer (asserted)
+     - exists
    * - AXI4 manager protocol: VALID held, payload stable, INCR, at most 8 full-width beats, no
        4 KiB crossing, WLAST on the AW length, outstanding limits, AxCACHE/AxPROT/AxQOS of the
        integration guide (AWQOS F on records and MSI, checked by the scoreboard), reset values
@@ -405,12 +432,61 @@ Inflate lane (unit bench)
        streams
      - exists
 
+Debug and performance unit
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 38 10
+
+   * - Feature
+     - Test
+     - Cover points
+     - Status
+   * - Counters with event select against the testbench's and the model's counts (cycles, AR
+       and AW handshakes, records, errors by status, bytes per lane, literal and match tokens,
+       match-length bins, HASH_BANK_DROP per lane, inflate bytes); the requirements' example
+       PERF_SEL[5] = HASH_BANK_DROP.lane2
+     - ``tb_dbg_counters``
+     - every event kind the testbench can count
+     - exists
+   * - FREEZE, SNAPSHOT, CLEAR, counter load, overflow with PERF_OVF, COUNTER_OVF and irq_o
+     - ``tb_dbg_snapshot_freeze``
+     - a wrap past 2^64 - 1
+     - exists
+   * - Job trace ring: every record field against the completion records and the model, wrap,
+       JTRACE_HEAD
+     - ``tb_dbg_jtrace``
+     - the ring wraps (asserted)
+     - exists
+   * - Event trace: triggers on queue, job ID (TRACE_TRIG = job_id:0x2a) and error, pre- and
+       post-trigger counts, WRAPPED, WPTR, entry types and order
+     - ``tb_dbg_trace_trigger``
+     - each trigger kind
+     - exists
+   * - Halt at a block boundary and single-block step on compress and inflate jobs; halt at a
+       job boundary
+     - ``tb_dbg_halt_step``
+     - one stop per block (asserted)
+     - exists
+   * - Debug reads of hash tables, histograms, code tables and histories against the model;
+       refused while not halted
+     - ``tb_dbg_reads``; unit ``tb_mlane_dbg`` (smoke test)
+     - every target
+     - exists
+   * - Counters and traces on against off: throughput loss on the 512 KiB compress (server) and
+       the inflate throughput job, target under 1 %
+     - ``tb_dbg_overhead``
+     - printed
+     - exists
+   * - Debug read and halt handshakes, register window
+     - ``dv/sva/dbg`` (bound at ``amp_top`` and ``amp_dbg``) in every top test
+     - \-
+     - exists
+
 Not covered yet
 ---------------
 
-- Debug and performance unit (counters, snapshot and freeze, trace ring, event trace, halt and
-  step, debug reads): ``tb_dbg_*``, planned, not built.
-- Counters and trace under 1 % throughput loss: planned with the debug unit.
 - The SVA cover points are counted only in a coverage build (``--coverage``), which the
   coverage target is to add; the test-level cover points marked "asserted" fail their test when
   not reached.
