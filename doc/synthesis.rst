@@ -184,8 +184,8 @@ one array over ``SYNTH_MEMORY_MAX_BITS``, the table builder's sorter cell array
 (``amp_htb_pq`` in ``u_htb.u_front``, ``cell_t cell_q[N]``, 316 cells), which Yosys infers as
 an 8 x 2,304 memory (18,432 bits) although every cell is read and written each cycle; no other
 array was over 4,096 bits. Declared packed (``cell_t [N-1:0] cell_q``) the array is no memory
-(checked with Yosys on ``amp_htb_pq`` alone, server parameters); the fix belongs to the table
-builder. A later whole run on a copy with the limit raised to 20,000 bits (not a setting of
+(checked with Yosys on ``amp_htb_pq`` alone, server parameters); the array is now declared
+packed in the RTL (no whole run has been made since). A later whole run on a copy with the limit raised to 20,000 bits (not a setting of
 this project) was ended by the machine's out-of-memory killer after 54 min of Yosys at
 11.0 GB, while other builds shared the machine. No whole-design figures exist for this tree.
 
