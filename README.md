@@ -9,16 +9,18 @@ testbench over Verilator and a Python reference model. The specification is in `
 ## Block diagram
 
 ```
- AXI4-Lite --> [csr: AXI4-Lite | clock crossing | registers] --> queue registers
+ AXI4-Lite --> [csr: AXI4-Lite | clock crossing | registers] --> queue and debug registers
                                    |
  [qm: 64 queues, descriptor cache, dispatch, completion] --fetch--> [rdma] <-- AXI4 AR/R
     | compress jobs                    | decompress jobs              ^ in order per port,
     v                                  v                              | shared credit pool
  [seg: split, priming, feeders, CRC-32/Adler-32 and combine] ==> [mlane x4: search + selector]
     --> [tokbuf x4: blocks, histograms] <--> [htb: shared Huffman table builder]
-    --> [enc x4: fixed/dynamic/stored, framing] --> [seg placement: holding buffers] --> [wdma]
+    --> [enc x4: fixed/dynamic/stored, framing] --> [seg placement: holding buffers,
+         provisional writes and compaction read-back] --> [wdma]
  [ilane x2: inflate, copy engine, context save/restore] ----------------> [wdma] --> AXI4 AW/W/B
  records and MSI writes (qm) --------------------------------------------> [wdma]
+ [dbg: counters, event bus, read latency, job trace ring, event trace, halt/step, debug reads]
 ```
 
 ## Configurations
@@ -60,10 +62,12 @@ A full `.ci/run` took 33 minutes on an 8-core machine.
 ## Features in this release
 
 - 64 ring queues (4 in bring-up) with per-queue enable, doorbell, QHEAD, MSI address and data;
-  descriptor fetch of up to four descriptors per burst with ring wrap; a shared 16-entry
-  descriptor cache; descriptor validation; completion records in order per queue, written only
-  after the job's data writes are durable, each followed by its MSI; queue error state on a
-  descriptor-fetch, record or MSI write error with the wired interrupt `irq_o`.
+  two priority classes with weighted round robin inside each (at descriptor fetch and at
+  dispatch), drain and abort; descriptor fetch of up to four descriptors per burst with ring
+  wrap; a shared 16-entry descriptor cache; descriptor validation; completion records in order
+  per queue, written only after the job's data writes are durable, each followed by its MSI;
+  queue error state on a descriptor-fetch, record or MSI write error with the wired interrupt
+  `irq_o`.
 - Read DMA: requester ports with a shared credit pool (a reserved minimum and a cap of bursts
   and reorder-buffer space per port), unaligned start and length, a skip into the source,
   4 KiB splits, INCR bursts of up to 8 beats, source gather lists, a reorder buffer that returns
@@ -81,16 +85,24 @@ A full `.ci/run` took 33 minutes on an 8-core machine.
   Huffman table builder (sort, length-limited canonical codes, run-length coded code lengths,
   exact stored/fixed/dynamic costs, `huff=auto` choice); encoders for fixed, dynamic and stored
   blocks with raw, zlib and gzip framing; ordered output of split jobs through per-lane holding
-  buffers; early stop of a job whose output passes its capacity; AXI errors reported in the
-  record.
+  buffers and, where the capacity leaves room, provisional writes to the destination moved into
+  place by a compaction engine; early stop of a job whose output passes its capacity; AXI
+  errors and aborts end the job's segments and drain their reads.
 - Decompression: inflate lanes for raw, zlib and gzip streams with stored, fixed and dynamic
   blocks (two literals, or a length with its distance, per decode step), a copy engine with
   32 KiB history, header and trailer checks and every error with its code and bit offset;
   stateful jobs over a stream split at any byte, through a context record saved and restored
   by DMA.
+- Debug and performance unit: 48 64-bit counters (8 in bring-up) with event select over every
+  unit's events (bytes, tokens, match-length bins, bank drops, stall causes, AXI read-latency
+  bins, errors), snapshot, freeze, clear, load and the counter-overflow interrupt; a job trace
+  record per completion to a ring in host memory; a 512-entry on-chip event trace (256 in
+  bring-up) with triggers on queue, job ID or error; halt at a job or block boundary, block
+  step, and debug reads of hash tables, histograms, code tables and histories while halted.
+- `sw/`: register header and a small driver for the whole map.
 
-Not built yet (queue QoS, drain and abort, the debug and performance unit, output compaction),
-targets not met and tests that fail: `doc/known_issues.rst`.
+Not built yet (several completion records in flight per queue), targets not met and tests that
+fail: `doc/known_issues.rst`.
 
 ## Measured results
 
@@ -99,29 +111,31 @@ clock; fixed seeds), or by `make synth`.
 
 | figure | server | bring-up | target | measured by |
 |---|---|---|---|---|
-| 4 KiB compress, lanes=1, huff=fixed, 100-cycle memory, doorbell to record | 940-942 cycles | 1456-1620 cycles | 1,200 (server) | `tb_compress_latency` |
-| 4 KiB compress, lanes=1, huff=dynamic, 100-cycle memory, doorbell to record | 1703-2211 cycles | 2574-3374 cycles | 2,400 (server) | `tb_compress_latency_dyn` |
-| 512 KiB mix, fast, prime 8K, lanes 4, 200-cycle memory, doorbell to record, huff=dynamic | 21.24 B/cycle | does not finish (known issue) | 27 | `tb_compress_throughput` |
-| the same with huff=fixed | 22.81 B/cycle | - | - | `tb_compress_throughput_fixed` |
+| 4 KiB compress, lanes=1, huff=fixed, 100-cycle memory, doorbell to record | 942-944 cycles | 1458-1622 cycles | 1,200 (server) | `tb_compress_latency` |
+| 4 KiB compress, lanes=1, huff=dynamic, 100-cycle memory, doorbell to record | 1706-2214 cycles | 2577-3377 cycles | 2,400 (server) | `tb_compress_latency_dyn` |
+| 512 KiB mix, fast, prime 8K, lanes 4, 200-cycle memory, doorbell to record, huff=dynamic | 21.24 B/cycle | 2.41 B/cycle | 27 (server) | `tb_compress_throughput` |
+| the same with huff=fixed | 22.81 B/cycle | does not finish (known issue) | - | `tb_compress_throughput_fixed` |
 | output size, 512 KiB mix, dynamic, lanes 4 prime 32K against lanes 1 | -0.01 % | -0.30 % | within 3 % | `tb_compress_size` |
 | compression ratio on the 512 KiB mix (dynamic / fixed; zlib level 1 and 6) | 1.809 / 1.577; 1.949 and 2.121 | - | information | `tb_compress_throughput`, `_fixed` |
 | one lane on 512 KiB, huff=fixed, fast, doorbell to record | 7.910 B/cycle (200-cycle memory) | 3.986 B/cycle (100-cycle memory) | lane 8 / 4 | `tb_compress_rate` |
-| aggregate read rate, every compress lane streaming, 200-cycle memory | 31.90 B/cycle | 2.99 B/cycle | 95 % of 32 (server) | `tb_rd_throughput` |
+| aggregate read rate, every compress lane streaming, 200-cycle memory | 31.89 B/cycle | 2.99 B/cycle | 95 % of 32 (server) | `tb_rd_throughput` |
 | match lane alone, sustained | 8.000 B/cycle | 4.000 B/cycle | 8 / 4 | unit `tb_mlane_throughput` |
-| table builder, full alphabets, huff=dynamic: latency / sustained | 817 cycles / 425 cycles per table | 851 / 426 | about 900 / 512 | unit `tb_htb_rate` |
-| inflate, zlib level-6 mix, both lanes busy, 200-cycle memory | 1.78 B/cycle per lane | - | 3 | `tb_inflate_throughput` |
-| inflate lane alone: level-6 text / binary, dynamic literals, stored | 4.46 / 3.44 B/cycle, 2.00 literals per cycle, 15.98 B/cycle | same | - | unit `tb_ilane_rate_dynamic`, `tb_ilane_rate_stored` |
+| table builder, full alphabets, huff=dynamic: latency / sustained | 818 cycles / 426 cycles per table | 852 / 427 | about 900 / 512 | unit `tb_htb_rate` |
+| inflate, zlib level-6 mix, both lanes busy, 200-cycle memory | 3.21 B/cycle per lane | - | 3 | `tb_inflate_throughput` |
+| inflate lane alone: level-6 text / binary | 5.40 / 3.60 B/cycle | same | - | unit `tb_ilane_rate_dynamic` |
 | read DMA, one requester, 200-cycle latency | 32.00 B/cycle | - | 95 % of 32 | unit `tb_rdma_throughput` |
 | NOP, doorbell to record, 100-cycle memory | 142 cycles | 148 cycles | - | `tb_nop_latency` |
-| slow-corner worst slack, whole design (core / register clock), first run | -2,503.1 ps / +2,761.3 ps | - | >= 0 at 500 / 200 MHz | `make synth` |
-| slow-corner worst slack, match lane alone after its hash-table change | +152.1 ps | - | >= 0 | `AMP_UNIT=mlane make synth` |
+| jobs per 1,000 cycles on one queue, 200-cycle write responses: NOP / 4 KiB compress | 2.35 / 2.11 | 2.33 / 0.97 | - | `tb_cmpl_pipelined` |
+| throughput loss with every counter and both traces on: 512 KiB compress / inflate | 0.00 % / 0.06 % | - / 0.22 % | under 1 % | `tb_dbg_overhead` |
+| slow-corner worst slack, whole design (core / register clock), first run on an earlier tree | -2,503.1 ps / +2,761.3 ps | - | >= 0 at 500 / 200 MHz | `make synth` |
+| slow-corner worst slack, match lane alone | +728.4 ps | - | >= 0 | `AMP_UNIT=mlane make synth` |
+| slow-corner worst slack, inflate lane alone (before its 10-bit first-level table) | -877.7 ps | - | >= 0 | `AMP_UNIT=ilane make synth` |
 
-Cells and RAM bits per unit of the whole-design run are on the synthesis page
-(`doc/synthesis.rst`); that run predates the inflate lane's table redesign and the table
-builder, and was not repeated. The 500 MHz clock, the 27 B/cycle compression and the 3 B/cycle
-inflate targets are missed; an AXI error in a split job can leave a later job hanging
-(`tb_compress_split_err`), and bring-up split jobs of 512 KiB do not finish in their tests' time:
-`doc/known_issues.rst` gives the figures and causes.
+Cells and RAM bits per unit of the runs are on the synthesis page (`doc/synthesis.rst`); the
+whole design has not been synthesized again since the first run (one later run stopped at the
+flow's memory check, one for lack of memory on a shared machine). The 500 MHz clock and the
+27 B/cycle compression target are missed, and a bring-up split job can hang after an AXI error
+(`tb_compress_split_err`): `doc/known_issues.rst` gives the figures and causes.
 
 ## Repository layout
 
