@@ -122,6 +122,9 @@ Weaknesses
   bench with synthetic histograms.
 - Bring-up: with 8 reads outstanding and nine read ports the descriptor fetch has no reserved
   read credit (the compaction read port takes it) and waits for the pool when it is busy.
+- ``.ci/run`` took 38 minutes on an 8-core machine (``make test`` 33 minutes, 254 CPU minutes),
+  past the half hour the project keeps it under; the longest tests and the top-level builds set
+  it (the longest modules are scheduled first).
 - Several top-level tests run past two minutes of wall time on server (``tb_compress_large``,
   ``tb_compress_rate``, ``tb_inflate_stateful``, ``tb_inflate_zlib``, ``tb_dbg_overhead``,
   ``tb_regs_ratio``, ``tb_compress_table_credit``).

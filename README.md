@@ -57,7 +57,7 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, Python 3.11.
 - `make synth` (not part of CI): the OpenROAD flow's synthesis of the server configuration on
   ASAP7 and its slow-corner timing, with cells and RAM bits per unit (`doc/synthesis.rst`).
 
-A full `.ci/run` took 33 minutes on an 8-core machine.
+A full `.ci/run` took 38 minutes on an 8-core machine (`make test` 33 minutes).
 
 ## Features in this release
 
