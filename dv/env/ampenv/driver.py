@@ -8,6 +8,7 @@ from cocotb.utils import get_sim_time
 
 from . import regs
 from .queue_state import AmpQueue
+from .dvq_queues import qctrl_value
 
 
 class AmpDriver:
@@ -66,9 +67,9 @@ class AmpDriver:
         return qs
 
     async def write_qctrl(self, qs: AmpQueue) -> None:
-        v = (regs.QCTRL_ENABLE if qs.enable else 0) | (regs.QCTRL_MSI_ENABLE if qs.msi_enable
-                                                       else 0)
-        await self.reg.write_ok(regs.qreg(qs.q, regs.QCTRL), v)
+        # Every field of the queue's state (class, weight and drain too), so that enabling a
+        # queue never clears its QoS settings.
+        await self.reg.write_ok(regs.qreg(qs.q, regs.QCTRL), qctrl_value(qs))
 
     async def restart_ring(self, qs: AmpQueue) -> None:
         """Rewrite RING_SIZE: QHEAD, QTAIL and the fetch pointer return to 0."""
