@@ -212,16 +212,51 @@ Queue behaviour
 - A queue fetches descriptors while ``CONTROL.ENABLE``, ``QCTRL.ENABLE``, ``RING_SIZE != 0``,
   ``QSTATUS.ERROR = 0`` and its fetch pointer differs from ``QTAIL``. Descriptor ``i`` of a queue
   is at ``ring_base + 64 * (i mod 2^RING_SIZE)``.
-- The MSI write is issued after the completion record's B response when
-  ``QCTRL.MSI_ENABLE = 1`` and the descriptor's ``flag_irq = 1``.
+- Completion records: every job (NOP, invalid descriptor and aborted job included) gets one
+  64-byte completion record at its ``cmpl_addr``. A job's record is issued only after every
+  data write of the job is durable (all its B responses have returned). Per queue the records
+  are issued in ring order, and several records and MSI writes of one queue may be in flight
+  at once (at most one per descriptor cache entry, 16).
+- The MSI write of a job is issued after that job's own record write has received its B
+  response (OKAY), when ``QCTRL.MSI_ENABLE = 1`` (sampled at that response) and the
+  descriptor's ``flag_irq = 1``. The MSI writes of a queue are issued in ring order; an MSI
+  write may be in flight while later records of the queue are issued.
+- ``QHEAD`` advances in ring order, one job at a time: it passes a job once the job's record
+  write (and its MSI write, if one is sent) has received an OKAY response and ``QHEAD`` has
+  passed every earlier job of the queue. A record may be in memory before ``QHEAD`` has passed
+  its job; without write errors every record written is the job's final record.
 - A descriptor-fetch error (SLVERR or DECERR) sets ``ERROR`` with cause FETCH_SLV or FETCH_DEC:
   the queue stops fetching; jobs fetched before the error complete normally.
-- A completion-record or MSI write error sets ``ERROR`` with cause RECORD_WR or MSI_WR: ``QHEAD``
-  stays at the failing job; the records of that queue's later jobs already in the descriptor
-  cache are not written and their entries are freed.
+- A completion-record or MSI write error (SLVERR or DECERR on the record or MSI write of job
+  ``t``) follows this rule:
+
+  1. The queue enters ``ERROR`` with cause RECORD_WR or MSI_WR. A queue already in ``ERROR``
+     keeps its first cause and gives no second QUEUE_ERROR event.
+  2. Jobs of the queue before ``t`` in ring order are not affected: their records are durable
+     (the record responses of a queue return in ring order), their MSI writes are still
+     issued, and ``QHEAD`` passes them.
+  3. ``t`` gets no MSI write after a record error. ``QHEAD`` does not pass ``t``: once the
+     earlier jobs are passed, ``QHEAD`` is ``t``'s ring index and stays there (after an MSI
+     error ``t``'s record is in memory, and ``QHEAD`` still stops at ``t``).
+  4. Every later job of the queue is *dropped*: the jobs in the descriptor cache after ``t``
+     and the descriptors of the queue's fetches still in flight. A dropped job that has not
+     been handed to its unit is not run; one in a unit runs to its end (its data writes are
+     issued and complete). No record is issued for a dropped job after the cycle of the error
+     response, but a dropped job whose record was issued by then (while ``t``'s record or MSI
+     write was in flight) keeps that record write, which may land in memory with
+     ``done = 1``; such a job gets no MSI write unless its MSI write was issued by then. A write
+     error on a dropped job's record or MSI is not reported. Every dropped job leaves the
+     descriptor cache without advancing ``QHEAD``.
+  5. Software treats every record at or after ``QHEAD`` as not written, whatever its ``done``
+     bit. A write error of a job before ``t`` that arrives later (an MSI write still in
+     flight) applies this rule to that job, so ``QHEAD`` stops at the earliest failing job.
+  6. The queue fetches nothing until its dropped jobs have left the cache and its fetches in
+     flight have returned (``RING_SIZE`` writes are SLVERR until then); clearing ``ERROR``
+     then lets it fetch again from its fetch pointer, past the dropped jobs.
+
 - Entering the error state pulses the QUEUE_ERROR event of ``IRQ_STATUS``.
 - Clearing ``ERROR`` (W1C) lets the queue fetch again from its fetch pointer; software normally
-  rewrites ``RING_SIZE`` first to restart the ring.
+  rewrites ``RING_SIZE`` first to restart the ring and posts again the jobs from ``QHEAD`` on.
 
 Queue QoS
 ---------
@@ -351,6 +386,12 @@ DECERR.
      - RW
      - 0
      - [0] ENABLE: write a job trace record for every completion record written
+   * - 0x034
+     - JTRACE_DROPS
+     - RO
+     - 0
+     - [15:0] job trace records dropped (see below) since the last ``JTRACE_SIZE`` write,
+       saturating at 0xFFFF; [31:16] read 0. A ``JTRACE_SIZE`` write sets it to 0
    * - 0x040
      - TRACE_CTRL
      - RW
@@ -462,7 +503,14 @@ DECERR.
 
 Job trace records pass through a queue of 4 records in the debug unit. A completion record
 issued while that queue is full gets no job trace record and ``JTRACE_HEAD`` does not count it;
-the queue manager is never held back by the trace.
+it is counted in ``JTRACE_DROPS`` instead. The queue manager is never held back by the trace.
+A dropped record is counted in the cycle it is issued; a queued one is counted in
+``JTRACE_HEAD`` when its trace write is opened. So, with ``JTRACE_CTRL.ENABLE = 1`` and
+``JTRACE_SIZE != 0`` throughout, a ``JTRACE_SIZE`` write made while the trace queue is empty,
+and the queue empty again when read, ``JTRACE_HEAD + JTRACE_DROPS`` is the number of completion
+records issued since the write (below the 16-bit wrap of ``JTRACE_HEAD`` and the saturation of
+``JTRACE_DROPS``). Records issued while ``ENABLE = 0`` or ``JTRACE_SIZE = 0`` count in
+neither.
 
 Performance counters
 ~~~~~~~~~~~~~~~~~~~~

@@ -391,8 +391,9 @@ The trace port never holds the queue manager back: its record pulse is only obse
 record is issued while the record queue is full (the trace port has fallen four records
 behind), its trace record is dropped: nothing is written for it and ``JTRACE_HEAD`` does not
 count it.
-Dropped records are counted in a 16-bit count (saturating) that is not yet mapped to a
-register (see "Not built or not measured").
+Dropped records are counted in a 16-bit count, saturating at 0xFFFF and cleared by a
+``JTRACE_SIZE`` write (the write that clears ``JTRACE_HEAD``); software reads it as
+``JTRACE_DROPS`` (register map, debug block, offset 0x034).
 
 Halt, step and debug reads
 --------------------------
@@ -449,5 +450,5 @@ Not built or not measured
 
 The unit has no unit testbench; its tests are the top-level tests. The debug tests on the
 bring-up configuration were not run. Synthesis of the unit has not been run; the figures above
-are counts from the RTL. The drop count of the job trace queue is not mapped to a register. A
+are counts from the RTL. A
 trigger fires only after ARM (TRACE_CTRL bit 1).

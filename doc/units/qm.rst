@@ -598,34 +598,34 @@ failed job of its stream is still dispatched; the lane then restores whatever re
 Completion engine
 -----------------
 
-A record is written only for an entry in ``ENT_DONE`` that is not flushed and is the oldest of
-its queue **or whose predecessor has issued its record** (is in ``ENT_REC``, ``ENT_MSI`` or
-``ENT_FIN``; one 16-to-1 mux of the predecessor's state per entry).
+**Candidate rule.** A record is selected only for an entry in ``ENT_DONE`` that is not flushed
+and is the oldest of its queue **or whose predecessor has issued its record** (is in
+``ENT_REC``, ``ENT_MSI`` or ``ENT_FIN``; per entry one 16-to-1 mux of the predecessor's
+*issued* flag). The successor of an entry becomes a candidate in the cycle after the entry's
+selection, so a queue can have a record selected every cycle, and up to 16 records and MSIs
+of a queue (one per entry) are in flight at once. A queue's records are selected, and opened,
+strictly in ring order. The write DMA returns a port's statuses in open order, so the record
+statuses, MSI requests, MSI opens and MSI statuses of one queue are in ring order as well. An
+entry whose record (and MSI) status has returned waits in ``ENT_FIN`` until it is the oldest of
+its queue, so ``QHEAD`` advances in ring order.
 
-**State of the RTL**: the candidate rule is built as "oldest of its queue" only, so one record
-or MSI per queue is in flight (as in the previous release); everything else below (``ENT_FIN``,
-age bits, the error rule, the MSI skip) is built and in use. The second term is a one-line
-change of ``rec_cand_o`` in ``amp_qm_dcache``, held back because four bound-checker properties
-still assume one record in flight (Assertions) and would fail in every test with two jobs of
-a queue completing close together. It was run in a private build with those four properties
-relaxed (see Throughput and limits). So a queue has up to 16
-records and MSIs in flight at once, and its records are opened strictly in ring order: the
-successor becomes a candidate only after the predecessor has been selected. The write DMA
-returns a port's statuses in open order, so record statuses, MSI requests, MSI opens and MSI
-statuses of one queue are in ring order as well. An entry whose record (and MSI) status has
-returned waits in ``ENT_FIN`` until it is the oldest of its queue, so ``QHEAD`` advances in
-ring order.
+**Record pipeline.** Four stages, each a register with a valid bit; a stage moves when the
+next one is empty or moves in the same cycle, so records of any queues follow each other
+without a gap between stages:
 
-**Record engine** (``rec_state_e``):
-
-- ``REC_IDLE``: a round robin over the candidates picks entry ``t``; the entry goes to
-  ``ENT_REC``.
-- ``REC_READ``: the meta and result RAMs are read at ``t``.
-- ``REC_OPEN``: ``cmpl_wr`` opens a 64-byte stream at ``cmpl_addr[47:0]`` (capacity 64, tag
-  ``t``). At the open handshake the record is loaded into a 512-bit register with
-  ``end_cycle = cycle_i`` (the cycle the record write is issued) and ``t`` enters the record
-  status queue; the register is also the ``rec_o`` debug output.
-- ``REC_DATA``: ``64 / DATA_BYTES`` full beats, the last with ``dat_last``.
+- **S** (select): a round robin over the candidates picks entry ``t`` when stage R is empty
+  or moves; the entry goes to ``ENT_REC`` (this is the record's *issue*) and ``t`` enters R.
+- **R** (read): the meta and result RAMs are read at ``t`` in the cycle ``t`` moves to O. The
+  RAMs are read only then, so their outputs stay valid while O waits.
+- **O** (open): ``cmpl_wr.open_valid`` while stage D is empty; a 64-byte stream at
+  ``cmpl_addr[47:0]`` (capacity 64, tag ``t``). At the open handshake the record is loaded
+  into the 512-bit data register with ``end_cycle = cycle_i`` (the cycle the record write is
+  opened), ``t`` enters the record status queue, and ``t`` moves to D; the data register is
+  also the ``rec_o`` debug output.
+- **D** (data): ``64 / DATA_BYTES`` full beats, the last with ``dat_last``. The next open is
+  raised once D is empty (the write DMA takes a port's next open only after the stream is
+  closed), so the port carries one record per ``1 + 64 / DATA_BYTES`` cycles: 3 in the server
+  configuration, 5 in bring-up.
 
 Record fields (``cmpl_t``): ``done = 1``; ``status`` and ``err`` from the result (local
 completions: ``OK`` / ``NONE`` for a NOP, ``INVALID_DESC`` and the check code for an invalid
@@ -638,18 +638,28 @@ any address).
 
 **Record status** (one per stream, in open order; not ready in a cycle with an MSI status, so
 at most one status and one queue error per cycle): the status queue's head ``t`` is taken. An
-error status sets the queue's error (``RECORD_WR``, see Errors) and ``t`` is finished with its
-write-error flag (retired, or ``ENT_FIN``, see Retire). Otherwise, if the queue's
+error status of an entry that is not flushed reports the queue's error (``RECORD_WR``, see
+Errors); with any error status ``t`` is finished with its write-error flag (retired, or
+``ENT_FIN``, see Retire). Otherwise, if the queue's
 ``MSI_ENABLE`` (sampled now) and the entry's ``flag_irq`` are set and the entry is not
 flushed, ``t`` goes to ``ENT_MSI`` and into the MSI request queue; else it is finished.
 
-**MSI engine** (``msi_state_e``): ``MSI_IDLE`` reads the MSI RAM for the queue of the request
-queue's head (when the register access does not hold the RAM), ``MSI_CAPT`` captures address
-and data, ``MSI_OPEN`` opens a 4-byte stream at the MSI address, ``MSI_DATA`` sends the four
-bytes of ``MSI_DATA`` (little-endian, one beat with ``dat_last``); the tag enters the MSI status
-queue at the open. A head entry flushed since its record status is popped without a write and
-goes to ``ENT_FIN``. An MSI status finishes the entry; an error status also sets the queue's
-error (``MSI_WR``) and the entry's write-error flag.
+**MSI pipeline.** Three stages after the MSI request queue, each a register with a valid bit:
+
+- **M1** (read): when M1 and M2 are empty, or M1 is empty and M2 opens in this cycle, the head
+  of the request queue is popped and the MSI RAM is read for its queue (when the register
+  access does not hold the RAM). A head entry that is flushed is popped without a write and
+  goes to ``ENT_FIN`` (the MSI *skip*); it needs no free stage.
+- **M2** (open): the MSI address and data are captured from the RAM output in the cycle after
+  the read (a register read may replace the output from the next cycle on). ``msi_wr.open``
+  is raised while M3 is empty: a 4-byte stream at the MSI address; at the handshake the tag
+  enters the MSI status queue and moves to M3.
+- **M3** (data): the four bytes of ``MSI_DATA``, little-endian, one beat with ``dat_last``.
+
+One MSI per 2 cycles. An MSI popped from the request queue (its *issue*) is written even if
+its entry is flushed later. An MSI status finishes the entry; an error status of an entry
+that is not flushed also reports the queue's error (``MSI_WR``) and sets the entry's
+write-error flag.
 
 **Retire** (one per cycle): an entry whose record status (no MSI) or MSI status arrives while
 it is the oldest of its queue retires in that cycle; one that still has a predecessor goes to
@@ -659,9 +669,13 @@ the entry (its successor becomes the oldest), returns its credit and decrements 
 entry count. ``QHEAD`` becomes the entry's ring index plus 1 modulo the ring size when the
 entry finished without a write error and is not flushed.
 
-The record and MSI engines issue one stream at a time (``4 + 64 / DATA_BYTES`` cycles per record
-with ready write ports, 4 per MSI); their statuses overlap with later streams, of the same
-queue or of others. All status queues hold 16 tags, which no sequence can overflow.
+The record pipeline opens one record per ``1 + 64 / DATA_BYTES`` cycles and the MSI pipeline
+one MSI per 2 cycles with ready write ports; their statuses overlap with later streams, of the
+same queue or of others. An entry is in at most one of the record pipeline, the record status
+queue, the MSI request queue, the MSI pipeline and the MSI status queue, so the queues (16
+tags each) cannot overflow. The write DMA keeps 16 stream slots on the record and MSI ports
+(write DMA page), so every entry can have its record or MSI write open or waiting for its
+status at once.
 
 Ordering
 --------
@@ -669,9 +683,8 @@ Ordering
 - Fetch: per queue, in ring order (the fetch pointer); the read DMA returns commands in order,
   so allocation is in ring order per queue.
 - Dispatch: per queue in allocation order; across queues by class and weight; across ports none.
-- Completion: per queue, records opened in ring order (as built one record or MSI in flight
-  per queue, see Completion engine); MSIs in ring order; ``QHEAD`` in ring order; across
-  queues none.
+- Completion: per queue, records selected and opened in ring order, up to 16 in flight (see
+  Completion engine); MSIs in ring order; ``QHEAD`` in ring order; across queues none.
 - Per job: done (data durable) before the record is opened; record durable before the MSI is
   opened; record (and MSI) durable and every earlier job of the queue retired before ``QHEAD``
   passes the job.
@@ -687,26 +700,39 @@ credits are released) and the queue is not eligible; the flag clears once the qu
 outstanding fetch. Jobs fetched before the error run and complete normally. After software
 clears ``ERROR`` the queue fetches again from the failing descriptor.
 
-**Record or MSI write error** (rule for several records in flight): the queue enters ``ERROR``
-with cause ``RECORD_WR`` or ``MSI_WR``. The failing job ``t`` keeps its entry until it is the
-oldest (``ENT_FIN`` with the write-error flag) and then is freed without advancing ``QHEAD``, so
-``QHEAD`` stops at ``t``. The jobs of the queue before ``t`` are not affected: their records
-were durable before ``t``'s status (statuses in order), their MSIs are still issued, and they
-retire and advance ``QHEAD`` up to ``t``. Every later entry of the queue (age bit of ``t`` set,
-including one allocated in the cycle of the error) gets its flush flag, and the queue's *record
-flush* flag is set: descriptors of the queue that still return from outstanding fetches are
-dropped; a flushed entry that is waiting for dispatch is not dispatched; an entry already
-dispatched finishes in its unit; a flushed entry gets no record selection. **A later job whose
-record was already issued** when the error status arrived keeps that record write (it may land
-in memory, and its status is not an error of the queue: the first cause stays), but it gets no
-MSI (one not yet opened is skipped; one already opened completes) and it is freed without
-advancing ``QHEAD``; software treats every record at or after ``QHEAD`` as not written. A
-flushed entry is freed without a record when it is the oldest of its queue and in ``ENT_WAIT``
-or ``ENT_DONE``, or through ``ENT_FIN`` after its issued record's or MSI's status.
-The record flush flag clears once the queue has no entry and no outstanding fetch; until then
-the queue is not eligible and a ``RING_SIZE`` write is SLVERR. Clearing ``ERROR`` then lets the
-queue fetch from its fetch pointer (past the dropped jobs); software normally rewrites
-``RING_SIZE`` first.
+**Record or MSI write error** (the register map's rule, "Queue behaviour"). An error status
+(record or MSI) of entry ``t`` of queue ``q`` that is **not flushed**, in cycle ``c``:
+
+- ``q`` enters ``ERROR`` with cause ``RECORD_WR`` or ``MSI_WR`` unless it is already in
+  ``ERROR`` (then the first cause stays and no ``qerr_evt_o`` is given).
+- ``t`` is finished with its write-error flag: it retires at ``c`` if it is the oldest of its
+  queue, else it waits in ``ENT_FIN``; its retirement frees the entry and does not move
+  ``QHEAD``, so ``QHEAD`` stops at ``t``'s ring index. After a record error ``t`` gets no MSI.
+- From cycle ``c + 1`` every later entry of ``q`` (age bit of ``t`` set, including one
+  allocated in cycle ``c``) has its flush flag, and ``q``'s *record flush* flag is set:
+  descriptors of ``q`` that still return from outstanding fetches are dropped at allocation;
+  a flushed entry is not dispatched and not selected for a record. An entry already
+  dispatched finishes in its unit. A flushed entry whose record was selected in or before
+  cycle ``c`` (``ENT_REC``) keeps that record write, which completes and may land in memory;
+  at its record status it gets no MSI. A flushed entry in ``ENT_MSI`` whose MSI is still in
+  the request queue is skipped; one whose MSI was popped in or before cycle ``c`` is written.
+  An error status of a flushed entry reports nothing.
+- The entries of ``q`` before ``t`` are not affected: their record statuses came before
+  ``t``'s, their MSIs are still issued, and they retire and advance ``QHEAD`` up to ``t``. An
+  MSI error of one of them that arrives after ``c`` (it is not flushed) applies this rule to
+  it: its later entries, ``t`` included, are flushed, and ``QHEAD`` stops at it.
+- Freeing: a flushed entry retires when it is the oldest of its queue and is in ``ENT_WAIT``
+  or ``ENT_DONE`` (no record), or through ``ENT_FIN`` after the status of its issued record
+  or MSI. No flushed entry moves ``QHEAD``.
+- The record flush flag clears once ``q`` has no entry and no outstanding fetch; until then
+  ``q`` is not eligible and a ``RING_SIZE`` write is SLVERR. Clearing ``ERROR`` then lets
+  ``q`` fetch from its fetch pointer (past the dropped jobs); software normally rewrites
+  ``RING_SIZE`` first.
+
+So after a write error the records of ``q`` that may be in memory with ``done = 1`` at or past
+``QHEAD`` are those of ``t`` (after an MSI error, or a partly written record) and of the later
+entries selected in or before cycle ``c``: software treats every record at or after ``QHEAD`` as
+not written.
 
 Entering ``ERROR`` pulses ``qerr_evt_o`` (registered, one cycle later). A queue already in
 ``ERROR`` keeps its first cause. Other queues are not affected by any of these.
@@ -761,76 +787,34 @@ Throughput and limits
 - Fetch: one command per cycle across queues, every third cycle for one queue, up to four
   descriptors each; descriptors enter the cache at up to one per ``64 / DATA_BYTES`` cycles.
 - Dispatch: one take per cycle; per port one job per handshake plus 2 cycles (event).
-- Completion: one record per ``4 + 64 / DATA_BYTES`` cycles (6 in the server configuration)
-  across all queues. Per queue, as built, one job completes per record round trip (record
-  write latency, plus the MSI write latency when an MSI is sent). With the pipelined candidate
-  rule, records of one queue no longer wait for the previous job's record and MSI to be
-  durable, and one queue of short jobs is bounded by the cache: every job holds its entry from
-  the fetch issue to retirement, so with 16 entries the rate is about 16 jobs per (fetch
-  latency + time in the unit + record write latency + MSI write latency) cycles.
+- Completion: one record per ``1 + 64 / DATA_BYTES`` cycles (3 in the server configuration,
+  5 in bring-up) and one MSI per 2 cycles, across all queues. Records of one queue do not wait
+  for the previous job's record and MSI to be durable, so one queue of short jobs is bounded by
+  the cache: every job holds its entry from the fetch issue to its retirement, so with 16
+  entries the rate is about 16 jobs per (fetch latency + time in the unit + record write
+  latency + MSI write latency) cycles.
 
-Estimates for one queue at 200-cycle AXI write latency (server configuration, MSIs off), by the
-reasoning above; the verification engineer's top-level test (``tb_cmpl_pipelined``) prints the
-measured figure:
+Estimates for one queue by the reasoning above (server configuration), for the conditions of
+the top-level test ``tb_cmpl_pipelined`` (one queue, MSIs on, 40-cycle reads, 200-cycle write
+responses), which prints the measured figures (see Runs):
 
-- back-to-back NOPs, pipelined rule: an entry lives about 200 (descriptor read) + 10 (R1 to
-  record open) + 6 (record beats) + 200 (record B response) + 2 = about 420 cycles, so about
-  16 / 420, i.e. 38 jobs per 1,000 cycles, when the queue has 16 or more posted descriptors.
-  As built (one record round trip of about 215 cycles per job): about 4.6 per 1,000 cycles.
-- Measured with the pipelined rule (private build of the server configuration with the four
-  properties of Assertions relaxed; ``tb_cmpl_pipelined``: one queue, MSIs on, 40-cycle reads,
-  200-cycle write responses): 60 NOPs at 19.44 jobs per 1,000 cycles and 12 4 KiB compress
-  jobs at 4.00 jobs per 1,000 cycles, at most 4 record bursts in flight at once; records in
-  ring order and each MSI after its record's B response, as the test checks. The NOP figure is
-  half the estimate above: no more than 4 records were in flight, which matches the write
-  DMA's 4 stream slots per port (``amp_wdma_sts``, ``STREAM_SLOTS``), read in its source, not
-  tried with more. The same test was not run as built.
+- back-to-back NOPs: an entry lives about 50 (descriptor read) + 4 (R1 to record open) + 3
+  (record beats) + 200 (record B response) + 3 (MSI open) + 2 + 200 (MSI B response) + 2 =
+  about 465 cycles, so about 16 / 465, i.e. 34 jobs per 1,000 cycles, when the queue has 16 or
+  more posted descriptors. With one record or MSI in flight per queue the rate would be one
+  job per record and MSI round trip (about 420 cycles), 2.4 per 1,000 cycles.
 - 4 KiB compress jobs: the lanes bound the rate (a job needs about 512 cycles of search at 8
   B/cycle, plus its source reads and output writes; small jobs go whole to free lanes, four
-  lanes), about 4 jobs per (512 + 2 x 200 + about 300) cycles, i.e. about 3 jobs per 1,000
-  cycles; the completion path is not the bound with the pipelined rule, and close to it as
-  built (4.6 per 1,000 cycles).
+  lanes), about 4 jobs per (512 + 2 x 200 + about 300) cycles, i.e. about 3 to 4 jobs per
+  1,000 cycles; the completion path is not the bound.
 
 Runs of this state
 ------------------
 
-Top-level tests of the server configuration, and of the bring-up configuration as built:
-
-- As built (one record in flight per queue; tests of the repository before the new queue
-  tests): ``tb_nop_single``, ``tb_nop_multi``, ``tb_nop_latency``, ``tb_queue_control``,
-  ``tb_queue_order``, ``tb_qerr_multi``, ``tb_cmpl_addr_high``, ``tb_cmpl_error_resume``,
-  ``tb_cmpl_write_error``, ``tb_fetch_error``, ``tb_invalid_desc``, ``tb_regs_ratio``,
-  ``tb_compress_basic``, ``tb_compress_latency`` (944 and 942 cycles, target 1,200),
-  ``tb_compress_latency_dyn`` (1,705 and 2,037 cycles, target 2,400), ``tb_inflate_stateful``,
-  ``tb_inflate_stateful_err`` passed; ``tb_regs_basic`` failed in its version before the new
-  ``QCTRL`` fields (a write of all ones starts an abort), since replaced.
-- With the pipelined candidate rule and the four properties relaxed (private build, with the
-  verification engineer's new tests): ``tb_queue_drain``, ``tb_queue_qos_class`` (class-1 job
-  824 to 866 cycles against a bound of 1,994), ``tb_queue_abort_err``, ``tb_queue_control``,
-  ``tb_queue_order``, ``tb_regs_basic``, ``tb_cmpl_pipelined``, ``tb_cmpl_addr_high``,
-  ``tb_nop_multi``, ``tb_qerr_multi``, ``tb_inflate_stateful``, ``tb_inflate_stateful_err``
-  passed. ``tb_cmpl_write_error`` and ``tb_cmpl_error_resume`` failed: they expect no record
-  of a later job to be written after a failing record or MSI, which the pipelined rule allows
-  (Errors). ``tb_queue_abort`` failed in its second round ("no job of A got an ABORTED record"):
-  every fetched job of the aborted queue had already been handed to a unit, and the segment
-  scheduler and inflate lanes of that build did not act on ``job_abort`` yet.
-  ``tb_queue_qos_wrr`` (its version before the printing of the window counts) failed its
-  backlog check: jobs left after the window end were 35, 28 and 7 for WEIGHT 0, 1 and 3, and
-  the weight-3 queue has 7 left by the window's definition (its 53rd of 60 records); the shares
-  inside the window were not printed by that version, so the weighted round robin of dispatch
-  is not shown either way by this run.
-- Bring-up configuration as built (the repository's tests at the commit of this state):
-  ``tb_nop_single``, ``tb_nop_multi``, ``tb_queue_order``, ``tb_queue_control``,
-  ``tb_queue_drain``, ``tb_queue_qos_class`` (class-1 job 1,744 to 2,593 cycles against a bound
-  of 3,198), ``tb_queue_abort`` (9 ABORTED records in 2 rounds), ``tb_qerr_multi``,
-  ``tb_cmpl_addr_high``, ``tb_cmpl_error_resume``, ``tb_cmpl_write_error``,
-  ``tb_cmpl_pipelined`` (NOPs 2.33 and 4 KiB compress jobs 0.97 per 1,000 cycles, one record in
-  flight), ``tb_regs_basic``, ``tb_inflate_stateful``, ``tb_inflate_stateful_err`` passed.
-  ``tb_queue_qos_wrr`` failed only its backlog check (left 41, 32 and 7; the weight-3 queue has
-  7 left by the window's definition); its window shares were 14, 25 and 45 jobs (0.167, 0.298,
-  0.536 against 1/7, 2/7, 4/7, within its tolerance of 0.06). ``tb_queue_abort_err`` failed its
-  own construction check ("an injected error range was never read": 6 of the 7 fetched jobs of
-  the aborted queue were cancelled before reading their sources).
+The completion engine described above (pipelined record and MSI engines, candidate rule with
+the predecessor term, 16 write DMA stream slots on the record and MSI ports) had not been run
+when this page was written; the figures of "Throughput and limits" are estimates. The runs are
+listed here as they are made.
 
 Assertions
 ----------
@@ -849,23 +833,33 @@ beats with ``dat_last`` on the last, MSI streams of one 4-byte beat; no FIFO pus
 pop when empty; ``rsp_last`` only on the last beat of a command's last descriptor; the stateful
 dispatch rule.
 
-Properties of the one-record-in-flight design that **no longer hold** and must change with it:
-"at most one entry per queue in the record or MSI states"; "a record is opened only for the
-oldest job of its queue"; "the opened record's ring index equals ``QHEAD``"; "retirement only
-from ``ENT_REC`` or ``ENT_MSI`` or a flush candidate". Their replacements, with the other
-properties the verification engineer should bind for this round:
+Properties of the completion engine for several records in flight per queue (the
+one-record-in-flight properties "at most one entry per queue in the record or MSI states", "a
+record is opened only for the oldest job of its queue", "the opened record's ring index equals
+``QHEAD``" and "retirement only from ``ENT_REC`` or ``ENT_MSI`` or a flush candidate" do not
+hold for this design), with the other properties to bind:
 
-- Records in ring order: at ``cmpl_wr`` open, the entry is the oldest of its queue or its
-  predecessor is in ``ENT_REC``, ``ENT_MSI`` or ``ENT_FIN``; and (outside the ``ERROR``
-  window as now) its ring index equals ``QHEAD`` plus the number of the queue's entries in
-  ``ENT_REC``, ``ENT_MSI`` and ``ENT_FIN`` modulo the ring size.
-- Retirement only of an ``ENT_FIN`` entry that is the oldest of its queue, or of a flush
-  candidate; ``QHEAD`` advances only at such a retirement and then to the retired ring index
-  plus 1.
-- ``msi_wr`` open only for an ``ENT_MSI`` entry that is not flushed; ``ENT_MSI`` and
-  ``ENT_FIN`` entered only from ``ENT_REC`` / ``ENT_MSI`` at a status (or an MSI skip).
-- Per queue, the entries in ``ENT_REC``, ``ENT_MSI``, ``ENT_FIN`` are the oldest ones of the
-  list: no entry in one of those states has a predecessor in ``ENT_DONE`` or earlier.
+- Records in ring order: at a record selection (``ENT_DONE`` to ``ENT_REC``) the entry is not
+  flushed and is the oldest of its queue or its predecessor is in ``ENT_REC``, ``ENT_MSI`` or
+  ``ENT_FIN``; at a ``cmpl_wr`` open the entry is in ``ENT_REC``; the ring index of a queue's
+  record opens (outside the ``ERROR`` window of the queue) is one more, modulo the ring size,
+  than that of the queue's previous open, and equals ``QHEAD`` when the entry is the oldest of
+  its queue.
+- Per queue, the entries in ``ENT_REC``, ``ENT_MSI`` and ``ENT_FIN`` are the oldest ones of
+  its list: no entry in one of those states has a predecessor in ``ENT_DONE`` or earlier.
+- Record pipeline: stages S, R, O, D hold at most one entry each, distinct; ``cmpl_wr``
+  ``open_valid`` only while D is empty; ``dat_valid`` only while D holds an entry; the record
+  status queue, MSI request queue and MSI status queue never push when full nor pop when empty.
+- MSI: ``msi_wr`` open only for an ``ENT_MSI`` entry; an MSI request is pushed only at an
+  OKAY record status of an entry that is not flushed, with ``MSI_ENABLE`` of its queue and
+  its ``flag_irq`` set; ``ENT_MSI`` and ``ENT_FIN`` entered only from ``ENT_REC`` /
+  ``ENT_MSI`` at a status or an MSI skip; an MSI skip only of a flushed entry.
+- Retirement only of an ``ENT_FIN`` entry that is the oldest of its queue, of an entry that is
+  the oldest at its own final status, or of a flush candidate; ``QHEAD`` advances only at such
+  a retirement of an entry that is not flushed and has no write error, and then to the
+  retired ring index plus 1.
+- Errors: a queue error report (``cerr``) only at an error status of an entry that is not
+  flushed; from the next cycle every later allocated entry of the queue is flushed.
 - QoS arbiters (``amp_qm_wrr_arb``, both instances): grant one-hot or zero and only of a
   requester; a grant only of a queue of the winning class (no class-1 request, or the granted
   queue's class is 1); a granted queue has credit or the cycle reloads; credits never above 16;

@@ -42,8 +42,19 @@ Module ``amp_wdma``. Checked at elaboration (``$error`` when violated).
      - ports that win the next burst slot over the others (completion records, MSI)
 
 Internal sizes (local parameters, not settable): burst buffer ``BUF_BEATS = 16`` words per
-port, burst descriptor queue ``DESC_DEPTH = 4`` per port, ``STREAM_SLOTS = 4`` streams per port
-awaiting status, W queue ``WQ_DEPTH = 4`` bursts.
+port, burst descriptor queue ``DESC_DEPTH = 4`` per port, stream slots (streams open or
+awaiting status) ``STREAM_SLOTS = 4`` per port and ``PRIO_STREAM_SLOTS = 16`` per port of
+``PRIORITY_PORTS``, W queue ``WQ_DEPTH = 4`` bursts.
+
+The priority ports carry the queue manager's completion records and MSI writes, one 64-byte or
+4-byte stream per job, and the queue manager keeps up to one record or MSI write in flight per
+descriptor cache entry (16, queue manager page, "Completion engine"). With 4 slots a port
+could have only 4 such writes waiting for their B responses, which bounds one queue of short
+jobs to about 4 jobs per write round trip; 16 slots let every cache entry have its write in
+flight, so the cache, not the write DMA, is the bound. The data ports write one long stream per
+job and need no more than 4. The slot index carried in the burst descriptors and the ID table
+is ``log2(PRIO_STREAM_SLOTS)`` = 4 bits wide for every port; a port with 4 slots uses the low
+2 bits.
 
 Ports
 -----
@@ -175,8 +186,10 @@ Writer port behaviour
 The header of ``amp_wr_if`` is binding. In addition:
 
 - **Open.** ``open_ready`` is high when the port has no open stream, no close in progress and a
-  free status slot (at most ``STREAM_SLOTS = 4`` streams of the port are open or waiting for
-  their status to be taken). ``open_addr`` is any byte address; ``open_cap`` is the capacity in
+  free status slot (at most ``STREAM_SLOTS = 4`` streams of the port, ``PRIO_STREAM_SLOTS = 16``
+  for a priority port, are open or waiting for their status to be taken). The next open of a
+  port is taken at the earliest in the cycle after the handshake of the beat with
+  ``dat_last`` (one cycle later when the stream's last word spills into a further word). ``open_addr`` is any byte address; ``open_cap`` is the capacity in
   bytes (0 allowed). ``open_tag`` is not used by the DMA (statuses return in open order).
 - **Data.** ``dat_ready`` is low while no stream is open; a beat presented in the cycle of the
   open handshake is accepted the cycle after at the earliest. ``dat_nbytes`` may be
@@ -272,7 +285,8 @@ W) has room and the AW register is empty or being accepted.
 Status tracking
 ---------------
 
-Each port keeps ``STREAM_SLOTS`` stream slots in a ring. A slot is taken at the open handshake
+Each port keeps ``STREAM_SLOTS`` (``PRIO_STREAM_SLOTS`` for a priority port) stream slots in a
+ring. A slot is taken at the open handshake
 and freed when its status is taken. It holds the bytes written, the overflow flag, the error flag
 with the first failing response, a *closed* flag and a count of its bursts not yet answered
 (incremented when a burst is closed by the packer, decremented when its B response has been
