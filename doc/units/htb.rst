@@ -52,7 +52,7 @@ Requests and arbitration
 - A request is taken (``req_ready``) from one lane at a time, chosen round robin among the
   lanes with ``req_valid`` high (``amp_rr_arb``): a lane that keeps requesting waits for at
   most ``NUM_CLANES - 1`` requests of other lanes. ``req_ready`` is high only for the chosen
-  lane and only while the builder can take a request (see *Pipeline*); it may depend on
+  lane and only while the builder can take a request (see *Timing*); it may depend on
   ``req_valid``.
 - ``req_huff`` is ``HUFF_DYNAMIC`` or ``HUFF_AUTO``; any other value is treated as
   ``HUFF_DYNAMIC``. ``req_first`` marks a segment's first block, ``req_src_bytes`` the block's
@@ -122,46 +122,84 @@ Results leave in request order over all lanes, so one lane that cannot take its 
 the builder for every lane. Without a bound this deadlocks: a later segment of a split job
 whose output waits (its holding buffer is full until segment 0 ends) stops its encoder in the
 middle of a block; its token buffer has already read that block out, so it closes and requests
-a third block while both encoder table halves are allocated (one in use, one loaded); the
-encoder takes the third result's ``res`` beat and waits for a free half before its ``tbl``
-beats; every later result waits behind it, segment 0's included, and segment 0 is what the
-waiting lane needs to end.
+further blocks while both encoder table halves are allocated (one in use, one loaded); the
+encoder cannot take the next result's ``res`` beat or its ``tbl`` beats; every later result
+waits behind it, segment 0's included, and segment 0 is what the waiting lane needs to end.
 
-The credit, per lane, kept by the lane's token buffer and encoder (their unit pages):
+A lane may have two requests in the builder at once, one per table half of its encoder. The
+credit counts blocks, not one bit; it is kept by the lane's token buffer and encoder (their
+unit pages) from what both see on the lane's ``amp_htb_if`` and token port:
 
-- The encoder's ``res_ready`` is high only while its loader waits for a result, its block-type
-  queue has room and one of its two table halves is neither loading, loaded nor in use; a
-  dynamic ``res`` beat reserves that half, and ``tbl_ready`` and ``hdr_ready`` are high for the
-  whole table (the loader writes one beat per cycle and waits for nothing else).
-- The token buffer presents ``req_valid`` only while the lane has no request taken whose ``res``
-  beat has not been taken, and the encoder's ``res_ready`` is high.
+- Encoder resources. A lane's results use two table halves (a dynamic result holds one from
+  its ``res`` beat until the encoder has sent that block's end-of-block code) and a two-entry
+  block-type queue (every result holds an entry from its ``res`` beat until its block starts,
+  before the block's first token is coded).
+- Encoder, result port: ``res_ready`` is high while the table loader waits for a result (it
+  is not taking ``tbl`` or ``hdr`` beats), the type queue has room and one of the two halves
+  is neither loading, loaded nor in use; a dynamic ``res`` beat reserves that half, and
+  ``tbl_ready`` and ``hdr_ready`` are high for the whole table (the loader writes one beat per
+  cycle and waits for nothing else).
+- Encoder, token port (block release): after the encoder takes a token beat with ``eob`` on
+  ``tok``, it takes no further beat until it has passed the end of that block: its type entry
+  is popped, and for a dynamic block its half is freed (end-of-block code sent). So a ``tok``
+  handshake that follows an ``eob`` handshake shows that the block before it holds neither a
+  half nor a type entry any more. The block is then *released*.
+- Token buffer: ``U`` counts the lane's requests from their request handshake until their
+  block is released (the first ``tok`` handshake after the handshake of the block's ``eob``
+  beat; every requested block has exactly one ``eob`` beat). The head of the request queue is
+  presented (``req_valid``) only while ``U < 2``, and once presented it stays presented, with
+  its payload, until taken (``U`` falls only meanwhile). ``U`` does not depend on
+  ``res_ready``.
 
-Argument: between the request handshake and its ``res`` beat nothing else of this lane reaches
-the encoder (its previous result's ``res`` was taken before the request, and a dynamic one's
-loader states hold ``res_ready`` low until its table is written, so the request waits for
-that too). Only ``res`` beats push the type queue and reserve halves, and the encoder only
-pops the queue and frees halves; so ``res_ready``, high at the request, stays high until the
-request's own ``res`` beat, which is taken in the cycle it is presented, and its ``tbl`` and
-``hdr`` beats go into the reserved half without a stall. The builder's back end therefore never
-waits on a lane, whatever that lane's output does; a lane whose encoder cannot take a result
-only withholds its own request (its token buffer then stops filling when both halves are held),
-which stalls that lane and no other. The arbiter skips a lane that does not present a request,
-so the other lanes' requests keep being taken.
+Argument (no result of the builder is ever held by a lane that cannot take it). Per lane let
+``P`` be the requests taken whose ``res`` beat has not been taken and ``H`` the results taken
+whose block is not released; ``U = P + H <= 2`` (a request raises ``U`` only from ``U < 2``,
+a ``res`` beat moves one from ``P`` to ``H``, a release lowers ``H``). Halves allocated and
+type-queue entries used are each at most ``H``: only a ``res`` beat allocates them, and both
+are given back before the block's release. When the builder presents a result of the lane,
+that request is in ``P``, so ``H <= 1``: a half and a type entry are free. The loader writes
+only the lane's previous dynamic table, whose last ``hdr`` beat the builder sent before this
+``res`` beat; the loader takes a ``res`` beat again from the cycle after that ``hdr`` beat
+(the last header word is written beside it), so ``res_ready`` is high. Hence every ``res``,
+``tbl`` and ``hdr`` beat is taken in the cycle it is presented, whatever that lane's output
+does, and the builder's back end never waits on a lane.
 
-Cost: a lane has at most one request in the builder until its ``res`` beat, and a dynamic
-result's next request waits until the table is loaded, so one lane gets one table per result
-latency (about 850 cycles for full alphabets under ``huff = dynamic``, 1,220 under ``auto``
-ending dynamic). A server lane fills a 16K-token block in at least 2,048 cycles and a bring-up
-lane a 4K-token block in at least 1,024, so the credit stalls a lane only under ``huff = auto``
-on bring-up with blocks that end dynamic with full alphabets; the builder's rate over several
-lanes is not changed.
+A lane whose request waits (``U = 2``) waits only for the release of its own oldest block.
+That block's table has been delivered (previous paragraph), so it ends when that lane's output
+moves; its release needs one more token beat, and the next block is closed (it holds a
+request), drained at once and offered on ``tok``. So the wait stalls that lane (its token
+buffer stops filling when both halves are held) and no other; the arbiter skips a lane that
+does not present a request, so the other lanes' requests keep being taken. In the deadlock
+above the waiting lane has ``U = 2`` (the stopped block and the loaded one), so its third
+block is not requested and the builder serves segment 0. A third credit would let that third
+result reach the builder while both halves are held, which is the deadlock again; two is the
+most the encoder's two halves allow.
 
-Checks for the bound checkers (on each lane's port at the top level, where both sides of the
-credit are present): ``res_valid |-> res_ready``, ``tbl_valid |-> tbl_ready`` and
-``hdr_valid |-> hdr_ready`` (no result beat ever waits); on the token buffer's port,
-``req_valid |-> res_ready`` and no ``req_valid`` between a request handshake and the next
-``res`` handshake of that lane. The unit bench of the builder drives its own lane models and
-does not rely on the credit.
+Overlap: a lane requests its next block while its previous request still waits for its
+result, so under contention every lane can have a request waiting at the arbiter (the test
+plan's four lanes requesting at once); a lane whose two token-buffer halves both hold closed
+blocks, with the block before them released, has both requests in the builder. The release
+costs the encoder a few cycles per block at the token port (the beat after an ``eob`` beat
+waits until the block's end has passed the sequencer); a block that a cut closes holds at
+least 254 tokens.
+
+Checks for the bound checkers (on each lane's port at the top level, where all three parties
+are present):
+
+- ``res_valid |-> res_ready``, ``tbl_valid |-> tbl_ready``, ``hdr_valid |-> hdr_ready``: no
+  result beat ever waits;
+- with ``U`` counted at the ports as defined above: ``U <= 2``, ``req_valid |-> U < 2``, and
+  ``req_valid`` with its payload held until ``req_ready``;
+- at the encoder (internal counts of ``amp_enc_tbl``): ``P`` plus the halves allocated is at
+  most 2, and ``P`` plus the type-queue level is at most 2;
+- at the token port: after a ``tok`` handshake with ``eob`` the next ``tok`` handshake comes
+  only after the encoder's type entry for that block has been popped and, for a dynamic block,
+  its half has been freed.
+
+The unit bench of the builder drives its own lane models and does not rely on the credit. The
+credit counts hold only while a lane's token buffer, encoder and the builder are reset
+together (each unit's reset register follows the core reset in the same cycle: integration
+guide, "Clocks and resets").
 
 Timing
 ------
