@@ -6,7 +6,10 @@ set core_io [expr {0.4 * $core_period}]
 set reg_io  [expr {0.4 * $reg_period}]
 
 # Unit-by-unit runs (syn/config.mk, AMP_UNIT) time a core_clk unit through its flat-port top
-# syn/amp_syn_<unit>.sv: one clock on clk_i, the same I/O budget on every other port.
+# syn/amp_syn_<unit>.sv: one clock on clk_i, the same I/O budget on every other port. The
+# register unit's top (amp_syn_csr) has both clocks, core_clk_i and reg_clk_i, and gets the
+# clocks and crossing exceptions of the whole design; its AXI4-Lite ports and reg_rst_ni are
+# in reg_clk, every other port in core_clk.
 if {[llength [get_ports -quiet core_clk_i]] == 0} {
   create_clock -name core_clk -period $core_period [get_ports clk_i]
   set_input_delay  $core_io -clock core_clk [all_inputs -no_clocks]
@@ -71,23 +74,48 @@ if {[llength [get_ports -quiet core_clk_i]] == 0} {
   set_max_delay -ignore_clock_latency $reg_period -from $hs_core -to [get_clocks reg_clk]
 
   # I/O delays: 40% of the period on each side of the block boundary.
-  set core_in  [get_ports {m_axi_awready m_axi_wready m_axi_arready m_axi_bid m_axi_bresp
-    m_axi_bvalid m_axi_rid m_axi_rdata m_axi_rresp m_axi_rlast m_axi_rvalid test_en_i}]
-  set core_out [get_ports {m_axi_awid m_axi_awaddr m_axi_awlen m_axi_awsize m_axi_awburst
-    m_axi_awlock m_axi_awcache m_axi_awprot m_axi_awqos m_axi_awvalid m_axi_wdata m_axi_wstrb
-    m_axi_wlast m_axi_wvalid m_axi_bready m_axi_arid m_axi_araddr m_axi_arlen m_axi_arsize
-    m_axi_arburst m_axi_arlock m_axi_arcache m_axi_arprot m_axi_arqos m_axi_arvalid
-    m_axi_rready irq_o}]
-  set reg_in   [get_ports {s_axil_awaddr s_axil_awprot s_axil_awvalid s_axil_wdata s_axil_wstrb
-    s_axil_wvalid s_axil_bready s_axil_araddr s_axil_arprot s_axil_arvalid s_axil_rready}]
-  set reg_out  [get_ports {s_axil_awready s_axil_wready s_axil_bresp s_axil_bvalid
-    s_axil_arready s_axil_rdata s_axil_rresp s_axil_rvalid}]
+  if {[llength [get_ports -quiet m_axi_awvalid]] == 0} {
+    # Register unit run: the AXI4-Lite ports in reg_clk, every other port in core_clk.
+    set reg_in {}
+    set core_in {}
+    foreach p [all_inputs -no_clocks] {
+      set n [get_name $p]
+      if {[string match s_axil_* $n]} {
+        lappend reg_in $p
+      } elseif {$n ne "core_rst_ni" && $n ne "reg_rst_ni"} {
+        lappend core_in $p
+      }
+    }
+    set reg_out {}
+    set core_out {}
+    foreach p [all_outputs] {
+      if {[string match s_axil_* [get_name $p]]} {
+        lappend reg_out $p
+      } else {
+        lappend core_out $p
+      }
+    }
+  } else {
+    set core_in  [get_ports {m_axi_awready m_axi_wready m_axi_arready m_axi_bid m_axi_bresp
+      m_axi_bvalid m_axi_rid m_axi_rdata m_axi_rresp m_axi_rlast m_axi_rvalid test_en_i}]
+    set core_out [get_ports {m_axi_awid m_axi_awaddr m_axi_awlen m_axi_awsize m_axi_awburst
+      m_axi_awlock m_axi_awcache m_axi_awprot m_axi_awqos m_axi_awvalid m_axi_wdata
+      m_axi_wstrb m_axi_wlast m_axi_wvalid m_axi_bready m_axi_arid m_axi_araddr m_axi_arlen
+      m_axi_arsize m_axi_arburst m_axi_arlock m_axi_arcache m_axi_arprot m_axi_arqos
+      m_axi_arvalid m_axi_rready irq_o}]
+    set reg_in   [get_ports {s_axil_awaddr s_axil_awprot s_axil_awvalid s_axil_wdata
+      s_axil_wstrb s_axil_wvalid s_axil_bready s_axil_araddr s_axil_arprot s_axil_arvalid
+      s_axil_rready}]
+    set reg_out  [get_ports {s_axil_awready s_axil_wready s_axil_bresp s_axil_bvalid
+      s_axil_arready s_axil_rdata s_axil_rresp s_axil_rvalid}]
+  }
   set_input_delay  $core_io -clock core_clk $core_in
   set_output_delay $core_io -clock core_clk $core_out
   set_input_delay  $reg_io  -clock reg_clk  $reg_in
   set_output_delay $reg_io  -clock reg_clk  $reg_out
 
-  # Reset inputs are asserted asynchronously and released through amp_cdc_rst_sync.
+  # Reset inputs are asserted asynchronously and released through amp_cdc_rst_sync (the
+  # register unit run registers them once in their domains instead).
   set_input_delay $core_io -clock core_clk [get_ports core_rst_ni]
   set_input_delay $reg_io  -clock reg_clk  [get_ports reg_rst_ni]
 }

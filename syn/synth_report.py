@@ -200,7 +200,8 @@ def report_timing(path):
             fail(f"{path}: section {key} missing")
     report_fails(fails)
     clocks = {f[1] for f in lines if f[0] == "AMP_WNS"}
-    expected = {"core_clk", "reg_clk"} if TOP == "amp_top" else {"core_clk"}
+    # The whole design and the register unit's top have both clocks; every other unit one.
+    expected = {"core_clk", "reg_clk"} if TOP in ("amp_top", "amp_syn_csr") else {"core_clk"}
     if clocks != expected or clocks_named != expected:
         fail(f"{path}: clocks {sorted(clocks_named)} timed {sorted(clocks)}, "
              f"expected {sorted(expected)}")
