@@ -56,11 +56,24 @@ if { [llength $paths] > 0 } {
   emit $out "AMP_CDC none"
 }
 
-# The worst paths, one per endpoint, over both clocks.
+# Logic levels of a path: the cell outputs it passes through between its start and end points.
+proc path_levels { p } {
+  set pts [get_property $p points]
+  set n 0
+  foreach pt [lrange $pts 1 end-1] {
+    if { [get_property [get_property $pt pin] direction] eq "output" } {
+      incr n
+    }
+  }
+  return $n
+}
+
+# The worst paths, one per endpoint, over both clocks, with their logic levels (the report
+# groups them by start and end register).
 set paths [find_timing_paths -path_delay max -path_group $clocks \
-  -group_path_count 40 -endpoint_path_count 1 -sort_by_slack]
+  -group_path_count 2000 -endpoint_path_count 1 -sort_by_slack]
 foreach p $paths {
-  emit $out "AMP_PATH [join [path_line $p] " "]"
+  emit $out "AMP_PATH [join [path_line $p] " "] [path_levels $p]"
 }
 # Every failing endpoint once (worst path to it), for the summary per unit.
 set paths [find_timing_paths -path_delay max -path_group $clocks -group_path_count 1000000 \

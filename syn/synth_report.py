@@ -151,9 +151,36 @@ def report_fails(fails):
         print(f"{u:<24}{n:>8}{slack:>10.1f}  {start} -> {end}")
 
 
+def register_of(pin):
+    """A start or end point without bit indices and the flop's cell suffix, so that the bits of
+    one register or one RAM's pins fall together: u_sel/m_cap_q[3]$_DFFE_PP_/Q -> u_sel/m_cap_q,
+    .../g_row[0].g_col[0].u_macro/raddr_in[0] -> .../g_row[*].g_col[*].u_macro/raddr_in."""
+    name = re.sub(r"\$_[A-Z0-9_]+_(/\w+)?$", "", pin)
+    name = re.sub(r"\[\d+\]$", "", name)
+    return re.sub(r"\[\d+\]", "[*]", name)
+
+
+def report_paths(paths):
+    """The worst paths (one per end point, as sta.tcl lists them), grouped by start and end
+    register: end points, worst slack, logic levels and full names of the worst path."""
+    groups = {}
+    for slack, start, end, levels in paths:
+        key = (register_of(start), register_of(end))
+        n, worst = groups.get(key, (0, None))
+        if worst is None or slack < worst[0]:
+            worst = (slack, start, end, levels)
+        groups[key] = (n + 1, worst)
+    print(f"== worst paths ({len(paths)} end points, grouped by start and end register): "
+          "end points, worst slack ps, logic levels, worst path")
+    for (start, end), (n, (slack, ws, we, levels)) in sorted(
+            groups.items(), key=lambda kv: kv[1][1][0])[:25]:
+        print(f"{n:>6}{slack:>10.1f}{levels:>5}  {ws} -> {we}")
+
+
 def report_timing(path):
     seen = set()
     fails = []
+    paths = []
     clocks_named = set()
     print("== timing (setup, data pins only, before placement)")
     with open(path) as fh:
@@ -183,11 +210,9 @@ def report_timing(path):
             print(f"crossings (set_max_delay): {int(f[2])} endpoints, worst slack "
                   f"{float(f[1]):.1f} ps; {f[3]} -> {f[4]}")
         elif key == "AMP_PATH":
-            if "AMP_PATH" not in seen:
-                print("== worst paths (one per endpoint): slack ps, start -> end")
-            if len(f) != 4:
+            if len(f) != 5:
                 fail(f"{path}: unreadable line {' '.join(f)}")
-            print(f"{float(f[1]):>9.1f}  {f[2]} -> {f[3]}")
+            paths.append((float(f[1]), f[2], f[3], int(f[4])))
         elif key == "AMP_FAIL":
             if len(f) != 4:
                 fail(f"{path}: unreadable line {' '.join(f)}")
@@ -198,6 +223,7 @@ def report_timing(path):
     for key in ("AMP_CORNER", "AMP_CLOCKS", "AMP_WNS", "AMP_CDC", "AMP_PATH", "AMP_END"):
         if key not in seen:
             fail(f"{path}: section {key} missing")
+    report_paths(paths)
     report_fails(fails)
     clocks = {f[1] for f in lines if f[0] == "AMP_WNS"}
     # The whole design and the register unit's top have both clocks; every other unit one.
