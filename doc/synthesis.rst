@@ -26,12 +26,20 @@ Flow
   ``run`` target (the flow's libraries for the corner), then ``syn/synth_report.py``, which
   prints cells and RAM macro bits per unit, the worst slack per clock, the crossing exceptions
   and the worst paths. A report section that is missing or a line it cannot read fails the
-  target. ``AMP_UNIT=<unit> syn/run_synth.sh`` synthesizes one unit alone through its
-  flat-port top ``syn/amp_syn_<unit>.sv`` (same config and SDC): ``mlane`` (one match lane),
-  ``htb`` (the table builder), ``ilane`` (one inflate lane with its copy engine). These tops
-  register every port once, the reset included, so that a unit's paths are timed from and to
-  flops as at the top level, not against the 40 % I/O budget; they are for timing only and are
-  never simulated.
+  target. ``AMP_UNIT=<unit> syn/run_synth.sh [build folder]`` synthesizes one unit alone
+  through its flat-port top ``syn/amp_syn_<unit>.sv`` (same config and SDC), with the server
+  parameters and, for the DMA units, the port map and credit shares of ``amp_top``; a repeated
+  unit once: ``csr`` (both clocks), ``qm``, ``rdma``, ``wdma``, ``seg``, ``mlane`` (one match
+  lane), ``tokbuf`` (one token buffer), ``enc`` (one encoder), ``htb``, ``ilane`` (one inflate
+  lane with its copy engine), ``dbg``. These tops register every port once, the reset
+  included (``csr``: each port in its own clock domain), so that a unit's paths are timed from
+  and to flops as at the top level, not against the 40 % I/O budget; each interface is one
+  input and one output vector in the order of its modport. They are for timing only and are
+  never simulated. ``syn/lint_tops.sh`` lints them (slang, Verilator ``-Wall`` with the
+  waivers of ``lint/`` and ``syn/syn.vlt``, Verible), which ``make lint`` does not.
+- The summary lists the worst 2,000 end points (one path each) grouped by start and end
+  register, bit indices dropped, with the logic levels (cell outputs between start and end
+  point) of each group's worst path, and every failing end point by unit instance.
 - Resets: ``amp_top`` loads one reset register per unit (per lane for the lane units) from the
   core reset synchronizer; each unit's ``rst_ni`` is its register ANDed with the synchronized
   reset, so that assertion reaches the units in the same cycle as the synchronizer's output and
@@ -59,166 +67,183 @@ Constraints (``syn/amp_top.sdc``)
   register to ``reg_clk``): maximum delay of one destination period, data path only. The
   receiving side uses the data no earlier than three of its clock edges after it captures the
   toggle, and the toggle path is bounded the same way, so the data are settled before use.
-- Input and output delays of 40 % of the period on every port of each domain.
+- Input and output delays of 40 % of the period on every port of each domain. The register
+  unit's top (``amp_syn_csr``) gets the two clocks, the asynchronous groups and the crossing
+  exceptions above; its AXI4-Lite ports are in ``reg_clk``, its other ports in ``core_clk``.
 
-Storage per lane
-----------------
+Storage
+-------
 
-From the RTL parameters of the current tree (server configuration); "macro" means the array is
-over 4,096 bits and synthesis builds it from fake macros, "flops" that it stays a flop array.
-The holding buffer and the inflate tables in this form were not yet in the tree of the first
-run below; the synthesized figures per unit are in *Figures*.
+Every RAM wrapper instance of the server configuration at commit b64823f, with the depth and
+width that slang elaborates (``slang --top amp_top -f rtl/top/amp_top.f -D AMP_ASAP7_MACROS
+--ignore-unknown-modules --ast-json``, the wrappers' ``DEPTH`` and ``WIDTH`` read from its
+output), and the macros that the
+wrappers' mapping rule (*Flow*) gives for each: ``fakeram7_256x34`` for the hash table copies
+(``amp_ram_1p``), the ``fakeregfile_128x64`` register file for every ``amp_ram_1r1w`` over
+4,096 bits; "flops" for an array of at most 4,096 bits. The macro counts agree with the unit
+runs below (match lane 324, read DMA 16). Array bits are the wrappers'
+``DEPTH x WIDTH``; macro bits the capacity of the macros that hold them.
 
-==============================  ==========================================  ==============
-array (per lane)                organisation                                bits
-==============================  ==========================================  ==============
-match-lane hash table           32 x 256 x 275 (two copies of 16 banks),    2,252,800
-                                macros; 12,288 flops (newest, live, epoch)
-match-lane history              4 x 1,032 x 64, macros                      264,192
-token buffer                    8 x 4,096 x 24 (two halves of 16K tokens),  786,432
-                                macros
-holding buffer (placement)      4,096 x 263 (32 data bytes, count, last)    1,077,248
-inflate history (per ilane)     16 x 2,048 x 8, macros                      262,144
-inflate tables (per ilane)      first level: literal/length 2 x 512 x 26,   40,576
-                                distance 64 x 26; second level 288 x 26
-                                and 32 x 26 (RAM wrappers, 36,608); loop
-                                tables 512 x 7 and 64 x 6 (flops, 3,968)
-==============================  ==========================================  ==============
+Per compression lane (four lanes):
 
-The match lane's page gives the hash table's layout and why each field has its width. The
-holding buffer is four windows of output (``4 * CWIN_BYTES / 32`` beats); it is the largest
-array of a lane after the hash table. The 17 distance first-level copies of the first run's
-inflate lane (28,288 flops per lane) are gone: the lane now reads its
-first-level tables from two literal/length copies and one distance copy, and its symbol loop
-from two small flop tables (the inflate lane's page, lookup tables). The
-register-file macro is 64 bits wide, so the inflate history's 8-bit banks fill an eighth of
-their macros (16 x 16 macros of 128 x 64 for 262,144 bits): wider banks would use an eighth of
-the macro area.
+==========================  ===============================  ==========  ===================
+array                       organisation                     array bits  macros (macro bits)
+==========================  ===============================  ==========  ===================
+hash table (``mlane``)      32 x 256 x 275 (two copies of    2,252,800   288 x 256x34
+                            16 banks), ``amp_ram_1p``;                   (2,506,752)
+                            12,288 flops (newest, live,
+                            epoch parity)
+history (``mlane``)         4 x 1,032 x 64                   264,192     36 (294,912)
+token buffer (``tokbuf``)   8 x 4,096 x 24 (eight token      786,432     256 (2,097,152)
+                            banks, both halves of 16K)
+code tables (``enc``)       literal/length 8 x 572 x 19      86,944      40 (327,680)
+                            (a double-buffered table per
+                            token slot); distance
+                            8 x 60 x 19 in flops (9,120);
+                            header 128 x 64                  8,192       1 (8,192)
+holding buffer (``seg``,    4,096 x 263 (32 data bytes,      1,077,248   160 (1,310,720)
+placement, per lane)        count, last)
+lane total                                                   4,475,808   781 (6,545,408)
+==========================  ===============================  ==========  ===================
+
+Per inflate lane (two lanes):
+
+==========================  ===============================  ==========  ===================
+array                       organisation                     array bits  macros (macro bits)
+==========================  ===============================  ==========  ===================
+history (copy engine)       16 x 2,048 x 8                   262,144     256 (2,097,152)
+literal/length, first       2 copies x 2 halves x 512 x 26   53,248      16 (131,072)
+level
+literal/length, second      288 x 26                         7,488       3 (24,576)
+level
+distance tables, code       64 x 26, 32 x 26, 320 x 4        3,776       flops
+lengths
+loop tables                 1,024 x 7 and 64 x 6 (flops,     7,552       flops
+                            not RAM wrappers)
+lane total (RAM wrappers)                                    326,656     275 (2,252,800)
+==========================  ===============================  ==========  ===================
+
+Shared units:
+
+==========================  ===============================  ==========  ===================
+array                       organisation                     array bits  macros (macro bits)
+==========================  ===============================  ==========  ===================
+read DMA reorder buffer     512 x 256 (64 bursts x 8 beats)  131,072     16 (131,072)
+read DMA per port           14 output FIFOs 8 x 266, 14      36,344      flops
+                            burst queues 17..23 x 24
+write DMA port buffers      12 x 16 x 288                    55,296      60 (491,520)
+descriptor cache (``qm``)   16 x 512; entry state 16 x 144   8,192       8 (65,536)
+                            and 16 x 176 in flops
+MSI table (``qm``)          64 x 78; ring table 64 x 42 in   4,992       2 (16,384)
+                            flops
+table builder               frequencies 2 x 120 x 120,       28,800      4 (32,768)
+                            ranks 2 x 948 x 9                17,064      16 (131,072)
+event trace (``dbg``)       512 x 64                         32,768      4 (32,768)
+==========================  ===============================  ==========  ===================
+
+Whole design: 4 x 781 + 2 x 275 + 110 = 3,784 macros. The register-file macro is 128 x 64,
+so narrow or shallow arrays fill a fraction of their macros: the token buffer's 24-bit banks
+use 38 % of theirs (1.31 Mbit of macro capacity unused per lane), the inflate history's 8-bit
+banks an eighth (1.84 Mbit per lane), the write DMA's 16-entry port buffers 11 % (4,608 bits,
+just over the 4,096-bit limit, in five macros each), the descriptor cache's 16 rows an eighth.
+The match lane's page gives the hash table's layout and why each field
+has its width (275-bit buckets; before the cut 322 bits, 2.64 Mbit per lane). The holding
+buffer is four windows of output (``4 * CWIN_BYTES / 32`` beats), the largest array of a
+lane after the hash table.
 
 Figures
 -------
 
-First run: the tree as it stood at the start of this work, with the RAM mapping above, whole
-design in one run (``make synth``'s flow on a copy of the tree; the match lane still had its
-322-bit buckets). Yosys took 2 h 10 min of wall time (the machine was shared; 36 min of CPU)
-and 5.2 GB at its peak, the conversion to the flow's database 6.7 GB; ABC took 67 min of it,
-one kept module after another, with every lane's copy synthesized separately.
+Unit runs
+~~~~~~~~~
 
-Cells per unit instance (macros count as cells; RAM bits are macro capacity, which exceeds
-the array bits where a macro is only partly used):
+Each unit alone through its registered flat-port top, one run at a time on a copy of the tree at
+the commit named, ``AMP_UNIT=<unit> NUM_CORES=2 syn/run_synth.sh build/synth/<unit>`` (the steps
+of ``make synth``: the flow's synthesis, ``syn/sta.tcl`` at the slow corner, then
+``syn/synth_report.py``), 2026-12-19, on a machine shared with a whole-design run and other
+builds. Cells are the unit's own (macros count as cells); the boundary registers of the top are
+counted apart. Slack is setup, data pins only, before placement, without wire loads or buffer
+trees; levels are the logic levels of the path. Wall time and peak memory are those of the
+whole command (``/usr/bin/time -v``).
 
-=========  =========  =========  ======  ==========
-unit       instances  cells      macros  RAM bits
-=========  =========  =========  ======  ==========
-csr        1          1,244      0       0
-enc        4          32,005     0       0
-ilane      2          235,165    288     2,359,296
-mlane      4          279,924    356     3,080,192
-qm         1          114,392    10      81,920
-rdma       1          300,039    16      131,072
-seg        1          46,511     0       0
-tokbuf     4          25,485     256     2,097,152
-wdma       1          124,921    50      409,600
-top        1          1,189      0       0
-total                 2,408,287  3,100   26,050,560
-=========  =========  =========  ======  ==========
+Register unit (``AMP_UNIT=csr``, commit b64823f; both clocks):
 
-Only the cells of modules over 1,000 gate equivalents are kept per module; smaller modules are
-flattened into their parent, and the glue of a unit whose own module is small (the match
-lane's top, the queue manager's top, the register block) is counted in the parent (``top``).
+===========================  ==================================================================
+cells, boundary registers    1,291; 1,199
+macros                       none
+``core_clk`` worst slack     +1,102.0 ps on the output ports (flop to port); inside the unit
+                             +1,407.7 ps (``core_rst_q`` to ``u_regfile/irq_enable_q``, 9
+                             levels), data +1,454.2 ps (``u_regfile/cycle_hi_q`` increment,
+                             7 levels)
+``reg_clk`` worst slack      +2,878.0 ps (output port)
+crossing exceptions          197 end points, worst +1,440.8 ps
+                             (``u_cdc.dst_req_data_o`` to ``u_regfile/irq_enable_q``)
+failing end points           none
+run                          44 s
+===========================  ==================================================================
 
-Timing of the first run (``core_clk`` 2,000 ps, ``reg_clk`` 5,000 ps, slow corner, setup, data
-pins only; 9 min 33 s and 10.0 GB for the timing run):
+Read DMA (``AMP_UNIT=rdma``, commit b64823f; 14 requester ports, 64 outstanding):
 
-- ``core_clk``: worst slack -2,503.1 ps, 67,493 failing end points. ``reg_clk``: worst slack
-  +2,761.3 ps, none failing. Crossing exceptions: 196 end points, worst slack +1,518.2 ps.
-- Failing end points by unit instance, paths that start at the core reset synchronizer
-  counted apart (the synchronized reset is one net to every flop of the domain, not buffered
-  before placement):
+===========================  ==================================================================
+cells, boundary registers    378,426; 6,047
+macros                       16 (131,072 bits: the reorder buffer)
+``core_clk`` worst slack     +384.0 ps
+failing end points           none
+worst paths                  ``u_idfree/shared_use_q`` to itself (shared credit count, 32
+                             levels), +384.0 ps; ``g_port[1].u_retctl/cancel_seq_o`` to
+                             ``g_port[12].u_split.cur_beat_q`` (31 levels), +390.6 ps;
+                             ``u_idfree/shared_use_q`` to ``g_port[0].u_split.cur_beat_q``
+                             (33 levels), +464.5 ps; ``u_idfree/shared_use_q`` to
+                             ``u_idfree/in_use_q`` (29 levels), +724.3 ps
+run                          18 min 50 s, 1.8 GB
+===========================  ==================================================================
 
-  =========================  ============  ===========  ===========  ========================
-  unit instance              data paths    worst slack  from reset   worst slack from reset
-  =========================  ============  ===========  ===========  ========================
-  ``g_ilane[0|1].u_ilane``   28,448 each   -2,503.1 ps  598 each     -946.2 ps
-  ``u_rdma``                 0                          1,768        -972.4 ps
-  ``u_seg``                  0                          528          -727.5 ps
-  ``u_csr``                  0                          268          -722.3 ps
-  ``u_qm``                   0                          4,793        -714.4 ps
-  ``u_wdma``                 0                          1,176        -635.2 ps
-  ``g_clane[*].u_tokbuf``    0                          82 each      -526.0 ps
-  ``g_clane[*].u_mlane``     0                          103 each     -525.6 ps
-  ``g_clane[*].u_enc``       0                          32 each      -448.2 ps
-  =========================  ============  ===========  ===========  ========================
+Match lane (``AMP_UNIT=mlane``, commit 0ec856f, the same lane RTL as b64823f; one lane):
 
-- The failing data paths are all in the inflate lanes: start ``u_fill/sym_q[8]`` (the table
-  fill's symbol register), through the fill's write-select decode (eight gates, then nets of
-  52, 50 and 117 loads without buffers, 3.7 ns) into the write enables and data of the 17
-  distance first-level copies in ``u_lut`` (``g_dcand[*].u_d1``, flop arrays of 64 x 26), end
-  at their ``mem_q`` flops. Fix (inflate lane, not made here): register the fill's write
-  address, data and enable once more, with one register copy per group of RAM copies, so that
-  the broadcast to the 17 copies starts at flops and has a cycle of its own; or keep the 17
-  copies in one 64 x 442 RAM (a macro) written in one access.
-- The paths from the reset synchronizer are the reset net without a buffer tree; they end at
-  the synchronous-reset gates of every unit. Fix (top level, not made here): one reset
-  register per unit (or per lane), loaded from the synchronized reset, so that the domain's
-  reset net has a few loads and each unit's own reset net is registered; placement then
-  buffers each local net.
-- In the match lane and in the common cells no data path fails; no timing fix was needed in
-  ``rtl/mlane`` or ``rtl/common``.
+===========================  ==================================================================
+cells, boundary registers    327,049; 791
+macros                       324 (2,801,664 bits: hash table 288 x 256x34, history 36)
+``core_clk`` worst slack     +728.4 ps
+failing end points           none
+worst paths                  ``u_sel/m_cap_q`` (open match) to the history RAM's read address
+                             (22 levels, 312 ps of it in the one gate that drives the address
+                             of a bank's nine macros), +728.4 ps; byte count of the input beat
+                             to ``u_asm/rec_o`` (8 levels), +852.2 ps; ``u_sel/u_in_skid``
+                             valid to the hash table macros' enables (19 levels), +901.5 ps;
+                             debug read address to the hash table macros' address (18 levels),
+                             +931.2 ps
+run                          15 min 29 s, 1.1 GB
+===========================  ==================================================================
 
-Second run: the match lane alone (``AMP_UNIT=mlane``, ``syn/amp_syn_mlane.sv``) after its
-hash-table change, same config and SDC, one lane for the four identical ones. 16 min wall
-time, 1.4 GB peak.
+Whole design
+~~~~~~~~~~~~
 
-- 300,748 cells (first run: 279,924 per lane), 324 macros, 2,801,664 macro bits (first run:
-  356 and 3,080,192): the hash table is 288 macros of 256 x 34 (2,506,752 bits for 2,252,800
-  array bits; first run 320 macros, 2,785,280), the history 36 register-file macros
-  (294,912 bits for 264,192). The cells grow by the 8,192 live and epoch flops per lane and
-  their update and read logic.
-- ``core_clk`` worst slack +152.1 ps, no failing end point; the worst paths run from the byte
-  count input (with its 800 ps input delay) into the assembler's record register.
+A whole-design ``make synth`` of commit 0ec856f (the RTL of b64823f; on a copy of the tree),
+started 2026-12-19 12:44, was ended by signal 9 after 52 min of Yosys, at a peak of 12.9 GB,
+in the optimisation after technology mapping (before ABC), while other builds shared the
+machine's 23 GB; no netlist and no figures. No whole-design run of the present tree has
+finished, so the per-unit reset registers of ``amp_top`` and the paths between units are not
+yet timed.
 
-Third run: the whole design at commit 3c8af28 (``make synth``'s flow on a copy of the tree),
-2026-12-19. It failed in Yosys after 21 min, before any netlist: the flow's memory check found
-one array over ``SYNTH_MEMORY_MAX_BITS``, the table builder's sorter cell array
-(``amp_htb_pq`` in ``u_htb.u_front``, ``cell_t cell_q[N]``, 316 cells), which Yosys infers as
-an 8 x 2,304 memory (18,432 bits) although every cell is read and written each cycle; no other
-array was over 4,096 bits. Declared packed (``cell_t [N-1:0] cell_q``) the array is no memory
-(checked with Yosys on ``amp_htb_pq`` alone, server parameters); the array is now declared
-packed in the RTL (no whole run has been made since). A later whole run on a copy with the limit raised to 20,000 bits (not a setting of
-this project) was ended by the machine's out-of-memory killer after 54 min of Yosys at
-11.0 GB, while other builds shared the machine. No whole-design figures exist for this tree.
+Earlier runs, on older trees:
 
-Unit runs, 2026-12-19, on copies of the tree, one unit through its registered flat-port top
-(``AMP_UNIT=<unit> syn/run_synth.sh``, the steps of ``make synth``), same config and SDC;
-Yosys took about 11 min of wall time and under 1 GB per lane, the timing step under 1 min:
+- The first whole run (the match lane still with 322-bit buckets, the inflate lane with 17
+  distance first-level copies, before the per-unit reset registers) finished: 2,408,287 cells,
+  3,100 macros, 26,050,560 macro bits; Yosys 2 h 10 min of wall time (36 min of CPU), 5.2 GB,
+  the timing run 10.0 GB. ``core_clk`` worst slack -2,503.1 ps with 67,493 failing end points:
+  the data paths all in the inflate lanes (the table fill's write-select broadcast to the 17
+  distance copies), the rest paths from the unbuffered core reset; ``reg_clk`` +2,761.3 ps;
+  crossing exceptions +1,518.2 ps. The inflate lane's copies and the reset tree have been
+  changed since.
+- A whole run of commit 3c8af28 failed the flow's memory check on the table builder's sorter
+  array, which the RTL now declares packed; a later one, with the limit raised on a copy, was
+  ended by the out-of-memory killer after 54 min of Yosys at 11.0 GB.
+- Inflate lane alone (``AMP_UNIT=ilane``, commit acf2dcd): 167,674 cells, 267 macros,
+  ``core_clk`` worst slack -877.7 ps with 2,774 failing end points, all starting at the bit
+  buffer ``u_bitrd/bb_o`` (the symbol loop with two chained lookups and the consume shift in one
+  cycle); the fix belongs to the inflate lane.
+- Table builder alone (``AMP_UNIT=htb``, commit 3af53c9 with the sorter array packed on the
+  copy): stopped in ABC's mapping of the sorter 47 min after its start, to free memory for a
+  whole run; no figures.
 
-- Table builder (``AMP_UNIT=htb``, commit 3af53c9): fails the same memory check in 4 min. With
-  the sorter array declared packed in the copy only, the run was still in technology mapping
-  (ABC) of the sorter 47 min after its start when it was stopped to free memory for the whole
-  run; no figures.
-- Inflate lane (``AMP_UNIT=ilane``, commit acf2dcd): 167,674 cells (2,305 more in the boundary
-  registers), 267 macros, 2,187,264 macro bits. ``core_clk`` worst slack -877.7 ps, 2,774
-  failing end points, all inside the lane and all starting at the bit buffer register
-  ``u_bitrd/bb_o``: 271 end in the bit buffer itself (worst -877.7 ps), 633 in the decoder
-  (``u_dec``: ``end_rec_o``, ``sav_o``, ``v1_*``; worst -430.3 ps), 1,870 in the table build
-  (``u_build``: the code-length RAM ``u_lens`` flop array, ``valid_q``, ``ll_cnt_q``,
-  ``d_cnt_q``; worst -267.3 ps). The worst path has 66 cells in 2,859 ps: bit buffer, first
-  table lookup in ``u_lut`` (to 646 ps), decoder (to 1,040 ps), second lookup in ``u_lut`` (to
-  1,522 ps), decoder length and advance (to 2,184 ps), bit-buffer shift (to 2,859 ps): the
-  symbol loop with two chained lookups and the consume shift in one cycle. The build paths run
-  from the bit buffer through 31 cells of the decoder (to 1,404 ps) into the build's
-  counters and length writes. Before placement, without wire loads; the fix belongs to the
-  inflate lane.
-- Match lane (``AMP_UNIT=mlane``, commit 3af53c9 plus the lane's debug read ports, the RTL
-  of this commit): 327,049 cells (791 more in the boundary registers), 324 macros,
-  2,801,664 macro bits (hash table 288 macros of 256 x 34, history 36 register-file macros, as
-  in the second run). ``core_clk`` worst slack +728.4 ps, no failing end point; the worst
-  paths run from the selector's open-match registers (``u_sel/m_cap_q``) into the history
-  RAM's read address pins. The second run's worst path (+152.1 ps) started at an input port
-  with its 800 ps input delay; with registered ports that budget no longer applies. No path
-  of the lane fails, so no timing change was made in ``rtl/mlane``.
-
-Not run: a whole design of this tree (so the per-unit reset registers and the other units'
-timing are not yet measured), the table builder and the other units alone, placement and
-routing, the fast corner, hold.
+Not run: placement and routing, the fast corner, hold.

@@ -114,8 +114,8 @@ if {[llength [get_ports -quiet core_clk_i]] == 0} {
   set_input_delay  $reg_io  -clock reg_clk  $reg_in
   set_output_delay $reg_io  -clock reg_clk  $reg_out
 
-  # Reset inputs are asserted asynchronously and released through amp_cdc_rst_sync (the
-  # register unit run registers them once in their domains instead).
+  # Reset inputs are asserted asynchronously and released through amp_cdc_rst_sync (in the
+  # register unit's run they feed its boundary registers).
   set_input_delay $core_io -clock core_clk [get_ports core_rst_ni]
   set_input_delay $reg_io  -clock reg_clk  [get_ports reg_rst_ni]
 }
