@@ -8,8 +8,10 @@
 // per request after the last read's data cycle. Over the lanes: req_ready and hist_rd_en
 // one-hot or zero; results in the order the requests were taken, one result at a time; a lane
 // that holds req_valid sees at most NUM_CLANES - 1 requests of other lanes taken first (round
-// robin). In the cycle after a reset edge no read, hist_done or result beat.
-// Covers: dynamic, fixed and stored results, tbl and hdr backpressure, all lanes requesting.
+// robin). In the cycle after a reset edge no read, hist_done or result beat. The table credit's
+// per-lane bounds are checked at the token buffer (amp_tokbuf_htb_chk), where all three
+// parties of a lane's port are present. Covers: dynamic, fixed and stored results, tbl and hdr
+// backpressure, all lanes requesting, a lane with two requests in the builder.
 module amp_htb_chk
   import amp_pkg::*;
 #(
@@ -191,6 +193,16 @@ module amp_htb_chk
     end
     a_rr_fair :
     assert property (@(posedge clk_i) disable iff (chk_off) passed_q <= NUM_CLANES - 1);
+
+    // Requests of the lane taken whose res beat has not been taken (the unit bench's lane
+    // models may hold more than the table credit allows, so this is only covered here).
+    int unsigned pend_q;
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) pend_q <= 0;
+      else pend_q <= pend_q + 32'(req_fire[g]) - 32'(res_fire[g] && pend_q != 0);
+    end
+    c_two_pending :
+    cover property (@(posedge clk_i) disable iff (chk_off) pend_q == 2);
 
     c_dynamic :
     cover property (@(posedge clk_i) disable iff (chk_off) hdr_fire && lane[g].hdr_last);
