@@ -13,5 +13,19 @@ bind amp_tokbuf amp_tokbuf_htb_chk #(
   .hist_rd_en   (htb.hist_rd_en),
   .hist_rd_idx  (htb.hist_rd_idx),
   .hist_rd_data (htb.hist_rd_data),
-  .hist_done    (htb.hist_done)
+  .hist_done    (htb.hist_done),
+  .seg_valid    (seg.valid),
+  .seg_ready    (seg.ready),
+  .seg_huff     (seg.cmd.huff),
+  .to_valid     (tok_out.valid),
+  .to_ready     (tok_out.ready),
+  .to_eob       (tok_out.eob),
+  .to_last      (tok_out.last),
+  .res_valid    (htb_res.res_valid),
+  .res_ready    (htb_res.res_ready),
+  .res_btype    (htb_res.res_btype),
+  .tbl_valid    (htb_res.tbl_valid),
+  .tbl_ready    (htb_res.tbl_ready),
+  .hdr_valid    (htb_res.hdr_valid),
+  .hdr_ready    (htb_res.hdr_ready)
 );

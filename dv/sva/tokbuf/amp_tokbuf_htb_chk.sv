@@ -1,14 +1,17 @@
-// amp_tokbuf_htb_chk: checker of a token buffer's table-builder port (amp_htb_if, modport tb),
-// bound into every amp_tokbuf (passive). Written from the amp_htb_if contract and the token
-// buffer page. Request: held with a stable payload until taken, req_huff HUFF_DYNAMIC or
-// HUFF_AUTO, req_src_bytes 1 .. 65535. Reads and hist_done only while a taken request waits for
-// its hist_done, at most two such requests (one per ping-pong half), reads at multiples of
-// HIST_RD_N. Read data in the next cycle: indices from HTB_SYMS up read zero, the end-of-block
-// counter is at least 1, a counter read twice for one request reads the same. When every index
-// of a request was read before its hist_done: length symbols and distance symbols add up to the
-// same count, the block holds at most DEPTH tokens, and its source bytes lie between the
-// tokens' least (3 per match) and largest (258 per match) byte counts.
-// Covers: two requests waiting, a request whose histogram was read in full.
+// amp_tokbuf_htb_chk: checker of a token buffer's table-builder port (amp_htb_if, modports tb
+// and mon) and of the table credit of its lane, bound into every amp_tokbuf (passive). Written
+// from the amp_htb_if contract, the token buffer page and the table builder page ("Table
+// credit"). Request: held with a stable payload until taken, req_huff HUFF_DYNAMIC or HUFF_AUTO,
+// req_src_bytes 1 .. 65535. Reads and hist_done only while a taken request waits for its
+// hist_done, at most two such requests, reads at multiples of HIST_RD_N; read data in the next
+// cycle as the page defines it; block sums checked when every index was read. Credit, counted
+// at the ports: P requests taken without their res beat, H results taken whose block is not
+// released (the first tok_out handshake after the handshake of that block's eob beat, blocks of
+// dynamic and auto segments only); P + H <= 2, req_valid only while P + H < 2; res only for a
+// taken request, in request order (a HUFF_DYNAMIC request gets BT_DYNAMIC); no res, tbl or hdr
+// beat waits (at the top level the encoder drives the readies). Covers: two requests waiting
+// for hist_done, a request read in full, two requests in the builder, a request beside a
+// result.
 module amp_tokbuf_htb_chk
   import amp_pkg::*;
 #(
@@ -26,7 +29,23 @@ module amp_tokbuf_htb_chk
   input logic                             hist_rd_en,
   input logic [HTB_IDX_W-1:0]             hist_rd_idx,
   input logic [HIST_RD_N-1:0][HIST_W-1:0] hist_rd_data,
-  input logic                             hist_done
+  input logic                             hist_done,
+  // Segment commands (the segment's huff mode) and the encoder's token port
+  input logic                             seg_valid,
+  input logic                             seg_ready,
+  input logic [          1:0]             seg_huff,
+  input logic                             to_valid,
+  input logic                             to_ready,
+  input logic                             to_eob,
+  input logic                             to_last,
+  // Results on the lane's port (driven by the builder, taken by the encoder)
+  input logic                             res_valid,
+  input logic                             res_ready,
+  input logic [          1:0]             res_btype,
+  input logic                             tbl_valid,
+  input logic                             tbl_ready,
+  input logic                             hdr_valid,
+  input logic                             hdr_ready
 );
   // The simulator samples clocked properties once at time 0 on random initial values, before
   // any reset has been applied; nothing is checked then.
@@ -169,4 +188,91 @@ module amp_tokbuf_htb_chk
   cover property (@(posedge clk_i) disable iff (chk_off) open_q == 2'd2);
   c_all_read :
   cover property (@(posedge clk_i) disable iff (chk_off) hist_done && all_read);
+
+  // ---------------------------------------------------------------------------------------------
+  // Table credit
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned SEGQ = 8;  // segments between the seg port and tok_out at most
+  localparam int unsigned REQQ = 4;  // requests without their res beat held for the order check
+
+  logic to_fire;
+  logic res_fire;
+  assign to_fire  = to_valid && to_ready;
+  assign res_fire = res_valid && res_ready;
+
+  // Huff mode of every segment from its command to its last tok_out beat: the head is the mode
+  // of the segment on tok_out.
+  logic [1:0] segq_q[SEGQ];
+  int unsigned segq_wr_q;
+  int unsigned segq_rd_q;
+  logic out_buffered;  // the segment on tok_out is dynamic or auto
+
+  assign out_buffered = segq_wr_q != segq_rd_q &&
+      segq_q[segq_rd_q%SEGQ] inside {HUFF_DYNAMIC, HUFF_AUTO};
+
+  // Release: the first tok_out handshake after the eob handshake of a requested block.
+  logic rel_pend_q;
+  logic release_now;
+  assign release_now = to_fire && rel_pend_q;
+
+  // P: taken requests without their res beat (with their modes, oldest first); H: results
+  // taken whose block is not released.
+  int unsigned       p_q;
+  int unsigned       h_q;
+  logic        [1:0] reqq_q    [REQQ];
+  int unsigned       reqq_rd_q;
+  int unsigned       reqq_wr_q;
+  int unsigned       u_now;
+  assign u_now = p_q + h_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      segq_wr_q  <= 0;
+      segq_rd_q  <= 0;
+      rel_pend_q <= 1'b0;
+      p_q        <= 0;
+      h_q        <= 0;
+      reqq_rd_q  <= 0;
+      reqq_wr_q  <= 0;
+    end else begin
+      if (seg_valid && seg_ready) begin
+        segq_q[segq_wr_q%SEGQ] <= seg_huff;
+        segq_wr_q <= segq_wr_q + 1;
+      end
+      if (to_fire && to_last && segq_wr_q != segq_rd_q) segq_rd_q <= segq_rd_q + 1;
+      if (to_fire) rel_pend_q <= to_eob && out_buffered;
+      if (req_valid && req_ready) begin
+        reqq_q[reqq_wr_q%REQQ] <= req_huff;
+        reqq_wr_q <= reqq_wr_q + 1;
+      end
+      if (res_fire) reqq_rd_q <= reqq_rd_q + 1;
+      p_q <= p_q + 32'(req_valid && req_ready) - 32'(res_fire && p_q != 0);
+      h_q <= h_q + 32'(res_fire) - 32'(release_now && h_q != 0);
+    end
+  end
+
+  a_segq_room :
+  assert property (@(posedge clk_i) disable iff (chk_off) segq_wr_q - segq_rd_q <= SEGQ);
+  a_credit_max :
+  assert property (@(posedge clk_i) disable iff (chk_off) u_now <= 2);
+  a_req_credit :
+  assert property (@(posedge clk_i) disable iff (chk_off) req_valid |-> u_now < 2);
+  a_res_of_request :
+  assert property (@(posedge clk_i) disable iff (chk_off) res_valid |-> p_q != 0);
+  a_res_order :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+    res_valid && p_q != 0 && reqq_q[reqq_rd_q%REQQ] == HUFF_DYNAMIC |-> res_btype == BT_DYNAMIC);
+  a_release_of_result :
+  assert property (@(posedge clk_i) disable iff (chk_off) release_now |-> h_q != 0);
+  a_res_taken :
+  assert property (@(posedge clk_i) disable iff (chk_off) res_valid |-> res_ready);
+  a_tbl_taken :
+  assert property (@(posedge clk_i) disable iff (chk_off) tbl_valid |-> tbl_ready);
+  a_hdr_taken :
+  assert property (@(posedge clk_i) disable iff (chk_off) hdr_valid |-> hdr_ready);
+
+  c_two_requests :
+  cover property (@(posedge clk_i) disable iff (chk_off) p_q == 2);
+  c_request_beside_result :
+  cover property (@(posedge clk_i) disable iff (chk_off) p_q == 1 && h_q == 1);
 endmodule : amp_tokbuf_htb_chk
