@@ -70,8 +70,11 @@ elab:
 	  || { echo "elab failed ($$cfg): see $(BUILD)/elab/$$cfg.log"; exit 1; }; \
 	done
 
+# One worker per CPU (PYTEST_JOBS, from nproc, so a smaller machine runs fewer at once). Each
+# worker takes one test at a time from the ordered list (conftest.py: the longest first), so
+# no worker is handed a batch of long tests at the start.
 test:
-	python3 -m pytest -n $(PYTEST_JOBS) --dist loadgroup -q -rfE --durations=30 dv
+	python3 -m pytest -n $(PYTEST_JOBS) --dist load --maxschedchunk 1 -q -rfE --durations=40 dv
 
 synth:
 	syn/run_synth.sh $(BUILD)/synth

@@ -5,8 +5,11 @@ once with Verilator, assertions on (--assert), random initial state (--x-assign 
 --x-initial unique, +verilator+rand+reset+2 at run time), the top file list rtl/top/amp_top.f,
 every lint/*.vlt control file, the bus checkers bound at amp_top (dv/sva/axi) and the bound
 checkers dv/sva/<unit>/ of every unit the top file list builds (their *.f lists, or all their
-*.sv files when they have no list). Every cocotb module dv/tests/top/tb_*.py is one pytest test per
-configuration; a module must hold exactly one cocotb test. Build directory:
+*.sv files when they have no list). The build leaves out cocotb's --public-flat-rw:
+amp_top_public.vlt makes the ports and nets of amp_top and its interface instances visible, the
+only signals the tests reach (a test that reaches deeper needs a line there). Every cocotb module
+dv/tests/top/tb_*.py is one pytest test per configuration; a module must hold exactly one cocotb
+test. Build directory:
 build/top/<config>/ (AMP_TOP_BUILD overrides the build/top part; AMP_TOP_F names another
 repo-relative top file list, for example a synthesized netlist's). The build is shared by
 pytest-xdist workers through a lock and a stamp of its inputs.
@@ -20,7 +23,7 @@ import sys
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_results, get_runner
+from cocotb_tools.runner import Verilator, get_results, get_runner
 
 REPO = Path(__file__).resolve().parents[3]
 TOP = "amp_top"
@@ -121,11 +124,29 @@ def build_inputs(config: str):
         expand_f(f, sources, params, set())
     units = {f.parent.name for f in lists if f.parent.parent == REPO / "rtl"}
     checker_sources(units, sources, params)
-    vlt = sorted((REPO / "lint").glob("*.vlt"))
+    vlt = sorted((REPO / "lint").glob("*.vlt")) + [PUBLIC_VLT]
     return vlt + sources, params
 
 
 BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-DECLFILENAME"]
+# Signals the tests reach through VPI: the ports and nets of amp_top and the interface instances
+# at its level. cocotb's runner would make every signal of the design public (--public-flat-rw),
+# which keeps Verilator from optimizing them away and makes the model slower to build and run.
+PUBLIC_VLT = TB_DIR / "amp_top_public.vlt"
+BUILD_JOBS = os.cpu_count() or 1
+
+
+class SimBuild(Verilator):
+    """cocotb's Verilator runner building without --public-flat-rw (PUBLIC_VLT names the public
+    signals instead) and compiling with one make job per CPU."""
+
+    def _build_command(self):
+        verilate, make = super()._build_command()
+        if "--public-flat-rw" not in verilate or make[:2] != ["make", "-j"]:
+            raise RuntimeError("cocotb's Verilator build command changed: update SimBuild")
+        verilate = [a for a in verilate if a != "--public-flat-rw"]
+        make = ["make", "-j", str(BUILD_JOBS)] + make[3:]
+        return [verilate, make]
 
 
 def build(config: str) -> Path:
@@ -143,7 +164,7 @@ def build(config: str) -> Path:
         exe = bdir / TOP
         if exe.is_file() and stamp_file.is_file() and stamp_file.read_text() == stamp:
             return bdir
-        runner = get_runner("verilator")
+        runner = SimBuild()
         runner.build(sources=sources, hdl_toplevel=TOP, parameters=params,
                      build_args=BUILD_ARGS, build_dir=bdir, timescale=("1ns", "1ps"),
                      log_file=bdir / "build.log")

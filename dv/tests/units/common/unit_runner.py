@@ -6,6 +6,9 @@ workers and a stamp of sources and parameters skipping an up-to-date build; each
 runs in its own simulation so pytest reports every test and configuration. Assertions are on
 (--assert), the designers' bound checkers of the common cells and of the unit are compiled in
 (a missing checker folder is an error), and state starts random (+verilator+rand+reset+2).
+The build leaves out cocotb's --public-flat-rw: unit_public.vlt makes the bench wrapper's ports
+and nets visible, the only signals the benches reach, and keeps the design's other signals
+private so that Verilator can optimize them.
 """
 
 import fcntl
@@ -14,11 +17,26 @@ import os
 import sys
 from pathlib import Path
 
-from cocotb_tools.runner import get_results, get_runner
+from cocotb_tools.runner import Verilator, get_results, get_runner
 
 UNITS_DIR = Path(__file__).resolve().parents[1]
 REPO = Path(__file__).resolve().parents[4]
 COMMON_DIR = UNITS_DIR / "common"
+PUBLIC_VLT = COMMON_DIR / "unit_public.vlt"
+BUILD_JOBS = os.cpu_count() or 1
+
+
+class SimBuild(Verilator):
+    """cocotb's Verilator runner building without --public-flat-rw (PUBLIC_VLT names the public
+    signals instead) and compiling with one make job per CPU."""
+
+    def _build_command(self):
+        verilate, make = super()._build_command()
+        if "--public-flat-rw" not in verilate or make[:2] != ["make", "-j"]:
+            raise RuntimeError("cocotb's Verilator build command changed: update SimBuild")
+        verilate = [a for a in verilate if a != "--public-flat-rw"]
+        make = ["make", "-j", str(BUILD_JOBS)] + make[3:]
+        return [verilate, make]
 
 
 def read_filelist(path):
@@ -50,7 +68,8 @@ def checker_sources(unit):
 def sources(unit, wrapper, extra=()):
     """Package, common cells, ``extra`` (repository-relative files the unit uses from other
     units), the unit's file list, the checkers and the bench wrapper."""
-    src = read_filelist(REPO / "rtl" / "pkg" / "pkg.f")
+    src = [PUBLIC_VLT]
+    src += read_filelist(REPO / "rtl" / "pkg" / "pkg.f")
     src += read_filelist(REPO / "rtl" / "common" / "common.f")
     src += [REPO / f for f in extra]
     flist = REPO / "rtl" / unit / f"{unit}.f"
@@ -83,7 +102,7 @@ def build(unit, cfg, toplevel, wrapper, params, extra=()):
         stamp_file = bdir / "build.stamp"
         if stamp_file.is_file() and stamp_file.read_text() == digest:
             return bdir
-        runner = get_runner("verilator")
+        runner = SimBuild()
         runner.build(
             sources=srcs,
             hdl_toplevel=toplevel,
