@@ -2,9 +2,11 @@
 
 Per the register map's queue behaviour and the queue manager page ("Errors"): clearing ERROR
 lets the queue fetch again from its fetch pointer, past the jobs dropped by the record flush.
-One doorbell posts jobs a (no MSI), b (MSI), c and d on a queue whose MSI address answers
-SLVERR: a and b get their records, b's MSI fails (CAUSE MSI_WR, QHEAD stays at b, no retry),
-c and d are dropped; two descriptors posted while the queue is in error are not fetched. After
+One doorbell posts jobs a (no MSI), b (MSI), c and d (no MSI) on a queue whose MSI address
+answers SLVERR: a and b get their records, b's MSI fails (CAUSE MSI_WR, QHEAD stays at b, no
+retry), c and d are dropped (with several records of the queue in flight, their records may
+land if they were issued while b's writes were in flight; QHEAD does not pass them and they
+are not run again); two descriptors posted while the queue is in error are not fetched. After
 the W1C of ERROR (with the error range removed) the queue fetches from its fetch pointer: the
 descriptors whose reads happened before the error stay dropped, the two posted in error and two
 more complete with their records (checked against the model) and MSI writes, and QHEAD ends at

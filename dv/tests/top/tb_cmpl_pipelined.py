@@ -1,16 +1,21 @@
-"""Completions of one queue at 200-cycle write-response latency (architecture: completion
-engine; register map, "Queue behaviour": the MSI after the record's B response).
+"""Completions of one queue at 200-cycle write-response latency (register map, "Queue
+behaviour": records of a queue issued in ring order with several records and MSI writes in
+flight, each MSI after its own record's B response, MSIs in ring order; queue manager page,
+"Completion engine").
 
 One queue, MSI enabled, write responses after 200 cycles: first 60 NOPs on one doorbell, then
 12 compress jobs of 4 KiB on one lane (one doorbell). Checked on the AXI write channel (the host
-memory's burst log, through the scoreboard): the records are written in ring order, each MSI's
-AW comes after the B handshake of its own record's last burst and the MSIs come in ring order;
-besides, every record against the model, outputs byte for byte and by zlib.
+memory's burst log, through the scoreboard): the records are opened (first AW of each record)
+and land (last W beat) in ring order, each MSI's AW comes after the B handshake of its own
+record's last burst, and the MSIs come in ring order; QHEAD never passes a job whose record is
+not in memory (driver); besides, every record against the model, outputs byte for byte and by
+zlib.
 
 Printed, per phase: jobs per 1,000 cycles from the doorbell's response to the last record, and
-the largest number of the queue's record bursts in flight at once (AW issued, B not yet
-returned). The requirements give no target for this rate; the test checks ordering only and the
-figures are printed, not compared against anything.
+the largest numbers of the queue's record bursts and MSI bursts in flight at once (AW issued, B
+not yet returned). The requirements give no target for this rate and the queue manager page
+gives estimates only (about 34 NOPs and 3 to 4 compress jobs per 1,000 cycles), not bounds: the
+test checks ordering, and the figures are printed, not compared against anything.
 """
 
 import os
@@ -36,7 +41,11 @@ class TbCmplPipelined(AmpBaseTest):
     def check_order(self, entries, what):
         recs = sorted(entries, key=lambda e: e.t_record_ps)
         assert [e.seq for e in recs] == sorted(e.seq for e in entries), (
-            f"{what}: records not in ring order")
+            f"{what}: records not in ring order (last W beat)")
+        assert all(e.record_bursts for e in entries), f"{what}: a record has no write burst"
+        opens = sorted(entries, key=lambda e: min(b.seq for b in e.record_bursts))
+        assert [e.seq for e in opens] == sorted(e.seq for e in entries), (
+            f"{what}: records not opened in ring order (first AW)")
         msis = [e for e in entries if e.msi_expected]
         assert all(e.t_msi_ps is not None for e in msis), f"{what}: MSI missing"
         for e in msis:
@@ -54,8 +63,12 @@ class TbCmplPipelined(AmpBaseTest):
         rate = 1000 * len(entries) / cycles
         spans = [(b.t_addr, b.t_resp) for e in entries for b in e.record_bursts]
         inflight = max_concurrent(spans)
+        msi_spans = [(e.msi_burst.t_addr, e.msi_burst.t_resp) for e in entries
+                     if e.msi_burst is not None and e.msi_burst.t_resp is not None]
+        msi_inflight = max_concurrent(msi_spans) if msi_spans else 0
         self.log.info("%s: %d jobs in %d cycles: %.2f jobs per 1,000 cycles; at most %d record "
-                      "bursts in flight at once", what, len(entries), cycles, rate, inflight)
+                      "bursts and %d MSI bursts in flight at once", what, len(entries), cycles,
+                      rate, inflight, msi_inflight)
         return rate
 
     async def body(self):

@@ -1,21 +1,29 @@
 """Completion-record and MSI write errors: the queue enters its error state and stops; the other
 queues keep completing their jobs.
 
-Per the register map's queue behaviour, the queue manager page ("Errors") and the IRQ registers:
-a record write answered SLVERR or DECERR sets QSTATUS.ERROR with CAUSE RECORD_WR, an MSI write
-answered SLVERR or DECERR sets it with CAUSE MSI_WR; QERR_LO/HI show the queue and
-IRQ_STATUS.QUEUE_ERROR is set; irq_o = IRQ_STATUS & IRQ_ENABLE (low while disabled, high once
-enabled, low after the W1C); QHEAD stays at the failing job (also when its record was written and
-only its MSI failed); the records of the queue's later jobs are not written (their record areas
-stay as the driver cleared them, and the record monitor reports any byte written there); the MSI
-is not retried; the queue reads nothing more from its ring while in error, even when QTAIL moves;
-writing 0 to QSTATUS or IRQ_STATUS changes nothing. A later job that was already dispatched
-finishes in its unit (its destination holds the model's stream) but gets no record, and while it
-runs the queue is busy (QSTATUS.BUSY) and a RING_SIZE write is SLVERR. Recovery as
-specified: rewrite RING_SIZE (QHEAD and QTAIL to 0, ERROR kept), then W1C of ERROR; the queue
-then completes new jobs (recovery by the W1C alone, without the RING_SIZE rewrite, is checked by
-tb_cmpl_error_resume). Every record, of the failing queue and of the others (NOP jobs and
-a compress job posted during an error window), is checked against the model by the scoreboard.
+Per the register map's queue behaviour (the write-error rule with several records of a queue in
+flight), the queue manager page ("Errors") and the IRQ registers: a record write answered
+SLVERR or DECERR sets QSTATUS.ERROR with CAUSE RECORD_WR, an MSI write answered SLVERR or
+DECERR sets it with CAUSE MSI_WR; QERR_LO/HI show the queue and IRQ_STATUS.QUEUE_ERROR is set;
+irq_o = IRQ_STATUS & IRQ_ENABLE (low while disabled, high once enabled, low after the W1C);
+QHEAD stays at the failing job (also when its record was written and only its MSI failed); the
+jobs before it keep their records and MSIs; every later job is dropped: it gets no MSI, and a
+record only if it was issued while the failing write was in flight (such a record may land and
+is then checked against the model, but QHEAD does not pass it); a later job that is still
+running in its unit at the error can get no record at all (its record area stays as the driver
+cleared it, and the record monitor reports any byte written there); the MSI is not retried; the
+queue reads nothing more from its ring while in error, even when QTAIL moves; writing 0 to
+QSTATUS or IRQ_STATUS changes nothing. A later job that was already dispatched finishes in its
+unit (its destination holds the model's stream), and while it runs the queue is busy
+(QSTATUS.BUSY) and a RING_SIZE write is SLVERR. Recovery as specified: rewrite RING_SIZE (QHEAD
+and QTAIL to 0, ERROR kept), then W1C of ERROR; the queue then completes new jobs (recovery by
+the W1C alone, without the RING_SIZE rewrite, is checked by tb_cmpl_error_resume). Every record
+written, of the failing queue and of the others (NOP jobs and a compress job posted during an
+error window), is checked against the model by the scoreboard.
+
+The failing job's record (record errors) is never stored, so it is taken off the scoreboard's
+pending list before the doorbell: the records of later jobs that the rule lets land are then
+checked in ring order after the job before it.
 """
 
 import os
@@ -157,6 +165,19 @@ class TbCmplWriteError(AmpBaseTest):
     def rec_mon_unwatch(self, e):
         self.env.rec_mon.unwatch(e)
 
+    def dropped_records(self, qs, entries, what):
+        """Later jobs of a failed write: a record, if one landed, is the model's (the scoreboard
+        checked it) and brings no MSI (the rule: a dropped job gets no MSI unless its MSI was
+        issued before the error; the tests use no MSI on them). Returns the jobs with a record.
+        """
+        landed = [e for e in entries if e.record is not None]
+        for e in landed:
+            assert e not in qs.msi_due and e.t_msi_ps is None, (
+                f"{what}: MSI of dropped slot {e.slot}")
+        self.log.info("%s: %d of %d later jobs had their record issued before the error "
+                      "(slots %s)", what, len(landed), len(entries), [e.slot for e in landed])
+        return landed
+
     def check_record_areas_clear(self, entries, what):
         for e in entries:
             got = self.mem.read(e.cmpl_addr, 64)
@@ -208,7 +229,11 @@ class TbCmplWriteError(AmpBaseTest):
         descs.append(d.nop(qs, irq=0))
         err = self.mem.err_map.add(bad.cmpl_addr, 64, resp, read=False, write=True)
         others_before = self.other_records()
-        entries = await d.post(qs, descs)
+        entries = await d.post(qs, descs, doorbell=False)
+        # The failing record is never stored: take it off the pending list before the doorbell.
+        self.rec_mon_unwatch(entries[1])
+        qs.pending.remove(entries[1])
+        await d.doorbell(qs)
         st, _ = await self.wait_error(q, regs.QERR_RECORD_WR)
         assert err.hits > 0, "the failing record was never written"
         if long_job:
@@ -232,10 +257,16 @@ class TbCmplWriteError(AmpBaseTest):
                 "the job dispatched before the error did not write the model's stream")
         await self.check_irq_after_error(irq_enabled)
         await self.clocks.core_wait(600)
-        done = [e for e in entries if e.record is not None]
-        assert done == entries[:1], (f"records written for slots {[e.slot for e in done]}; "
-                                     f"expected only slot {entries[0].slot} before the failure")
-        self.check_record_areas_clear(entries[1:], "record error")
+        assert entries[0].record is not None, "the record before the failing one was not written"
+        assert entries[1].record is None, "the failing record was captured"
+        landed = self.dropped_records(qs, entries[2:], "record error")
+        if long_job:
+            # The compress job was still in its lane at the error, and the NOP after it waits
+            # for its record: neither can have had its record issued by then.
+            assert not landed, (f"records written for dropped slots {[e.slot for e in landed]} "
+                                f"that were not issued before the error")
+        self.check_record_areas_clear([e for e in entries[1:] if e.record is None],
+                                      "record error")
         h = await d.read_qhead(qs)
         assert h == entries[1].slot, (f"queue {q}: QHEAD {h}, expected the failing slot "
                                       f"{entries[1].slot}")
@@ -252,8 +283,10 @@ class TbCmplWriteError(AmpBaseTest):
 
     # MSI write error ---------------------------------------------------------------------------
     async def msi_phase(self, qs, resp, restart):
-        """A good job with MSI first; then jobs a (no MSI), b (MSI fails), c, d in one
-        doorbell: a and b get their records, QHEAD stays at b, c and d are dropped."""
+        """A good job with MSI first; then jobs a (no MSI), b (MSI fails), c, d (no MSI) in one
+        doorbell: a and b get their records, QHEAD stays at b, c and d are dropped (their
+        records may land if issued while b's writes were in flight; b's MSI is the only MSI
+        write of the doorbell, so a retry would show as a second one)."""
         d = self.drv
         r = self.reg
         q = qs.q
@@ -262,7 +295,7 @@ class TbCmplWriteError(AmpBaseTest):
         err = self.mem.err_map.add(qs.msi_addr, 4, resp, read=False, write=True)
         others_before = self.other_records()
         t_post = self.now()
-        entries = await d.post(qs, [d.nop(qs, irq=0), d.nop(qs, irq=1), d.nop(qs, irq=1),
+        entries = await d.post(qs, [d.nop(qs, irq=0), d.nop(qs, irq=1), d.nop(qs, irq=0),
                                     d.nop(qs, irq=0)])
         await self.wait_error(q, regs.QERR_MSI_WR)
         await self.check_irq_after_error(True)
@@ -270,8 +303,8 @@ class TbCmplWriteError(AmpBaseTest):
         a, b = entries[0], entries[1]
         assert a.record is not None and b.record is not None, (
             "the records before the failing MSI were not written")
-        assert all(e.record is None for e in entries[2:]), "record written after the failing MSI"
-        self.check_record_areas_clear(entries[2:], "MSI error")
+        landed = self.dropped_records(qs, entries[2:], "MSI error")
+        self.check_record_areas_clear([e for e in entries[2:] if e.record is None], "MSI error")
         msi_writes = self.mem.writes_in(qs.msi_addr, qs.msi_addr + 4, since_ps=t_post)
         assert len(msi_writes) == 1 and err.hits > 0, (
             f"{len(msi_writes)} MSI write bursts after the post, expected one (not retried)")
@@ -285,7 +318,7 @@ class TbCmplWriteError(AmpBaseTest):
             d.abandon(qs)
             await self.restart_and_clear(qs, regs.QERR_MSI_WR)
         else:
-            dropped = self.drop_fetched(qs, entries[2:], t_post)
+            dropped = self.drop_fetched(qs, entries[2:], t_post) + landed
             assert dropped, "test construction: no job of the doorbell was in the cache"
             left = [e for e in entries[2:] + extra if e not in dropped]
             assert all(e in qs.pending for e in left)
