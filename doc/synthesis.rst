@@ -81,7 +81,8 @@ output), and the macros that the
 wrappers' mapping rule (*Flow*) gives for each: ``fakeram7_256x34`` for the hash table copies
 (``amp_ram_1p``), the ``fakeregfile_128x64`` register file for every ``amp_ram_1r1w`` over
 4,096 bits; "flops" for an array of at most 4,096 bits. The macro counts agree with the unit
-runs below (match lane 324, read DMA 16). Array bits are the wrappers'
+runs below (match lane 324, read DMA 16, token buffer 256, encoder 41, queue manager 10,
+write DMA 60). Array bits are the wrappers'
 ``DEPTH x WIDTH``; macro bits the capacity of the macros that hold them.
 
 Per compression lane (four lanes):
@@ -213,6 +214,79 @@ worst paths                  ``u_sel/m_cap_q`` (open match) to the history RAM's
                              debug read address to the hash table macros' address (18 levels),
                              +931.2 ps
 run                          15 min 29 s, 1.1 GB
+===========================  ==================================================================
+
+Token buffer (``AMP_UNIT=tokbuf``, commit b64823f; one lane):
+
+===========================  ==================================================================
+cells, boundary registers    135,660; 965
+macros                       256 (2,097,152 bits: the eight token banks)
+``core_clk`` worst slack     +470.1 ps
+failing end points           none
+worst paths                  ``u_pp/wp_q`` (write position) to the token banks' write data
+                             (9 levels; all 2,000 worst end points are of this group),
+                             +470.1 ps
+run                          9 min 33 s, 0.9 GB
+===========================  ==================================================================
+
+Encoder (``AMP_UNIT=enc``, commit b64823f; one lane):
+
+===========================  ==================================================================
+cells, boundary registers    97,516; 1,765
+macros                       41 (335,872 bits: eight literal/length code-table copies, the
+                             header RAM)
+``core_clk`` worst slack     -218.5 ps
+failing end points           19, all in ``u_tbl/g_copy[*].u_d/rdata_o`` (the distance code
+                             tables' read data, flop arrays of 60 x 19)
+worst paths                  ``u_acc/flush_q`` to ``u_tbl/g_copy[0].u_d/rdata_o`` (43 levels),
+                             -218.5 ps: the output accumulator's flush state (to 860 ps,
+                             with four buffer stages), the stall of the packer's stages
+                             (``u_pack``, to 1,433 ps, the last gate with 66 loads, 287 ps),
+                             the table read enable in ``u_tbl`` (to 1,822 ps), the 60-entry
+                             read multiplexer of the flop array (to 2,208 ps); the same start
+                             to the literal/length macros' read address +39.7 ps and from
+                             ``u_acc/fill_q`` +27.9 ps (34 levels)
+run                          4 min 1 s, 0.7 GB
+===========================  ==================================================================
+
+The failing paths are the encoder's backpressure: the accumulator's ready reaches the code
+table reads through every packer stage in the same cycle. Fix (encoder, not made here): a
+registered ready (skid buffer) between the accumulator and the packer, or between the packer
+and the table lookup, so that the stall has a cycle of its own.
+Queue manager (``AMP_UNIT=qm``, commit b64823f; 64 queues):
+
+===========================  ==================================================================
+cells, boundary registers    140,431; 4,200
+macros                       10 (81,920 bits: descriptor cache 8, MSI table 2)
+``core_clk`` worst slack     -53.8 ps
+failing end points           5, all ``u_fetch/fb_cred_q`` (the fetch burst credit)
+worst paths                  ``u_regs/size_q`` (a queue's ring size) to ``u_fetch/fb_cred_q``
+                             (44 levels), -53.8 ps: the per-queue fetch eligibility in
+                             ``u_regs`` (to 643 ps), the 64-queue weighted round robin
+                             ``u_fetch/u_arb.u_wrr`` (to 2,014 ps), the credit update; the
+                             same start to the arbiter's mask, credit and class registers
+                             +52.1, +149.0 and +349.5 ps; dispatch ``u_dispatch/p3_q_q`` through
+                             the dispatch arbiter ``u_qos`` +197.7 ps (36 levels); completion
+                             ``u_cmpl`` to ``u_regs/head_q`` +342.4 ps (37 levels)
+run                          6 min 48 s, 0.8 GB
+===========================  ==================================================================
+
+Fix (queue manager, not made here): register the fetch eligibility vector before the
+arbiter, or the arbiter's grant before the credit update, so that the eligibility and the
+64-way arbitration are in different cycles.
+Write DMA (``AMP_UNIT=wdma``, commit b64823f; 12 writer ports, 32 outstanding):
+
+===========================  ==================================================================
+cells, boundary registers    148,271; 5,075
+macros                       60 (491,520 bits: the twelve port buffers of 16 x 288, five
+                             register-file macros each)
+``core_clk`` worst slack     +925.4 ps
+failing end points           none
+worst paths                  ``g_port[5].u_pack/rem_q`` (remaining capacity) to
+                             ``g_port[5].u_sts.pend_q`` (19 levels), +925.4 ps; a port's
+                             descriptor FIFO level to the ID table ``u_ids/tbl_slot_q``
+                             (21 levels), +1,048.4 ps
+run                          4 min 16 s, 0.9 GB
 ===========================  ==================================================================
 
 Whole design
