@@ -253,6 +253,7 @@ The failing paths are the encoder's backpressure: the accumulator's ready reache
 table reads through every packer stage in the same cycle. Fix (encoder, not made here): a
 registered ready (skid buffer) between the accumulator and the packer, or between the packer
 and the table lookup, so that the stall has a cycle of its own.
+
 Queue manager (``AMP_UNIT=qm``, commit b64823f; 64 queues):
 
 ===========================  ==================================================================
@@ -274,6 +275,7 @@ run                          6 min 48 s, 0.8 GB
 Fix (queue manager, not made here): register the fetch eligibility vector before the
 arbiter, or the arbiter's grant before the credit update, so that the eligibility and the
 64-way arbitration are in different cycles.
+
 Write DMA (``AMP_UNIT=wdma``, commit b64823f; 12 writer ports, 32 outstanding):
 
 ===========================  ==================================================================
