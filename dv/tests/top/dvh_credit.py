@@ -1,0 +1,164 @@
+"""Stimulus and monitors for the table-credit tests of the top level.
+
+``WriteGate``: a pause generator for a cocotbext-axi channel of the test memory that holds the
+channel (READY low on W) while the gate is closed, so that the test decides when the design's
+output may drain. ``LaneWatch``: samples every compression lane's interfaces at the top level
+once per core cycle (the token buffer's input ``sel_tok[l]``, the encoder's input ``blk_tok[l]``,
+the lane's table-builder port ``htb_lane[l]`` and the encoder's writer port ``enc_wr[l]``) and
+keeps, per lane and segment, the counts and stall run lengths the tests assert on, plus every
+cycle in which a builder result beat waited on a lane (the table credit says none ever does).
+``skewed_literals``: seeded bytes of 128 equally likely values, so that under ``huff = auto``
+the table builder picks dynamic blocks whose output is about 7/8 of the input.
+"""
+
+import random
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+# seg_cmd_t (rtl/pkg), packed from its last field up: dst_cap (32), dst_addr (64),
+# prime_len (32), seg_len (32), seg_start (32), job_len (32), src_addr (64), gather_cnt (16),
+# gather (1), last_seg (1), first_seg (1).
+SEG_START_LSB = 32 + 64 + 32 + 32
+FIRST_SEG_BIT = SEG_START_LSB + 32 + 32 + 64 + 16 + 1 + 1
+
+
+def skewed_literals(seed: int, n: int) -> bytes:
+    """``n`` bytes uniform over 0 .. 127: about 7 bits of entropy per byte, few matches."""
+    return bytes(b & 0x7F for b in random.Random(seed).randbytes(n))
+
+
+class WriteGate:
+    """Pause generator: True (channel held) while ``closed``; counts the held cycles."""
+
+    def __init__(self, closed: bool = True):
+        self.closed = closed
+        self.held = 0
+
+    def __iter__(self):
+        return self
+
+    def __next__(self) -> bool:
+        if self.closed:
+            self.held += 1
+        return self.closed
+
+
+class LaneState:
+    """One lane's counts since its encoder took its current segment command."""
+
+    def __init__(self):
+        self.seg_start = None
+        self.first_seg = None
+        self.tokens = 0  # tokens the encoder took on blk_tok
+        self.out_bytes = 0  # bytes the encoder gave on enc_wr
+        self.eobs = 0  # token beats with eob taken (blocks whose tokens all left the buffer)
+        self.res = 0  # res beats taken
+        self.res_dyn = 0  # of them BT_DYNAMIC
+        self.in_stall = 0  # consecutive cycles with sel_tok valid and not ready
+        self.out_stall = 0  # consecutive cycles with enc_wr dat_valid and not ready
+        self.res_ready = 0
+        self.req_valid = 0
+
+    def held(self, cycles: int) -> bool:
+        """Token buffer input and encoder output both stalled for ``cycles`` cycles."""
+        return self.in_stall >= cycles and self.out_stall >= cycles
+
+    def snapshot(self) -> dict:
+        return dict(vars(self))
+
+
+class LaneWatch:
+    def __init__(self, dut, lanes: int):
+        self.clk = dut.core_clk_i
+        self.lanes = lanes
+        try:
+            self.sig = [dict(
+                ti_v=dut.sel_tok[l].valid, ti_r=dut.sel_tok[l].ready,
+                to_v=dut.blk_tok[l].valid, to_r=dut.blk_tok[l].ready,
+                to_n=dut.blk_tok[l].count, to_eob=dut.blk_tok[l].eob,
+                req_v=dut.htb_lane[l].req_valid,
+                res_v=dut.htb_lane[l].res_valid, res_r=dut.htb_lane[l].res_ready,
+                res_bt=dut.htb_lane[l].res_btype,
+                tbl_v=dut.htb_lane[l].tbl_valid, tbl_r=dut.htb_lane[l].tbl_ready,
+                hdr_v=dut.htb_lane[l].hdr_valid, hdr_r=dut.htb_lane[l].hdr_ready,
+                wr_v=dut.enc_wr[l].dat_valid, wr_r=dut.enc_wr[l].dat_ready,
+                wr_n=dut.enc_wr[l].dat_nbytes,
+                seg_v=dut.enc_seg[l].valid, seg_r=dut.enc_seg[l].ready, seg=dut.enc_seg[l].cmd,
+            ) for l in range(lanes)]
+        except (AttributeError, IndexError) as exc:
+            raise AssertionError(f"cannot reach the lane interfaces at the top level: {exc}")
+        self.st = [LaneState() for _ in range(lanes)]
+        self.waits = []  # (cycle, lane, channel) of result beats that waited on a lane
+        self.cycle = 0
+        self.res_total = [0] * lanes
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        while True:
+            await RisingEdge(self.clk)
+            await ReadOnly()
+            self.cycle += 1
+            for l, s in enumerate(self.sig):
+                self._lane(l, s, self.st[l])
+
+    def _lane(self, l, s, st):
+        def v(k):
+            return int(s[k].value)
+
+        if v("seg_v") and v("seg_r"):
+            cmd = s["seg"].value.to_unsigned()
+            st.__init__()
+            st.seg_start = (cmd >> SEG_START_LSB) & 0xFFFFFFFF
+            st.first_seg = (cmd >> FIRST_SEG_BIT) & 1
+        st.in_stall = st.in_stall + 1 if v("ti_v") and not v("ti_r") else 0
+        wr_v = v("wr_v")
+        wr_r = v("wr_r")
+        st.out_stall = st.out_stall + 1 if wr_v and not wr_r else 0
+        if wr_v and wr_r:
+            st.out_bytes += v("wr_n")
+        if v("to_v") and v("to_r"):
+            st.tokens += v("to_n")
+            st.eobs += v("to_eob")
+        res_v = v("res_v")
+        st.res_ready = v("res_r")
+        st.req_valid = v("req_v")
+        if res_v and st.res_ready:
+            st.res += 1
+            self.res_total[l] += 1
+            if v("res_bt") == 2:
+                st.res_dyn += 1
+        for ch in ("res", "tbl", "hdr"):
+            valid = res_v if ch == "res" else v(f"{ch}_v")
+            if valid and not v(f"{ch}_r") and len(self.waits) < 100:
+                self.waits.append((self.cycle, l, ch))
+
+    def all_held(self, cycles: int) -> bool:
+        return all(st.held(cycles) for st in self.st)
+
+
+def block_ends(detail, k: int, header_bits: int = 0):
+    """(tokens, stream bits) at the end of every block of segment ``k`` as the model codes it
+    (dynamic blocks only: 3 header bits, the header, the tokens' codes and extra bits, the
+    end-of-block code); ``header_bits`` for a zlib or gzip header in front of segment 0."""
+    from ampmodel.symbols import DIST_CODE, LENGTH_CODE
+
+    out = []
+    bits = header_bits
+    toks = 0
+    for blk in detail.blocks[k]:
+        plan = blk.plan
+        if plan is None or plan.btype != 2:
+            raise ValueError("block_ends handles dynamic blocks only")
+        bits += 3 + plan.hdr_nbits
+        for t in blk.tokens:
+            if t[0] == "L":
+                bits += plan.len_ll[t[1]]
+            else:
+                lsym, _, lx = LENGTH_CODE[t[1]]
+                dsym, _, dx = DIST_CODE[t[2]]
+                bits += plan.len_ll[lsym] + lx + plan.len_d[dsym] + dx
+        bits += plan.len_ll[256]
+        toks += len(blk.tokens)
+        out.append((toks, bits))
+    return out

@@ -1,0 +1,199 @@
+"""The table builder's deadlock case (table builder page, "Table credit") built at the top level
+with the test memory's write backpressure: every lane holds both token-buffer halves full while
+its encoder's output is held, split jobs of several lanes contend for the shared builder with
+dynamic and auto blocks, and then the output is let go.
+
+Case. Split jobs of two segments, level fast, zlib: a ``huff = dynamic`` job of incompressible
+bytes and a ``huff = auto`` job of bytes uniform over 0 .. 127 (the model codes every block of
+it dynamic, so the auto path also uses table halves). Each segment's output is larger than the
+lane's output holding buffer (128 KiB server, 16 KiB bring-up) plus two token-buffer halves of
+literals, so segment 1 of each job must wait with a full holding buffer until its segment 0
+has ended (no provisional room for dynamic output: the region starts above twice the earlier
+bytes), and segment 0 needs further tables after the wait. Server: both jobs at once on the
+four lanes; bring-up (two lanes): one job after the other. The W channel of the memory is
+held from the doorbell until every lane of the round has, in the same cycle, its token
+buffer's input (``sel_tok``) and its encoder's output (``enc_wr``) stalled for ``HELD`` cycles
+or more (both halves full: the encoder stopped in a block, the next block closed), then for
+``SETTLE`` more cycles, longer than a table's latency, so that every result the builder can
+deliver is delivered while nothing drains; then W is let go. Write responses come after 200
+cycles (100 on bring-up) with pauses on AW and B.
+
+Why it would hang without the credit: a lane whose encoder is stopped inside block A with
+block B's table loaded has both table halves allocated. If A's last token beat has already
+left its token buffer, the buffer fills block C and closes it; a token buffer that requested C
+then (no credit) would get C's ``res`` beat taken by the encoder, whose ``tbl`` beats then wait
+for a free half, which comes only when A's bits have left the encoder. The builder's results
+leave in request order, so every other lane's results wait behind C. For segment 1 of a split
+job A's bits leave only after segment 0 has ended, and segment 0 needs its next tables, which
+wait behind C: no progress. With the credit (at most two requested blocks per lane not yet
+released at the encoder's token port, one per table half) C is not requested while A and B
+hold both halves, the builder never waits on a lane, and segment 0's tables keep coming.
+
+Checks: the held state was reached on every lane at once (construction); no result beat
+(``res``, ``tbl``, ``hdr``) ever waited on a lane (the page's ``res_valid |-> res_ready`` rules,
+seen from the top); every job completes within ``BOUND`` cycles of the release; records
+against the model (scoreboard); outputs byte for byte against the model and inflated by
+Python's zlib; both jobs are split in two, each segment's model output is larger than the
+holding buffer, and the auto job's blocks are dynamic in the model. Printed per lane at the
+release: the segment, tokens taken and bytes given by the encoder, blocks whose tokens have
+all left the token buffer, results taken, and whether the lane is in the narrower state of
+the page's argument: block A's last token beat taken from the token buffer (one result more
+than blocks out), block C closed (input stalled) and no free half (``res_ready`` low).
+
+Where an encoder stops inside a block is set by the data: the holding buffer fills at a fixed
+output byte, and the encoder then holds a fixed amount of taken tokens. The dynamic job's
+segment 1 is tuned (``TUNE``: zero bytes in its first block) so that the end of one of its
+blocks falls in the last two token beats the encoder holds when it stops (model check of the
+block end against the stop measured on this test's first run), and the narrow state is
+required on that lane (a construction check: a change of the encoder's or the placement's
+buffering moves the stop and needs a new ``TUNE``).
+"""
+
+import os
+import sys
+
+import pyuvm
+from cocotb.triggers import ClockCycles
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "cases"))
+
+import casegen  # noqa: E402
+from ampenv import AmpBaseTest  # noqa: E402
+from ampenv.dvq_queues import now_ps  # noqa: E402
+from ampmodel.codes import Fmt, Huff, Level, Status  # noqa: E402
+from compress_jobs import JobFactory, model_btypes  # noqa: E402
+from compress_split import segment_count  # noqa: E402
+from ampmodel.job import segment_plan  # noqa: E402
+from dvh_credit import LaneWatch, WriteGate, block_ends, skewed_literals  # noqa: E402
+
+HOLD = {"server": 128 * 1024, "bringup": 16 * 1024}  # output holding buffer per lane
+# Job lengths: each segment's output exceeds the holding buffer, two token-buffer halves of
+# literals and two more blocks.
+LEN = {"server": (416 * 1024, 480 * 1024), "bringup": (80 * 1024, 96 * 1024)}
+HELD = 256  # cycles both stalls must have lasted on every lane
+SETTLE = 3000  # further held cycles, above a table's latency under huff=auto (about 1,220)
+BOUND = 600_000  # cycles from the release to the last record
+REACH = 400_000  # cycles from the doorbell to the held state on every lane
+# Zero bytes put at every STEP-th of the first K bytes of the dynamic job's segment 1: they
+# shorten its first block's code, which moves the end of block BLK of that segment in its output
+# to where the encoder stops when the holding buffer fills. Chosen with the model (block ends of
+# segment 1) against the stop measured on this test's first run: the encoder had given
+# STOP_BYTES past the holding buffer and held STOP_HI bits of taken tokens, the last two token
+# beats (E1 not reached) from STOP_LO up.
+TUNE = {  # (K, STEP, BLK, STOP_BYTES, STOP_LO, STOP_HI)
+    "server": (820, 8, 8, 32, 1199, 1327),
+    "bringup": (219, 4, 4, 16, 574, 638),
+}
+
+
+@pyuvm.test()
+class TbCompressTableCreditHold(AmpBaseTest):
+    def settings(self):
+        wr = 200 if os.environ.get("AMP_CONFIG", "server") == "server" else 100
+        return {"cycle_budget": 3_000_000, "seed": 5113, "rd_latency": 60, "wr_latency": wr,
+                "wr_jitter": 20, "pause": {"aw": 0.05, "w": 0.0, "b": 0.1, "ar": 0.0,
+                                           "r": 0.0}}
+
+    async def body(self):
+        d = self.drv
+        cfg = self.cfg
+        name = cfg.name
+        jobs = JobFactory(self)
+        gate = WriteGate(closed=False)
+        self.mem.write_if.w_channel.set_pause_generator(gate)
+        watch = LaneWatch(self.env.dut, cfg.num_clanes)
+        await d.enable()
+        nq = cfg.num_queues
+        qa = await d.setup_queue(2 % nq, 3, msi=True)
+        qb = await d.setup_queue(3 % nq, 3, msi=False)
+        n_dyn, n_auto = LEN[name]
+        # Segment 1's bytes come from their own seed, so that its blocks (and the tuning) do
+        # not depend on where the split rule puts its start.
+        seg1 = segment_plan(n_dyn, cfg, lanes=2)[1][0]
+        dyn = bytearray(casegen.KINDS["incompressible"](5113, seg1) +
+                        casegen.KINDS["incompressible"](5115, n_dyn - seg1))
+        tune = TUNE[name]
+        for i in range(tune[0]):
+            dyn[seg1 + i * tune[1]] = 0
+        specs = ((qa, bytes(dyn), Huff.DYNAMIC, "dynamic"),
+                 (qb, skewed_literals(5114, n_auto), Huff.AUTO, "auto"))
+        cases = []
+        for qs, data, huff, label in specs:
+            c = jobs.compress(qs, data, Fmt.ZLIB, Level.FAST, huff, lanes=2,
+                              cap=len(data) + len(data) // 8 + 4096, name=f"split {label}")
+            cases.append(c)
+        rounds = [cases] if cfg.num_clanes >= 4 else [[c] for c in cases]
+        missed = []
+        for rnd, group in enumerate(rounds):
+            gate.closed = True
+            for c in group:
+                (c.entry,) = await d.post(self._queue_of(c, specs), [c.desc])
+                self._check_plan(c)
+            t0 = now_ps()
+            await d.wait_until(lambda: watch.all_held(HELD), REACH,
+                               f"round {rnd}: every lane's token buffer input and encoder "
+                               f"output stalled for {HELD} cycles with W held")
+            await ClockCycles(self.env.dut.core_clk_i, SETTLE)
+            assert watch.all_held(HELD + SETTLE), (
+                f"round {rnd}: a lane left the held state during the {SETTLE} settle cycles: "
+                f"{[st.snapshot() for st in watch.st]}")
+            held = (now_ps() - t0) // self.clocks.core_period_ps
+            narrow = []
+            for l, st in enumerate(watch.st):
+                window = st.res - st.eobs == 1 and not st.res_ready
+                if window:
+                    narrow.append(st.seg_start)
+                line = (f"round {rnd} lane {l}: segment at {st.seg_start} "
+                        f"(first {st.first_seg}), {st.tokens} tokens taken and "
+                        f"{st.out_bytes} bytes given by the encoder, "
+                        f"{st.eobs} blocks out of the token buffer, {st.res} results taken "
+                        f"({st.res_dyn} dynamic), res_ready {st.res_ready}, req_valid "
+                        f"{st.req_valid}, page's narrow state {'yes' if window else 'no'}")
+                self.log.info("%s", line)
+                print(f"[{name}] {line}", flush=True)
+            if rnd == 0 and seg1 not in narrow:
+                # Checked after the jobs have completed, so that their checks still run.
+                missed.append(f"test construction: the lane of the dynamic job's segment 1 "
+                              f"(at {seg1}) did not stop in the page's narrow state: "
+                              f"{[st.snapshot() for st in watch.st]}")
+            gate.closed = False
+            t1 = now_ps()
+            await d.wait_jobs([self._queue_of(c, specs) for c in group], timeout_cycles=BOUND)
+            for c in group:
+                cyc = (c.entry.t_record_ps - t1) // self.clocks.core_period_ps
+                line = (f"round {rnd} {c.name}: W held {held} cycles ({gate.held} W-channel "
+                        f"cycles so far), record {cyc} cycles after the release, "
+                        f"{c.entry.record.bytes_produced} bytes")
+                self.log.info("%s", line)
+                print(f"[{name}] {line}", flush=True)
+        await d.wait_idle([qa, qb], timeout_cycles=20_000)
+        assert not watch.waits, (f"a builder result beat waited on a lane (cycle, lane, "
+                                 f"channel): {watch.waits[:10]}")
+        jobs.check_all(cases)
+        for c in cases:
+            assert c.entry.record.status == Status.OK, f"{c.name}: {c.entry.record.status}"
+        assert not missed, missed[0]
+
+    @staticmethod
+    def _queue_of(case, specs):
+        return specs[0][0] if case.name.endswith("dynamic") else specs[1][0]
+
+    def _check_plan(self, c):
+        exp = c.entry.expected
+        segs = len(exp.detail.segments)
+        assert segs == 2 == segment_count(self.cfg, len(c.data), 2), (
+            f"test construction: {c.name} is cut into {segs} segments, expected 2")
+        for k, s in enumerate(exp.detail.seg_streams):
+            assert len(s) > HOLD[self.cfg.name], (
+                f"test construction: {c.name} segment {k}'s output of {len(s)} bytes fits the "
+                f"holding buffer")
+        _, _, blk, stop_bytes, stop_lo, stop_hi = TUNE[self.cfg.name]
+        if c.desc.huff == Huff.DYNAMIC:
+            toks, bits = block_ends(exp.detail, 1)[blk - 1]
+            lo, hi = ((HOLD[self.cfg.name] + stop_bytes) * 8 + b for b in (stop_lo, stop_hi))
+            assert lo < bits <= hi, (
+                f"test construction: block {blk} of segment 1 ends at bit {bits} "
+                f"(token {toks}), outside the encoder's stop window {lo} .. {hi}")
+        if c.desc.huff == Huff.AUTO:
+            bt = model_btypes(exp)
+            assert bt.count(2) >= 4, f"test construction: {c.name} has block types {bt}"
