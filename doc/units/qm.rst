@@ -609,14 +609,14 @@ statuses, MSI requests, MSI opens and MSI statuses of one queue are in ring orde
 entry whose record (and MSI) status has returned waits in ``ENT_FIN`` until it is the oldest of
 its queue, so ``QHEAD`` advances in ring order.
 
-**Record pipeline.** Four stages, each a register with a valid bit; a stage moves when the
-next one is empty or moves in the same cycle, so records of any queues follow each other
-without a gap between stages:
+**Record pipeline.** Four stages, each a register with a valid bit; a stage moves into the
+next one when that one is empty, every condition taken from the stage flops (no path from the
+write DMA's ready to the selection or the RAM reads):
 
-- **S** (select): a round robin over the candidates picks entry ``t`` when stage R is empty
-  or moves; the entry goes to ``ENT_REC`` (this is the record's *issue*) and ``t`` enters R.
-- **R** (read): the meta and result RAMs are read at ``t`` in the cycle ``t`` moves to O. The
-  RAMs are read only then, so their outputs stay valid while O waits.
+- **S** (select): a round robin over the candidates picks entry ``t`` when stage R is empty;
+  the entry goes to ``ENT_REC`` (this is the record's *issue*) and ``t`` enters R.
+- **R** (read): when O is empty, the meta and result RAMs are read at ``t`` and ``t`` moves to
+  O. The RAMs are read only then, so their outputs stay valid while O waits.
 - **O** (open): ``cmpl_wr.open_valid`` while stage D is empty; a 64-byte stream at
   ``cmpl_addr[47:0]`` (capacity 64, tag ``t``). At the open handshake the record is loaded
   into the 512-bit data register with ``end_cycle = cycle_i`` (the cycle the record write is
@@ -646,9 +646,9 @@ flushed, ``t`` goes to ``ENT_MSI`` and into the MSI request queue; else it is fi
 
 **MSI pipeline.** Three stages after the MSI request queue, each a register with a valid bit:
 
-- **M1** (read): when M1 and M2 are empty, or M1 is empty and M2 opens in this cycle, the head
-  of the request queue is popped and the MSI RAM is read for its queue (when the register
-  access does not hold the RAM). A head entry that is flushed is popped without a write and
+- **M1** (read): when M1 and M2 are empty, the head of the request queue is popped and the MSI
+  RAM is read for its queue (when the register access does not hold the RAM), so M2 is free to
+  capture the RAM output in the next cycle. A head entry that is flushed is popped without a write and
   goes to ``ENT_FIN`` (the MSI *skip*); it needs no free stage.
 - **M2** (open): the MSI address and data are captured from the RAM output in the cycle after
   the read (a register read may replace the output from the next cycle on). ``msi_wr.open``
@@ -656,7 +656,8 @@ flushed, ``t`` goes to ``ENT_MSI`` and into the MSI request queue; else it is fi
   enters the MSI status queue and moves to M3.
 - **M3** (data): the four bytes of ``MSI_DATA``, little-endian, one beat with ``dat_last``.
 
-One MSI per 2 cycles. An MSI popped from the request queue (its *issue*) is written even if
+One MSI per 3 cycles (every stage condition is taken from the stage flops, not from the
+port's ready). An MSI popped from the request queue (its *issue*) is written even if
 its entry is flushed later. An MSI status finishes the entry; an error status of an entry
 that is not flushed also reports the queue's error (``MSI_WR``) and sets the entry's
 write-error flag.
@@ -670,7 +671,7 @@ entry count. ``QHEAD`` becomes the entry's ring index plus 1 modulo the ring siz
 entry finished without a write error and is not flushed.
 
 The record pipeline opens one record per ``1 + 64 / DATA_BYTES`` cycles and the MSI pipeline
-one MSI per 2 cycles with ready write ports; their statuses overlap with later streams, of the
+one MSI per 3 cycles with ready write ports; their statuses overlap with later streams, of the
 same queue or of others. An entry is in at most one of the record pipeline, the record status
 queue, the MSI request queue, the MSI pipeline and the MSI status queue, so the queues (16
 tags each) cannot overflow. The write DMA keeps 16 stream slots on the record and MSI ports
@@ -788,7 +789,7 @@ Throughput and limits
   descriptors each; descriptors enter the cache at up to one per ``64 / DATA_BYTES`` cycles.
 - Dispatch: one take per cycle; per port one job per handshake plus 2 cycles (event).
 - Completion: one record per ``1 + 64 / DATA_BYTES`` cycles (3 in the server configuration,
-  5 in bring-up) and one MSI per 2 cycles, across all queues. Records of one queue do not wait
+  5 in bring-up) and one MSI per 3 cycles, across all queues. Records of one queue do not wait
   for the previous job's record and MSI to be durable, so one queue of short jobs is bounded by
   the cache: every job holds its entry from the fetch issue to its retirement, so with 16
   entries the rate is about 16 jobs per (fetch latency + time in the unit + record write
@@ -811,10 +812,35 @@ responses), which prints the measured figures (see Runs):
 Runs of this state
 ------------------
 
-The completion engine described above (pipelined record and MSI engines, candidate rule with
-the predecessor term, 16 write DMA stream slots on the record and MSI ports) had not been run
-when this page was written; the figures of "Throughput and limits" are estimates. The runs are
-listed here as they are made.
+Top-level tests, both configurations, of this RTL (pipelined record and MSI engines, candidate
+rule with the predecessor term, 16 write DMA stream slots on the record and MSI ports) on the
+repository's tests and the queue manager checkers as the verification engineer was rewriting
+them for this rule (``dv/sva/qm`` with the one-record-in-flight properties removed and a new
+ordering checker; no checker fired in any of the runs below):
+
+- ``tb_cmpl_pipelined`` (one queue, MSIs on, 40-cycle reads, 200-cycle write responses)
+  passed and printed: server, 60 NOPs at **38.12 jobs per 1,000 cycles** with at most 16
+  record bursts in flight at once, 12 4 KiB compress jobs at **4.00 jobs per 1,000 cycles**
+  (at most 4 record bursts in flight); bring-up, NOPs at 10.13 and 4 KiB compress jobs at 0.95
+  jobs per 1,000 cycles, at most 4 record bursts in flight (the bring-up write DMA has 4 AXI
+  write IDs, ``WR_OUTSTANDING``). The server NOP figure matches the estimate of about 34 per
+  1,000 cycles above (the cache bound); the compress figure is bound by the lanes, as
+  estimated.
+- Passed on both configurations: ``tb_nop_single``, ``tb_nop_multi``, ``tb_nop_latency``,
+  ``tb_queue_order``, ``tb_queue_control``, ``tb_queue_drain``, ``tb_queue_abort``,
+  ``tb_queue_qos_class`` (class-1 jobs 653 to 930 cycles against a bound of 1,994 on server,
+  1,744 to 2,593 against 3,198 on bring-up), ``tb_fetch_error``, ``tb_dbg_jtrace``,
+  ``tb_dbg_counters``, ``tb_compress_basic``, ``tb_inflate_fixed``; ``tb_qerr_multi`` on
+  bring-up.
+- Failed: ``tb_cmpl_write_error`` and ``tb_cmpl_error_resume`` (both configurations) in their
+  versions written for one record in flight: they expect no record of a later job to be
+  written after a failing record or MSI ("record of slot 4 written before the older job at
+  slot 3", "record written after the failing MSI"), which the error rule above allows for
+  records issued before the error response. ``tb_qerr_multi`` (server) failed its own
+  construction check ("the record error came first"): the second NOP's record, no longer
+  waiting for the first one's B response, failed before the third descriptor's fetch error
+  was seen. ``tb_queue_abort_err`` failed its construction check as listed in the known
+  failures.
 
 Assertions
 ----------

@@ -1,15 +1,19 @@
 // amp_qm_cmpl: completion engine of the queue manager.
-// Record engine: picks (round robin) a record candidate of the cache (rec_cand_i), reads its
-// meta and result RAM words, opens a 64-byte stream on cmpl_wr and sends the record (cmpl_t;
-// end_cycle = cycle of the open handshake) in full beats. Record status (in open order): an error reports RECORD_WR; the entry waits for its MSI when the queue's
-// MSI_ENABLE and the descriptor's flag_irq are set (and the record was good and the entry is
-// not flushed), else it is finished. MSI engine: reads the queue's MSI address and data (MSI
-// RAM, shared with register reads that have priority), opens a 4-byte stream on msi_wr and
-// sends the data; its status finishes the entry or reports MSI_WR; the MSI of a flushed entry
-// is skipped. Retire (one per cycle): an entry finished by a status while the oldest of its
-// queue, else a finished entry that has become the oldest (ENT_FIN) or a flushed one waiting or
-// done, is freed; one finished without error advances QHEAD past it. Latency: selection to
+// Record pipeline S, R, O, D (one register stage each, several records of a queue in flight):
+// S picks (round robin) a record candidate of the cache (rec_cand_i) while R is empty; R reads
+// the meta and result RAMs while O is empty (their outputs then stay valid until O opens); O
+// opens a 64-byte stream on cmpl_wr while D is empty; D sends the record (cmpl_t, end_cycle =
+// cycle of the open handshake) in full beats. Record status (in open order): an error of an
+// entry that is not flushed reports RECORD_WR; the entry waits for its MSI when the queue's
+// MSI_ENABLE and the descriptor's flag_irq are set (good record, entry not flushed), else it
+// is finished. MSI pipeline M1, M2, M3: M1 reads the MSI RAM (register reads have priority)
+// while M1 and M2 are empty, M2 captures address and data and opens a 4-byte stream on msi_wr
+// while M3 is empty, M3 sends the data; the MSI of a flushed entry is skipped at the request
+// queue. Retire (one per cycle): an entry finished by a status while the oldest of its queue,
+// else a finished entry that has become the oldest (ENT_FIN) or a flushed one waiting or done,
+// is freed; one finished without error advances QHEAD past it. Latency: selection to
 // open_valid 2 cycles; record status to retire 0 cycles, to MSI open_valid 3 cycles.
+// Throughput: one record per 1 + CMPL_BYTES / DATA_BYTES cycles, one MSI per 3 cycles.
 module amp_qm_cmpl
   import amp_pkg::*;
 #(
@@ -95,71 +99,66 @@ module amp_qm_cmpl
     $error("amp_qm_cmpl: DATA_BYTES must be 16, 32 or 64");
   end
 
-  typedef enum logic [1:0] {
-    REC_IDLE,  // select the next record
-    REC_READ,  // read the meta and result RAMs
-    REC_OPEN,  // open the record stream
-    REC_DATA   // send the record beats
-  } rec_state_e;
-
-  typedef enum logic [1:0] {
-    MSI_IDLE,  // read the MSI RAM for the next request
-    MSI_CAPT,  // capture the MSI address and data
-    MSI_OPEN,  // open the MSI stream
-    MSI_DATA   // send the MSI data
-  } msi_state_e;
-
-  // Record engine
-  rec_state_e                  rec_state_q;
-  rec_state_e                  rec_state_d;
-  logic       [      NENT-1:0] rec_req;
-  logic       [      NENT-1:0] rec_gnt;
-  logic       [     TAG_W-1:0] rec_gnt_idx;
-  logic                        rec_gnt_valid;
-  logic       [     TAG_W-1:0] rec_tag_q;
-  logic       [    BEAT_W-1:0] rec_beat_q;
-  cmpl_t                       rec_record;
-  logic                        rec_open_fire;
-  logic                        rec_dat_fire;
-  logic                        rec_beat_last;
+  // Record pipeline (stage valid bits and tags; the data register is rec_o)
+  logic                   r_valid_q;
+  logic  [     TAG_W-1:0] r_tag_q;
+  logic                   r_move;
+  logic                   o_valid_q;
+  logic  [     TAG_W-1:0] o_tag_q;
+  logic                   d_valid_q;
+  logic  [      NENT-1:0] rec_req;
+  logic  [      NENT-1:0] rec_gnt;
+  logic  [     TAG_W-1:0] rec_gnt_idx;
+  logic                   rec_gnt_valid;
+  logic  [    BEAT_W-1:0] rec_beat_q;
+  cmpl_t                  rec_record;
+  logic                   rec_open_fire;
+  logic                   rec_dat_fire;
+  logic                   rec_beat_last;
   // Record status
-  logic                        rs_valid;
-  logic       [     TAG_W-1:0] rs_tag;
-  logic                        rs_push_ready;
-  logic       [FIFO_LVL_W-1:0] rs_level;
-  logic                        rs_fire;
-  logic       [    QIDX_W-1:0] rs_q;
-  logic                        rs_needs_msi;
+  logic                   rs_valid;
+  logic  [     TAG_W-1:0] rs_tag;
+  logic                   rs_push_ready;
+  logic  [FIFO_LVL_W-1:0] rs_level;
+  logic                   rs_fire;
+  logic  [    QIDX_W-1:0] rs_q;
+  logic                   rs_needs_msi;
   // MSI requests and engine
-  logic                        mq_valid;
-  logic       [     TAG_W-1:0] mq_tag;
-  logic                        mq_push_ready;
-  logic       [FIFO_LVL_W-1:0] mq_level;
-  logic                        mq_pop;
-  msi_state_e                  msi_state_q;
-  msi_state_e                  msi_state_d;
-  logic       [     TAG_W-1:0] msi_tag_q;
-  logic       [AXI_ADDR_W-1:0] msi_addr_q;
-  logic       [          31:0] msi_data_q;
-  logic                        msi_open_fire;
-  logic                        msi_dat_fire;
-  logic                        mq_skip;
+  logic                   mq_valid;
+  logic  [     TAG_W-1:0] mq_tag;
+  logic                   mq_push_ready;
+  logic  [FIFO_LVL_W-1:0] mq_level;
+  logic                   mq_pop;
+  logic                   m1_valid_q;
+  logic  [     TAG_W-1:0] m1_tag_q;
+  logic                   m2_valid_q;
+  logic  [     TAG_W-1:0] m2_tag_q;
+  logic  [AXI_ADDR_W-1:0] msi_addr_q;
+  logic  [          31:0] msi_data_q;
+  logic                   m3_valid_q;
+  logic  [          31:0] m3_data_q;
+  logic                   msi_open_fire;
+  logic                   msi_dat_fire;
+  logic                   mq_skip;
   // MSI status
-  logic                        ms_valid;
-  logic       [     TAG_W-1:0] ms_tag;
-  logic                        ms_push_ready;
-  logic       [FIFO_LVL_W-1:0] ms_level;
-  logic                        ms_fire;
+  logic                   ms_valid;
+  logic  [     TAG_W-1:0] ms_tag;
+  logic                   ms_push_ready;
+  logic  [FIFO_LVL_W-1:0] ms_level;
+  logic                   ms_fire;
   // Retire
-  logic                        rs_retire;
-  logic                        ms_retire;
-  logic       [      NENT-1:0] ret_cand;
-  logic       [     TAG_W-1:0] ret_tag;
+  logic                   rs_retire;
+  logic                   ms_retire;
+  logic  [      NENT-1:0] ret_cand;
+  logic  [     TAG_W-1:0] ret_tag;
 
   // ---------------------------------------------------------------------------------------------
-  // Record engine
+  // Record pipeline. Every stage condition comes from the stage valid flops, not from the port's
+  // ready, so no combinational path runs from the write DMA to the selection or the RAM reads.
+  // With ready ports the stages keep one record per 1 + CMPL_BEATS cycles on cmpl_wr: O is
+  // refilled while D sends, and opens in the cycle after D's last beat.
   // ---------------------------------------------------------------------------------------------
-  assign rec_req = (rec_state_q == REC_IDLE) ? rec_cand_i : '0;
+  assign rec_req = r_valid_q ? '0 : rec_cand_i;
 
   amp_rr_arb #(
     .N(NENT)
@@ -173,44 +172,43 @@ module amp_qm_cmpl
     .gnt_valid_o(rec_gnt_valid)
   );
 
+  // S: the selected entry goes to ENT_REC (the record's issue) and enters R.
   assign rec_take_o = rec_gnt_valid;
   assign rec_take_tag_o = rec_gnt_idx;
-  assign meta_re_o = (rec_state_q == REC_READ);
-  assign meta_raddr_o = rec_tag_q;
 
+  // R: the RAMs are read only when the entry moves to O, so their outputs hold while O waits
+  // for its open (the record pipeline is their only reader).
+  assign r_move = r_valid_q & ~o_valid_q;
+  assign meta_re_o = r_move;
+  assign meta_raddr_o = r_tag_q;
+
+  // O: open while D is empty; D: the beats of the data register.
   assign rec_open_fire = cmpl_wr.open_valid & cmpl_wr.open_ready;
   assign rec_dat_fire = cmpl_wr.dat_valid & cmpl_wr.dat_ready;
   assign rec_beat_last = (rec_beat_q == BEAT_W'(CMPL_BEATS - 1));
 
-  always_comb begin
-    rec_state_d = rec_state_q;
-    unique case (rec_state_q)
-      REC_IDLE: begin
-        if (rec_gnt_valid) begin
-          rec_state_d = REC_READ;
-        end
-      end
-      REC_READ: rec_state_d = REC_OPEN;
-      REC_OPEN: begin
-        if (rec_open_fire) begin
-          rec_state_d = REC_DATA;
-        end
-      end
-      REC_DATA: begin
-        if (rec_dat_fire && rec_beat_last) begin
-          rec_state_d = REC_IDLE;
-        end
-      end
-      default:  rec_state_d = REC_IDLE;
-    endcase
-  end
-
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      rec_state_q <= REC_IDLE;
-      rec_beat_q  <= '0;
+      r_valid_q  <= 1'b0;
+      o_valid_q  <= 1'b0;
+      d_valid_q  <= 1'b0;
+      rec_beat_q <= '0;
     end else begin
-      rec_state_q <= rec_state_d;
+      if (rec_gnt_valid) begin
+        r_valid_q <= 1'b1;
+      end else if (r_move) begin
+        r_valid_q <= 1'b0;
+      end
+      if (r_move) begin
+        o_valid_q <= 1'b1;
+      end else if (rec_open_fire) begin
+        o_valid_q <= 1'b0;
+      end
+      if (rec_open_fire) begin
+        d_valid_q <= 1'b1;
+      end else if (rec_dat_fire && rec_beat_last) begin
+        d_valid_q <= 1'b0;
+      end
       if (rec_open_fire) begin
         rec_beat_q <= '0;
       end else if (rec_dat_fire) begin
@@ -221,7 +219,10 @@ module amp_qm_cmpl
 
   always_ff @(posedge clk_i) begin
     if (rec_gnt_valid) begin
-      rec_tag_q <= rec_gnt_idx;
+      r_tag_q <= rec_gnt_idx;
+    end
+    if (r_move) begin
+      o_tag_q <= r_tag_q;
     end
   end
 
@@ -230,13 +231,13 @@ module amp_qm_cmpl
   always_comb begin
     rec_record = '0;
     rec_record.hdr.done = 1'b1;
-    rec_record.hdr.qid = 8'(ent_queue_i[rec_tag_q]);
-    if (ent_cancel_i[rec_tag_q]) begin
+    rec_record.hdr.qid = 8'(ent_queue_i[o_tag_q]);
+    if (ent_cancel_i[o_tag_q]) begin
       rec_record.hdr.status = ST_ABORTED;
       rec_record.hdr.err = ERR_ABORTED;
-    end else if (ent_local_i[rec_tag_q]) begin
-      rec_record.hdr.status = (ent_err_i[rec_tag_q] != ERR_NONE) ? ST_INVALID_DESC : ST_OK;
-      rec_record.hdr.err = ent_err_i[rec_tag_q];
+    end else if (ent_local_i[o_tag_q]) begin
+      rec_record.hdr.status = (ent_err_i[o_tag_q] != ERR_NONE) ? ST_INVALID_DESC : ST_OK;
+      rec_record.hdr.err = ent_err_i[o_tag_q];
     end else begin
       rec_record.hdr.status = res_rdata_i.status;
       rec_record.hdr.err = res_rdata_i.err;
@@ -246,7 +247,7 @@ module amp_qm_cmpl
       rec_record.err_bit_offset = res_rdata_i.err_bit_offset;
     end
     rec_record.job_id = meta_job_id_i;
-    rec_record.desc_index = RING_IDX_W'(ent_index_i[rec_tag_q]);
+    rec_record.desc_index = RING_IDX_W'(ent_index_i[o_tag_q]);
     rec_record.start_cycle = meta_start_i;
     rec_record.end_cycle = cycle_i;
   end
@@ -254,9 +255,9 @@ module amp_qm_cmpl
   always_ff @(posedge clk_i) begin
     if (rec_open_fire) begin
       rec_o <= rec_record;
-      rec_tag_o <= rec_tag_q;
-      rec_opcode_o <= ent_opcode_i[rec_tag_q];
-      rec_ilane_o <= ent_local_i[rec_tag_q] ? 8'hFF : ent_ilane_i[rec_tag_q];
+      rec_tag_o <= o_tag_q;
+      rec_opcode_o <= ent_opcode_i[o_tag_q];
+      rec_ilane_o <= ent_local_i[o_tag_q] ? 8'hFF : ent_ilane_i[o_tag_q];
     end
   end
 
@@ -268,11 +269,11 @@ module amp_qm_cmpl
     end
   end
 
-  assign cmpl_wr.open_valid = (rec_state_q == REC_OPEN);
+  assign cmpl_wr.open_valid = o_valid_q & ~d_valid_q;
   assign cmpl_wr.open_addr  = meta_cmpl_addr_i;
   assign cmpl_wr.open_cap   = LEN_W'(CMPL_BYTES);
-  assign cmpl_wr.open_tag   = rec_tag_q;
-  assign cmpl_wr.dat_valid  = (rec_state_q == REC_DATA);
+  assign cmpl_wr.open_tag   = o_tag_q;
+  assign cmpl_wr.dat_valid  = d_valid_q;
   assign cmpl_wr.dat_data   = rec_o[32'(rec_beat_q)*DATA_W+:DATA_W];
   assign cmpl_wr.dat_nbytes = NB_W'(DATA_BYTES);
   assign cmpl_wr.dat_last   = rec_beat_last;
@@ -288,7 +289,7 @@ module amp_qm_cmpl
     .rst_ni      (rst_ni),
     .push_valid_i(rec_open_fire),
     .push_ready_o(rs_push_ready),
-    .push_data_i (rec_tag_q),
+    .push_data_i (o_tag_q),
     .pop_valid_o (rs_valid),
     .pop_ready_i (rs_fire),
     .pop_data_o  (rs_tag),
@@ -326,10 +327,13 @@ module amp_qm_cmpl
     .level_o     (mq_level)
   );
 
-  // The MSI of an entry flushed after its record status (a later record or MSI of the queue
-  // failed) is not written.
-  assign mq_skip = (msi_state_q == MSI_IDLE) & mq_valid & ent_flush_i[mq_tag];
-  assign msi_re_o = (msi_state_q == MSI_IDLE) & mq_valid & ~ent_flush_i[mq_tag];
+  // The MSI of an entry flushed after its record status (a record or MSI of an earlier job of
+  // the queue failed) is not written: it is popped at the head without a stage.
+  // M1: the MSI RAM is read for the head's queue while M1 and M2 are empty, so M2 is free in
+  // the next cycle to capture the RAM output (which a register read may replace one cycle
+  // later). One MSI per 3 cycles, from flops only.
+  assign mq_skip = mq_valid & ent_flush_i[mq_tag];
+  assign msi_re_o = mq_valid & ~ent_flush_i[mq_tag] & ~m1_valid_q & ~m2_valid_q;
   assign msi_q_o = ent_queue_i[mq_tag];
   assign mq_pop = (msi_re_o & msi_gnt_i) | mq_skip;
   assign fin_skip_o = mq_skip;
@@ -338,55 +342,47 @@ module amp_qm_cmpl
   assign msi_open_fire = msi_wr.open_valid & msi_wr.open_ready;
   assign msi_dat_fire = msi_wr.dat_valid & msi_wr.dat_ready;
 
-  always_comb begin
-    msi_state_d = msi_state_q;
-    unique case (msi_state_q)
-      MSI_IDLE: begin
-        if (msi_re_o && msi_gnt_i) begin
-          msi_state_d = MSI_CAPT;
-        end
-      end
-      MSI_CAPT: msi_state_d = MSI_OPEN;
-      MSI_OPEN: begin
-        if (msi_open_fire) begin
-          msi_state_d = MSI_DATA;
-        end
-      end
-      MSI_DATA: begin
-        if (msi_dat_fire) begin
-          msi_state_d = MSI_IDLE;
-        end
-      end
-      default:  msi_state_d = MSI_IDLE;
-    endcase
-  end
-
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      msi_state_q <= MSI_IDLE;
+      m1_valid_q <= 1'b0;
+      m2_valid_q <= 1'b0;
+      m3_valid_q <= 1'b0;
     end else begin
-      msi_state_q <= msi_state_d;
+      m1_valid_q <= msi_re_o & msi_gnt_i;
+      if (m1_valid_q) begin
+        m2_valid_q <= 1'b1;
+      end else if (msi_open_fire) begin
+        m2_valid_q <= 1'b0;
+      end
+      if (msi_open_fire) begin
+        m3_valid_q <= 1'b1;
+      end else if (msi_dat_fire) begin
+        m3_valid_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (msi_re_o && msi_gnt_i) begin
-      msi_tag_q <= mq_tag;
+      m1_tag_q <= mq_tag;
     end
-    // The MSI RAM output is captured in the cycle after the granted read: a register read may
-    // replace it from the next cycle on.
-    if (msi_state_q == MSI_CAPT) begin
+    // M2: the RAM output of the read in the previous cycle.
+    if (m1_valid_q) begin
+      m2_tag_q   <= m1_tag_q;
       msi_addr_q <= msi_addr_i;
       msi_data_q <= msi_data_i;
     end
+    if (msi_open_fire) begin
+      m3_data_q <= msi_data_q;
+    end
   end
 
-  assign msi_wr.open_valid = (msi_state_q == MSI_OPEN);
+  assign msi_wr.open_valid = m2_valid_q & ~m3_valid_q;
   assign msi_wr.open_addr  = msi_addr_q;
   assign msi_wr.open_cap   = LEN_W'(MSI_BYTES);
-  assign msi_wr.open_tag   = msi_tag_q;
-  assign msi_wr.dat_valid  = (msi_state_q == MSI_DATA);
-  assign msi_wr.dat_data   = DATA_W'(msi_data_q);
+  assign msi_wr.open_tag   = m2_tag_q;
+  assign msi_wr.dat_valid  = m3_valid_q;
+  assign msi_wr.dat_data   = DATA_W'(m3_data_q);
   assign msi_wr.dat_nbytes = NB_W'(MSI_BYTES);
   assign msi_wr.dat_last   = 1'b1;
 
@@ -398,7 +394,7 @@ module amp_qm_cmpl
     .rst_ni      (rst_ni),
     .push_valid_i(msi_open_fire),
     .push_ready_o(ms_push_ready),
-    .push_data_i (msi_tag_q),
+    .push_data_i (m2_tag_q),
     .pop_valid_o (ms_valid),
     .pop_ready_i (ms_fire),
     .pop_data_o  (ms_tag),
@@ -413,18 +409,19 @@ module amp_qm_cmpl
   assign fin_ms_err_o = msi_wr.sts_err;
 
   // ---------------------------------------------------------------------------------------------
-  // Queue errors: a failed record or MSI write (one status per cycle, see the status ports)
+  // Queue errors: a failed record or MSI write of an entry that is not flushed (one status per
+  // cycle, see the status ports); a flushed entry's queue has already seen an earlier error
   // ---------------------------------------------------------------------------------------------
   always_comb begin
     cerr_o = 1'b0;
     cerr_cause_o = QERR_NONE;
     cerr_tag_o = rs_tag;
     if (ms_fire) begin
-      cerr_o = msi_wr.sts_err;
+      cerr_o = msi_wr.sts_err & ~ent_flush_i[ms_tag];
       cerr_cause_o = QERR_MSI_WR;
       cerr_tag_o = ms_tag;
     end else if (rs_fire) begin
-      cerr_o = cmpl_wr.sts_err;
+      cerr_o = cmpl_wr.sts_err & ~ent_flush_i[rs_tag];
       cerr_cause_o = QERR_RECORD_WR;
     end
   end

@@ -7,10 +7,11 @@
 // Allocation (R1, no handshake): lowest free entry, always present because a credit was
 // reserved. Done intake: round robin over the done ports (ready = grant), registered, then the
 // result RAM is written and the entry becomes done one cycle after the handshake.
-// Completion order: a record is issued for the oldest entry of its queue (rec_cand_o), so
-// records open in ring order; an entry whose record and MSI are done while an earlier entry of
-// its queue is still allocated waits in ENT_FIN until it is the oldest, so QHEAD advances in
-// ring order. Abort: entries of an aborted queue waiting for dispatch (and those
+// Completion order: a record is issued for an entry that is the oldest of its queue or whose
+// predecessor has issued its record (rec_cand_o), so records open in ring order with several
+// in flight per queue; an entry whose record and MSI are done while an earlier entry of its
+// queue is still allocated waits in ENT_FIN until it is the oldest, so QHEAD advances in ring
+// order. Abort: entries of an aborted queue waiting for dispatch (and those
 // allocated while it is aborted) complete at once as cancelled; entries handed to a unit get
 // their tag's job_abort_o line until their done is accepted.
 // RAM reads return data the cycle after the read enable.
@@ -140,6 +141,7 @@ module amp_qm_dcache
   ent_state_e  [    NENT-1:0] state_q;
   ent_state_e  [    NENT-1:0] state_d;
   logic        [    NENT-1:0] has_prev_q;
+  logic        [    NENT-1:0] issued;
   logic        [    NENT-1:0] has_prev_d;
   logic        [    NENT-1:0] flush_q;
   logic        [    NENT-1:0] flush_d;
@@ -467,12 +469,21 @@ module amp_qm_dcache
   // Dispatch and completion candidates
   // ---------------------------------------------------------------------------------------------
   always_comb begin
+    // Record issued: ENT_REC, ENT_MSI or ENT_FIN.
+    for (int unsigned e = 0; e < NENT; e++) begin
+      issued[e] = (state_q[e] == ENT_REC) | (state_q[e] == ENT_MSI) | (state_q[e] == ENT_FIN);
+    end
+  end
+
+  always_comb begin
     for (int unsigned e = 0; e < NENT; e++) begin
       // In fetch order per queue; a stateful continuation waits until it is the oldest.
       disp_ok_o[e] = (state_q[e] == ENT_WAIT) & ~flush_q[e] & prev_passed[e] &
                      ~(cont_q[e] & has_prev_q[e]) & ~ent_aborting[e];
       disp_comp_o[e] = comp_q[e];
-      rec_cand_o[e] = (state_q[e] == ENT_DONE) & ~has_prev_q[e] & ~flush_q[e];
+      // Oldest of its queue, or the predecessor has issued its record (ENT_REC or later), so
+      // the queue's records are selected in ring order.
+      rec_cand_o[e] = (state_q[e] == ENT_DONE) & ~flush_q[e] & (~has_prev_q[e] | issued[prev_q[e]]);
       flush_cand_o[e] = ~has_prev_q[e] & flush_q[e] &
                         ((state_q[e] == ENT_WAIT) | (state_q[e] == ENT_DONE));
       fin_cand_o[e] = ~has_prev_q[e] & (state_q[e] == ENT_FIN);
