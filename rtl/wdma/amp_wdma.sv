@@ -56,8 +56,14 @@ module amp_wdma
   localparam int unsigned PORT_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int unsigned BUF_BEATS = 2 * AXI_MAX_BEATS;  // words of burst buffer per port
   localparam int unsigned DESC_DEPTH = 4;  // closed bursts queued per port
-  localparam int unsigned STREAM_SLOTS = 4;  // streams per port open or awaiting status
-  localparam int unsigned SLOT_W = $clog2(STREAM_SLOTS);
+  // Streams per port open or awaiting status. The priority ports carry the queue manager's
+  // records and MSI writes, up to one per descriptor cache entry in flight at once, so they keep
+  // 16 slots; the data ports write one long stream per job and keep 4. Slot indices in the
+  // burst descriptors and the ID table are SLOT_W wide for every port.
+  localparam int unsigned STREAM_SLOTS = 4;
+  localparam int unsigned PRIO_STREAM_SLOTS = 16;
+  localparam int unsigned MAX_SLOTS = (PRIORITY_PORTS != '0) ? PRIO_STREAM_SLOTS : STREAM_SLOTS;
+  localparam int unsigned SLOT_W = $clog2(MAX_SLOTS);
   localparam int unsigned WQ_DEPTH = 4;  // bursts granted and not yet started on W
   localparam int unsigned BDESC_W = WADDR_W + BEAT_W + SLOT_W;
   localparam int unsigned WORD_W = DATA_BYTES * 9;
@@ -117,7 +123,11 @@ module amp_wdma
   // Writer ports
   // -----------------------------------------------------------------------------------------
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    localparam int unsigned PORT_SLOTS = PRIORITY_PORTS[p] ? PRIO_STREAM_SLOTS : STREAM_SLOTS;
+    localparam int unsigned PSLOT_W = $clog2(PORT_SLOTS);
+
     logic                    slot_avail;
+    logic [     PSLOT_W-1:0] port_slot_idx;
     logic [      SLOT_W-1:0] slot_idx;
     logic                    slot_alloc;
     logic [      SLOT_W-1:0] cur_slot;
@@ -198,22 +208,29 @@ module amp_wdma
       .rd_word_o   (rd_word[p])
     );
 
+    // A port with fewer slots than SLOT_W covers uses the low bits; its upper bits stay 0.
+    assign slot_idx = SLOT_W'(port_slot_idx);
+    if (PSLOT_W < SLOT_W) begin : g_narrow
+      logic unused_slot_bits;
+      assign unused_slot_bits = ^cur_slot[SLOT_W-1:PSLOT_W];
+    end
+
     amp_wdma_sts #(
-      .STREAM_SLOTS(STREAM_SLOTS),
+      .STREAM_SLOTS(PORT_SLOTS),
       .PEND_W      (PEND_W)
     ) u_sts (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .slot_avail_o    (slot_avail),
-      .slot_idx_o      (slot_idx),
+      .slot_idx_o      (port_slot_idx),
       .alloc_i         (slot_alloc),
       .burst_inc_i     (burst_inc),
       .close_i         (close),
-      .cur_slot_i      (cur_slot),
+      .cur_slot_i      (cur_slot[PSLOT_W-1:0]),
       .close_bytes_i   (close_bytes),
       .close_overflow_i(close_overflow),
       .b_done_i        (done_valid & (done_port == PORT_W'(p))),
-      .b_slot_i        (done_slot),
+      .b_slot_i        (done_slot[PSLOT_W-1:0]),
       .b_resp_i        (done_resp),
       .sts_valid_o     (port[p].sts_valid),
       .sts_ready_i     (port[p].sts_ready),
