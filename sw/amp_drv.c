@@ -49,8 +49,17 @@ int amp_post(struct amp_queue *q, const struct amp_desc *descs, size_t count) {
   return 0;
 }
 
+/* A record with done set is final while the queue has no error. After a record or MSI write
+ * error (amp_queue_error returns RECORD_WR or MSI_WR) several later records may already be in
+ * memory with done set: only the records before QHEAD (amp_head) are valid completions. */
 int amp_cmpl_done(const volatile struct amp_cmpl *c) {
   return (c->done & 0x80u) != 0;
+}
+
+/* QSTATUS.CAUSE (qerr_e) while QSTATUS.ERROR is set, else 0. */
+unsigned amp_queue_error(const struct amp_queue *q) {
+  uint32_t st = q->dev->rd32(q->dev->ctx, AMP_QREG(q->qid, AMP_Q_STATUS));
+  return (st & AMP_QSTATUS_ERROR) ? AMP_QSTATUS_CAUSE(st) : 0u;
 }
 
 /* The high-priority class and the weighted round robin weight (WEIGHT + 1 grants per round)
@@ -100,10 +109,15 @@ int amp_jtrace_init(struct amp_dev *dev, uint64_t ring_iova, unsigned log2_recor
   dev->wr32(dev->ctx, AMP_DREG_JTRACE_CTRL, 0);
   dev->wr32(dev->ctx, AMP_DREG_JTRACE_BASE_LO, (uint32_t)ring_iova);
   dev->wr32(dev->ctx, AMP_DREG_JTRACE_BASE_HI, (uint32_t)(ring_iova >> 32));
-  /* Writing JTRACE_SIZE also zeroes JTRACE_HEAD. */
+  /* Writing JTRACE_SIZE also zeroes JTRACE_HEAD and JTRACE_DROPS. */
   dev->wr32(dev->ctx, AMP_DREG_JTRACE_SIZE, log2_records);
   dev->wr32(dev->ctx, AMP_DREG_JTRACE_CTRL, AMP_JTRACE_ENABLE);
   return 0;
+}
+
+/* Job trace records dropped (trace queue full) since amp_jtrace_init, saturating at 0xFFFF. */
+uint32_t amp_jtrace_drops(struct amp_dev *dev) {
+  return dev->rd32(dev->ctx, AMP_DREG_JTRACE_DROPS) & 0xFFFFu;
 }
 
 /* trig: AMP_TRACE_TRIG(kind, qid). Clears the trace and captures until the trigger and post

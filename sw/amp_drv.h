@@ -29,6 +29,7 @@ int amp_queue_init(struct amp_queue *q, struct amp_dev *dev, unsigned qid, struc
 int amp_post(struct amp_queue *q, const struct amp_desc *descs, size_t count);
 uint32_t amp_head(const struct amp_queue *q);
 int amp_cmpl_done(const volatile struct amp_cmpl *c);
+unsigned amp_queue_error(const struct amp_queue *q);
 
 /* Queue QoS, drain and abort */
 void amp_queue_qos(struct amp_queue *q, unsigned high_class, unsigned weight);
@@ -43,6 +44,7 @@ uint64_t amp_perf_read(struct amp_dev *dev, unsigned n); /* shadow of counter n 
 
 /* Job trace ring and on-chip event trace */
 int amp_jtrace_init(struct amp_dev *dev, uint64_t ring_iova, unsigned log2_records);
+uint32_t amp_jtrace_drops(struct amp_dev *dev);
 void amp_trace_arm(struct amp_dev *dev, uint32_t trig, uint32_t trig_id, uint32_t post);
 uint64_t amp_trace_read(struct amp_dev *dev, unsigned index);
 

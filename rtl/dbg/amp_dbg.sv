@@ -225,6 +225,7 @@ module amp_dbg
     .jt_size_we_o  (jt_size_we),
     .jt_enable_o   (jt_enable),
     .jt_head_i     (jt_head),
+    .jt_drops_i    (jt_drops),
     .tr_enable_o   (tr_enable),
     .tr_arm_o      (tr_arm),
     .tr_kind_o     (tr_kind),
@@ -510,5 +511,5 @@ module amp_dbg
 
   // Fields of the observed interfaces that no part uses.
   logic unused_mon;
-  assign unused_mon = ^{cycle_i[CYCLE_W-1:32], jt_drops};
+  assign unused_mon = ^{cycle_i[CYCLE_W-1:32]};
 endmodule : amp_dbg

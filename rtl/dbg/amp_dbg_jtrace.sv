@@ -3,7 +3,8 @@
 // record's first 40 bytes are pushed into a 4-entry queue (RAM): the record's fields, its
 // opcode and inflate lane from the queue manager, and the compression lane mask kept here per
 // tag (cleared at JOB_CACHED, bit l set when lane l takes a segment command of the tag). When
-// the queue is full the trace record is dropped and counted. The writer opens a 64-byte stream
+// the queue is full the trace record is dropped and counted (drops_o, JTRACE_DROPS; cleared by
+// a JTRACE_SIZE write, saturating). The writer opens a 64-byte stream
 // at base + 64 x (head mod 2^size) and sends the record; head increments at the open handshake.
 // The queue manager is never held back: its record event is only observed.
 // Latency: open_valid 2 cycles after rec_i with an empty queue and an idle writer.
@@ -21,7 +22,7 @@ module amp_dbg_jtrace
   input logic enable_i,
   input logic [AXI_ADDR_W-1:0] base_i,  // 64-byte aligned
   input logic [3:0] size_i,  // log2 of the record count; 0: off
-  input logic size_we_i,  // JTRACE_SIZE write: head = 0
+  input logic size_we_i,  // JTRACE_SIZE write: head = 0, drops = 0
   output logic [15:0] head_o,
   output logic [15:0] drops_o,
   // Lane mask per tag
@@ -124,7 +125,10 @@ module amp_dbg_jtrace
       q_wptr_q <= q_wptr_q + QP_W'(q_push);
       q_rptr_q <= q_rptr_q + QP_W'(q_pop);
       q_cnt_q  <= q_cnt_q + (QP_W + 1)'(q_push) - (QP_W + 1)'(q_pop);
-      if (rec_i && enable_i && (size_i != '0) && q_full && (drops_q != '1)) begin
+      // JTRACE_DROPS: cleared by a JTRACE_SIZE write (as the head), saturating.
+      if (size_we_i) begin
+        drops_q <= '0;
+      end else if (rec_i && enable_i && (size_i != '0) && q_full && (drops_q != '1)) begin
         drops_q <= drops_q + 16'd1;
       end
     end

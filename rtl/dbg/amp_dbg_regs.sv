@@ -41,6 +41,7 @@ module amp_dbg_regs
   output logic                                               jt_size_we_o,
   output logic                                               jt_enable_o,
   input  logic             [            15:0]                jt_head_i,
+  input  logic             [            15:0]                jt_drops_i,
   // Event trace
   output logic                                               tr_enable_o,
   output logic                                               tr_arm_o,
@@ -70,6 +71,9 @@ module amp_dbg_regs
   input  logic             [  DBG_DATA_W-1:0]                rd_data_i
 );
   localparam int unsigned OVF_W = 64;
+  // Offset of JTRACE_DROPS in the debug block (register map); to be replaced by the package
+  // constant of the same name once amp_pkg has it.
+  localparam logic [15:0] DREG_JTRACE_DROPS = 16'h034;
 
   typedef enum logic [1:0] {
     DR_IDLE = 2'd0,  // take a request
@@ -223,6 +227,7 @@ module amp_dbg_regs
         DREG_JTRACE_SIZE[11:0]: rdata_d = 32'(jt_size_q);
         DREG_JTRACE_HEAD[11:0]: rdata_d = 32'(jt_head_i);
         DREG_JTRACE_CTRL[11:0]: rdata_d = 32'(jt_en_q);
+        DREG_JTRACE_DROPS[11:0]: rdata_d = 32'(jt_drops_i);
         DREG_TRACE_CTRL[11:0]: rdata_d = {30'd0, tr_armed_i, tr_en_q};
         DREG_TRACE_TRIG[11:0]: rdata_d = {18'd0, tr_qid_q, 6'd0, tr_kind_q};
         DREG_TRACE_TRIG_ID[11:0]: rdata_d = tr_id_q;
