@@ -371,3 +371,14 @@ Limits
   the status, not acted upon.
 - Throughput for streams of a few bytes is bounded by one burst per stream end and one grant
   per cycle.
+
+Runs
+----
+
+With 16 stream slots on the priority ports, the unit bench (``dv/tests/units/wdma``, both
+configurations, 16 tests) was run: 11 passed; ``tb_wdma_align``, ``tb_wdma_capacity`` (both
+configurations) and ``tb_wdma_random`` (server) failed only on the bench's own check "open
+accepted with 4 streams waiting for status" on the priority ports, which still assumes 4 slots
+on every port. The same bench with that check taken as 16 slots on the priority ports (a
+private copy, not part of the repository) passed all 16 tests. The top-level runs with this
+write DMA are listed on the queue manager page ("Runs of this state").
