@@ -1,22 +1,34 @@
 """Weighted round robin inside one class (register map: QCTRL.WEIGHT, "Queue QoS").
 
 Three queues of class 0 with WEIGHT 0, 1 and 3 (WEIGHT + 1 grants per round: shares 1/7, 2/7
-and 4/7), each backlogged. "Queue QoS" states that over an interval in which queues of one class
-are backlogged, their shares of fetched descriptors and of dispatched jobs are in the ratio of
-their WEIGHT + 1. Two phases, each queue with 60 descriptors on one doorbell:
+and 4/7). "Queue QoS" states that over an interval in which queues of one class are backlogged,
+their shares of fetched descriptors and of dispatched jobs are in the ratio of their
+WEIGHT + 1. Two phases, each queue with ``N_JOBS`` = 60 descriptors on one doorbell (rings of
+64):
 
-1. Compress jobs of 1 KiB on one lane (the compression lanes are the shared resource: every
-   queue has jobs waiting in the descriptor cache). Share of completed jobs per queue over the
-   interval from the 16th record of the phase to the record of the weight-3 queue's 52nd job
-   (every queue still has posted jobs left at its end), against WEIGHT + 1 over the sum.
-2. NOPs (no dispatch: the fetch share). Share of descriptors fetched per queue (read from the
-   host memory's burst log of each ring) over the interval from the last doorbell's response to
-   the AR of the fetch that reads the weight-3 queue's last descriptor.
+1. Compress jobs of 1 KiB on one lane (the compression lanes and the 16-entry descriptor cache
+   are the shared resources: a descriptor is fetched only when a job has left the cache). The
+   descriptors and doorbells of all three queues are written while CONTROL.ENABLE is 0, so the
+   three queues start fetching in the same cycle. A job's fetch is the ring read burst that
+   covers its descriptor and its dispatch the AR of its first source read (host memory burst
+   log). Window: from the 16th dispatch of the phase (the cache has filled) to the AR of the
+   fetch that reads the last descriptor of the first queue to have all its descriptors
+   fetched, so every queue has posted, unfetched descriptors through the window (fetch
+   backlog, exact). The share of fetched descriptors in the window is checked.
+   Dispatch shares are printed, not checked: the cache holds each queue's jobs in the ratio of
+   the fetch shares, so the weight-0 queue has about two of the 16 entries and at many
+   dispatches no job waiting; the dispatches in the window, those at which a queue had no
+   waiting job (a job whose descriptor had returned ``MARGIN`` cycles before that dispatch's
+   source read and whose own source read comes after it) and the shares are printed.
+2. NOPs (no dispatch: the fetch share). Window: from the last doorbell's response to the AR of
+   the fetch that reads the last descriptor of the first queue to have all its descriptors
+   fetched (every queue backlogged at fetch through it). Share of descriptors fetched.
 
 Tolerance: each share within ``TOL`` = 0.06 (absolute) of its weight share; a round of 7
-grants is 1/9 of the shortest window, and a queue's jobs in flight at either end of the window
-shift its count by a few. Shares and counts are printed. Records are checked against the model
-by the scoreboard; outputs byte for byte and by zlib.
+grants is a small part of each window (the window lengths in grants are printed and a window of
+fewer than ``MIN_GRANTS`` grants fails the construction), and a queue's grants at either end of
+the window shift its count by a few. Shares and counts are printed. Records are checked against
+the model by the scoreboard; outputs byte for byte and by zlib.
 """
 
 import os
@@ -35,6 +47,17 @@ from compress_jobs import JobFactory  # noqa: E402
 TOL = 0.06
 WEIGHTS = (0, 1, 3)
 N_JOBS = 60
+MARGIN = 32  # cycles, dispatch backlog (see the docstring)
+MIN_GRANTS = 49  # seven rounds of 7 grants
+
+
+def slot_fetches(mem, qs, since_ps):
+    """Ring slot -> the first read burst since ``since_ps`` that covers it."""
+    out = {}
+    for b in sorted(ring_reads(mem, qs, since_ps), key=lambda b: b.t_addr):
+        for s in burst_slots(qs, b):
+            out.setdefault(s, b)
+    return out
 
 
 @pyuvm.test()
@@ -42,9 +65,14 @@ class TbQueueQosWrr(AmpBaseTest):
     def settings(self):
         return {"cycle_budget": 1_000_000, "seed": 2417, "rd_latency": 30, "wr_latency": 8}
 
+    def cycles(self, ps):
+        return ps // self.clocks.core_period_ps
+
     def check_shares(self, what, counts):
         total = sum(counts)
         wsum = sum(w + 1 for w in WEIGHTS)
+        assert total >= MIN_GRANTS, (f"test construction: {what}: {total} grants in the window, "
+                                     f"fewer than {MIN_GRANTS}")
         shares = [c / total for c in counts]
         want = [(w + 1) / wsum for w in WEIGHTS]
         self.log.info("%s: counts %s of %d, shares %s, weight shares %s (tolerance %.2f)", what,
@@ -54,8 +82,18 @@ class TbQueueQosWrr(AmpBaseTest):
         assert not bad, (f"{what}: shares {[round(s, 3) for s in shares]} against the weight "
                          f"shares {[round(w, 3) for w in want]} (tolerance {TOL})")
 
+    def fetch_window_end(self, queues, fetch_of, entries):
+        """AR of the fetch that reads the last descriptor of the first queue fetched out."""
+        ends = []
+        for qs in queues:
+            last = entries[qs.q][-1].slot
+            assert last in fetch_of[qs.q], f"queue {qs.q}: its last descriptor was never read"
+            ends.append(fetch_of[qs.q][last].t_addr)
+        return min(ends), ends
+
     async def compress_phase(self, jobs, queues):
         d = self.drv
+        t0 = now_ps()
         cases = {}
         for i, qs in enumerate(queues):
             cs = [jobs.compress(qs, casegen.KINDS["text"](3000 + 100 * i + j, 1024), Fmt.RAW,
@@ -65,22 +103,47 @@ class TbQueueQosWrr(AmpBaseTest):
             for c, e in zip(cs, entries):
                 c.entry = e
             cases[qs.q] = cs
+        await d.enable(False)
         for qs in queues:
             await d.doorbell(qs)
+        await d.enable()
         await d.wait_idle(queues, timeout_cycles=400_000)
         all_cases = [c for cs in cases.values() for c in cs]
         jobs.check_all(all_cases)
-        times = sorted(c.entry.t_record_ps for c in all_cases)
+        m = MARGIN * self.clocks.core_period_ps
+        # Dispatch (first source AR) and fetch (ring burst covering the slot) of every job.
+        fetch_of = {qs.q: slot_fetches(self.mem, qs, t0) for qs in queues}
+        disp, fret = {}, {}
+        for qs in queues:
+            for c in cases[qs.q]:
+                bs = self.mem.reads_in(c.src, c.src + len(c.data), since_ps=t0)
+                assert bs, f"{c.name}: no source read seen"
+                disp[id(c)] = min(b.t_addr for b in bs)
+                b = fetch_of[qs.q].get(c.entry.slot)
+                assert b is not None and b.t_data is not None, (
+                    f"{c.name}: the read of its descriptor was not seen")
+                fret[id(c)] = b.t_data
+        times = sorted(disp.values())
         t_lo = times[15]
-        t_hi = cases[queues[2].q][N_JOBS - 8].entry.t_record_ps
-        assert t_hi > t_lo, "window empty: the weight-3 queue finished before the 16th record"
-        counts = [sum(1 for c in cases[qs.q] if t_lo < c.entry.t_record_ps <= t_hi)
-                  for qs in queues]
-        left = [sum(1 for c in cases[qs.q] if c.entry.t_record_ps > t_hi) for qs in queues]
-        self.log.info("compress window %d cycles; jobs of each queue in it %s, left after it %s",
-                      (t_hi - t_lo) // self.clocks.core_period_ps, counts, left)
-        assert min(left) >= 8, f"a queue was not backlogged through the window: left {left}"
-        self.check_shares("completed compress jobs", counts)
+        t_hi, ends = self.fetch_window_end(queues, fetch_of,
+                                           {q: [c.entry for c in cs] for q, cs in cases.items()})
+        self.log.info("compress window %d..%d cycles (%d cycles); last-descriptor fetch of each "
+                      "queue at %s cycles", self.cycles(t_lo), self.cycles(t_hi),
+                      self.cycles(t_hi - t_lo), [self.cycles(t) for t in ends])
+        assert t_hi > t_lo, "test construction: a queue was fetched out before the 16th dispatch"
+        fcounts = [sum(1 for c in cases[qs.q] if t_lo <= fetch_of[qs.q][c.entry.slot].t_addr < t_hi)
+                   for qs in queues]
+        self.check_shares("fetched compress descriptors", fcounts)
+        # Dispatches: printed (see the docstring).
+        order = sorted(((disp[id(c)], qx.q) for qx in queues for c in cases[qx.q]
+                        if t_lo <= disp[id(c)] < t_hi), key=lambda x: x[0])
+        dry = sum(1 for tx, qx in order
+                  if not all(any(fret[id(c)] + m <= tx < disp[id(c)] for c in cases[qs.q])
+                             for qs in queues if qs.q != qx))
+        dcounts = [sum(1 for _, q in order if q == qs.q) for qs in queues]
+        self.log.info("dispatched compress jobs in the window (printed, not checked): counts %s "
+                      "of %d, shares %s; %d dispatches with another queue not waiting", dcounts,
+                      len(order), [round(c / max(len(order), 1), 3) for c in dcounts], dry)
 
     async def nop_phase(self, queues):
         d = self.drv
@@ -93,15 +156,13 @@ class TbQueueQosWrr(AmpBaseTest):
             await d.doorbell(qs)
         t_all = now_ps()  # every queue is backlogged from the last doorbell's response on
         await d.wait_idle(queues, timeout_cycles=200_000)
-        # Fetches per queue: (AR time, slots) of each ring read of the phase.
-        fetches = {qs.q: [(b.t_addr, burst_slots(qs, b)) for b in ring_reads(self.mem, qs, t0)]
-                   for qs in queues}
-        q2 = queues[2]
-        last_slot = entries[q2.q][-1].slot
-        t_end = min(t for t, slots in fetches[q2.q] if last_slot in slots)
-        t_lo = t_all
-        counts = [sum(len(s) for t, s in fetches[qs.q] if t_lo <= t < t_end) for qs in queues]
-        self.log.info("NOP fetch window %d cycles", (t_end - t_lo) // self.clocks.core_period_ps)
+        fetch_of = {qs.q: slot_fetches(self.mem, qs, t0) for qs in queues}
+        t_end, ends = self.fetch_window_end(queues, fetch_of, entries)
+        assert t_end > t_all, "test construction: a queue was fetched out before the last doorbell"
+        counts = [sum(1 for e in entries[qs.q] if t_all <= fetch_of[qs.q][e.slot].t_addr < t_end)
+                  for qs in queues]
+        self.log.info("NOP fetch window %d cycles; last-descriptor fetch of each queue at %s "
+                      "cycles", self.cycles(t_end - t_all), [self.cycles(t) for t in ends])
         self.check_shares("fetched NOP descriptors", counts)
 
     async def body(self):
