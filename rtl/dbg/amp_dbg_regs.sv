@@ -71,9 +71,6 @@ module amp_dbg_regs
   input  logic             [  DBG_DATA_W-1:0]                rd_data_i
 );
   localparam int unsigned OVF_W = 64;
-  // Offset of JTRACE_DROPS in the debug block (register map); to be replaced by the package
-  // constant of the same name once amp_pkg has it.
-  localparam logic [15:0] DREG_JTRACE_DROPS = 16'h034;
 
   typedef enum logic [1:0] {
     DR_IDLE = 2'd0,  // take a request

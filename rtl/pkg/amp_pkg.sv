@@ -364,6 +364,7 @@ package amp_pkg;
   localparam logic [15:0] DREG_JTRACE_SIZE = 16'h028;
   localparam logic [15:0] DREG_JTRACE_HEAD = 16'h02C;
   localparam logic [15:0] DREG_JTRACE_CTRL = 16'h030;
+  localparam logic [15:0] DREG_JTRACE_DROPS = 16'h034;
   localparam logic [15:0] DREG_TRACE_CTRL = 16'h040;
   localparam logic [15:0] DREG_TRACE_TRIG = 16'h044;
   localparam logic [15:0] DREG_TRACE_TRIG_ID = 16'h048;

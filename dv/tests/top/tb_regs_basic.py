@@ -149,7 +149,7 @@ class TbRegsBasic(AmpBaseTest):
         # n >= NUM_COUNTERS are DECERR.
         nc = cfg.num_counters
         unmapped = [0x0038, 0x003C, 0x0040, 0x0100, 0x0FFC, 0x3000, 0x8000, 0xFFFC, 0x2010,
-                    0x2034, 0x2FFC, regs.perf_sel(nc), regs.perf_cnt_lo(nc),
+                    0x2038, 0x203C, 0x2FFC, regs.perf_sel(nc), regs.perf_cnt_lo(nc),
                     regs.perf_cnt_hi(63)]
         for q in (0, nq - 1):
             unmapped += [regs.qreg(q, off) for off in range(0x28, 0x40, 4)]
