@@ -42,8 +42,8 @@ Ports
      - the job's output certainly passes ``dst_cap``
    * - ``hold_o[NUM_CLANES]``
      - level, registered
-     - lane ``l``'s segment waits on a nearly full holding buffer with no provisional room:
-       its feeder's read port takes no shared read credits (read DMA ``pool_hold_i``)
+     - lane ``l``'s segment waits on a nearly full holding buffer and no provisional beat may
+       leave: its feeder's read port takes no shared read credits (read DMA ``pool_hold_i``)
    * - ``wr_comp``
      - ``amp_wr_if.wr``
      - the compaction engine's writer port (provisional writes; top-level port ``WR_COMP``)
@@ -92,11 +92,16 @@ Per lane a channel (``amp_seg_place_ch``):
    and never write provisionally, so their beats go straight through (the buffer adds three
    cycles). The stream therefore carries every byte of the segment in order, at its final
    address; a stopped job's segment skips the read-back (its provisional bytes are not moved);
-5. while the offset is not known, the buffer is full and there is no provisional room, holds
+5. while the offset is not known, the buffer is full and no provisional beat may leave, holds
    ``dat_ready`` low: the encoder and its lane wait until an earlier segment ends. From three
    quarters full in that state ``hold_o`` rises, so the lane's feeder gives its shared read
    credits back as it drains (read DMA page, ``pool_hold_i``) and keeps only its reserved
-   minimum while it waits;
+   minimum while it waits. No provisional beat may leave when the room is used up, when the
+   next provisional bytes would not lie below the job's output bound (item 3), or when the job
+   is stopped; ``hold_o`` covers all three. Were it to cover only the first, a later segment
+   whose region has room but whose bytes lie above the output bound would wait with its feeder
+   on the shared credits; on bring-up (a pool of three) that leaves the earlier segment it waits
+   for on its one reserved credit: one 128-byte burst per read latency;
 6. passes the write DMA's status of the stream to the encoder (bytes written, overflow, error,
    with the provisional writes' and the read-back's errors added), once every provisional
    write of the segment is durable; ``dat_full`` to the encoder is the OR of: the job's stop,
@@ -121,9 +126,10 @@ closed by an empty last beat) and for a read credit: the engine's read port has 
 minimum of one (top-level read credits), because a lane whose read-back is pending may hold
 the shared pool. A lane that waits holds at most its feeder's reserved minimum once ``hold_o``
 has been high long enough for its shared credits to drain (and at most its cap before that);
-every other port keeps its reserved minimum. With ``huff = fixed`` no shared unit serves the waiting lane; with dynamic coding the
-table builder must not start a table for a lane whose encoder cannot take it (table-builder and
-encoder pages), or a waiting lane could hold the builder.
+every other port keeps its reserved minimum. With ``huff = fixed`` no shared unit serves the
+waiting lane; with dynamic coding the table builder must not start a table for a lane whose
+encoder cannot take it (table-builder and encoder pages), or a waiting lane could hold the
+builder.
 
 Sizing. The holding buffer of segment ``k`` must hold what the segment writes before segment
 ``k - 1`` ends. For the requirements' 512 KiB target job (segment unit page, *Throughput and the
@@ -253,7 +259,9 @@ and 10,384 bytes (random bytes, ``huff = fixed``) read back and none for the dyn
 every output equal to the model's and nothing written past it; on server no read-back (the
 holding buffers suffice). Before the output bound was added the same test read back 58,144 and
 63,264 bytes, but ``tb_compress_throughput_fixed`` on bring-up then found provisional bytes past
-the job's output; with the bound that test runs out of its 400,000 cycles (not explained yet).
+the job's output. With the bound, and ``hold_o`` raised whenever no provisional beat may leave
+(item 5 above), that test passes on bring-up in 215,082 cycles (one run); with the bound alone
+it ran out of its 400,000 cycles, segment 0 reading on its one reserved credit.
 
 Cost: every provisional byte crosses the write port twice and the read port once. The 512 KiB
 target job on server keeps its held output within the 128 KiB holding buffers (sizing above)

@@ -352,12 +352,16 @@ reached under this split rule: its last segment alone takes ``N / 25.9`` cycles.
 stagger (``STAGGER_SHIFT = 6`` or 7) raises that bound to 28.0 or 29.3 B/cycle but leaves a
 longer tail; the rule belongs to the compression page and is not changed here.
 
-Measured after the abort, compaction and credit-hold changes (top-level tests, one run each):
-``tb_compress_split_err`` passes on server and bring-up (both rounds; the failed jobs read
-24.1 % and 7.3 % of their source); ``tb_compress_throughput`` on bring-up completes in 217,303
-cycles (2.41 input B/cycle; before, the job did not finish in 400,000 cycles);
-``tb_compress_split``, ``tb_compress_lanes``, ``tb_compress_compaction`` and ``tb_rd_throughput``
-(31.89 B/cycle) pass on server. The abort path has not been run by a test.
+Measured with the feeder hold covering every case in which no provisional beat may leave
+(output placement page, channel item 5), top-level tests, one run each, on a build of this
+release's working tree: ``tb_compress_split_err`` on bring-up passes (round 0, read error: the
+failed job read 7.3 % of its source; round 1, write error: 171,192 bytes produced; every other
+job OK); without the change it timed out in round 1, where segment 1 of the 2-segment job
+waited on its full holding buffer with its feeder on the shared read credits and segment 0 ran
+on its one reserved credit, about 0.6 output bytes per cycle (VPI samples of the placement
+channels every 10,000 cycles). ``tb_compress_throughput_fixed`` on bring-up passes: 215,082
+cycles, 2.44 input B/cycle, 342,217 output bytes (before, it did not finish in 400,000 cycles,
+for the same reason).
 
 Resets and errors
 -----------------

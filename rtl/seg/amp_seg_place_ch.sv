@@ -12,7 +12,8 @@
 // job's stop or the registered test base + bytes > dst_cap (base_i bounds the offset until it
 // is known); over_o reports that test. The stream's status (and every provisional chunk's)
 // goes to the encoder; the channel is idle again once it is taken. hold_o: the segment waits
-// on a nearly full FIFO with no provisional room (its feeder stays on its reserved credits).
+// on a nearly full FIFO and no provisional beat may leave (no room, or the output bound not
+// reached): its feeder stays on its reserved credits.
 // Handshakes: valid/ready; pv beats held until taken. Latency: an encoder beat reaches the
 // write DMA two cycles after it is taken once the stream is open; open three cycles after the
 // offset is known.
@@ -310,7 +311,10 @@ module amp_seg_place_ch
           (pv_off_q <= out_lb_i - LB_MARGIN);
       level_pv_q <= (f_count >= FCOUNT_W'(PV_LEVEL));
       level_hold_q <= (f_count >= FCOUNT_W'(HOLD_LEVEL));
-      hold_q <= (state_q == CH_RUN) & ~known_q & level_hold_q & ~(room_ok_q & ~stop_i);
+      // Held whenever no provisional beat can leave: no room, the output bound not reached, or
+      // the job stopped. With the bound unmet and the feeder on shared credits, the waiting
+      // lane would keep the whole pool and starve the earlier segment it waits for.
+      hold_q <= (state_q == CH_RUN) & ~known_q & level_hold_q & ~(room_ok_q & lb_ok_q & ~stop_i);
     end
   end
 
