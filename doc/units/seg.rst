@@ -308,49 +308,145 @@ No modulo or divide operator is used.
 Throughput and the stagger
 --------------------------
 
-This section gives the design figure of the requirements' compression target job (512 KiB
-text-and-binary mix, level fast, prime 8K, lanes 4, server, 200-cycle memory) and why the split
-rule staggers the segments. It is an analysis, not a measurement; the measured figure is in the
-top-level rate test's output.
+This section gives the requirements' compression target job (512 KiB text-and-binary mix,
+level fast, prime 8K, lanes 4, server, 200-cycle memory): the split, where the job's cycles go
+as measured, and what bounds the figure.
 
-With ``N = 524288``, ``n = 4``, ``p = 8192``: ``D = 16384``, ``T = 450560``, ``W = 112640``;
-segment lengths 112640, 120832, 137216, 153600; work (prime plus own bytes) 112640, 129024,
-145408, 161792 bytes, i.e. 14080, 16128, 18176 and 20224 cycles at 8 B/cycle. The reads
-(``N + 3p`` bytes) need 17152 cycles at 32 B/cycle: the four lanes together ask for 32 B/cycle
-until segment 0 ends, so the read channel and the lanes are balanced, and the job cannot end
-before the last segment's 20224 cycles. The split rule's own bound is therefore
-``N / 20224 = 25.9`` B/cycle plus the start (descriptor fetch, first read, about 600 cycles) and
-the end (last write and its B, the record), about ``524288 / 21100 = 24.8`` B/cycle with no
-write tail.
+**Split.** With ``N = 524288``, ``n = 4``, ``p = 8192``: ``D = 16384``, ``T = 450560``,
+``W = 112640``; segment lengths 112640, 120832, 137216, 153600; work (prime plus own bytes)
+112640, 129024, 145408, 161792 bytes, i.e. 14080, 16128, 18176 and 20224 cycles at 8 B/cycle.
+The reads (``N + 3p`` bytes) need 17152 cycles at 32 B/cycle; the four lanes together ask for
+32 B/cycle until segment 0 ends, so the read channel and the lanes are balanced.
 
-The write tail: segment ``k``'s offset is known when segment ``k - 1`` ends (its size is then
-final); until then its output waits in its lane's holding buffer and then drains at up to
-32 B/cycle. The model gives the fixed-Huffman outputs of the four segments of this job as
-71024, 75663, 86205 and 97173 bytes (ratio 0.63; a throw-away script on the reference model,
-not committed). Segment 3 has produced about 89 % of its output (87 KB) when segment 2 ends at
-18176 cycles; with the rest of segment 2's drain (about 11 KB) that is about 98 KB to write
-while segment 3 still runs for 2048 cycles (65 KB at 32 B/cycle), leaving a tail of about
-1300 cycles after segment 3 ends. Expected figure for ``huff = fixed``: about
-``524288 / (20224 + 1300 + 900) = 23.4`` B/cycle. With ``huff = dynamic`` the outputs are
-smaller (a ratio near 0.45 would hold about 62 KB for segment 3 and leave a tail of a few
-hundred cycles): about 24.5 B/cycle.
+**Where the cycles go (measured).** ``tb_compress_throughput``'s job (``huff = dynamic``, data
+seed 401, server) was run once on a build of this release with a private copy of the test
+module that samples the lanes', feeders', placement channels' and table-builder ports' state
+every cycle through VPI (not committed; the RTL is unchanged by it). It reproduced the test's
+figure: 24,685 cycles from doorbell to record, 21.24 input B/cycle, 289,828 output bytes. Times
+below are cycles after the first segment's start (about 250 cycles after the doorbell):
 
-Measured (top-level test of the 512 KiB target job with ``huff = fixed``, server, 200-cycle
-memory, on a snapshot of this release; the test prints the figure): 22984 cycles from doorbell
-to record, 22.81 input B/cycle, 332394 output bytes, against the 23.4 B/cycle of the analysis
-above. With ``huff = dynamic`` (``tb_compress_throughput``, ``make test``): 21.24 input
-B/cycle, below the fixed figure although the output is smaller. A probable cause, not
-measured: each segment's last block is encoded only after the segment's search has ended and
-its table is built, which adds the table build and the block's encode to every segment's end
-and so to every step of the tail.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 14 12 12 11 11
 
-Equal segments (no stagger) would end all four lanes together at 16640 cycles and leave about
-240 KB held (7500 cycles of writes): about 21 B/cycle. The stagger ``D = N / 32`` trades
-2048 more cycles of the last lane for a drain of each held output while the next segment still
-runs; it is near the best step for ratios 0.4 to 0.6. The requirements' 27 B/cycle cannot be
-reached under this split rule: its last segment alone takes ``N / 25.9`` cycles. A smaller
-stagger (``STAGGER_SHIFT = 6`` or 7) raises that bound to 28.0 or 29.3 B/cycle but leaves a
-longer tail; the rule belongs to the compression page and is not changed here.
+   * - segment (lane)
+     - prime read done
+     - search end
+     - last table (request, result)
+     - size final (encoder's last beat)
+     - offset known
+     - stream's last beat
+     - done (last B)
+   * - 0 (112,640 B)
+     - none
+     - 14,292
+     - 14,326, 14,750
+     - 17,082
+     - 2
+     - 17,084
+     - 17,297
+   * - 1 (120,832 B)
+     - 1,267
+     - 16,374
+     - 16,538, 17,422
+     - 18,975
+     - 17,084
+     - 19,402
+     - 19,639
+   * - 2 (137,216 B)
+     - 1,307
+     - 18,461
+     - 18,495, 18,913
+     - 20,417
+     - 18,977
+     - 22,675
+     - 22,912
+   * - 3 (153,600 B)
+     - 1,339
+     - 20,544
+     - 20,578, 21,003
+     - 23,395
+     - 20,419
+     - 24,204
+     - 24,426
+
+The job's record follows the last done by a few cycles. Per step:
+
+- Prime and search: every lane searches at 7.9 to 8.0 input bytes per cycle after its first
+  data (about 200 cycles after its start); the prime of a later segment takes about 1,030
+  cycles of it. The search ends match the work of the split above.
+- Last block: each segment's size is final 1,950 to 2,850 cycles after its search ends: the
+  last block's table takes 420 to 880 cycles (request to result; 880 where the builder was busy
+  with another lane) and its encode about 1,500 to 2,400 cycles (the last block of these
+  segments holds up to 16K tokens, encoded at about 8 tokens per cycle).
+- Held output and drain: segment ``k``'s held output drains once segment ``k - 1``'s size is
+  final. From segment 0's size (cycle 17,084) to the last stream beat (24,204) the write channel
+  carries segments 1 to 3: 227,806 bytes in 7,120 cycles, 32.0 B/cycle, the write channel's
+  full rate. Segments 2 and 3 are still draining 2,258 and 809 cycles after their own sizes are
+  final.
+- Write tail and record: 213 to 237 cycles from a stream's last beat to its done (the last B
+  response), then the record.
+
+So the job is bound by the write channel from the end of segment 0 on: 78.6 % of the output
+(segments 1 to 3) cannot be written before segment 0's size is final, and then crosses the
+32 B/cycle write channel. The stagger's own bound (the last segment's 20,224 cycles of work,
+``N / 20224 = 25.9`` B/cycle) is not what limits the job.
+
+**Model and the split constant.** A timing model with these measured rates (lanes at 8 B/cycle
+from 770 cycles after the doorbell, the output of a segment produced evenly over its search and
+shifted by a 2,800-cycle last-block delay, the write channel at 32 B/cycle to any segment whose
+offset is known; a throw-away script, not committed) gives 24,762 cycles to the last stream
+beat for this split, against 24,764 measured. Under the model, for this job:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - last-block delay (cycles)
+     - ``STAGGER_SHIFT = 4``
+     - 5 (this rule)
+     - 6
+     - 7
+   * - 2,800 (as measured)
+     - 19.6
+     - 21.2
+     - 20.2
+     - 19.7
+   * - 910 (a short last block)
+     - 21.1
+     - 23.0
+     - 21.7
+     - not run
+   * - 600
+     - 21.3
+     - 23.3
+     - 22.0
+     - not run
+
+(input B/cycle, doorbell to record). A smaller stagger lowers the figure: with ``D = N / 64``
+the later segments' held output is larger when the earlier segments end, and the write channel
+drains it after them. A search over four free segment lengths (4 KiB steps, 2,800-cycle delay)
+finds at best 24,562 cycles, 0.8 % better than this rule; with no last-block delay at all the
+best split found (8 KiB steps) gives 23.7 B/cycle. The rule (``STAGGER_SHIFT = 5``) is
+therefore kept. The requirements' 27 B/cycle (19,418 cycles) is not reachable under this
+placement for this job's output (289,828 bytes, 55 % of the input): about three quarters of
+the output can be written only after segment 0's size is final, at 32 B/cycle, while segment 0
+must be long enough for the other three lanes to finish their share of the reads; even with no
+last-block delay the model's best split stays at 23.7 B/cycle.
+
+**What would raise it.** In order of expected effect, none in this unit:
+
+- A short last block per segment (token buffer): for example, closing a block 8 KiB of source
+  before the segment's end, so that the last block is encoded in about 450 cycles. Model:
+  about 23.0 B/cycle (delay of about 910 cycles: table 425 plus encode). This changes the
+  block cuts and so the output; the token-buffer rule, its page and the model change together.
+- The segment's size known before its last block is encoded (encoder): the table builder's
+  cost gives the last block's exact size; a size reported from it would let the next segment's
+  drain start about 2,000 cycles earlier. Model (size known 850 cycles after the search ends,
+  the last beat still 2,800 after): about 22.1 B/cycle. The output does not change.
+
+Bring-up (two 4 B lanes, 8 reads and 4 writes outstanding) is bound by its outstanding reads:
+a feeder at its cap of four bursts reads about 2.5 B/cycle at 200-cycle memory.
 
 Measured with the feeder hold covering every case in which no provisional beat may leave
 (output placement page, channel item 5), top-level tests, one run each, on a build of this
