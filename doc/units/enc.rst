@@ -187,14 +187,23 @@ Timing
   its token beats are taken at one per cycle without coding, then about 6 cycles until the read
   command, the read latency, and one cycle per ``DATA_BYTES`` of payload.
 - Results from the builder: ``res_ready`` is high only while the loader waits for a result
-  (not while it writes a table), the block-type queue (two entries) has room and one of the
-  two table halves is free (neither reserved, loading, loaded nor in use); a dynamic ``res``
-  beat reserves that half. ``tbl_ready`` and ``hdr_ready`` are then high for the whole table
-  (one ``tbl`` beat and one header beat per cycle), while the current block is being coded
-  and whatever the output does. A table half is free once the block that used it has ended.
-  This is the encoder's side of the table credit (table builder page, "Table credit"):
-  ``res_ready`` falls only with a ``res`` beat, so a token buffer that requests only while it is
-  high never makes the builder wait on this lane.
+  (not while it takes ``tbl`` or ``hdr`` beats; it takes the next ``res`` beat again from the
+  cycle after a table's last ``hdr`` beat, while that table's last header word is written),
+  the block-type queue (two entries) has room and one of the two table halves is free
+  (neither reserved, loading, loaded nor in use); a dynamic ``res`` beat reserves that half.
+  ``tbl_ready`` and ``hdr_ready`` are then high for the whole table (one ``tbl`` beat and one
+  header beat per cycle), while the current block is being coded and whatever the output
+  does. A table half is free once the block that used it has ended.
+- Block release, the encoder's side of the table credit (table builder page, "Table
+  credit"): after the encoder takes a ``tok`` beat with ``eob`` it takes no further ``tok``
+  beat until the sequencer has passed the end of that block: the block's type entry was
+  popped at its start, and a dynamic block's half is freed with its end-of-block code, any
+  other block's with its last beat (``blk_end``). ``tok.ready`` stays a function of flops (the
+  skid buffer's and the release flag). So the token buffer sees the block released at the
+  next ``tok`` handshake and keeps at most two of the lane's blocks between request and
+  release, which leaves a free half and type entry for every result the builder presents.
+  Cost: the beat after an ``eob`` beat waits until the ``eob`` beat has left the skid buffer
+  and passed the sequencer (about 3 cycles, more while the output stalls).
 - Per segment: the header, the segment end (one beat, two for a non-last segment) and the
   trailer each take one pipeline slot; the accumulator takes the next stream's first beat in
   the cycle the previous stream's final beat leaves it.
@@ -213,7 +222,8 @@ Pipeline
 =======  =====================================================================================
 stage    work (logic feeding the stage register)
 =======  =====================================================================================
-``IN``   ``amp_skid_buffer`` on ``tok`` (registered ready)
+``IN``   ``amp_skid_buffer`` on ``tok`` (registered ready; closed after an ``eob`` beat until
+         the block's end, see *Timing*)
 ``E1``   sequencer: the next pipeline beat, a token beat (with ``hdr``: block header before
          the first token; ``eob``) or a control beat (header, segment end, stored-block bytes,
          trailer) with up to 96 bits of payload
@@ -389,9 +399,10 @@ Reset
 ``rst_ni`` resets the sequencer state, the valid bits of every stage, ``fill`` and the flush
 flag, the checksum-held flag, the status queues and the ``done`` valid, the loader state and
 its half pointers and counts, the type queue, the byte-count pipeline's valid bits, the drop
-and stream-open flags and the re-read error flag, the halt step credit and ``stopped`` (reset
-to 1), the debug-read response valid and the last-started table's flags (seen, half, stale). The token, code and bit
-registers and ``acc`` are datapath registers with enables and no reset.
+and stream-open flags, the re-read error flag, the block-release flag, the halt step credit
+and ``stopped`` (reset to 1), the debug-read response valid and the last-started table's
+flags (seen, half, stale). The token, code and bit registers and ``acc`` are datapath
+registers with enables and no reset.
 
 Modules
 -------

@@ -40,8 +40,8 @@ signal           dir     width / type        function
                                              the encoder
 ``htb``          --      ``amp_htb_if.tb``   block requests and histogram reads of the table
                                              builder (this lane's port)
-``htb_res``      --      ``amp_htb_if.mon``  the same port, observed: the encoder's ``res``
-                                             handshake and ``res_ready`` (table credit)
+``htb_res``      --      ``amp_htb_if.mon``  the same port, observed; not used (the table
+                                             credit is counted at ``tok_out``)
 ``halt_mon``     --      ``amp_halt_if.mon`` the lane encoder's halt port, observed: its
                                              ``stopped`` (debug reads)
 ``dbg_hist``     --      ``amp_dbgrd_if``    debug reads of the counters (modport ``unit``,
@@ -106,13 +106,15 @@ Histograms and table-builder requests (buffered path)
   is not used while no taken request waits for its ``hist_done``.
 - The histogram of a request stays unchanged from the request handshake until ``hist_done``;
   ``hist_done`` (one pulse per taken request, in request order) releases it.
-- Table credit (the table builder page, "Table credit", gives the argument): the head of the
-  request queue is presented (``req_valid``) only while the lane has no request whose ``res``
-  beat has not been taken (from the request handshake to the ``res`` handshake seen on
-  ``htb_res``) and the encoder's ``res_ready`` is high; once presented it stays presented
-  until taken, since ``res_ready`` falls only with a ``res`` beat. A closed block whose request
-  waits for the credit keeps its half (the fill stalls when both halves are held); nothing of
-  another lane waits for it.
+- Table credit (the table builder page, "Table credit", gives the argument): the unit counts
+  the lane's requested blocks from their request handshake until their release, the first
+  ``tok_out`` handshake after the handshake of the block's ``eob`` beat (the encoder takes no
+  beat after an ``eob`` beat until that block holds no table half and no type entry). The head
+  of the request queue is presented (``req_valid``) only while fewer than two blocks are
+  counted; once presented it stays presented until taken, since the count only falls
+  meanwhile. So a lane can have two requests in the builder, one per table half of its
+  encoder. A closed block whose request waits for the credit keeps its half (the fill stalls
+  when both halves are held); nothing of another lane waits for it. ``htb_res`` is not used.
 
 Debug reads (target HIST)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -295,10 +297,11 @@ Reset
 ``rst_ni`` resets the valid bits of every stage, the segment and split flags, the block state,
 the ping-pong state (full flags, fill and drain halves, pointers), the drain queue, the
 histogram pipeline's valid bits, the ``fresh`` and ``hist_held`` flags, the first-block flag,
-both request queues, the table-credit flag (a request waits for its ``res`` beat), the debug
-response valid and the last-closed-block flags. Token registers, sums, counters and RAM
-contents are not reset and are never read before written (a counter is written by its set's
-first update before any read; a debug read before the first close answers 0).
+both request queues, the table-credit count and its release flag (an ``eob`` beat of a
+requested block has been taken), the debug response valid and the last-closed-block flags.
+Token registers, sums, counters and RAM contents are not reset and are never read before
+written (a counter is written by its set's first update before any read; a debug read before
+the first close answers 0).
 
 Modules
 -------
@@ -353,15 +356,17 @@ Verification
 
 - The HIST debug reads: ``tb_dbg_reads`` passed on bring-up (10 reads equal to the model's
   counts) with the debug unit's connection as it stood in the working tree; not run on server.
-- The table credit: ``tb_compress_table_credit`` passed on bring-up; ``tb_compress_dynamic``,
-  ``tb_compress_split`` and ``tb_compress_latency_dyn`` passed on both configurations;
-  ``tb_compress_htb_contend`` fails on server with it (table builder page, "Measured latency
-  and rate").
+- The table credit of two requests per lane (table builder page, "Table credit", and its
+  measured results there): ``tb_compress_table_credit``, ``tb_compress_dynamic``,
+  ``tb_compress_latency_dyn``, ``tb_compress_huff_corner`` and ``tb_dbg_reads`` pass on both
+  configurations with the checker of ``dv/sva/tokbuf`` bound (it counts the credit at the
+  lane's ports); ``tb_compress_htb_contend`` passes on server and fails on bring-up (1 of 2
+  lanes requesting at once).
 
 Limits
 ------
 
 - The token RAM wrappers' debug read ports are tied off (no debug target reads the tokens).
-- The table credit is not checked by a bound property yet; the properties to add are on the
-  table builder page ("Table credit").
-- The checker (``dv/sva/tokbuf``) does not yet cover the ``htb`` port.
+- The encoder-internal checks of the table credit listed on the table builder page (halves
+  and type-queue level against the requests without their ``res`` beat) are not bound yet;
+  the token buffer's checker covers the counts at the ports.

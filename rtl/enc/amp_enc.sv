@@ -85,6 +85,10 @@ module amp_enc
   logic                                   seq_bnd;
   logic                                   seq_bnd_stay;
   logic                                   blk_start;
+  logic                                   blk_end;
+  // Table credit: a beat with eob was taken; that block's end has not passed the sequencer
+  logic                                   eob_wait_q;
+  logic                                   skid_ready;
   logic                                   lk_busy;
   // Sequencer and E1
   seg_cmd_t                               seg_cmd;
@@ -155,20 +159,35 @@ module amp_enc
   logic                                   open_fire;
   logic     [       TAG_W-1:0]            cks_tag;
 
-  assign seg_cmd = seg.cmd;
+  assign seg_cmd   = seg.cmd;
   // Checksums are taken in segment order; the tag serves the checker.
-  assign cks_tag = cks.tag;
+  assign cks_tag   = cks.tag;
 
   // ---------------------------------------------------------------------------------------------
-  // Token input skid buffer (registered ready towards the token buffer)
+  // Token input skid buffer (registered ready towards the token buffer). Table credit (table
+  // builder page, "Table credit"): after a beat with eob no beat is taken until that block has
+  // given back its type entry and table half (blk_end), so the token buffer counts a block as
+  // released at the next handshake. Both terms of tok.ready are flops.
   // ---------------------------------------------------------------------------------------------
+  assign tok.ready = skid_ready && !eob_wait_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      eob_wait_q <= 1'b0;
+    end else if (tok.valid && tok.ready && tok.eob) begin
+      eob_wait_q <= 1'b1;
+    end else if (blk_end) begin
+      eob_wait_q <= 1'b0;
+    end
+  end
+
   amp_skid_buffer #(
     .WIDTH(TIN_W)
   ) u_tok_skid (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .in_valid_i (tok.valid),
-    .in_ready_o (tok.ready),
+    .in_valid_i (tok.valid && !eob_wait_q),
+    .in_ready_o (skid_ready),
     .in_data_i  ({tok.last, tok.eob, tok.count, tok.tok}),
     .out_valid_o(t_valid),
     .out_ready_i(t_ready),
@@ -216,6 +235,7 @@ module amp_enc
     .bnd_o              (seq_bnd),
     .bnd_stay_o         (seq_bnd_stay),
     .blk_start_o        (blk_start),
+    .blk_end_o          (blk_end),
     .bt_valid_i         (bt_valid),
     .bt_type_i          (bt_type),
     .bt_pop_o           (bt_pop),

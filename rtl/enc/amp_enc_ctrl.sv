@@ -58,6 +58,8 @@ module amp_enc_ctrl
   output logic                        bnd_o,
   output logic                        bnd_stay_o,
   output logic                        blk_start_o,
+  // Table credit: the block of the last eob beat taken holds no type entry or table half
+  output logic                        blk_end_o,
   // Block types and code tables (amp_enc_tbl)
   input  logic                        bt_valid_i,
   input  logic     [             1:0] bt_type_i,
@@ -264,6 +266,9 @@ module amp_enc_ctrl
                     ((bt_type_i != BT_DYNAMIC) || tbl_avail_i);
   assign tbl_take_o = bt_pop_o && (bt_type_i == BT_DYNAMIC);
   assign tbl_free_o = (state_q == ENC_DEOB) && (pipe_en_i || drop_i);
+  // Block end for the table credit: the type entry was popped at the block's start; a dynamic
+  // block gives its half back with the end-of-block code, any other block with its last beat.
+  assign blk_end_o = (t_fire && tok_eob && !((state_q == ENC_TOK) && blk_dyn)) || tbl_free_o;
   assign cnt_seg_o = seg_fire;
   assign cnt_first_o = seg_cmd_i.seg_start;
   assign cnt_beat_o = t_fire;

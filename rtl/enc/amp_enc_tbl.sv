@@ -82,6 +82,7 @@ module amp_enc_tbl
   logic                             bt_push_ready;
   logic      [                 1:0] bt_level;
   logic                             loaded;
+  logic                             res_half;
   // Table write stage
   logic                             t1_valid_q;
   logic      [       HTB_IDX_W-1:0] t1_sym_q;
@@ -124,15 +125,22 @@ module amp_enc_tbl
   // ---------------------------------------------------------------------------------------------
   // Loader state
   // ---------------------------------------------------------------------------------------------
-  // The token buffer requests a table only while res_ready is high and no result of its own is
-  // outstanding (table credit); res_ready therefore stays high until a res beat is taken.
-  assign htb.res_ready = (ld_state_q == L_RES) && bt_push_ready && (alloc_cnt_q != 2'd2);
+  // Table credit (table builder page): the token buffer keeps at most two of the lane's blocks
+  // between request and release, so a result always finds a free half and type entry here. A
+  // res beat is also taken while the previous table's last header word is written (L_FLUSH), so
+  // the builder never waits on this port.
+  assign htb.res_ready = ((ld_state_q == L_RES) || (ld_state_q == L_FLUSH)) && bt_push_ready &&
+      (alloc_cnt_q != 2'd2);
   assign htb.tbl_ready = (ld_state_q == L_TBL);
   assign htb.hdr_ready = (ld_state_q == L_HDR);
   assign res_fire = htb.res_valid && htb.res_ready;
   assign tbl_fire = htb.tbl_valid && htb.tbl_ready;
   assign hdr_fire = htb.hdr_valid && htb.hdr_ready;
-  assign loaded = (ld_state_q == L_FLUSH) && fl_pend_q;
+  // fl_pend_q is set only by the last header beat, so it is in L_FLUSH or in the cycle after a
+  // res beat taken in L_FLUSH.
+  assign loaded = fl_pend_q;
+  // Half a dynamic res beat reserves: the loading half flips when its table is loaded.
+  assign res_half = (ld_state_q == L_FLUSH) ? !ld_half_q : ld_half_q;
 
   always_comb begin
     ld_state_d = ld_state_q;
@@ -153,7 +161,9 @@ module amp_enc_tbl
         end
       end
       L_FLUSH: begin
-        if (fl_pend_q) begin
+        if (res_fire && (htb.res_btype == BT_DYNAMIC)) begin
+          ld_state_d = L_TBL;
+        end else if (fl_pend_q) begin
           ld_state_d = L_RES;
         end
       end
@@ -278,7 +288,7 @@ module amp_enc_tbl
       code_seen_q  <= 1'b1;
       code_half_q  <= use_half_q;
       code_stale_q <= 1'b0;
-    end else if (res_fire && (htb.res_btype == BT_DYNAMIC) && (ld_half_q == code_half_q)) begin
+    end else if (res_fire && (htb.res_btype == BT_DYNAMIC) && (res_half == code_half_q)) begin
       code_stale_q <= 1'b1;
     end
   end

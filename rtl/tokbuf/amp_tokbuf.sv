@@ -6,9 +6,10 @@
 // amp_ram_1r1w, 2 * DEPTH / N_TOK x 24 bits) and drained from there, one half filling while the
 // other drains; its literal/length and distance histograms are counted beside the fill, and
 // the block is requested from the table builder on htb (histogram reads until hist_done).
-// Table credit: a block is requested only while no result of this lane is outstanding (from a
-// request handshake to its res beat, seen on htb_res) and the encoder's res_ready is high (it
-// has a free table half and room for the type), so the builder is never stalled by this lane.
+// Table credit: a block is requested only while fewer than two of this lane's requested blocks
+// are unreleased (a block is released by the first tok_out handshake after its eob beat's; the
+// encoder takes that beat only after the block has given back its table half and type entry),
+// so the encoder always has room for the results and the builder is never stalled by this lane.
 // Debug reads (dbg_hist): the last closed block's counters, while the lane's encoder is stopped.
 // Handshakes: valid/ready on seg, tok_in, tok_out and htb requests; a segment's tokens are
 // taken only after its command; a segment's beats leave only after every beat of the previous
@@ -31,7 +32,7 @@ module amp_tokbuf
   amp_tok_if.src tok_out,
   // Block requests and histogram reads of the table builder
   amp_htb_if.tb  htb,
-  // The same lane port, observed: the encoder's res handshake (table credit)
+  // The same lane port, observed (not used: the table credit is counted at tok_out)
   amp_htb_if.mon htb_res,
   // The lane encoder's halt port, observed: debug reads only while it is stopped
   amp_halt_if.mon halt_mon,
@@ -95,8 +96,13 @@ module amp_tokbuf
   seg_cmd_t                          seg_cmd;
   logic                              in_eob;
   // Table credit
-  logic                              res_wait_q;  // a request is taken, its res beat not yet
-  logic                              req_credit;
+  localparam int unsigned TBL_CREDITS = 2;  // table halves of the encoder
+  logic       out_fire;
+  logic       req_fire;
+  logic       rel_pend_q;  // a requested block's eob beat has been taken
+  logic       rel;  // that block is released
+  logic [1:0] blk_unrel_q;  // requested blocks not yet released, 0 .. 2
+  logic       req_credit;
 
   // ---------------------------------------------------------------------------------------------
   // Segment command: opens a segment at the input; the input beat with last closes it.
@@ -247,23 +253,38 @@ module amp_tokbuf
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Table credit. The builder delivers results in request order over all lanes, so a result
-  // that this lane's encoder could not take at once would stall every other lane. A request is
-  // presented only while this lane has no result outstanding and the encoder's res_ready is
-  // high; res_ready then stays high (only a res beat lowers it), and a dynamic res beat
-  // reserves a free table half, so res, tbl and hdr beats are all taken without a stall.
+  // Table credit (table builder page, "Table credit"). The builder delivers results in request
+  // order over all lanes, so a result that this lane's encoder could not take at once would
+  // stall every other lane. A requested block holds an encoder table half and a type-queue entry
+  // from its res beat until the encoder has ended it; the encoder takes no token beat after a
+  // beat with eob until that block has given both back, so the first tok_out handshake after
+  // the handshake of a requested block's eob beat releases it. With at most two blocks between
+  // request and release, a result always finds a free half and a free type entry.
+  // Every buffered block with a request has exactly one eob beat, and it leaves on the drain
+  // path; cut-through beats only release.
   // ---------------------------------------------------------------------------------------------
+  assign out_fire = tok_out.valid && tok_out.ready;
+  assign req_fire = htb.req_valid && htb.req_ready;
+  assign rel = out_fire && rel_pend_q;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      res_wait_q <= 1'b0;
-    end else if (htb.req_valid && htb.req_ready) begin
-      res_wait_q <= 1'b1;
-    end else if (htb_res.res_valid && htb_res.res_ready) begin
-      res_wait_q <= 1'b0;
+      rel_pend_q <= 1'b0;
+    end else if (out_fire) begin
+      rel_pend_q <= dq_valid && dq_eob;
     end
   end
 
-  assign req_credit = !res_wait_q && htb_res.res_ready;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      blk_unrel_q <= '0;
+    end else begin
+      blk_unrel_q <= blk_unrel_q + 2'(req_fire) - 2'(rel);
+    end
+  end
+
+  // Once presented, the request stays presented: blk_unrel_q only falls until it is taken.
+  assign req_credit = (32'(blk_unrel_q) < TBL_CREDITS);
 
   // ---------------------------------------------------------------------------------------------
   // Output: the drain queue or the cut-through beat (never both valid)
