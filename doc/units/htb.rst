@@ -230,12 +230,15 @@ Figures measured in simulation are in *Measured latency and rate*. The structure
   one word of four run-length items per cycle and one 32-bit beat per cycle, about
   ``8 + ceil(items / 4)`` cycles. A run-length item rate above one per symbol never stalls the
   ``tbl`` beats (two items leave the coder per cycle).
-- ``huff = auto``: the cost stage takes the scan (316 cycles and about 6 of pipeline), the
-  code-length code and 2 cycles; the back end then takes 3 cycles of costs and choice before
-  ``res``, and for a block that ends dynamic the same scan, code-length code and header as
-  under ``huff = dynamic``. So an ``auto`` block that ends dynamic has about 370 cycles more
-  latency than a ``dynamic`` one, but the cost stage works beside the back end: the sustained
-  rate is that of the slowest of the three stages, not their sum.
+- ``huff = auto``: the cost stage takes the cost scan (four symbols per cycle: 79 cycles and
+  5 of pipeline), the code-length code and 2 cycles; the back end then takes 3 cycles of
+  costs and choice before ``res``, and for a block that ends dynamic the same scan and header
+  as under ``huff = dynamic`` but not the code-length code (the cost stage's, computed from
+  the same counts, comes with the request). So an ``auto`` block that ends dynamic has the
+  cost stage's time less the code-length code's more latency than a ``dynamic`` one (about
+  85 to 120 cycles for full alphabets, *Measured latency and rate*), and the cost stage works
+  beside the back end: the sustained rate is that of the slowest of the three stages, not
+  their sum.
 - Backpressure on ``res``, ``tbl`` or ``hdr`` stalls only the back end; the front end goes on
   with the next request.
 
@@ -250,8 +253,10 @@ module                 function
 =====================  ========================================================================
 ``amp_htb``            lane arbiter, request capture, histogram-read and result multiplexers,
                        buffer rotation, cost stage register, frequency and rank RAMs
-``amp_htb_cost``       cost stage of ``huff = auto``: scan, run-length counts, code-length code,
-                       dynamic and fixed costs
+``amp_htb_cost``       cost stage of ``huff = auto``: cost scan, code-length code, dynamic and
+                       fixed costs
+``amp_htb_cscan``      cost scan: four symbols per cycle, code lengths, run-length counts of the
+                       code-length sequence, data bits in the dynamic and the fixed code
 ``amp_htb_front``      histogram read, compaction of non-zero counters (four per cycle), trees
                        of both alphabets, one length counter per alphabet
 ``amp_htb_sort4``      key sort of the (up to four) leaves inserted in one cycle
@@ -332,19 +337,37 @@ Back end
   ``len_d[0 .. HDIST-1]`` to the run-length coder and accumulates ``f * (len + extra)`` and the
   fixed-code cost; then the code-length code; then the header, beside the three cost cycles
   and the ``pos`` update.
-- ``huff = auto``: the cost stage (``amp_htb_cost``, its own ``amp_htb_scan`` without ``tbl``
-  beats, ``amp_htb_rle`` counting only and ``amp_htb_cl``, on the second copy of the RAMs) gives
-  the dynamic and fixed costs; the back end computes the stored cost from the lane's ``pos``,
-  chooses the type, advances ``pos``, sends ``res`` and, for a dynamic block, runs the scan,
-  code-length code and header as under ``huff = dynamic`` (without a second ``pos`` update).
-  The code-length code is therefore computed twice for such a block (once per stage), which
-  costs a second 19-cell array instead of a 195-bit copy of its results per request.
+- ``huff = auto``: the cost stage (``amp_htb_cost``: ``amp_htb_cscan`` and ``amp_htb_cl``, on
+  the second copy of the frequency RAM and the banked copy of the rank RAM) gives the dynamic
+  and fixed costs; the back end computes the stored cost from the lane's ``pos``,
+  chooses the type, advances ``pos``, sends ``res`` and, for a dynamic block, runs the scan
+  and the header as under ``huff = dynamic`` (without a second ``pos`` update), the header
+  with the cost stage's code-length code (``len_cl``, codes and ``HCLEN``, 195 bits copied
+  with the request), so the header follows the scan at once.
 - The run-length coder emits greedily as the specification's loop does, from the runs of the
   sequence: a run of a non-zero value sends the value first and a ``16`` at every 6 repeats, a
   run of zeros an ``18`` at every 138; at the end of a run the rest gives one ``16``, ``17`` or
   ``18`` or up to two single lengths. Up to three items per entry go into a four-slot buffer
   that sends two per cycle; items go four to a word into the header RAM and are counted into
   ``f_cl``.
+- The cost scan (``amp_htb_cscan``) reads four symbols per cycle (a group ``4g .. 4g+3``: one
+  read of each bank of the banked rank RAM, bank = symbol mod 4, and the frequency word of the
+  group), computes their lengths as the scan does and run-length codes the group's entries of
+  the code-length sequence in one cycle, as counts only: the open run's value and held count
+  (repeats of a non-zero value, 0 .. 5; zeros, 0 .. 137) are carried from group to group; an
+  entry equal to the run's value adds one (a ``16`` at the sixth repeat, an ``18`` at the
+  138th zero, and the count starts again); another value first codes the rest of the open
+  run (``16`` for 3 .. 5 repeats, else the single lengths; ``18`` for 11 or more zeros, ``17``
+  for 3 .. 10, else single zeros) and then sends the new value (a zero is held instead); the
+  last entry codes the rest. This is the specification's greedy loop: a non-zero run of ``r``
+  gives the value, ``16`` for every full 6 of the ``r - 1`` repeats and the rest as above; a
+  zero run gives ``18`` for every full 138 and the rest as above. At most three events per
+  symbol (rest of the previous run, value or a full ``16`` / ``18``, rest at the end); the
+  next stage counts the group's events per code-length symbol. The held count of a run that
+  continues from the previous group is ``rc + n`` (``n`` the group's entries so far, at most
+  4) less the limit once it is reached, so the four wide adds ``rc + 1 .. 4`` are parallel,
+  not a chain through the group. Products ``f * (len + extra)`` and ``f * (fixed + extra)``
+  per symbol, added in pairs, per group and then into the 32-bit sums.
 - The code-length code takes the 19 counts four per cycle into its own 19-cell array, then
   computes every symbol's length, code (the first code of its length plus the earlier symbols
   of that length) and header bits in parallel, in three cycles.
@@ -366,8 +389,10 @@ RAM                 words x bits  content
 ==================  ============  ==========================================================
 frequency (x 2)     120 x 120     three buffers x 40 histogram reads (8 counters); two copies
                                   written alike, one read by the cost stage, one by the back end
-rank (x 2)          948 x 9       three buffers x 316 symbols: rank within its alphabet; two
-                                  copies as above
+rank                948 x 9       three buffers x 316 symbols: rank within its alphabet; read
+                                  by the back end
+rank banks (x 4)    237 x 9       the same, written alike, bank = symbol mod 4 (3 x 79 rows):
+                                  read four symbols per cycle by the cost stage
 leaf banks          2 x 158 x 18  even / odd leaf index: symbol and rank
 tree (ll)           286 x 9       ``CF(k)`` of the literal/length tree
 tree (distance)     30 x 9        ``CF(k)`` of the distance tree
@@ -404,36 +429,51 @@ about 60 and ``items`` is the number of run-length items of the header (at most 
 table above was measured before the cost stage was added; the ``huff = dynamic`` path through
 the back end is unchanged by it (the request passes the cost stage register in one cycle).
 
-Measured with the three-stage builder (cost stage, three buffers), unit bench, Verilator, no
-backpressure, full alphabets:
+Measured with the three-stage builder and the cost scan of four symbols per cycle (this
+page's *Back end*), unit bench (``AMP_HTB_BUILD=... pytest dv/tests/units/htb``, Verilator,
+both configurations; all 22 tests pass), no backpressure, full alphabets:
 
 - ``tb_htb_rate`` (the bench's own full-alphabet histograms, ``huff = dynamic``): latency
   request to ``res`` / last ``tbl`` / last ``hdr`` 427 / 745 / 805 to 818 cycles (server) and
   427 / 745 / 814 to 852 (bring-up), worst 818 and 852 against the budget of about 900;
   sustained 426.0 (server, four lanes requesting) and 427.0 (bring-up, two lanes) cycles per
-  table against the budget of 512. Its one ``huff = auto`` request ended fixed on server (786
-  cycles to ``res``) and dynamic on bring-up (792 to ``res``, 1,198 to the end).
+  table against the budget of 512. These are unchanged by the cost scan: ``huff = dynamic``
+  does not use the cost stage. Its one ``huff = auto`` request ended fixed on server (549
+  cycles to ``res``, 786 with the former cost stage that scanned one symbol per cycle) and
+  dynamic on bring-up (555 to ``res`` and 922 to the end; 792 and 1,198 before).
 - ``huff = auto`` with every block ending dynamic (full alphabets with 300 added to each of
   12 random literals, so that the dynamic code is cheapest), measured with a modified copy of
-  the bench's rate test that is not in the repository (the bench's ``tb_htb_rate`` measures
-  the sustained rate under ``huff = dynamic`` only): latency 789 to 797 cycles to ``res`` and
-  1,208 to 1,232 to the last ``hdr`` beat; sustained 426.1 cycles per table on server (four
-  lanes requesting, 40 of 40 results dynamic) and 423.5 on bring-up (two lanes, 20 of 20),
-  against about 770 with the former single back end that scanned twice. So the
-  512-cycle budget now holds for ``auto`` blocks that end dynamic; the latency of such a block
-  is about 1,220 cycles, over the 900 of the budget, which the architecture sets for the
-  ``huff = dynamic`` 4 KiB target.
+  the bench's rate test that is not in the repository: latency 552 to 555 cycles to ``res``
+  and 934 to 943 to the last ``hdr`` beat on server, 550 to 556 and 932 to 941 on bring-up
+  (before: 789 to 797 and 1,208 to 1,232); sustained 426.1 cycles per table on server (four
+  lanes requesting, 40 of 40 results dynamic) and 426.5 on bring-up (two lanes, 20 of 20),
+  against the budget of 512 (before: 426.1 and 423.5). So an ``auto`` block that ends dynamic
+  now takes about 935 cycles, 35 over the budget of about 900 (the cost stage adds about 125
+  cycles before ``res``, the reused code-length code saves about 40 after the scan); the
+  ``huff = dynamic`` latency (about 820 to 850) is not changed.
 - The rate is set by the front end (about 425 cycles for full alphabets); the cost stage
-  (about 370) and the back end (about 400 with the header) are each below it.
-- Top level (``AMP_TOP_BUILD`` of this change, both configurations): ``tb_compress_dynamic``,
-  ``tb_compress_split`` and ``tb_compress_latency_dyn`` pass; ``tb_compress_latency_dyn``
-  measured 1,704, 2,036 and 2,212 cycles from doorbell to record on server (text, binary,
-  mixed 4 KiB; target 2,400) and 2,575, 2,985 and 3,375 on bring-up, with the rest of the
-  design as it was in the repository at the time (other units had changed since the figures
-  on the encoder page). ``tb_compress_htb_contend`` fails on both: with the table credit no
-  lane presents a request while its previous one waits for its ``res`` beat, so at most
-  ``NUM_CLANES - 1`` lanes wait at once (3 of 4 on server, 1 of 2 on bring-up); its outputs
-  match the model. ``tb_compress_table_credit`` (a split dynamic job whose later segment waits
-  on its full holding buffer while the other lane needs tables) passes on bring-up; it was not
-  run on server, and not run without the credit, so it is not shown to have deadlocked
-  before.
+  (about 130 with the cost scan) and the back end (about 400 with the header) are each below
+  it.
+- ``tb_htb_auto`` (real inputs, backpressure on ``res``, ``tbl`` and ``hdr``) passes on both
+  configurations with every result equal to the model's: 15 results in 6,037 cycles on
+  server, 37 in 15,059 on bring-up (no figure of the former cost stage for this test).
+
+- Top level (``AMP_TOP_BUILD`` of this change, both configurations, with the two-request
+  table credit of *Table credit* and the token buffer's checker of that credit bound):
+  ``tb_compress_basic``, ``tb_compress_corner``, ``tb_compress_dynamic``,
+  ``tb_compress_huff_corner``, ``tb_compress_lanes``, ``tb_compress_latency_dyn``,
+  ``tb_compress_table_credit``, ``tb_dbg_halt_step`` and ``tb_dbg_reads`` pass on both
+  (outputs equal to the model's byte for byte, no assertion fired). ``tb_compress_latency_dyn``
+  measured 1,706, 2,038 and 2,214 cycles from doorbell to record on server (text, binary,
+  mixed 4 KiB, ``huff = dynamic``; target 2,400) and 2,577, 2,987 and 3,377 on bring-up, 2
+  cycles more each than before the credit change (the encoder's token port waits at the
+  block's end, *Table credit*); ``huff = dynamic`` does not use the cost stage.
+- ``tb_compress_htb_contend`` passes on server: at most 2 of 4 lanes requesting in one cycle
+  in its ``huff = dynamic`` round and 4 of 4 (in 1,363 cycles) in its ``huff = auto`` round.
+  It still fails on bring-up: at most 1 of 2 lanes in both rounds. There the builder (about
+  430 cycles per full-alphabet table) is faster than a lane closes 4K-token blocks (at least
+  1,024 cycles each), and since no result waits on an encoder the builder takes each request
+  within its front end's time; the second lane's request waits only while the first lane's
+  block is built, and the first lane has no further block closed then. Both lanes request at
+  once only when their requests appear in the same cycle; the test's jobs start a few
+  register writes apart.

@@ -32,6 +32,8 @@ module amp_htb
   localparam int unsigned FQ_AW = $clog2(NBUF * NRD);
   localparam int unsigned FQ_W = HIST_RD_N * HIST_W;
   localparam int unsigned RK_AW = $clog2(NBUF * HTB_SYMS);
+  localparam int unsigned RK_BANKS = 4;  // banks of the cost stage's rank RAM copy
+  localparam int unsigned RB_AW = $clog2(NBUF * HTB_SYMS / RK_BANKS);
   localparam int unsigned NB_W = $clog2(HTB_HDR_W + 1);
   localparam int unsigned COST_W = 32;
 
@@ -87,6 +89,9 @@ module amp_htb
   logic c_done;
   logic [COST_W-1:0] c_dyn;
   logic [COST_W-1:0] c_fix;
+  logic [CL_SYMS-1:0][2:0] c_len_cl;
+  logic [CL_SYMS-1:0][MAX_CL_LEN-1:0] c_code_cl;
+  logic [4:0] c_hclen;
   logic [1:0] p_buf_q;
   logic [LANE_W-1:0] p_lane_q;
   logic [1:0] p_huff_q;
@@ -253,20 +258,29 @@ module amp_htb
 
   // ---------------------------------------------------------------------------------------------
   // Frequency and rank RAMs (three buffers each), two copies written alike by the front end: one
-  // read by the cost stage (index 0), one by the back end (index 1), so both scan at once.
+  // read by the cost stage (index 0), one by the back end (index 1), so both scan at once. The
+  // cost stage's rank copy is four banks by symbol mod 4 (a buffer holds 316 = 4 x 79 symbols,
+  // so the bank is the low two address bits), read four symbols at a time.
   // ---------------------------------------------------------------------------------------------
-  logic                        fq_we;
-  logic [FQ_AW-1:0]            fq_waddr;
-  logic [ FQ_W-1:0]            fq_wdata;
-  logic [      1:0]            fq_re;
-  logic [      1:0][FQ_AW-1:0] fq_raddr;
-  logic [      1:0][ FQ_W-1:0] fq_rdata;
-  logic                        rk_we;
-  logic [RK_AW-1:0]            rk_waddr;
-  logic [CNT_W-1:0]            rk_wdata;
-  logic [      1:0]            rk_re;
-  logic [      1:0][RK_AW-1:0] rk_raddr;
-  logic [      1:0][CNT_W-1:0] rk_rdata;
+  logic                           fq_we;
+  logic [   FQ_AW-1:0]            fq_waddr;
+  logic [    FQ_W-1:0]            fq_wdata;
+  logic [         1:0]            fq_re;
+  logic [         1:0][FQ_AW-1:0] fq_raddr;
+  logic [         1:0][ FQ_W-1:0] fq_rdata;
+  logic                           rk_we;
+  logic [   RK_AW-1:0]            rk_waddr;
+  logic [   CNT_W-1:0]            rk_wdata;
+  logic                           rk_re;
+  logic [   RK_AW-1:0]            rk_raddr;
+  logic [   CNT_W-1:0]            rk_rdata;
+  logic                           rb_re;
+  logic [   RB_AW-1:0]            rb_raddr;
+  logic [RK_BANKS-1:0][CNT_W-1:0] rb_rdata;
+
+  if ((HTB_SYMS % RK_BANKS) != 0) begin : g_check_banks
+    $error("amp_htb: a buffer of the rank RAM must fill whole bank rows");
+  end
 
   for (genvar c = 0; c < 2; c++) begin : g_copy
     amp_ram_1r1w #(
@@ -283,18 +297,35 @@ module amp_htb
       .dbg_req_i (1'b0),
       .dbg_addr_i('0)
     );
+  end
 
+  amp_ram_1r1w #(
+    .DEPTH(NBUF * HTB_SYMS),
+    .WIDTH(CNT_W)
+  ) u_rk_ram (
+    .clk_i     (clk_i),
+    .we_i      (rk_we),
+    .waddr_i   (rk_waddr),
+    .wdata_i   (rk_wdata),
+    .re_i      (rk_re),
+    .raddr_i   (rk_raddr),
+    .rdata_o   (rk_rdata),
+    .dbg_req_i (1'b0),
+    .dbg_addr_i('0)
+  );
+
+  for (genvar b = 0; b < RK_BANKS; b++) begin : g_rk_bank
     amp_ram_1r1w #(
-      .DEPTH(NBUF * HTB_SYMS),
+      .DEPTH(NBUF * HTB_SYMS / RK_BANKS),
       .WIDTH(CNT_W)
-    ) u_rk_ram (
+    ) u_rb_ram (
       .clk_i     (clk_i),
-      .we_i      (rk_we),
-      .waddr_i   (rk_waddr),
+      .we_i      (rk_we && (rk_waddr[1:0] == 2'(b))),
+      .waddr_i   (RB_AW'(rk_waddr >> 2)),
       .wdata_i   (rk_wdata),
-      .re_i      (rk_re[c]),
-      .raddr_i   (rk_raddr[c]),
-      .rdata_o   (rk_rdata[c]),
+      .re_i      (rb_re),
+      .raddr_i   (rb_raddr),
+      .rdata_o   (rb_rdata[b]),
       .dbg_req_i (1'b0),
       .dbg_addr_i('0)
     );
@@ -341,20 +372,21 @@ module amp_htb
     .m_ll_i    (p_m_ll_q),
     .m_d_i     (p_m_d_q),
     .gt_ll_i   (p_gt_ll_q),
-    .nc_ll_i   (p_nc_ll_q),
     .gt_d_i    (p_gt_d_q),
-    .nc_d_i    (p_nc_d_q),
     .hlit_i    (p_hlit_q),
     .hdist_i   (p_hdist_q),
     .done_o    (c_done),
     .cost_dyn_o(c_dyn),
     .cost_fix_o(c_fix),
+    .len_cl_o  (c_len_cl),
+    .code_cl_o (c_code_cl),
+    .hclen_o   (c_hclen),
     .fq_re_o   (fq_re[0]),
     .fq_raddr_o(fq_raddr[0]),
     .fq_rdata_i(fq_rdata[0]),
-    .rk_re_o   (rk_re[0]),
-    .rk_raddr_o(rk_raddr[0]),
-    .rk_rdata_i(rk_rdata[0])
+    .rk_re_o   (rb_re),
+    .rk_raddr_o(rb_raddr),
+    .rk_rdata_i(rb_rdata)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -365,46 +397,49 @@ module amp_htb
   amp_htb_back #(
     .NUM_CLANES(NUM_CLANES)
   ) u_back (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .start_i    (b_start),
-    .buf_i      (p_buf_q),
-    .lane_i     (p_lane_q),
-    .huff_i     (p_huff_q),
-    .first_i    (p_first_q),
-    .src_bytes_i(p_src_q),
-    .m_ll_i     (p_m_ll_q),
-    .m_d_i      (p_m_d_q),
-    .hlit_i     (p_hlit_q),
-    .hdist_i    (p_hdist_q),
-    .gt_ll_i    (p_gt_ll_q),
-    .nc_ll_i    (p_nc_ll_q),
-    .gt_d_i     (p_gt_d_q),
-    .nc_d_i     (p_nc_d_q),
-    .pre_dyn_i  (c_dyn),
-    .pre_fix_i  (c_fix),
-    .busy_o     (b_busy),
-    .done_o     (b_done),
-    .fq_re_o    (fq_re[1]),
-    .fq_raddr_o (fq_raddr[1]),
-    .fq_rdata_i (fq_rdata[1]),
-    .rk_re_o    (rk_re[1]),
-    .rk_raddr_o (rk_raddr[1]),
-    .rk_rdata_i (rk_rdata[1]),
-    .lane_o     (b_lane),
-    .res_valid_o(b_res_valid),
-    .res_ready_i(res_ready[b_lane]),
-    .res_btype_o(b_res_btype),
-    .tbl_valid_o(b_tbl_valid),
-    .tbl_ready_i(tbl_ready[b_lane]),
-    .tbl_sym_o  (b_tbl_sym),
-    .tbl_code_o (b_tbl_code),
-    .tbl_len_o  (b_tbl_len),
-    .hdr_valid_o(b_hdr_valid),
-    .hdr_ready_i(hdr_ready[b_lane]),
-    .hdr_bits_o (b_hdr_bits),
-    .hdr_nbits_o(b_hdr_nbits),
-    .hdr_last_o (b_hdr_last)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .start_i      (b_start),
+    .buf_i        (p_buf_q),
+    .lane_i       (p_lane_q),
+    .huff_i       (p_huff_q),
+    .first_i      (p_first_q),
+    .src_bytes_i  (p_src_q),
+    .m_ll_i       (p_m_ll_q),
+    .m_d_i        (p_m_d_q),
+    .hlit_i       (p_hlit_q),
+    .hdist_i      (p_hdist_q),
+    .gt_ll_i      (p_gt_ll_q),
+    .nc_ll_i      (p_nc_ll_q),
+    .gt_d_i       (p_gt_d_q),
+    .nc_d_i       (p_nc_d_q),
+    .pre_dyn_i    (c_dyn),
+    .pre_fix_i    (c_fix),
+    .pre_len_cl_i (c_len_cl),
+    .pre_code_cl_i(c_code_cl),
+    .pre_hclen_i  (c_hclen),
+    .busy_o       (b_busy),
+    .done_o       (b_done),
+    .fq_re_o      (fq_re[1]),
+    .fq_raddr_o   (fq_raddr[1]),
+    .fq_rdata_i   (fq_rdata[1]),
+    .rk_re_o      (rk_re),
+    .rk_raddr_o   (rk_raddr),
+    .rk_rdata_i   (rk_rdata),
+    .lane_o       (b_lane),
+    .res_valid_o  (b_res_valid),
+    .res_ready_i  (res_ready[b_lane]),
+    .res_btype_o  (b_res_btype),
+    .tbl_valid_o  (b_tbl_valid),
+    .tbl_ready_i  (tbl_ready[b_lane]),
+    .tbl_sym_o    (b_tbl_sym),
+    .tbl_code_o   (b_tbl_code),
+    .tbl_len_o    (b_tbl_len),
+    .hdr_valid_o  (b_hdr_valid),
+    .hdr_ready_i  (hdr_ready[b_lane]),
+    .hdr_bits_o   (b_hdr_bits),
+    .hdr_nbits_o  (b_hdr_nbits),
+    .hdr_last_o   (b_hdr_last)
   );
 
   assign evt_block_o = b_res_valid && res_ready[b_lane];

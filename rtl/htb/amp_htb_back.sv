@@ -2,9 +2,9 @@
 // results (copied at start_i). huff = dynamic: the res beat, and from the same cycle one symbol
 // scan that sends the tbl beats (once res is taken) and feeds the run-length coder and the cost
 // sums, then the code-length code (amp_htb_cl), then the header (amp_htb_hdr) beside the costs
-// and pos. huff = auto: the dynamic and fixed costs come with the request (amp_htb_cost ran
-// before); 3 cycles of costs (stored cost, compares, choice), the res beat, and for a dynamic
-// block the same scan, code-length code and header as under huff = dynamic. Per lane pos
+// and pos. huff = auto: the dynamic and fixed costs and the code-length code come with the
+// request (amp_htb_cost ran before); 3 cycles of costs (stored cost, compares, choice), the res
+// beat, and for a dynamic block the same scan and header as under huff = dynamic. Per lane pos
 // register (0 at a segment's first block, then advanced by the chosen type's cost), updated
 // once per request. The result channels are the requesting lane's (lane_o); done_o pulses
 // after the last beat of the request was taken.
@@ -40,6 +40,9 @@ module amp_htb_back
   // huff = auto: dynamic and fixed costs of the request (amp_htb_cost)
   input  logic [             COST_W-1:0]                   pre_dyn_i,
   input  logic [             COST_W-1:0]                   pre_fix_i,
+  input  logic [            CL_SYMS-1:0][             2:0] pre_len_cl_i,
+  input  logic [            CL_SYMS-1:0][  MAX_CL_LEN-1:0] pre_code_cl_i,
+  input  logic [                    4:0]                   pre_hclen_i,
   output logic                                             busy_o,
   output logic                                             done_o,
   // Frequency and rank RAM read ports
@@ -98,24 +101,30 @@ module amp_htb_back
   logic      [             5:0]                   hdist_q;
   logic      [      COST_W-1:0]                   pre_dyn_q;
   logic      [      COST_W-1:0]                   pre_fix_q;
+  logic      [     CL_SYMS-1:0][             2:0] pre_len_cl_q;
+  logic      [     CL_SYMS-1:0][  MAX_CL_LEN-1:0] pre_code_cl_q;
+  logic      [             4:0]                   pre_hclen_q;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      buf_q       <= buf_i;
-      lane_q      <= lane_i;
-      auto_q      <= (huff_i == HUFF_AUTO);
-      first_q     <= first_i;
-      src_bytes_q <= src_bytes_i;
-      m_ll_q      <= m_ll_i;
-      m_d_q       <= m_d_i;
-      gt_ll_q     <= gt_ll_i;
-      nc_ll_q     <= nc_ll_i;
-      gt_d_q      <= gt_d_i;
-      nc_d_q      <= nc_d_i;
-      hlit_q      <= hlit_i;
-      hdist_q     <= hdist_i;
-      pre_dyn_q   <= pre_dyn_i;
-      pre_fix_q   <= pre_fix_i;
+      buf_q         <= buf_i;
+      lane_q        <= lane_i;
+      auto_q        <= (huff_i == HUFF_AUTO);
+      first_q       <= first_i;
+      src_bytes_q   <= src_bytes_i;
+      m_ll_q        <= m_ll_i;
+      m_d_q         <= m_d_i;
+      gt_ll_q       <= gt_ll_i;
+      nc_ll_q       <= nc_ll_i;
+      gt_d_q        <= gt_d_i;
+      nc_d_q        <= nc_d_i;
+      hlit_q        <= hlit_i;
+      hdist_q       <= hdist_i;
+      pre_dyn_q     <= pre_dyn_i;
+      pre_fix_q     <= pre_fix_i;
+      pre_len_cl_q  <= pre_len_cl_i;
+      pre_code_cl_q <= pre_code_cl_i;
+      pre_hclen_q   <= pre_hclen_i;
     end
   end
 
@@ -150,16 +159,25 @@ module amp_htb_back
   logic hdr_done;
   logic tbl_valid;
 
+  logic [4:0] hdr_hclen;
+  logic [CL_SYMS-1:0][2:0] hdr_len_cl;
+  logic [CL_SYMS-1:0][MAX_CL_LEN-1:0] hdr_code_cl;
   logic scan_started_q;  // the scan of the dynamic path runs from the res beat's first cycle
   logic hdr_done_q;
 
   // huff = dynamic: the scan starts with the res beat; huff = auto: after the res beat of a
   // block that is dynamic. The header starts with the code-length code's result (res is taken
-  // by then: the scan's tbl beats follow it).
+  // by then: the scan's tbl beats follow it); under huff = auto the cost stage has computed the
+  // same code from the same counts, so the header starts when the scan and the run-length coder
+  // are done.
   assign scan_start = (state_q == BK_SCAN_START) ||
       ((state_q == BK_RES) && !auto_q && !scan_started_q);
-  assign cl_start = (state_q == BK_SCAN) && scan_done_q && rle_done_q;
-  assign hdr_start = (state_q == BK_CL) && cl_done;
+  assign cl_start = (state_q == BK_SCAN) && !auto_q && scan_done_q && rle_done_q;
+  assign hdr_start = ((state_q == BK_CL) && cl_done) ||
+      ((state_q == BK_SCAN) && auto_q && scan_done_q && rle_done_q);
+  assign hdr_hclen = auto_q ? pre_hclen_q : hclen;
+  assign hdr_len_cl = auto_q ? pre_len_cl_q : len_cl;
+  assign hdr_code_cl = auto_q ? pre_code_cl_q : code_cl;
 
   amp_htb_scan u_scan (
     .clk_i       (clk_i),
@@ -236,9 +254,9 @@ module amp_htb_back
     .start_i    (hdr_start),
     .hlit_i     (hlit_q),
     .hdist_i    (hdist_q),
-    .hclen_i    (hclen),
-    .len_cl_i   (len_cl),
-    .code_cl_i  (code_cl),
+    .hclen_i    (hdr_hclen),
+    .len_cl_i   (hdr_len_cl),
+    .code_cl_i  (hdr_code_cl),
     .n_items_i  (n_items),
     .done_o     (hdr_done),
     .hdr_valid_o(hdr_valid_o),
@@ -388,7 +406,7 @@ module amp_htb_back
         BK_SCAN_START: state_q <= BK_SCAN;
         BK_SCAN: begin
           if (scan_done_q && rle_done_q) begin
-            state_q <= BK_CL;
+            state_q <= auto_q ? BK_HDR : BK_CL;
           end
         end
         BK_CL: begin

@@ -1,13 +1,14 @@
 // amp_htb_cost: cost stage of a huff = auto request, between the front end and the back end.
-// One symbol scan without tbl beats (amp_htb_scan) over the request's buffer, the run-length
-// coder (amp_htb_rle, counts only: its header RAM writes are not used) and the code-length code
+// The cost scan (amp_htb_cscan: four symbols per cycle, code lengths, run-length counts of the
+// code-length sequence, data bits in the dynamic and the fixed code) and the code-length code
 // (amp_htb_cl) give the exact dynamic cost 17 + 3 HCLEN + code-length bits + data bits and the
 // fixed cost 3 + data bits in the fixed code (compression algorithm page, "Block bit costs");
 // the back end adds the stored cost, which depends on the lane's bit position, and chooses.
-// Its own read ports on a second copy of the frequency and rank RAMs, so it works on one
-// request while the back end scans the previous one. start_i with the request's context (held
-// until done_o); done_o pulses one cycle after the costs are registered; they hold until the
-// next start_i. About 316 + 6 + (code-length code, 20 to 47) + 2 cycles.
+// Its own read ports on a second copy of the frequency RAM and on the banked rank RAM, so it
+// works on one request while the back end scans the previous one. start_i with the request's
+// context (held until done_o); done_o pulses one cycle after the costs are registered; they and
+// the code-length code (which the back end reuses) hold until the next start_i.
+// Latency: about 79 + 5 + (code-length code, 20 to 47) + 2 cycles.
 module amp_htb_cost
   import amp_pkg::*;
 #(
@@ -15,83 +16,66 @@ module amp_htb_cost
   localparam int unsigned CNT_W = $clog2(HTB_SYMS + 1),
   localparam int unsigned NRD = (HTB_SYMS + HIST_RD_N - 1) / HIST_RD_N,
   localparam int unsigned FQ_AW = $clog2(NBUF * NRD),
-  localparam int unsigned RK_AW = $clog2(NBUF * HTB_SYMS),
+  localparam int unsigned NSG = 4,  // rank RAM banks (symbol mod 4)
+  localparam int unsigned RB_AW = $clog2(NBUF * HTB_SYMS / NSG),
   localparam int unsigned COST_W = 32
 ) (
-  input  logic                                      clk_i,
-  input  logic                                      rst_ni,
+  input  logic                                    clk_i,
+  input  logic                                    rst_ni,
   // Start and the request's context (front-end results and header counts)
-  input  logic                                      start_i,
-  input  logic [             1:0]                   buf_i,
-  input  logic [       CNT_W-1:0]                   m_ll_i,
-  input  logic [       CNT_W-1:0]                   m_d_i,
-  input  logic [MAX_CODE_LEN-1:1][       CNT_W-1:0] gt_ll_i,
-  input  logic [  MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] nc_ll_i,
-  input  logic [MAX_CODE_LEN-1:1][       CNT_W-1:0] gt_d_i,
-  input  logic [  MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] nc_d_i,
-  input  logic [   HTB_IDX_W-1:0]                   hlit_i,
-  input  logic [             5:0]                   hdist_i,
-  output logic                                      done_o,
-  output logic [      COST_W-1:0]                   cost_dyn_o,
-  output logic [      COST_W-1:0]                   cost_fix_o,
-  // Read ports of the second copy of the frequency and rank RAMs
-  output logic                                      fq_re_o,
-  output logic [       FQ_AW-1:0]                   fq_raddr_o,
-  input  logic [   HIST_RD_N-1:0][      HIST_W-1:0] fq_rdata_i,
-  output logic                                      rk_re_o,
-  output logic [       RK_AW-1:0]                   rk_raddr_o,
-  input  logic [       CNT_W-1:0]                   rk_rdata_i
+  input  logic                                    start_i,
+  input  logic [             1:0]                 buf_i,
+  input  logic [       CNT_W-1:0]                 m_ll_i,
+  input  logic [       CNT_W-1:0]                 m_d_i,
+  input  logic [MAX_CODE_LEN-1:1][     CNT_W-1:0] gt_ll_i,
+  input  logic [MAX_CODE_LEN-1:1][     CNT_W-1:0] gt_d_i,
+  input  logic [   HTB_IDX_W-1:0]                 hlit_i,
+  input  logic [             5:0]                 hdist_i,
+  output logic                                    done_o,
+  output logic [      COST_W-1:0]                 cost_dyn_o,
+  output logic [      COST_W-1:0]                 cost_fix_o,
+  // The code-length code of the request (for the header of a block that ends dynamic)
+  output logic [     CL_SYMS-1:0][           2:0] len_cl_o,
+  output logic [     CL_SYMS-1:0][MAX_CL_LEN-1:0] code_cl_o,
+  output logic [             4:0]                 hclen_o,
+  // Read ports of the second copy of the frequency RAM and of the banked rank RAM
+  output logic                                    fq_re_o,
+  output logic [       FQ_AW-1:0]                 fq_raddr_o,
+  input  logic [   HIST_RD_N-1:0][    HIST_W-1:0] fq_rdata_i,
+  output logic                                    rk_re_o,
+  output logic [       RB_AW-1:0]                 rk_raddr_o,
+  input  logic [         NSG-1:0][     CNT_W-1:0] rk_rdata_i
 );
   typedef enum logic [1:0] {
     CS_IDLE,
-    CS_SCAN,  // scan and run-length coder
+    CS_SCAN,  // cost scan
     CS_CL,    // code-length code
     CS_SUM    // costs registered, done next cycle
   } cs_state_e;
 
-  cs_state_e                                    state_q;
-  logic                                         scan_done;
-  logic                                         scan_done_q;
-  logic                                         rle_valid;
-  logic                                         rle_ready;
-  logic      [             3:0]                 rle_len;
-  logic                                         rle_last;
-  logic                                         rle_done;
-  logic                                         rle_done_q;
-  logic      [       CNT_W-1:0]                 n_items;
-  logic      [     CL_SYMS-1:0][     CNT_W-1:0] f_cl;
-  logic                                         hr_we;
-  logic      [             6:0]                 hr_addr;
-  logic      [            47:0]                 hr_wdata;
-  logic      [            31:0]                 data_bits;
-  logic      [            31:0]                 fixed_bits;
-  logic                                         cl_start;
-  logic                                         cl_done;
-  logic      [     CL_SYMS-1:0][           2:0] len_cl;
-  logic      [     CL_SYMS-1:0][MAX_CL_LEN-1:0] code_cl;
-  logic      [             4:0]                 hclen;
-  logic      [            15:0]                 cl_bits;
-  logic                                         tbl_valid;
-  logic      [   HTB_IDX_W-1:0]                 tbl_sym;
-  logic      [MAX_CODE_LEN-1:0]                 tbl_code;
-  logic      [             3:0]                 tbl_len;
-  logic      [      COST_W-1:0]                 cost_dyn_q;
-  logic      [      COST_W-1:0]                 cost_fix_q;
+  cs_state_e                               state_q;
+  logic                                    scan_done;
+  logic      [CL_SYMS-1:0][     CNT_W-1:0] f_cl;
+  logic      [       31:0]                 data_bits;
+  logic      [       31:0]                 fixed_bits;
+  logic                                    cl_start;
+  logic                                    cl_done;
+  logic      [CL_SYMS-1:0][           2:0] len_cl;
+  logic      [CL_SYMS-1:0][MAX_CL_LEN-1:0] code_cl;
+  logic      [        4:0]                 hclen;
+  logic      [       15:0]                 cl_bits;
+  logic      [ COST_W-1:0]                 cost_dyn_q;
+  logic      [ COST_W-1:0]                 cost_fix_q;
 
-  amp_htb_scan u_scan (
+  amp_htb_cscan u_cscan (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .start_i     (start_i),
-    .tbl_en_i    (1'b0),
-    .tbl_go_i    (1'b0),
-    .stat_en_i   (1'b1),
     .buf_i       (buf_i),
     .m_ll_i      (m_ll_i),
     .m_d_i       (m_d_i),
     .gt_ll_i     (gt_ll_i),
-    .nc_ll_i     (nc_ll_i),
     .gt_d_i      (gt_d_i),
-    .nc_d_i      (nc_d_i),
     .hlit_i      (hlit_i),
     .hdist_i     (hdist_i),
     .done_o      (scan_done),
@@ -101,33 +85,9 @@ module amp_htb_cost
     .rk_re_o     (rk_re_o),
     .rk_raddr_o  (rk_raddr_o),
     .rk_rdata_i  (rk_rdata_i),
-    .tbl_valid_o (tbl_valid),
-    .tbl_ready_i (1'b0),
-    .tbl_sym_o   (tbl_sym),
-    .tbl_code_o  (tbl_code),
-    .tbl_len_o   (tbl_len),
-    .rle_valid_o (rle_valid),
-    .rle_ready_i (rle_ready),
-    .rle_len_o   (rle_len),
-    .rle_last_o  (rle_last),
     .data_bits_o (data_bits),
-    .fixed_bits_o(fixed_bits)
-  );
-
-  amp_htb_rle u_rle (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .start_i   (start_i),
-    .in_valid_i(rle_valid),
-    .in_ready_o(rle_ready),
-    .in_len_i  (rle_len),
-    .in_last_i (rle_last),
-    .hr_we_o   (hr_we),
-    .hr_addr_o (hr_addr),
-    .hr_wdata_o(hr_wdata),
-    .done_o    (rle_done),
-    .n_items_o (n_items),
-    .f_cl_o    (f_cl)
+    .fixed_bits_o(fixed_bits),
+    .f_cl_o      (f_cl)
   );
 
   amp_htb_cl u_cl (
@@ -142,32 +102,15 @@ module amp_htb_cost
     .cl_bits_o(cl_bits)
   );
 
-  // The header itself is built by the back end's own coder; here only the counts matter.
-  logic unused_hdr;
-  assign unused_hdr = ^{hr_we, hr_addr, hr_wdata, n_items, len_cl, code_cl, tbl_valid, tbl_sym,
-                        tbl_code, tbl_len};
+  // The back end builds the header with these (they hold until the next start_i).
+  assign len_cl_o  = len_cl;
+  assign code_cl_o = code_cl;
+  assign hclen_o   = hclen;
 
   // ---------------------------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------------------------
-  assign cl_start = (state_q == CS_SCAN) && scan_done_q && rle_done_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      scan_done_q <= 1'b0;
-      rle_done_q  <= 1'b0;
-    end else if (start_i) begin
-      scan_done_q <= 1'b0;
-      rle_done_q  <= 1'b0;
-    end else begin
-      if (scan_done) begin
-        scan_done_q <= 1'b1;
-      end
-      if (rle_done) begin
-        rle_done_q <= 1'b1;
-      end
-    end
-  end
+  assign cl_start  = (state_q == CS_SCAN) && scan_done;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

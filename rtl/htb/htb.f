@@ -4,6 +4,7 @@ rtl/htb/amp_htb_blc.sv
 rtl/htb/amp_htb_rank.sv
 rtl/htb/amp_htb_front.sv
 rtl/htb/amp_htb_scan.sv
+rtl/htb/amp_htb_cscan.sv
 rtl/htb/amp_htb_rle.sv
 rtl/htb/amp_htb_cl.sv
 rtl/htb/amp_htb_hdr.sv
