@@ -1,15 +1,19 @@
 // amp_enc_htb_chk: checker of an encoder's table-builder port (amp_htb_if, modport enc) and its
 // stored-block source port (amp_rd_if, modport req), bound into every amp_enc (passive).
-// Written from the amp_htb_if and amp_rd_if contracts and the encoder page. Builder results on
-// the port: res, tbl and hdr held with a stable payload until taken; res, then for BT_DYNAMIC
-// HTB_SYMS tbl beats in symbol order, then hdr beats up to one hdr_last. Source re-reads: the
-// command held with a stable payload until taken; one command per stored block (never more
-// commands than BT_STORED results taken); cmd_len 1 .. 65535, cmd_tag, cmd_addr, cmd_gather and
-// cmd_gather_cnt those of the segment command, the block within the segment
-// (seg_start <= cmd_skip, cmd_skip + cmd_len <= seg_start + seg_len). Responses only for a
-// taken command, every beat but the last DATA_BYTES, the bytes of a command add up to cmd_len
-// unless it ends with rsp_err.
-// Covers: a stored block's re-read, a dynamic result taken with tbl backpressure.
+// Written from the amp_htb_if and amp_rd_if contracts, the encoder page and the table builder
+// page ("Table credit"). Builder results: res, tbl and hdr held with a stable payload until
+// taken; res, then for BT_DYNAMIC HTB_SYMS tbl beats in symbol order, then hdr beats up to one
+// hdr_last. Credit: H counts results taken whose block is not released (the first tok handshake
+// after the eob handshake of a dynamic or auto segment's block); H <= 2, a release only of a
+// taken result, halves allocated and type-queue entries each at most H (so a block's half and
+// entry are given back before its release), res_ready high whenever H <= 1 and the loader
+// takes no tbl or hdr beat.
+// Source re-reads: the command held until taken; one command per stored block; cmd_len
+// 1 .. 65535, cmd_tag, cmd_addr, cmd_gather and cmd_gather_cnt those of the segment command,
+// the block within the segment. Responses only for a taken command, every beat but the last
+// DATA_BYTES, the bytes of a command add up to cmd_len unless it ends with rsp_err.
+// Covers: a stored block's re-read, a dynamic result taken with tbl backpressure, two results
+// held.
 module amp_enc_htb_chk
   import amp_pkg::*;
 #(
@@ -38,6 +42,14 @@ module amp_enc_htb_chk
   input logic     [   HTB_HDR_W-1:0] hdr_bits,
   input logic     [        NB_W-1:0] hdr_nbits,
   input logic                        hdr_last,
+  // Token port
+  input logic                        tok_valid,
+  input logic                        tok_ready,
+  input logic                        tok_eob,
+  input logic                        tok_last,
+  // Loader state (amp_enc_tbl): table halves allocated, block-type queue level
+  input logic     [             1:0] alloc_cnt,
+  input logic     [             1:0] bt_level,
   // Source re-read
   input logic                        cmd_valid,
   input logic                        cmd_ready,
@@ -228,6 +240,61 @@ module amp_enc_htb_chk
   assert property (@(posedge clk_i) disable iff (chk_off)
     rsp_fire && rsp_last && !rsp_err |-> got_now == lenq_q[lenq_rd_q%CMDQ]);
 
+  // ---------------------------------------------------------------------------------------------
+  // Table credit, encoder side
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned SEGQ = 4;  // segment commands whose tokens have not all been taken
+
+  logic tok_fire;
+  assign tok_fire = tok_valid && tok_ready;
+
+  logic [1:0] segq_q[SEGQ];
+  int unsigned segq_wr_q;
+  int unsigned segq_rd_q;
+  logic tok_buffered;  // the segment on tok is dynamic or auto
+
+  assign tok_buffered = segq_wr_q != segq_rd_q &&
+      segq_q[segq_rd_q%SEGQ] inside {HUFF_DYNAMIC, HUFF_AUTO};
+
+  logic rel_pend_q;  // an eob beat of a buffered block was taken; the next beat releases it
+  logic release_now;
+  int unsigned h_q;  // results taken whose block is not released
+  assign release_now = tok_fire && rel_pend_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      segq_wr_q  <= 0;
+      segq_rd_q  <= 0;
+      rel_pend_q <= 1'b0;
+      h_q        <= 0;
+    end else begin
+      if (seg_valid && seg_ready) begin
+        segq_q[segq_wr_q%SEGQ] <= seg_cmd.huff;
+        segq_wr_q <= segq_wr_q + 1;
+      end
+      if (tok_fire && tok_last && segq_wr_q != segq_rd_q) segq_rd_q <= segq_rd_q + 1;
+      if (tok_fire) rel_pend_q <= tok_eob && tok_buffered;
+      h_q <= h_q + 32'(res_fire) - 32'(release_now && h_q != 0);
+    end
+  end
+
+  a_segq_room :
+  assert property (@(posedge clk_i) disable iff (chk_off) segq_wr_q - segq_rd_q <= SEGQ);
+  a_held_max :
+  assert property (@(posedge clk_i) disable iff (chk_off) h_q <= 2);
+  a_release_of_result :
+  assert property (@(posedge clk_i) disable iff (chk_off) release_now |-> h_q != 0);
+  a_alloc_held :
+  assert property (@(posedge clk_i) disable iff (chk_off) 32'(alloc_cnt) <= h_q);
+  a_typeq_held :
+  assert property (@(posedge clk_i) disable iff (chk_off) 32'(bt_level) <= h_q);
+  // A half and a type-queue entry are free while at most one result is held; the loader takes a
+  // res beat from the cycle after the last hdr beat of the previous dynamic result.
+  a_res_ready_free :
+  assert property (@(posedge clk_i) disable iff (chk_off) st_q == R_IDLE && h_q <= 1 |-> res_ready);
+
+  c_two_held :
+  cover property (@(posedge clk_i) disable iff (chk_off) h_q == 2);
   c_reread :
   cover property (@(posedge clk_i) disable iff (chk_off) rsp_fire && rsp_last && !rsp_err);
   c_dynamic_stall :
