@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Summary of a make synth run: cells and RAM macro bits per unit (from the flow's synth_stat.txt,
-hierarchical) and the slow-corner timing lines written by syn/sta.tcl. Exits non-zero when a
-section is missing or a line cannot be read.
+hierarchical) and the slow-corner timing lines written by syn/sta.tcl, for each of its views
+(raw netlist, after pre-placement buffering). Exits non-zero when a section is missing or a line
+cannot be read.
 
 Usage: synth_report.py <synth_stat.txt> <amp_sta.txt> [top module, default amp_top]
 """
@@ -177,38 +178,37 @@ def report_paths(paths):
         print(f"{n:>6}{slack:>10.1f}{levels:>5}  {ws} -> {we}")
 
 
-def report_timing(path):
+VIEWS = ("raw", "buffered")
+
+
+def report_view(path, view, lines, clocks_named):
+    """One timing view of sta.tcl: worst slack per clock, crossings, worst paths, failing end
+    points per unit; fails when a line is unreadable, a section is missing or a clock untimed."""
     seen = set()
     fails = []
     paths = []
-    clocks_named = set()
-    print("== timing (setup, data pins only, before placement)")
-    with open(path) as fh:
-        lines = [ln.split() for ln in fh if ln.strip()]
+    wns_clocks = set()
+    print(f"== timing, view {view} (setup, data pins only, before placement)")
     for f in lines:
         key = f[0]
-        if key == "AMP_CORNER":
-            print(f"corner {f[1]}")
-        elif key == "AMP_CLOCKS":
-            clocks_named = set(f[1:])
-        elif key == "AMP_WNS":
+        if key == "AMP_WNS":
             if len(f) == 3 and f[2] == "none":
-                fail(f"{path}: no timed path for clock {f[1]}")
+                fail(f"{path}: no timed path for clock {f[1]} in view {view}")
             if len(f) != 6:
                 fail(f"{path}: unreadable line {' '.join(f)}")
+            wns_clocks.add(f[1])
             print(f"clock {f[1]:<9} worst slack {float(f[2]):>9.1f} ps, "
                   f"{int(f[3])} failing endpoints; {f[4]} -> {f[5]}")
         elif key == "AMP_CDC":
             if len(f) == 2 and f[1] == "none":
                 if "reg_clk" in clocks_named:
-                    fail(f"{path}: no clock-domain crossing exception was timed")
+                    fail(f"{path}: no clock-domain crossing exception was timed in view {view}")
                 print("crossings: none (one clock)")
-                seen.add(key)
-                continue
-            if len(f) != 5:
+            elif len(f) != 5:
                 fail(f"{path}: unreadable line {' '.join(f)}")
-            print(f"crossings (set_max_delay): {int(f[2])} endpoints, worst slack "
-                  f"{float(f[1]):.1f} ps; {f[3]} -> {f[4]}")
+            else:
+                print(f"crossings (set_max_delay): {int(f[2])} endpoints, worst slack "
+                      f"{float(f[1]):.1f} ps; {f[3]} -> {f[4]}")
         elif key == "AMP_PATH":
             if len(f) != 5:
                 fail(f"{path}: unreadable line {' '.join(f)}")
@@ -217,20 +217,52 @@ def report_timing(path):
             if len(f) != 4:
                 fail(f"{path}: unreadable line {' '.join(f)}")
             fails.append((float(f[1]), f[2], f[3]))
-        elif key != "AMP_END":
+        else:
             fail(f"{path}: unreadable line {' '.join(f)}")
         seen.add(key)
-    for key in ("AMP_CORNER", "AMP_CLOCKS", "AMP_WNS", "AMP_CDC", "AMP_PATH", "AMP_END"):
+    for key in ("AMP_WNS", "AMP_CDC", "AMP_PATH"):
         if key not in seen:
-            fail(f"{path}: section {key} missing")
+            fail(f"{path}: section {key} missing in view {view}")
     report_paths(paths)
     report_fails(fails)
-    clocks = {f[1] for f in lines if f[0] == "AMP_WNS"}
+    return wns_clocks
+
+
+def report_timing(path):
+    with open(path) as fh:
+        lines = [ln.split() for ln in fh if ln.strip()]
+    clocks_named = None
+    corner = None
+    views = {}
+    cur = None
+    for k, f in enumerate(lines):
+        key = f[0]
+        if key == "AMP_CORNER" and cur is None and len(f) == 2:
+            corner = f[1]
+        elif key == "AMP_CLOCKS" and cur is None:
+            clocks_named = set(f[1:])
+        elif key == "AMP_VIEW" and len(f) == 2 and f[1] in VIEWS and f[1] not in views:
+            cur = f[1]
+            views[cur] = []
+        elif key == "AMP_END":
+            if k != len(lines) - 1:
+                fail(f"{path}: lines after AMP_END")
+        elif cur is not None:
+            views[cur].append(f)
+        else:
+            fail(f"{path}: unreadable line {' '.join(f)}")
+    if corner is None or clocks_named is None or not lines or lines[-1][0] != "AMP_END":
+        fail(f"{path}: section AMP_CORNER, AMP_CLOCKS or AMP_END missing")
+    print(f"corner {corner}")
     # The whole design and the register unit's top have both clocks; every other unit one.
     expected = {"core_clk", "reg_clk"} if TOP in ("amp_top", "amp_syn_csr") else {"core_clk"}
-    if clocks != expected or clocks_named != expected:
-        fail(f"{path}: clocks {sorted(clocks_named)} timed {sorted(clocks)}, "
-             f"expected {sorted(expected)}")
+    for view in VIEWS:
+        if view not in views:
+            fail(f"{path}: view {view} missing")
+        clocks = report_view(path, view, views[view], clocks_named)
+        if clocks != expected or clocks_named != expected:
+            fail(f"{path}: clocks {sorted(clocks_named)} timed {sorted(clocks)} in view {view}, "
+                 f"expected {sorted(expected)}")
 
 
 def main():
