@@ -58,11 +58,59 @@ bind amp_qm amp_qm_chk #(
   .done_ready   (done_ready),
   .done_tag     (done_tag),
   .done_result  (done_result),
-  .ent_queue    (ent_queue),
-  .ent_index    (ent_index),
-  .ent_has_prev (u_dcache.has_prev_q),
-  .qhead        (u_regs.head_q),
   .qerr         (qerr_o)
+);
+
+bind amp_qm amp_qm_order_chk #(
+  .NUM_QUEUES(NUM_QUEUES)
+) u_amp_qm_order_chk (
+  .clk_i        (clk_i),
+  .rst_ni       (rst_ni),
+  .req_valid    (csr.req_valid),
+  .req_ready    (csr.req_ready),
+  .req_we       (csr.req_we),
+  .req_addr     (csr.req_addr),
+  .rsp_valid    (csr.rsp_valid),
+  .rsp_err      (csr.rsp_err),
+  .state        (u_dcache.state_q),
+  .has_prev     (u_dcache.has_prev_q),
+  .prev         (u_dcache.prev_q),
+  .flush        (ent_flush),
+  .werr         (u_dcache.fin_err_q),
+  .age          (u_dcache.age_q),
+  .queue        (ent_queue),
+  .index        (ent_index),
+  .irq          (ent_irq),
+  .alloc_do     (u_dcache.alloc_do),
+  .alloc_tag    (u_dcache.alloc_tag),
+  .alloc_q      (alloc_q),
+  .rec_take     (rec_take),
+  .rec_take_tag (rec_take_tag),
+  .msi_wait     (msi_wait),
+  .msi_wait_tag (msi_wait_tag),
+  .msi_skip     (fin_skip),
+  .msi_skip_tag (fin_skip_tag),
+  .retire       (retire),
+  .retire_tag   (retire_tag),
+  .cerr         (cerr),
+  .cerr_q       (cerr_q),
+  .cerr_tag     (cerr_tag),
+  .msien        (msien),
+  .qhead        (u_regs.head_q),
+  .mask         (u_regs.mask),
+  .qerr         (qerr_o),
+  .cw_open_valid(cmpl_wr.open_valid),
+  .cw_open_ready(cmpl_wr.open_ready),
+  .cw_open_tag  (cmpl_wr.open_tag),
+  .cw_sts_valid (cmpl_wr.sts_valid),
+  .cw_sts_ready (cmpl_wr.sts_ready),
+  .cw_sts_err   (cmpl_wr.sts_err),
+  .mw_open_valid(msi_wr.open_valid),
+  .mw_open_ready(msi_wr.open_ready),
+  .mw_open_tag  (msi_wr.open_tag),
+  .mw_sts_valid (msi_wr.sts_valid),
+  .mw_sts_ready (msi_wr.sts_ready),
+  .mw_sts_err   (msi_wr.sts_err)
 );
 
 bind amp_qm_dcache amp_qm_dcache_chk #(
@@ -92,10 +140,7 @@ bind amp_qm_dcache amp_qm_dcache_chk #(
   .rec_take_tag (rec_take_tag_i),
   .rec_cand     (rec_cand_o),
   .msi_wait     (msi_wait_i),
-  .msi_wait_tag (msi_wait_tag_i),
-  .retire       (retire_i),
-  .retire_tag   (retire_tag_i),
-  .flush_cand   (flush_cand_o)
+  .msi_wait_tag (msi_wait_tag_i)
 );
 
 bind amp_qm_fetch amp_qm_fetch_chk #(

@@ -2,18 +2,15 @@
 // Checks: every valid/ready handshake of the unit, outputs and inputs alike, holds valid with a
 // stable payload until ready (desc_rd command and return, cmpl_wr and msi_wr open, data and
 // status, the job and done ports, amp_csr_if requests); one amp_csr_if response per accepted
-// request and never a second request while one is outstanding; a completion record is opened
-// only for the oldest job of its queue and, unless the queue entered ERROR since its last
-// accepted RING_SIZE write, with that job's ring index equal to the queue's QHEAD; qerr_o is known and zero above NUM_QUEUES. Reset (rst_ni low) disables every property.
+// request and never a second request while one is outstanding; qerr_o is known and zero above
+// NUM_QUEUES. Completion order is checked by amp_qm_order_chk. Reset (rst_ni low) disables every
+// property.
 module amp_qm_chk
   import amp_pkg::*;
 #(
   parameter  int unsigned NUM_QUEUES = 64,
   parameter  int unsigned NPORT      = 3,
   parameter  int unsigned DATA_BYTES = 32,
-  localparam int unsigned QIDX_W     = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1,
-  localparam int unsigned PTR_W      = RING_LOG2_MAX,
-  localparam int unsigned NENT       = DCACHE_ENTRIES,
   localparam int unsigned DATA_W     = DATA_BYTES * 8,
   localparam int unsigned NB_W       = $clog2(DATA_BYTES + 1),
   localparam int unsigned RES_W      = $bits(job_result_t)
@@ -74,11 +71,6 @@ module amp_qm_chk
   input logic [     NPORT-1:0]             done_ready,
   input logic [     NPORT-1:0][ TAG_W-1:0] done_tag,
   input logic [     NPORT-1:0][ RES_W-1:0] done_result,
-  // Ring order: entry fields, order links and QHEAD
-  input logic [      NENT-1:0][QIDX_W-1:0] ent_queue,
-  input logic [      NENT-1:0][ PTR_W-1:0] ent_index,
-  input logic [      NENT-1:0]             ent_has_prev,
-  input logic [     PTR_W-1:0]             qhead        [NUM_QUEUES],
   // Status
   input logic [MAX_QUEUES-1:0]             qerr
 );
@@ -154,60 +146,6 @@ module amp_qm_chk
     a_done_hold :
     assert property (p_hold(done_valid[p], done_ready[p], 1024'({done_tag[p], done_result[p]})));
   end
-
-  // Records: oldest of the queue, in ring order
-  a_rec_oldest :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   cw_open_valid |-> !ent_has_prev[cw_open_tag]);
-  // Ring index equal to QHEAD. After a record or MSI write error, software may clear ERROR
-  // alone: the queue then fetches past the jobs it dropped while QHEAD stays at the failing job,
-  // so its next record's ring index is ahead of QHEAD (queue manager page, Errors). The check
-  // is off for a queue from its entry into ERROR (any cause) until an accepted RING_SIZE write,
-  // which sets QHEAD and the fetch pointer to 0.
-  localparam int unsigned QSTRIDE_LOG2 = $clog2(QREG_STRIDE);
-  localparam int unsigned QREG_END = 32'(QREG_BASE) + NUM_QUEUES * 32'(QREG_STRIDE);
-
-  logic [NUM_QUEUES-1:0] qerr_d_q;
-  logic [NUM_QUEUES-1:0] ring_free_q;
-  logic                  req_ring_size_q;
-  logic [    QIDX_W-1:0] req_queue_q;
-  logic                  req_is_ring_size;
-  logic [    QIDX_W-1:0] req_queue;
-
-  assign req_is_ring_size = req_we && (req_addr >= QREG_BASE) && (32'(req_addr) < QREG_END) &&
-                            (req_addr[QSTRIDE_LOG2-1:0] == QREG_RING_SIZE[QSTRIDE_LOG2-1:0]);
-  assign req_queue = QIDX_W'((req_addr - QREG_BASE) >> QSTRIDE_LOG2);
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      req_ring_size_q <= 1'b0;
-      req_queue_q     <= '0;
-    end else if (csr_req_fire) begin
-      req_ring_size_q <= req_is_ring_size;
-      req_queue_q     <= req_queue;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      qerr_d_q    <= '0;
-      ring_free_q <= '1;
-    end else begin
-      qerr_d_q <= qerr[NUM_QUEUES-1:0];
-      for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (qerr[q] && !qerr_d_q[q]) begin
-          ring_free_q[q] <= 1'b0;
-        end else if (rsp_valid && !rsp_err && req_ring_size_q && (req_queue_q == QIDX_W'(q))) begin
-          ring_free_q[q] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  a_rec_ring_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   cw_open_valid && cw_open_ready && ring_free_q[ent_queue[cw_open_tag]] |->
-                   ent_index[cw_open_tag] == qhead[ent_queue[cw_open_tag]]);
 
   a_qerr_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(qerr));

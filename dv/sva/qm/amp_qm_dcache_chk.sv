@@ -1,11 +1,12 @@
 // amp_qm_dcache_chk: bound checker of the descriptor cache (amp_qm_dcache), passive.
 // Checks: allocation only with a free entry and of a free entry; credits plus allocated entries
 // never above DCACHE_ENTRIES; every per-queue entry count equals the number of allocated entries
-// of that queue; a queue with entries has exactly one oldest entry (no order link) and at most
-// one entry in the record or MSI states; state changes only from the expected state (dispatch
-// selection from a dispatchable entry, port handshake from ENT_DISP, done from ENT_RUN, record
-// selection from a candidate, MSI wait from ENT_REC, retirement from ENT_REC, ENT_MSI or a flush
-// candidate); done grants one-hot or zero. The state encoding below is that of ent_state_e.
+// of that queue; a queue with entries has exactly one oldest entry (no order link); state
+// changes only from the expected state (dispatch selection from a dispatchable entry, port
+// handshake from ENT_DISP, done from ENT_RUN, record selection from a candidate, MSI wait from
+// ENT_REC); done grants one-hot or zero. Several entries of a queue may be in the record and
+// MSI states; their order and retirement are checked by amp_qm_order_chk. The state encoding
+// below is that of ent_state_e.
 module amp_qm_dcache_chk
   import amp_pkg::*;
 #(
@@ -43,22 +44,17 @@ module amp_qm_dcache_chk
   input logic [   TAG_W-1:0]             rec_take_tag,
   input logic [    NENT-1:0]             rec_cand,
   input logic                            msi_wait,
-  input logic [   TAG_W-1:0]             msi_wait_tag,
-  input logic                            retire,
-  input logic [   TAG_W-1:0]             retire_tag,
-  input logic [    NENT-1:0]             flush_cand
+  input logic [   TAG_W-1:0]             msi_wait_tag
 );
   localparam logic [2:0] S_FREE = 3'd0;
   localparam logic [2:0] S_DISP = 3'd2;
   localparam logic [2:0] S_RUN = 3'd3;
   localparam logic [2:0] S_REC = 3'd5;
-  localparam logic [2:0] S_MSI = 3'd6;
 
   int unsigned n_alloc;
   int unsigned cnt_sum;
   logic        cnt_match;
   logic        oldest_ok;
-  logic        inflight_ok;
 
   always_comb begin
     n_alloc = 0;
@@ -68,28 +64,23 @@ module amp_qm_dcache_chk
   end
 
   always_comb begin
-    cnt_sum = 0;
+    cnt_sum   = 0;
     cnt_match = 1'b1;
     oldest_ok = 1'b1;
-    inflight_ok = 1'b1;
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
       int unsigned n_q;
       int unsigned n_oldest;
-      int unsigned n_inflight;
       n_q = 0;
       n_oldest = 0;
-      n_inflight = 0;
       for (int unsigned e = 0; e < NENT; e++) begin
         if (state[e] != S_FREE && queue[e] == QIDX_W'(q)) begin
           n_q++;
           if (!has_prev[e]) n_oldest++;
-          if (state[e] == S_REC || state[e] == S_MSI) n_inflight++;
         end
       end
       cnt_sum += 32'(cnt[q]);
       if (n_q != 32'(cnt[q])) cnt_match = 1'b0;
       if (n_q != 0 && n_oldest != 1) oldest_ok = 1'b0;
-      if (n_inflight > 1) inflight_ok = 1'b0;
     end
   end
 
@@ -104,8 +95,6 @@ module amp_qm_dcache_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) cnt_match);
   a_one_oldest :
   assert property (@(posedge clk_i) disable iff (!rst_ni) oldest_ok);
-  a_one_inflight :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) inflight_ok);
 
   a_disp_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni) disp_take |-> disp_ok[disp_take_tag]);
@@ -127,8 +116,4 @@ module amp_qm_dcache_chk
   a_msi_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    msi_wait |-> state[msi_wait_tag] == S_REC);
-  a_retire :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   retire |-> (state[retire_tag] == S_REC) || (state[retire_tag] == S_MSI) ||
-                              flush_cand[retire_tag]);
 endmodule : amp_qm_dcache_chk

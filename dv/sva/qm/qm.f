@@ -7,4 +7,5 @@ dv/sva/qm/amp_qm_cmpl_chk.sv
 dv/sva/qm/amp_qm_regs_chk.sv
 dv/sva/qm/amp_qm_stateful_chk.sv
 dv/sva/qm/amp_qm_abort_chk.sv
+dv/sva/qm/amp_qm_order_chk.sv
 dv/sva/qm/amp_qm_bind.sv
