@@ -5,7 +5,8 @@ Per the register map (IRQ registers, queue behaviour) and the queue manager page
 - One doorbell of three NOPs on queue P whose third descriptor read answers SLVERR and whose
   second record write answers SLVERR, with 300-cycle write responses: the fetch error comes
   first (CAUSE FETCH_SLV, IRQ_STATUS set); IRQ_STATUS is cleared before the record error. The
-  record error on the queue already in error keeps the first cause, raises no new QUEUE_ERROR
+  record error (its write may already be in flight, its error response comes after the fetch
+  error) on the queue already in error keeps the first cause, raises no new QUEUE_ERROR
   event (the queue does not enter the error state again: IRQ_STATUS stays 0, irq_o low), and
   leaves QHEAD at the failing job; the first NOP's record is written, the second's and third's
   are not.
@@ -85,7 +86,10 @@ class TbQerrMulti(AmpBaseTest):
         st = await self.wait_status(P)
         assert st & ERR_FIELDS == regs.QSTATUS_ERROR | regs.QERR_FETCH_SLV << 1, (
             f"QSTATUS {st:#x}: expected the fetch error first")
-        assert rec_err.hits == 0, "test construction: the record error came first"
+        # The record write may already be in flight (records of a queue are pipelined); its
+        # error response must not have come yet.
+        assert not any(b.t_resp is not None and b.resp for b in self.mem.writes_in(
+            n2.cmpl_addr, n2.cmpl_addr + 64)), "test construction: the record error came first"
         await self.wait_irq(1)
         await r.write_ok(regs.IRQ_STATUS, regs.IRQ_QUEUE_ERROR)
         await r.expect(regs.IRQ_STATUS, 0, what="IRQ_STATUS after the W1C")
