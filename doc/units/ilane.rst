@@ -187,8 +187,11 @@ An error beat becomes a chunk with no bytes, ``last`` and the error flag.
 count of valid bits and the bit position of bit 0 in the source. Each cycle the decoder consumes
 0 to 128 bits and a chunk is appended behind the valid bits when it fits after the consumption
 known from registers (``cons_lb``: the stored-block step); the append is computed from registers
-(buffer OR chunk shifted by the count, 384 bits) and the late consumption amount only drives the
-final right shift. There is no bubble between chunks: a stored block moves 128 bits per cycle
+(buffer OR chunk shifted by the count, 384 bits). The consumption comes in two parts,
+``cons = cons_lb + cons_late``: ``cons_lb``, whole bytes (the stored-block copy, else 0), known
+early from registers, shifts the extended buffer first; ``cons_late``, 0 to 63 bits (every
+other step: a loop step, a header field, a single-step symbol; 0 in the stored-block copy),
+comes late from the symbol loop and drives only the final 6-level shift. There is no bubble between chunks: a stored block moves 128 bits per cycle
 while a chunk of 128 bits arrives per cycle. ``end`` is set when the chunk with ``last`` was
 appended; then no further bits will come and a missing bit is ``TRUNCATED`` (or ``AXI_RD_ERR``
 when the read ended with an error). The position register lags one cycle behind the consumption
@@ -233,10 +236,17 @@ literal/length table the kind of its code (literal, length, end of block, or *sl
 code, or no code) and its bits (code length, plus the extra bits for a length; 0 for a pattern
 with no code, which tells it from a long code), 1,024 x 7 bits; for each index of the distance
 table whether it is a first-level distance code and its bits with the extra bits (0 for no
-code), 64 x 6 bits. They are read in the cycle, at any
-offset of the registered window: entry ``e0`` at offset 0; ``e1`` at offset ``e0.t`` (the
-second literal); the distance entry ``ed`` at offset ``e0.t`` (the distance after a length) or
-at 0 (a pending distance). One step per cycle:
+code), 64 x 6 bits. They are read in the cycle through read ports at fixed offsets of the
+registered window, all in parallel: the literal/length loop table at offsets 0 to 10 (11
+ports: a first-level literal code has 1 to 10 bits, so the second literal of a pair starts at
+one of them), the distance loop table at offsets 0 to 15 (16 ports: a first-level length code
+with its extra bits has at most 10 + 5 bits, so the distance of a pair starts at one of them).
+Entry ``e0`` is the one at offset 0; beside it, for every offset ``p``, the sum ``p + t`` of
+the entry there and whether it fits in the bits present are formed; ``e0.t`` then selects the
+second literal ``e1`` (offset ``e0.t`` of the literal/length ports) and the distance entry
+``ed`` of a pair (offset ``e0.t`` of the distance ports) with their sums; a pending distance
+uses the distance entry at offset 0. No read address depends on another read in the same
+cycle. One step per cycle:
 
 - two literals, when ``e0`` and ``e1`` are literals and both fit in the bits present;
 - one literal;
@@ -248,10 +258,13 @@ at 0 (a pending distance). One step per cycle:
 
 A step is taken when at least 48 bits are present (the longest first-level pair, 15 + 19 bits,
 fits) or the source has ended (then only steps whose bits are all present), and when the
-command FIFO has room for it after every push still in the value stages. The path from the
-registered window through the loop tables to the consumption and the bit reader's shift holds
-no RAM: a 1,024-to-1 multiplexer, a 10-to-1 offset multiplexer, a second table read, a 5-bit
-add and the 256-bit shift.
+command FIFO has room for it after every push still in the value stages. The step decided is
+the same, cycle for cycle, as with a second table read at offset ``e0.t`` (the structure of the
+previous release); only the order of the logic changed. The path from the registered window
+to the bit buffer holds no RAM and one table read: the 11 and 16 parallel reads (a 1,024-to-1
+and a 64-to-1 multiplexer each), the 5-bit sums and fit compares per offset, a 16-to-1
+selection by ``e0.t``, the step's kind and consumption, then only the late part of the bit
+buffer's shift (below, "Pipeline and timing").
 
 Value stages. The step's registered window (48 bits), kind, second offset and position go to
 ``V1``, which reads the first-level RAMs from those registers: literal/length copy 0 at the
@@ -372,11 +385,14 @@ at once; distance: 64 entries (6 bits) x 1 copy; second level one entry per long
 rank: 288 literal/length, 32 distance entries. All are ``amp_ram_1r1w`` (five literal/length
 and distance first-level RAMs in all: 4 x 13,312 + 1,664 bits). The loop tables (1,024 x 7 and
 64 x 6 bits, 7,552 flops, each with its write enable from the address decode) are flops with
-combinational reads, written with the first-level entries; they are the only arrays of the lane
-outside the RAM wrappers, because the loop reads them in the cycle at a data-dependent offset (a
-synchronous RAM cannot), and they replace the 17 distance copies and 2 literal/length copies of
-the prefetch design. The first-level write port writes all copies and the loop table of a table
-in the same cycle.
+combinational reads, 11 and 16 read ports at fixed window offsets, written with the first-level
+entries; they are the only arrays of the lane outside the RAM wrappers. The address of every
+read is window bits of this cycle, and the window of the next cycle depends on this cycle's
+step: a synchronous RAM would need the address a cycle ahead, that is the step of this cycle
+decided a cycle earlier, which is the loop itself. Behind registered reads they would cost the
+loop one cycle per step. The first-level write port writes all copies and the loop table of a
+table in the same cycle, from the write registers (one cycle after the build presents the
+write).
 
 Cost of the first level at 10 bits instead of 9: the literal/length loop table doubles (3,584 to
 7,168 flops, and its read multiplexers gain one level: 1,024-to-1), and the literal/length RAM
@@ -478,6 +494,93 @@ conditional subtraction per bit), its product with the low half (16 cycles), the
 conditional subtractions. At most 4 x 33 + 2 cycles. The trailer compares and the record use
 the combined values; ISIZE compares with ``out_total + bytes_produced`` modulo ``2^32``.
 
+Pipeline and timing
+-------------------
+
+The lane runs on the core clock, 500 MHz: 2,000 ps at the slow corner of ASAP7. The decoder's
+register-to-register paths, each one cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 48 32
+
+   * - Path
+     - Logic in the cycle
+     - Ends at
+   * - Symbol loop
+     - from the window (bit buffer bits 0 to 47), the bit count and the decoder state: 11
+       literal/length and 16 distance loop-table reads at fixed offsets, in parallel; per
+       offset the sum ``p + t`` and its fit against the bit count; the 16-to-1 selection by
+       ``e0.t``; the step's kind, ``go`` and consumption; the late 6-level shift by
+       ``cons_late``
+     - bit buffer and bit count; decoder state; ``V1`` registers; long-code rank register
+   * - Bit buffer append
+     - from registers: chunk shifted by the bit count (384 bits), OR with the buffer, shift by
+       the whole bytes of ``cons_lb`` (5 levels; the stored-block step from ``srem`` and the
+       bit count)
+     - joins the late shift of the symbol loop
+   * - ``V1``
+     - first-level RAM reads at addresses from the ``V1`` registers
+     - RAM output registers
+   * - ``V2``
+     - literal bytes, length and distance values from the RAM outputs and the ``V2`` window
+     - command FIFO, pending length
+   * - Long code
+     - from the window: rank among the long codes (15-bit compares with the limits, in
+       ``amp_ilane_l2rank``); then the second-level read (``L2``); then the step (``L2W``)
+     - rank register; RAM output registers; as a loop step
+   * - Dynamic header
+     - from the window: the code-length symbol (compared with all 19 codes), its extra bits,
+       the consumption (through the late shift) and the store write
+     - bit buffer; the header decoder's write registers (``len_*_o``)
+   * - Code-length store
+     - the registered write: the store RAM, valid bits and per-length counts
+     - store, counts
+   * - Table build
+     - the walk registers: the entry, its index and the write enables
+     - the table write registers in ``amp_ilane_lut``
+   * - Table write
+     - the registered write: every first-level copy, the loop tables (address decode of each
+       entry), the second level
+     - tables
+   * - End of decoding
+     - the decision to end (``state_d`` is ``D_END``) sets one flop, ``end_pend_q``; the end
+       record and the saved state are formed from registers in every cycle before ``D_END``
+       (``rec_q``, ``sav_c_q``)
+     - ``end_rec_o`` and ``sav_o`` one cycle later
+
+Measured by unit synthesis, ``AMP_UNIT=ilane syn/run_synth.sh`` (the steps of ``make synth``
+for the lane's flat-port top ``syn/amp_syn_ilane.sv``, server parameters, setup at the slow
+corner before placement, data pins only), 2026-12-19:
+
+- Before this pipeline (the lane with the two chained loop-table reads, commit 0ec856f):
+  195,311 cells in the lane (2,412 more in the boundary registers), 275 macros, 2,252,800
+  macro bits; worst slack -1,132.6 ps, 10,044 failing end points. By end register: 5,977 in
+  the loop tables and 1,490 in the distance first-level RAM's flops, from the build's walk
+  registers through the entry and the address decode (worst -57.7 ps); 1,280 in the
+  code-length store's flops, 384 in the build's counts and valid bits, from the bit buffer
+  through the dynamic header decoder (worst -232.0 ps); 506 in the decoder's end record and
+  saved state (worst -944.0 ps); 107 in the value stage registers (worst -342.6 ps); 44 more
+  in the decoder and the bit reader; 256 in the bit buffer (worst -1,132.6 ps: bit buffer, first table read to 684 ps, offset
+  multiplexer, second table read to 1,625 ps, 5-bit ripple add, step, consumption, the
+  256-bit shift's select buffers and multiplexers to 3,114 ps).
+- This pipeline (parallel loop-table reads, split shift, the registers above): 321,916 cells
+  in the lane (2,412 in the boundary registers), 275 macros, 2,252,800 macro bits; worst slack
+  -328.1 ps, 265 failing end points, all in the bit reader (256 bit-buffer flops, 9 of its
+  bit count). Every other end point meets 2,000 ps (the decoder's state flops with 1.9 ps to
+  spare). The worst path: bit buffer, the dynamic header decoder's code-length symbol match
+  and result (to 1,394 ps), the decoder's error decision, which forced the consumption to
+  zero, then the late shift, whose select lines reach 384 multiplexers each through five buffer levels
+  (1,762 to 2,061 ps). The 126,605 cells more are mostly the 10 extra literal/length and 15
+  extra distance read ports.
+
+Three of these add a cycle of latency where there was none; none changes a step or the cycle
+of a step of the symbol loop: the header decoder's store write (the build reads its counts two
+cycles after the header decoder's ``done`` at the earliest, after the last write), the table
+write (the build's ``done`` follows its last write by one cycle and the decoder reads the tables
+from the cycle after ``done``), and the end record (read when the output stage has its checksum
+result, at least 14 cycles after the ``END`` command).
+
 Timing and rates
 ----------------
 
@@ -531,6 +634,15 @@ Beside it in the same test, not checked: literals only 1.12 and matches only 2.0
 lane on 4 KiB jobs, where the job's fixed costs (descriptor fetch, read latency, table build,
 record) weigh more.
 
+With the pipeline of this page (section "Pipeline and timing"), measured again: the unit bench
+(``AMP_ILANE_BUILD=... python3 -m pytest -n 2 dv/tests/units/ilane``, both configurations, 40
+tests) passes, and ``tb_ilane_rate_dynamic`` prints the same cycle counts as before (level 6
+text 65,536 bytes in 12,142 cycles, 5.40 B/cycle; binary in 18,212 cycles, 3.60 B/cycle;
+4-bit literals 2.00 symbols per cycle; matches 1.00 per cycle), as the loop takes the same
+step in every cycle. ``tb_inflate_throughput`` (server) prints 3.21 output B/cycle per lane
+(131,072 bytes in 20,411 cycles; the two jobs 20,106 and 20,386 cycles doorbell to record,
+3.26 and 3.21 B/cycle), on a tree whose other units had changed since the figure above.
+
 Limits of this release
 ----------------------
 
@@ -540,11 +652,10 @@ Limits of this release
   save has ended (both are bounded: at most 33,280 bytes).
 - The unit bench does not drive ``job_abort_i``, ``halt`` or ``dbg`` (its wrapper holds them
   idle); abort, halt and debug reads are exercised only by top-level tests.
-- The loop's timing at 500 MHz (the path through the two table reads to the bit reader's
-  shift) is estimated from its structure only; no timing run of the lane was made here. The
-  10-bit first level adds one multiplexer level to each of the two loop-table reads on that
-  path. The synthesis flow's unit top of the lane (``syn/amp_syn_ilane.sv``) had reported no
-  run when this page was written.
+- The lane does not meet 2,000 ps at the slow corner: unit synthesis gives -328.1 ps on 265
+  end points of the bit reader (above, "Pipeline and timing"); before placement only.
+- The 11 and 16 loop-table read ports cost about 126,000 cells (the lane grew from 195,311 to
+  321,916 cells).
 - For ``OUTPUT_OVERFLOW`` and AXI errors ``bytes_consumed`` is the decoder's position when the
   job ended (the decoder runs ahead of the output by up to the command FIFO); the specification
   does not predict it.

@@ -110,7 +110,8 @@ module amp_ilane
   logic        [           1:0]               ck_resp;
   logic        [    CONS_W-1:0]               cons;
   logic        [    CONS_W-1:0]               cons_lb;
-  logic        [      BB_W-1:0]               bb;
+  logic        [    LATE_W-1:0]               cons_late;
+  logic        [    LANE_W-1:0]               bb;
   logic        [    BCNT_W-1:0]               bcnt;
   logic                                       in_end;
   logic                                       in_err;
@@ -164,12 +165,10 @@ module amp_ilane
   logic        [     D2_AW-1:0]               d2_addr;
   lut_ent_t                                   ll2_ent;
   lut_ent_t                                   d2_ent;
-  logic        [  LL1_BITS-1:0]               tll0_addr;
-  logic        [  LL1_BITS-1:0]               tll1_addr;
-  logic        [   D1_BITS-1:0]               td_addr;
-  tll_t                                       tll0;
-  tll_t                                       tll1;
-  td_t                                        td;
+  logic        [     NLOFS-1:0][LL1_BITS-1:0] tll_addr;
+  logic        [     NDOFS-1:0][ D1_BITS-1:0] td_addr;
+  tll_t        [     NLOFS-1:0]               tll;
+  td_t         [     NDOFS-1:0]               td;
   // Commands
   logic                                       dec_push;
   cmd_t                                       dec_cmd;
@@ -544,6 +543,7 @@ module amp_ilane
     .ck_resp_i  (ck_resp),
     .cons_i     (cons),
     .cons_lb_i  (cons_lb),
+    .cons_late_i(cons_late),
     .bb_o       (bb),
     .bcnt_o     (bcnt),
     .end_o      (in_end),
@@ -591,32 +591,31 @@ module amp_ilane
   );
 
   amp_ilane_lut u_lut (
-    .clk_i      (clk_i),
-    .w1_we_i    (w1_we),
-    .w1_dist_i  (w1_dist),
-    .w1_addr_i  (w1_addr),
-    .w1_pair_i  (w1_pair),
-    .w1_data_i  (w1_data),
-    .w2_we_i    (w2_we),
-    .w2_dist_i  (w2_dist),
-    .w2_addr_i  (w2_addr),
-    .w2_data_i  (w2_data),
-    .re_i       (lut_re),
-    .ll1_addr_i (ll1_addr),
-    .d1_addr_i  (d1_addr),
-    .ll1_ent_o  (ll1_ent),
-    .d1_ent_o   (d1_ent),
-    .tll0_addr_i(tll0_addr),
-    .tll1_addr_i(tll1_addr),
-    .td_addr_i  (td_addr),
-    .tll0_o     (tll0),
-    .tll1_o     (tll1),
-    .td_o       (td),
-    .l2_re_i    (l2_re),
-    .ll2_addr_i (ll2_addr),
-    .d2_addr_i  (d2_addr),
-    .ll2_ent_o  (ll2_ent),
-    .d2_ent_o   (d2_ent)
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .w1_we_i   (w1_we),
+    .w1_dist_i (w1_dist),
+    .w1_addr_i (w1_addr),
+    .w1_pair_i (w1_pair),
+    .w1_data_i (w1_data),
+    .w2_we_i   (w2_we),
+    .w2_dist_i (w2_dist),
+    .w2_addr_i (w2_addr),
+    .w2_data_i (w2_data),
+    .re_i      (lut_re),
+    .ll1_addr_i(ll1_addr),
+    .d1_addr_i (d1_addr),
+    .ll1_ent_o (ll1_ent),
+    .d1_ent_o  (d1_ent),
+    .tll_addr_i(tll_addr),
+    .td_addr_i (td_addr),
+    .tll_o     (tll),
+    .td_o      (td),
+    .l2_re_i   (l2_re),
+    .ll2_addr_i(ll2_addr),
+    .d2_addr_i (d2_addr),
+    .ll2_ent_o (ll2_ent),
+    .d2_ent_o  (d2_ent)
   );
 
   amp_ilane_dec u_dec (
@@ -640,6 +639,7 @@ module amp_ilane
     .pos_i      (pos),
     .cons_o     (cons),
     .cons_lb_o  (cons_lb),
+    .cons_late_o(cons_late),
     .fix_valid_i(fix_valid),
     .req_fix_o  (req_fix),
     .req_dyn_o  (req_dyn),
@@ -665,11 +665,9 @@ module amp_ilane
     .d1_addr_o  (d1_addr),
     .ll1_ent_i  (ll1_ent),
     .d1_ent_i   (d1_ent),
-    .tll0_addr_o(tll0_addr),
-    .tll1_addr_o(tll1_addr),
+    .tll_addr_o (tll_addr),
     .td_addr_o  (td_addr),
-    .tll0_i     (tll0),
-    .tll1_i     (tll1),
+    .tll_i      (tll),
     .td_i       (td),
     .l2_re_o    (l2_re),
     .ll2_addr_o (ll2_addr),

@@ -167,7 +167,8 @@ module amp_ilane_ckcomb
     end
   end
 
-  // Adler-32: rem = len mod BASE (bits 31 .. 0), then prod = rem * a.lo mod BASE (rem bits 15 .. 0).
+  // Adler-32: rem = len mod BASE (bits 31 .. 0), then prod = rem * a.lo mod BASE (rem bits
+  // 15 .. 0).
   always_comb begin
     rem_d = {rem_q[15:0], len_q[5'd31-abit_q[4:0]]};
     if (rem_d >= BASE) begin

@@ -11,8 +11,8 @@
 // source (suspend); a restore starts at the phase of a context record. sav_o is the state at
 // the end of the job (amp_ilane_dsav, valid with end_rec_o). Handshake: cmd_valid_o is a push,
 // issued only while cmd_room (FIFO not full, registered). end_rec_o holds the verdict from the
-// END command on, until clr_i. Halt: while halt_i is high the decoder waits before each block
-// header (held_o); a step_i pulse lets one more block header through.
+// cycle after the END command's push at the latest, until clr_i. Halt: while halt_i is high
+// the decoder waits before each block header (held_o); a step_i pulse lets one more through.
 module amp_ilane_dec
   import amp_pkg::*;
   import amp_ilane_pkg::*;
@@ -32,7 +32,7 @@ module amp_ilane_dec
   input  logic                                    step_i,
   output logic                                    held_o,
   // Bit reader
-  input  logic       [    BB_W-1:0]               bb_i,
+  input  logic       [  LANE_W-1:0]               bb_i,         // first bits of the window
   input  logic       [  BCNT_W-1:0]               bcnt_i,
   input  logic                                    end_i,
   input  logic                                    err_i,
@@ -40,6 +40,7 @@ module amp_ilane_dec
   input  logic       [   POS_W-1:0]               pos_i,
   output logic       [  CONS_W-1:0]               cons_o,
   output logic       [  CONS_W-1:0]               cons_lb_o,
+  output logic       [  LATE_W-1:0]               cons_late_o,
   // Table build
   input  logic                                    fix_valid_i,
   output logic                                    req_fix_o,
@@ -68,12 +69,10 @@ module amp_ilane_dec
   output logic       [  NDCAND-1:0][ D1_BITS-1:0] d1_addr_o,
   input  lut_ent_t   [   NCAND-1:0]               ll1_ent_i,
   input  lut_ent_t   [  NDCAND-1:0]               d1_ent_i,
-  output logic       [LL1_BITS-1:0]               tll0_addr_o,
-  output logic       [LL1_BITS-1:0]               tll1_addr_o,
-  output logic       [ D1_BITS-1:0]               td_addr_o,
-  input  tll_t                                    tll0_i,
-  input  tll_t                                    tll1_i,
-  input  td_t                                     td_i,
+  output logic       [   NLOFS-1:0][LL1_BITS-1:0] tll_addr_o,
+  output logic       [   NDOFS-1:0][ D1_BITS-1:0] td_addr_o,
+  input  tll_t       [   NLOFS-1:0]               tll_i,
+  input  td_t        [   NDOFS-1:0]               td_i,
   output logic                                    l2_re_o,
   output logic       [   L2_AW-1:0]               ll2_addr_o,
   output logic       [   D2_AW-1:0]               d2_addr_o,
@@ -133,6 +132,11 @@ module amp_ilane_dec
   logic                           susp;
   ctx_state_t                     sav_q;
   ctx_state_t                     sav_d;
+  // End capture, one cycle behind the decision to end
+  logic                           end_take;
+  logic                           end_pend_q;
+  dec_end_t                       rec_q;
+  ctx_state_t                     sav_c_q;
   // Framing parser
   logic                           fr_hdr_start;
   logic                           fr_trl_start;
@@ -258,15 +262,13 @@ module amp_ilane_dec
     .sym_i      (state_q == D_SYM),
     .want_dist_i(want_dist_q),
     .len_i      (len_q),
-    .bb_i       (bb_i),
+    .bb_i       (bb_i[LOOP_BITS-1:0]),
     .bcnt_i     (bcnt_i),
     .end_i      (end_i),
     .pos_i      (pos_i),
-    .tll0_addr_o(tll0_addr_o),
-    .tll1_addr_o(tll1_addr_o),
+    .tll_addr_o (tll_addr_o),
     .td_addr_o  (td_addr_o),
-    .tll0_i     (tll0_i),
-    .tll1_i     (tll1_i),
+    .tll_i      (tll_i),
     .td_i       (td_i),
     .ll1_addr_o (ll1_addr_o),
     .d1_addr_o  (d1_addr_o),
@@ -589,7 +591,12 @@ module amp_ilane_dec
     end
   end
 
+  // Outside the stored-block copy the consumption is below 64 bits (a loop step at most 34, the
+  // stored lengths 32, a framing field at most 63) and the lower bound is 0; in the copy the
+  // consumption equals the lower bound, whole bytes known from registers. So cons = cons_lb +
+  // cons_late, and the bit reader applies the late part last.
   assign cons_o = cons;
+  assign cons_late_o = (state_q == D_SCOPY) ? '0 : LATE_W'(cons);
   assign held_o = (state_q == D_BHDR) & halt_i & ~step_q;
   assign cmd_room = (cmd_level_i < CMDL_W'(CMD_DEPTH));
   assign end_rec_o = end_q;
@@ -713,9 +720,30 @@ module amp_ilane_dec
       sav_q          <= '0;
       sav_q.phase    <= PH_END;
       sav_q.gz_flg   <= rs_i.gz_flg;
-    end else if ((state_q != D_END) && (state_d == D_END)) begin
-      end_q <= (state_q == D_HDR || state_q == D_TRL) && fr_end ? fr_rec : err_rec;
-      sav_q <= sav_d;
+    end else if (end_pend_q) begin
+      end_q <= rec_q;
+      sav_q <= sav_c_q;
+    end
+  end
+
+  // The end record and the saved state are formed in every cycle before D_END and taken one
+  // cycle after the decision to end: the decision (from the symbol loop, the dynamic header or
+  // the single-step path) then drives one flop, not the enables of the record's flops. The
+  // record is read when the output stage has finished, many cycles after the END command.
+  assign end_take = (state_q != D_END) & (state_d == D_END);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clr_i) begin
+      end_pend_q <= 1'b0;
+    end else begin
+      end_pend_q <= end_take & ~(start_i & rs_valid_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q != D_END) begin
+      rec_q   <= (state_q == D_HDR || state_q == D_TRL) && fr_end ? fr_rec : err_rec;
+      sav_c_q <= sav_d;
     end
   end
 endmodule : amp_ilane_dec

@@ -6,7 +6,9 @@
 // cycle, matched against the 19 codes in parallel. A length is written to the code-length
 // store (amp_ilane_build) per cycle; symbol 16 writes its repeats over 3 to 6 cycles, symbols 17
 // and 18 write nothing (unwritten lengths are 0). done_o pulses when all HLIT + HDIST lengths
-// are written. Errors of the decompression semantics pulse fail_o with code and bit offset.
+// are decoded; the writes to the store (len_*_o) are registered, one cycle behind the decode
+// (the build reads its counts two cycles after done_o at the earliest, so it sees every write).
+// Errors of the decompression semantics pulse fail_o with code and bit offset.
 // susp_o: the field in progress is cut by the end of a source that is not the stream's last.
 // A restore loads the counts of a context record (ld_i) and, in a header phase (rs_valid_i),
 // resumes the header there. Each step needs its bits present (16, or fewer at the end of the
@@ -89,6 +91,11 @@ module amp_ilane_dhdr
   logic                          have;
   logic                          cut;
   logic signed [       8:0]      cl_left_d;
+  // Store write of this cycle, registered to the outputs
+  logic                          len_clr_d;
+  logic                          len_we_d;
+  logic        [   K_W-1:0]      len_k_d;
+  logic        [       3:0]      len_d;
 
   // Code-length counts from the lengths in flops.
   always_comb begin
@@ -154,10 +161,10 @@ module amp_ilane_dhdr
   // -------------------------------------------------------------------------------------------
   always_comb begin
     cons_o     = '0;
-    len_clr_o  = 1'b0;
-    len_we_o   = 1'b0;
-    len_k_o    = k_q;
-    len_o      = '0;
+    len_clr_d  = 1'b0;
+    len_we_d   = 1'b0;
+    len_k_d    = k_q;
+    len_d      = '0;
     done_o     = 1'b0;
     fail_o     = 1'b0;
     fail_err_o = ERR_BAD_CODE_LENGTHS;
@@ -174,7 +181,7 @@ module amp_ilane_dhdr
             fail_o = 1'b1;
           end else begin
             cons_o    = 5'd14;
-            len_clr_o = 1'b1;
+            len_clr_d = 1'b1;
           end
         end
         H_CLL:   cons_o = 5'd3;
@@ -185,8 +192,8 @@ module amp_ilane_dhdr
             fail_o = 1'b1;
           end else begin
             cons_o = need;
-            len_we_o = (sym < 5'd17);
-            len_o = (sym == 5'd16) ? prev_q : 4'(sym);
+            len_we_d = (sym < 5'd17);
+            len_d = (sym == 5'd16) ? prev_q : 4'(sym);
             done_o   = (sym < 5'd16) ? (10'(k_q) + 10'd1 == total) :
                 (sym > 5'd16) && (k_end == total);
           end
@@ -195,8 +202,8 @@ module amp_ilane_dhdr
       endcase
     end
     if (state_q == H_REP) begin
-      len_we_o = 1'b1;
-      len_o    = prev_q;
+      len_we_d = 1'b1;
+      len_d    = prev_q;
       done_o   = (rep_q == 3'd1) && (10'(k_q) + 10'd1 == total);
     end
     if (state_q == H_CLK) begin
@@ -323,6 +330,25 @@ module amp_ilane_dhdr
       cl_next_q[m_q] <= cl_acc_q;
     end else if ((state_q == H_CLA) && (cl_len_q[n_q] != '0)) begin
       cl_next_q[cl_len_q[n_q]] <= cl_next_q[cl_len_q[n_q]] + 8'd1;
+    end
+  end
+
+  // The store write, one cycle behind the decode: the path from the window through the symbol
+  // match ends here, not in the build's counters.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clr_i) begin
+      len_clr_o <= 1'b0;
+      len_we_o  <= 1'b0;
+    end else begin
+      len_clr_o <= len_clr_d;
+      len_we_o  <= len_we_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (len_we_d) begin
+      len_k_o <= len_k_d;
+      len_o   <= len_d;
     end
   end
 

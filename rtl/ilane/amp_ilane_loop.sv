@@ -1,84 +1,132 @@
 // amp_ilane_loop: symbol loop and value stages of the inflate lane's block decoder. The loop
-// decides each cycle, from the loop tables (flops, kind and bits of each first-level code) read
-// at offsets of the registered window, the step the decoder takes: two literals, one literal, a
-// length with its distance, a lone length or distance, or the end of block (step_o, with the
-// bits it consumes in cons_o); go_o says the step is taken (sym_i, bits present, room in the
-// command FIFO for every push still in the value stages). The symbol values follow two stages
-// behind: V1 reads the first-level RAMs at the step's offsets from the registered window of the
-// step; V2 forms the literal bytes or the copy fields and pushes the command (push_o, cmd_o; a
-// lone length loads len_we_o / len_o instead). With the stages empty (empty_o) the V1 addresses
-// serve the decoder's single-step path at the current position.
+// decides each cycle the step the decoder takes: two literals, one literal, a length with its
+// distance, a lone length or distance, or the end of block (step_o, with the bits it consumes
+// in cons_o), from the loop tables (flops, kind and bits of each first-level code) read at
+// every offset a step can need, in parallel (NLOFS and NDOFS fixed offsets of the registered
+// window; the entry at offset 0 then selects among them); go_o says the step is taken (sym_i,
+// bits present, room in the command FIFO for every push still in the value stages). The symbol
+// values follow two stages behind: V1 reads the first-level RAMs at the step's offsets from the
+// registered window of the step; V2 forms the literal bytes or the copy fields and pushes the
+// command (push_o, cmd_o; a lone length loads len_we_o / len_o instead). With the stages empty
+// (empty_o) the V1 addresses serve the decoder's single-step path at the current position.
+// Timing: window register, one table read, a 16-to-1 selection, the step's kind and bits; the
+// consumption then drives only the late part of the bit buffer's shift.
 // Latency: the command of a step two cycles after the step. No handshake: pushes are issued
 // only when the registered FIFO level, counted with the stages, leaves room.
 module amp_ilane_loop
   import amp_pkg::*;
   import amp_ilane_pkg::*;
 (
-  input  logic                                  clk_i,
-  input  logic                                  rst_ni,
-  input  logic                                  clr_i,
+  input  logic                                   clk_i,
+  input  logic                                   rst_ni,
+  input  logic                                   clr_i,
   // Decoder state
-  input  logic                                  sym_i,        // the decoder is in the loop
-  input  logic                                  want_dist_i,  // a length waits for its distance
-  input  logic     [         8:0]               len_i,        // length of the pending distance
+  input  logic                                   sym_i,        // the decoder is in the loop
+  input  logic                                   want_dist_i,  // a length waits for its distance
+  input  logic     [          8:0]               len_i,        // length of the pending distance
   // Bit reader window
-  input  logic     [    BB_W-1:0]               bb_i,
-  input  logic     [  BCNT_W-1:0]               bcnt_i,
-  input  logic                                  end_i,
-  input  logic     [   POS_W-1:0]               pos_i,
-  // Loop tables (combinational reads)
-  output logic     [LL1_BITS-1:0]               tll0_addr_o,
-  output logic     [LL1_BITS-1:0]               tll1_addr_o,
-  output logic     [ D1_BITS-1:0]               td_addr_o,
-  input  tll_t                                  tll0_i,
-  input  tll_t                                  tll1_i,
-  input  td_t                                   td_i,
+  input  logic     [LOOP_BITS-1:0]               bb_i,         // first bits of the window
+  input  logic     [   BCNT_W-1:0]               bcnt_i,
+  input  logic                                   end_i,
+  input  logic     [    POS_W-1:0]               pos_i,
+  // Loop tables (combinational reads at fixed window offsets)
+  output logic     [    NLOFS-1:0][LL1_BITS-1:0] tll_addr_o,
+  output logic     [    NDOFS-1:0][ D1_BITS-1:0] td_addr_o,
+  input  tll_t     [    NLOFS-1:0]               tll_i,
+  input  td_t      [    NDOFS-1:0]               td_i,
   // First-level RAM reads (data one cycle after the address)
-  output logic     [   NCAND-1:0][LL1_BITS-1:0] ll1_addr_o,
-  output logic     [  NDCAND-1:0][ D1_BITS-1:0] d1_addr_o,
-  input  lut_ent_t [   NCAND-1:0]               ll1_ent_i,
-  input  lut_ent_t [  NDCAND-1:0]               d1_ent_i,
+  output logic     [    NCAND-1:0][LL1_BITS-1:0] ll1_addr_o,
+  output logic     [   NDCAND-1:0][ D1_BITS-1:0] d1_addr_o,
+  input  lut_ent_t [    NCAND-1:0]               ll1_ent_i,
+  input  lut_ent_t [   NDCAND-1:0]               d1_ent_i,
   // Step of this cycle
-  input  logic     [  CMDL_W-1:0]               cmd_level_i,
-  output step_e                                 step_o,
-  output logic     [  CONS_W-1:0]               cons_o,
-  output logic                                  go_o,
-  output logic                                  link_o,       // a long code at offset 0
-  output logic                                  empty_o,
+  input  logic     [   CMDL_W-1:0]               cmd_level_i,
+  output step_e                                  step_o,
+  output logic     [   CONS_W-1:0]               cons_o,
+  output logic                                   go_o,
+  output logic                                   link_o,       // a long code at offset 0
+  output logic                                   empty_o,
   // V2: command push, or the length of a lone length step
-  output logic                                  push_o,
-  output cmd_t                                  cmd_o,
-  output logic                                  len_we_o,
-  output logic     [         8:0]               len_o
+  output logic                                   push_o,
+  output cmd_t                                   cmd_o,
+  output logic                                   len_we_o,
+  output logic     [          8:0]               len_o
 );
-  tll_t                  e0;
-  tll_t                  e1;
-  td_t                   ed;
-  step_e                 lp_kind;
-  logic  [   CONS_W-1:0] lp_cons;
-  logic  [          4:0] lp_l1;
-  logic                  room_ok;
-  logic                  v1_valid_q;
-  step_e                 v1_kind_q;
-  logic  [LOOP_BITS-1:0] v1_w_q;
-  logic  [          4:0] v1_l1_q;
-  logic  [    POS_W-1:0] v1_pos_q;
-  logic                  v2_valid_q;
-  step_e                 v2_kind_q;
-  logic  [LOOP_BITS-1:0] v2_w_q;
-  logic  [          4:0] v2_l1_q;
-  logic  [    POS_W-1:0] v2_pos_q;
-  logic  [          8:0] v2_len;
+  tll_t                       e0;
+  logic  [    OFS_W-1:0]      sel;
+  logic  [    NDOFS-1:0]      lit_at;
+  logic  [    NDOFS-1:0]      lit2_fit_at;
+  logic  [    NDOFS-1:0][4:0] lit2_cons_at;
+  logic  [    NDOFS-1:0]      pair_ok_at;
+  logic  [    NDOFS-1:0][5:0] pair_cons_at;
+  logic                       lit2_ok;
+  logic  [          4:0]      lit2_cons;
+  logic                       pair_ok;
+  logic  [          5:0]      pair_cons;
+  td_t                        ed0;
+  step_e                      lp_kind;
+  logic  [   CONS_W-1:0]      lp_cons;
+  logic  [          4:0]      lp_l1;
+  logic                       room_ok;
+  logic                       v1_valid_q;
+  step_e                      v1_kind_q;
+  logic  [LOOP_BITS-1:0]      v1_w_q;
+  logic  [          4:0]      v1_l1_q;
+  logic  [    POS_W-1:0]      v1_pos_q;
+  logic                       v2_valid_q;
+  step_e                      v2_kind_q;
+  logic  [LOOP_BITS-1:0]      v2_w_q;
+  logic  [          4:0]      v2_l1_q;
+  logic  [    POS_W-1:0]      v2_pos_q;
+  logic  [          8:0]      v2_len;
 
   // -------------------------------------------------------------------------------------------
-  // Step selection: bits of the next step from the loop tables at the registered window
+  // Step selection. No read address depends on another read: every port reads at a fixed
+  // offset of the registered window, and the sums and fit checks of each candidate second code
+  // are formed per offset beside the entry at offset 0, which then selects one of them. A
+  // literal pair's second code starts at offset e0.t (1 .. LL1_BITS), a pair's distance at
+  // e0.t (1 .. LL1_BITS + LEN_XB_MAX), a pending distance at offset 0.
   // -------------------------------------------------------------------------------------------
-  assign tll0_addr_o = bb_i[LL1_BITS-1:0];
-  assign tll1_addr_o = bb_i[8'(tll0_i.t)+:LL1_BITS];
-  assign td_addr_o = want_dist_i ? bb_i[D1_BITS-1:0] : bb_i[8'(tll0_i.t)+:D1_BITS];
-  assign e0 = tll0_i;
-  assign e1 = tll1_i;
-  assign ed = td_i;
+  for (genvar p = 0; p < NLOFS; p++) begin : g_tll_addr
+    assign tll_addr_o[p] = bb_i[p+:LL1_BITS];
+  end
+
+  for (genvar p = 0; p < NDOFS; p++) begin : g_td_addr
+    assign td_addr_o[p] = bb_i[p+:D1_BITS];
+  end
+
+  assign e0  = tll_i[0];
+  assign ed0 = td_i[0];
+  // A literal's or a length's bits are at most LL1_BITS + LEN_XB_MAX, below NDOFS.
+  assign sel = OFS_W'(e0.t);
+
+  // Candidate second codes, one per offset: offset 0 has none (a code has at least one bit),
+  // and no literal code of the first level ends past offset LL1_BITS.
+  always_comb begin
+    lit_at       = '0;
+    lit2_fit_at  = '0;
+    lit2_cons_at = '0;
+    for (int unsigned p = 1; p < NLOFS; p++) begin
+      lit_at[p]       = (tll_i[p].k == TK_LIT);
+      lit2_cons_at[p] = 5'(p) + tll_i[p].t;
+      lit2_fit_at[p]  = (BCNT_W'(lit2_cons_at[p]) <= bcnt_i);
+    end
+  end
+
+  always_comb begin
+    pair_ok_at   = '0;
+    pair_cons_at = '0;
+    for (int unsigned p = 1; p < NDOFS; p++) begin
+      pair_cons_at[p] = 6'(p) + 6'(td_i[p].t);
+      pair_ok_at[p]   = td_i[p].ok & (BCNT_W'(pair_cons_at[p]) <= bcnt_i);
+    end
+  end
+
+  // Selected by the bits of the code at offset 0.
+  assign lit2_ok   = lit_at[sel] & lit2_fit_at[sel];
+  assign lit2_cons = lit2_cons_at[sel];
+  assign pair_ok   = pair_ok_at[sel];
+  assign pair_cons = pair_cons_at[sel];
 
   always_comb begin
     lp_kind = SK_SLOW;
@@ -91,9 +139,9 @@ module amp_ilane_loop
         case (e0.k)
           TK_LIT: begin
             lp_l1 = e0.t;
-            if ((e1.k == TK_LIT) && (BCNT_W'(e0.t) + BCNT_W'(e1.t) <= bcnt_i)) begin
+            if (lit2_ok) begin
               lp_kind = SK_LIT2;
-              lp_cons = CONS_W'(e0.t) + CONS_W'(e1.t);
+              lp_cons = CONS_W'(lit2_cons);
             end else begin
               lp_kind = SK_LIT1;
               lp_cons = CONS_W'(e0.t);
@@ -101,9 +149,9 @@ module amp_ilane_loop
           end
           TK_LEN: begin
             lp_l1 = e0.t;
-            if (ed.ok && (BCNT_W'(e0.t) + BCNT_W'(ed.t) <= bcnt_i)) begin
+            if (pair_ok) begin
               lp_kind = SK_PAIR;
-              lp_cons = CONS_W'(e0.t) + CONS_W'(ed.t);
+              lp_cons = CONS_W'(pair_cons);
             end else begin
               lp_kind = SK_LEN;
               lp_cons = CONS_W'(e0.t);
@@ -116,9 +164,9 @@ module amp_ilane_loop
           default: lp_kind = SK_SLOW;
         endcase
       end
-    end else if (ed.ok && (BCNT_W'(ed.t) <= bcnt_i)) begin
+    end else if (ed0.ok && (BCNT_W'(ed0.t) <= bcnt_i)) begin
       lp_kind = SK_DIST;
-      lp_cons = CONS_W'(ed.t);
+      lp_cons = CONS_W'(ed0.t);
     end
   end
 
@@ -131,7 +179,7 @@ module amp_ilane_loop
       (lp_kind != SK_SLOW) & ((lp_kind != SK_EOB) | empty_o);
   // The loop tables mark a long code (link entry) by a non-zero bit count and a pattern with no
   // code by zero, both of the slow kind.
-  assign link_o = want_dist_i ? (~ed.ok & (ed.t != '0)) : ((e0.k == TK_SLOW) & (e0.t != '0));
+  assign link_o = want_dist_i ? (~ed0.ok & (ed0.t != '0)) : ((e0.k == TK_SLOW) & (e0.t != '0));
   assign step_o = lp_kind;
   assign cons_o = lp_cons;
 
@@ -202,7 +250,7 @@ module amp_ilane_loop
   always_ff @(posedge clk_i) begin
     if (go_o) begin
       v1_kind_q <= lp_kind;
-      v1_w_q    <= bb_i[LOOP_BITS-1:0];
+      v1_w_q    <= bb_i;
       v1_l1_q   <= lp_l1;
       v1_pos_q  <= pos_i;
     end

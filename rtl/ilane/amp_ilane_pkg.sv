@@ -12,6 +12,9 @@ package amp_ilane_pkg;
   localparam int unsigned BB_W = 256;  // bit buffer
   localparam int unsigned BCNT_W = 9;  // valid bits in the bit buffer, 0 .. 256
   localparam int unsigned CONS_W = 8;  // bits consumed per cycle, 0 .. 128
+  // Consumption outside the stored-block copy, 0 .. 63 (the late part of the bit buffer's
+  // shift; the stored-block copy's whole bytes are the early part, known from registers).
+  localparam int unsigned LATE_W = 6;
   localparam int unsigned SBYTE_W = 48;  // stream byte counts kept by the lane
   localparam int unsigned POS_W = SBYTE_W + 3;  // stream bit position
   localparam int unsigned STEP_BITS = 28;  // most bits of one code with its extra bits
@@ -36,11 +39,18 @@ package amp_ilane_pkg;
   // position, copy 1 at the second literal of a literal pair; one distance copy.
   localparam int unsigned NCAND = 2;
   localparam int unsigned NDCAND = 1;
-  localparam int unsigned LOOP_BITS = 48;
+  localparam int unsigned LOOP_BITS = 48;  // bits a loop step waits for (the longest pair fits)
   localparam int unsigned CMD_DEPTH = 4;  // decoder-to-copy-engine command FIFO
-  localparam int unsigned CMDL_W = $clog2(
-      CMD_DEPTH + 1
-  );  // most bits of one step (a length with its distance)
+  localparam int unsigned CMDL_W = $clog2(CMD_DEPTH + 1);
+  // Loop-table read ports, each at a fixed offset of the registered window, so that no read
+  // address depends on another read in the same cycle: literal/length at offsets 0 ..
+  // LL1_BITS (a first-level literal code has 1 .. LL1_BITS bits: the second literal of a pair
+  // starts at one of them), distance at offsets 0 .. LL1_BITS + LEN_XB_MAX (a first-level
+  // length code with its extra bits has at most that many bits: a pair's distance starts there).
+  localparam int unsigned LEN_XB_MAX = 5;  // most extra bits of a length code
+  localparam int unsigned NLOFS = LL1_BITS + 1;
+  localparam int unsigned NDOFS = LL1_BITS + LEN_XB_MAX + 1;
+  localparam int unsigned OFS_W = $clog2(NDOFS);  // offset of a second read port
 
   // Loop tables (flops, read at any offset of the window in the cycle): for each first-level
   // index the kind of the code and its bits with extra bits; the symbol loop needs no more.
