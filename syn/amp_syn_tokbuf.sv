@@ -5,8 +5,8 @@
 // the unit's own paths are timed from and to flops, as they are at the top, and not against the
 // I/O budget. Each interface's inputs and outputs are one flat vector each, in the order of the
 // interface's declarations. The lane's table-builder interface is one instance, as at the top:
-// the unit drives the tb modport's outputs and reads its inputs and the encoder's result
-// handshake, which the ports drive; the halt port gives only the stopped flag the unit reads.
+// the unit drives the tb modport's outputs and reads its inputs, which the ports drive (the
+// observed port's other signals are not read); of the halt port only the stopped flag is read.
 // The boundary registers add one cycle each way; one clock.
 module amp_syn_tokbuf
   import amp_pkg::*;
@@ -16,7 +16,7 @@ module amp_syn_tokbuf
   localparam int unsigned CNT_W = $clog2(N_TOK + 1),
   localparam int unsigned TOK_W = 1 + N_TOK * TOKEN_W + CNT_W + 1 + 1,
   localparam int unsigned HTB_OUT_W = 1 + 2 + 1 + HTB_SRC_W + HIST_RD_N * HIST_W,
-  localparam int unsigned HTB_IN_W = 1 + 1 + HTB_IDX_W + 1 + 1 + 1,
+  localparam int unsigned HTB_IN_W = 1 + 1 + HTB_IDX_W + 1,
   localparam int unsigned DBG_IN_W = 1 + DBG_ADDR_W,
   localparam int unsigned DBG_OUT_W = 1 + 1 + DBG_DATA_W + 1
 ) (
@@ -31,8 +31,7 @@ module amp_syn_tokbuf
   // Tokens to the encoder: ready in, {valid, tok, count, eob, last} out
   input  logic                          tok_out_ready_i,
   output logic [             TOK_W-1:0] tok_out_o,
-  // Table builder: {req_ready, hist_rd_en, hist_rd_idx, hist_done} and the encoder's
-  // {res_valid, res_ready} (observed) in, modport tb outputs out
+  // Table builder: {req_ready, hist_rd_en, hist_rd_idx, hist_done} in, modport tb outputs out
   input  logic [          HTB_IN_W-1:0] htb_in_i,
   output logic [         HTB_OUT_W-1:0] htb_out_o,
   // Encoder halt port, observed: stopped
@@ -70,8 +69,7 @@ module amp_syn_tokbuf
   assign {tok_in_if.valid, tok_in_if.tok, tok_in_if.count, tok_in_if.eob, tok_in_if.last} =
       tok_in_q;
   assign tok_out_if.ready = tok_out_ready_q;
-  assign {htb_if.req_ready, htb_if.hist_rd_en, htb_if.hist_rd_idx, htb_if.hist_done,
-          htb_if.res_valid, htb_if.res_ready} = htb_in_q;
+  assign {htb_if.req_ready, htb_if.hist_rd_en, htb_if.hist_rd_idx, htb_if.hist_done} = htb_in_q;
   assign halt_if.stopped = halt_stopped_q;
   assign {dbg_if.req_valid, dbg_if.req_addr} = dbg_in_q;
 
