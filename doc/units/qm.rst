@@ -340,9 +340,16 @@ queue in B or C still holds the class's last credits.
 No grant is made while the register access waits for the ring-base RAM, while the cache has no
 free credit, or while the command queue could not take the fetches in stages B and C.
 
-Timing: the arbiter is one stage (A): two 64-bit OR reductions, the candidate vector and a
-64-bit lowest-set-bit, as the round robin it replaces; it has not been timed (``make synth`` was
-not run for this change).
+Timing: the arbiter (the same module picks in dispatch stage P2) is one stage (A): two 64-bit
+OR reductions, the candidate vector, two 64-bit lowest-set-bit picks and the round-robin mask
+update. The lowest-set-bit picks (``x & ~(prefix_or(x) << 1)``) and the mask (the prefix OR of
+the granted queue's successor bit) use log-depth prefix ORs, 6 levels of 2-input ORs for 64
+queues, instead of the 64-bit carry chains of ``x & -x`` and ``~(g - 1)``; the grant index is
+the OR of the one-hot grant. That form was proved equivalent to the carry-chain form (Yosys
+``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct -seq 2``, ``equiv_status -assert`` on
+the module alone, ``NUM_QUEUES`` 64, 4 and 1). Its longest path after mapping to 2-input gates
+and multiplexers (Yosys ``synth``, ``abc -g``, ``ltp -noff``, 64 queues) fell from 107 to 85
+cells; it has not been timed on ASAP7 (``make synth`` was not run for this change).
 
 Fetch pipeline
 --------------
@@ -832,15 +839,21 @@ ordering checker; no checker fired in any of the runs below):
   1,744 to 2,593 against 3,198 on bring-up), ``tb_fetch_error``, ``tb_dbg_jtrace``,
   ``tb_dbg_counters``, ``tb_compress_basic``, ``tb_inflate_fixed``; ``tb_qerr_multi`` on
   bring-up.
-- Failed: ``tb_cmpl_write_error`` and ``tb_cmpl_error_resume`` (both configurations) in their
-  versions written for one record in flight: they expect no record of a later job to be
-  written after a failing record or MSI ("record of slot 4 written before the older job at
-  slot 3", "record written after the failing MSI"), which the error rule above allows for
-  records issued before the error response. ``tb_qerr_multi`` (server) failed its own
-  construction check ("the record error came first"): the second NOP's record, no longer
-  waiting for the first one's B response, failed before the third descriptor's fetch error
-  was seen. ``tb_queue_abort_err`` failed its construction check as listed in the known
-  failures.
+- ``tb_cmpl_write_error`` and ``tb_cmpl_error_resume`` in their versions for one record in
+  flight failed on both configurations (they expected no later record after a failing record
+  or MSI, which the error rule above allows for records issued before the error response); in
+  the verification engineer's versions for this rule they passed on both configurations
+  (server ``tb_cmpl_error_resume``: "2 of 2 later jobs had their record issued before the
+  error"). ``tb_queue_abort_err`` failed its construction check in the first run (both
+  configurations, a listed known failure) and passed on bring-up in the second run, with the
+  repository's version of the test at that time (server not run then).
+- Failed: ``tb_qerr_multi`` (server, in two runs) fails its own construction check ("the
+  record error came first"): the second NOP's record no longer waits for the first one's B
+  response, so its write error comes before the third descriptor's fetch error is seen; the
+  test needs a construction that orders the two errors under this rule. It passed on bring-up.
+
+The dispatch and fetch arbiter's prefix-OR form (Fetch arbitration, "Timing") was committed
+after these runs; it was proved equivalent to the form that ran, not simulated itself.
 
 Assertions
 ----------

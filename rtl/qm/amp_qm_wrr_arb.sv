@@ -8,6 +8,9 @@
 // Credits are used later through use_i (fetch: the descriptors fetched; dispatch: one job);
 // a busy queue with credit blocks the reload, so the use always applies to the credit the
 // queue was granted with. gnt_credit_o is the granted queue's credit after a reload this cycle.
+// Timing: one stage; the lowest-set-bit picks and the pointer mask use log-depth prefix ORs
+// (6 levels for 64 queues) and the grant index is an OR of the one-hot grant, so no carry chain
+// runs across the queue vector.
 module amp_qm_wrr_arb #(
   parameter  int unsigned NUM_QUEUES = 64,
   localparam int unsigned QIDX_W     = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1,
@@ -54,6 +57,21 @@ module amp_qm_wrr_arb #(
   logic [NUM_QUEUES-1:0] gnt_unmasked;
   logic [NUM_QUEUES-1:0] gnt_shl;
 
+  // Bit i of the result is the OR of bits 0 .. i of x (log-depth, NUM_QUEUES <= 64).
+  function automatic logic [NUM_QUEUES-1:0] prefix_or(input logic [NUM_QUEUES-1:0] x);
+    logic [NUM_QUEUES-1:0] y;
+    y = x;
+    for (int unsigned k = 1; k < NUM_QUEUES; k = k * 2) begin
+      y = y | (y << k);
+    end
+    return y;
+  endfunction
+
+  // The lowest set bit of x: set and no lower bit set.
+  function automatic logic [NUM_QUEUES-1:0] lowest_set(input logic [NUM_QUEUES-1:0] x);
+    return x & ~(prefix_or(x) << 1);
+  endfunction
+
   // ---------------------------------------------------------------------------------------------
   // Class, reload and candidates
   // ---------------------------------------------------------------------------------------------
@@ -73,17 +91,17 @@ module amp_qm_wrr_arb #(
   // Round robin inside the class: lowest candidate at or after the pointer, else lowest
   // ---------------------------------------------------------------------------------------------
   assign cand_masked = cand & mask_q[win_cls];
-  assign gnt_masked = cand_masked & (~cand_masked + 1'b1);
-  assign gnt_unmasked = cand & (~cand + 1'b1);
+  assign gnt_masked = lowest_set(cand_masked);
+  assign gnt_unmasked = lowest_set(cand);
   assign gnt_onehot_o = (cand_masked != '0) ? gnt_masked : gnt_unmasked;
   assign gnt_valid_o = (cand != '0);
 
+  // The grant is one-hot or zero: its index is the OR of the granted queue's number (0 without
+  // a grant).
   always_comb begin
     gnt_q_o = '0;
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-      if (gnt_onehot_o[q]) begin
-        gnt_q_o = QIDX_W'(q);
-      end
+      gnt_q_o = gnt_q_o | (gnt_onehot_o[q] ? QIDX_W'(q) : '0);
     end
   end
 
@@ -125,7 +143,8 @@ module amp_qm_wrr_arb #(
       credit_q <= credit_d;
       cls_q <= cls_d;
       if (gnt_valid_o) begin
-        mask_q[win_cls] <= ~(gnt_shl - 1'b1);
+        // The queues after the granted one (gnt_shl is its successor's bit).
+        mask_q[win_cls] <= prefix_or(gnt_shl);
       end
     end
   end
