@@ -450,5 +450,7 @@ Not built or not measured
 
 The unit has no unit testbench; its tests are the top-level tests. The debug tests on the
 bring-up configuration were not run. Synthesis of the unit has not been run; the figures above
-are counts from the RTL. A
+are counts from the RTL. ``JTRACE_DROPS`` is answered by ``amp_dbg_regs`` (local offset constant
+until the package has it), but the register file does not forward offset 0x2034 to the unit
+yet (it answers DECERR there), and no test reads it yet. A
 trigger fires only after ARM (TRACE_CTRL bit 1).
