@@ -655,8 +655,8 @@ flushed, ``t`` goes to ``ENT_MSI`` and into the MSI request queue; else it is fi
 
 - **M1** (read): when M1 and M2 are empty, the head of the request queue is popped and the MSI
   RAM is read for its queue (when the register access does not hold the RAM), so M2 is free to
-  capture the RAM output in the next cycle. A head entry that is flushed is popped without a write and
-  goes to ``ENT_FIN`` (the MSI *skip*); it needs no free stage.
+  capture the RAM output in the next cycle. A head entry that is flushed is popped without a
+  write and goes to ``ENT_FIN`` (the MSI *skip*); it needs no free stage.
 - **M2** (open): the MSI address and data are captured from the RAM output in the cycle after
   the read (a register read may replace the output from the next cycle on). ``msi_wr.open``
   is raised while M3 is empty: a 4-byte stream at the MSI address; at the handshake the tag
