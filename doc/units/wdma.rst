@@ -190,7 +190,8 @@ The header of ``amp_wr_if`` is binding. In addition:
   for a priority port, are open or waiting for their status to be taken). The next open of a
   port is taken at the earliest in the cycle after the handshake of the beat with
   ``dat_last`` (one cycle later when the stream's last word spills into a further word).
-  ``open_addr`` is any byte address; ``open_cap`` is the capacity in bytes (0 allowed). ``open_tag`` is not used by the DMA (statuses return in open order).
+  ``open_addr`` is any byte address; ``open_cap`` is the capacity in bytes (0 allowed).
+  ``open_tag`` is not used by the DMA (statuses return in open order).
 - **Data.** ``dat_ready`` is low while no stream is open; a beat presented in the cycle of the
   open handshake is accepted the cycle after at the earliest. ``dat_nbytes`` may be
   ``0 .. DATA_BYTES`` on any beat (larger values are illegal; the checker flags them); bytes
