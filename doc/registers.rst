@@ -170,7 +170,8 @@ other access to the window is forwarded to the queue manager, which answers it.
      - QHEAD
      - RO
      - 0
-     - [15:0] index of the oldest descriptor whose completion record is not yet written
+     - [15:0] index of the oldest job that QHEAD has not passed; records of jobs at or after
+       it may already be in memory (Queue behaviour)
    * - 0x14
      - QCTRL
      - RW
@@ -518,12 +519,12 @@ Performance counters
 Counter n is 64 bits. Every ``core_clk`` cycle, unless FREEZE is set, it adds the amount its
 selected event advanced in that cycle; past 2^64 - 1 it wraps and sets its ``PERF_OVF`` bit,
 which pulses ``IRQ_STATUS.COUNTER_OVF``. A write of ``PERF_SEL[n]`` does not clear the counter.
-An event is counted 3 cycles after it happens (MATCH_LEN_BIN 4, RD_LAT_BIN 5 cycles): the
-event bus and the counters are pipelined. Software reads counters only through their shadows: SNAPSHOT copies all counters at once, so
-the 48 values belong to one cycle. A load (``PERF_CNT_LO`` then ``PERF_CNT_HI`` write) sets a
-counter to a chosen value, for example near 2^64 to check the overflow path; the event of the
-load cycle is not counted. The example of the requirements, PERF_SEL[5] =
-HASH_BANK_DROP.lane2, is ``PERF_SEL[5] = (7 << 3) | 2 = 0x3A``.
+An event is counted 3 cycles after it happens (MATCH_LEN_BIN 4, RD_LAT_BIN 5 cycles): the event
+bus and the counters are pipelined. Software reads counters only through their shadows: SNAPSHOT
+copies all counters at once, so the 48 values belong to one cycle. A load (``PERF_CNT_LO`` then
+``PERF_CNT_HI`` write) sets a counter to a chosen value, for example near 2^64 to check the
+overflow path; the event of the load cycle is not counted. The example of the requirements,
+PERF_SEL[5] = HASH_BANK_DROP.lane2, is ``PERF_SEL[5] = (7 << 3) | 2 = 0x3A``.
 
 Performance events
 ~~~~~~~~~~~~~~~~~~
@@ -621,10 +622,11 @@ The on-chip event trace is a ring of TRACE_DEPTH entries (512 server, 256 bring-
 in the format of the formats page ("Event trace entry"). While ENABLE is 1 and STOPPED is 0,
 every trace event is written at WPTR, which then advances. Events of one cycle are written in
 the order of their type codes, one entry per cycle, through a queue of at least 8 entries; an
-event that finds the queue full is lost, and the next entry written has its LOST bit set. With
-a trigger kind set, the first event that matches while ARM is pending (after a ``TRACE_CTRL``
-write with ARM = 1, until TRIGGERED) sets TRIGGERED, and capture stops (STOPPED) after TRACE_POST more
-entries, so the ring holds up to TRACE_DEPTH - 1 - TRACE_POST entries before the trigger.
+event that finds the queue full is lost, and the next entry written has its LOST bit set. With a
+trigger kind set, the first event that matches while ARM is pending (after a ``TRACE_CTRL``
+write with ARM = 1, until TRIGGERED) sets TRIGGERED, and capture stops (STOPPED) after
+TRACE_POST more entries, so the ring holds up to TRACE_DEPTH - 1 - TRACE_POST entries before the
+trigger.
 
 Halt, step and debug reads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
