@@ -40,6 +40,11 @@ Flow
 - The summary lists the worst 2,000 end points (one path each) grouped by start and end
   register, bit indices dropped, with the logic levels (cell outputs between start and end
   point) of each group's worst path, and every failing end point by unit instance.
+- ``syn/sta.tcl`` times two views: *raw*, the netlist as synthesized, and *buffered*, after the
+  resizer's pre-placement repair (``repair_design -pre_placement``: buffer trees on
+  high-fanout and overloaded nets, gate sizing) on the netlist in memory, nothing written back.
+  Neither has wire loads. A path that fails raw but not buffered fails for want of a buffer
+  tree, which placement builds; one that fails in both has too much logic for the cycle.
 - Resets: ``amp_top`` loads one reset register per unit (per lane for the lane units) from the
   core reset synchronizer; each unit's ``rst_ni`` is its register ANDed with the synchronized
   reset, so that assertion reaches the units in the same cycle as the synchronizer's output and
@@ -82,7 +87,7 @@ wrappers' mapping rule (*Flow*) gives for each: ``fakeram7_256x34`` for the hash
 (``amp_ram_1p``), the ``fakeregfile_128x64`` register file for every ``amp_ram_1r1w`` over
 4,096 bits; "flops" for an array of at most 4,096 bits. The macro counts agree with the unit
 runs below (match lane 324, read DMA 16, token buffer 256, encoder 41, queue manager 10,
-write DMA 60). Array bits are the wrappers'
+write DMA 60, segment unit 640, debug unit 4). Array bits are the wrappers'
 ``DEPTH x WIDTH``; macro bits the capacity of the macros that hold them.
 
 Per compression lane (four lanes):
@@ -167,6 +172,34 @@ counted apart. Slack is setup, data pins only, before placement, without wire lo
 trees; levels are the logic levels of the path. Wall time and peak memory are those of the
 whole command (``/usr/bin/time -v``).
 
+Summary (``core_clk`` setup slack before placement; details and worst paths per unit below):
+
+==========  =======  ======  ================  ========  ===================================
+unit        cells    macros  raw worst slack   raw       buffered worst slack, failing
+                                               failing
+==========  =======  ======  ================  ========  ===================================
+``csr``     1,291    0       +1,102.0 ps       0         not run (raw passes)
+``rdma``    378,426  16      +384.0 ps         0         not run (raw passes)
+``mlane``   327,049  324     +728.4 ps         0         not run (raw passes)
+``tokbuf``  135,660  256     +470.1 ps         0         not run (raw passes)
+``enc``     97,516   41      -218.5 ps         19        -148.1 ps, 19
+``qm``      140,431  10      -53.8 ps          5         -223.7 ps, 21
+``wdma``    148,271  60      +925.4 ps         0         not run (raw passes)
+``seg``     181,187  640     -3,290.2 ps       4,524     +622.7 ps, 0
+``dbg``     263,765  4       +585.2 ps         0         not run (raw passes)
+``htb``     none     none    none (ended)      none      none
+==========  =======  ======  ================  ========  ===================================
+
+Table builder (``AMP_UNIT=htb``, commit b64823f, the sorter array packed): Yosys was ended by
+signal 9 after 21 min, at a peak of 5.1 GB, in the optimisation after technology mapping,
+when the machine's 23 GB were used up by other builds (the buffered timing of the encoder,
+0.7 GB, ran alongside it); no netlist, no figures. It was not started again, as the time left
+did not cover the 47 min or more that an earlier run spent in ABC on the sorter.
+
+The inflate lane was not run here (its last unit run, on an older tree, is listed with the
+earlier runs below). The failing paths of the encoder and the queue manager are in units whose
+RTL is outside this work; their fixes are named in their sections.
+
 Register unit (``AMP_UNIT=csr``, commit b64823f; both clocks):
 
 ===========================  ==================================================================
@@ -235,7 +268,8 @@ Encoder (``AMP_UNIT=enc``, commit b64823f; one lane):
 cells, boundary registers    97,516; 1,765
 macros                       41 (335,872 bits: eight literal/length code-table copies, the
                              header RAM)
-``core_clk`` worst slack     -218.5 ps
+``core_clk`` worst slack     raw -218.5 ps; buffered -148.1 ps (the same 19 end points; from
+                             ``u_acc/fill_q``, 61 levels with the buffers)
 failing end points           19, all in ``u_tbl/g_copy[*].u_d/rdata_o`` (the distance code
                              tables' read data, flop arrays of 60 x 19)
 worst paths                  ``u_acc/flush_q`` to ``u_tbl/g_copy[0].u_d/rdata_o`` (43 levels),
@@ -246,7 +280,7 @@ worst paths                  ``u_acc/flush_q`` to ``u_tbl/g_copy[0].u_d/rdata_o`
                              read multiplexer of the flop array (to 2,208 ps); the same start
                              to the literal/length macros' read address +39.7 ps and from
                              ``u_acc/fill_q`` +27.9 ps (34 levels)
-run                          4 min 1 s, 0.7 GB
+run                          4 min 1 s, 0.7 GB; the buffered view 5 min
 ===========================  ==================================================================
 
 The failing paths are the encoder's backpressure: the accumulator's ready reaches the code
@@ -259,8 +293,10 @@ Queue manager (``AMP_UNIT=qm``, commit b64823f; 64 queues):
 ===========================  ==================================================================
 cells, boundary registers    140,431; 4,200
 macros                       10 (81,920 bits: descriptor cache 8, MSI table 2)
-``core_clk`` worst slack     -53.8 ps
-failing end points           5, all ``u_fetch/fb_cred_q`` (the fetch burst credit)
+``core_clk`` worst slack     raw -53.8 ps; buffered -223.7 ps (59 levels with the buffers)
+failing end points           raw 5, all ``u_fetch/fb_cred_q`` (the fetch burst credit);
+                             buffered 21: those 5, 14 of the arbiter's ``mask_q`` and 2 of
+                             its ``credit_q``, from the same start
 worst paths                  ``u_regs/size_q`` (a queue's ring size) to ``u_fetch/fb_cred_q``
                              (44 levels), -53.8 ps: the per-queue fetch eligibility in
                              ``u_regs`` (to 643 ps), the 64-queue weighted round robin
@@ -269,10 +305,11 @@ worst paths                  ``u_regs/size_q`` (a queue's ring size) to ``u_fetc
                              +52.1, +149.0 and +349.5 ps; dispatch ``u_dispatch/p3_q_q`` through
                              the dispatch arbiter ``u_qos`` +197.7 ps (36 levels); completion
                              ``u_cmpl`` to ``u_regs/head_q`` +342.4 ps (37 levels)
-run                          6 min 48 s, 0.8 GB
+run                          6 min 48 s, 0.8 GB; the buffered view 3 min 1 s
 ===========================  ==================================================================
 
-Fix (queue manager, not made here): register the fetch eligibility vector before the
+The buffered view is worse here: the buffer trees it adds to the eligibility and grant nets
+sit on the path. Fix (queue manager, not made here): register the fetch eligibility vector before the
 arbiter, or the arbiter's grant before the credit update, so that the eligibility and the
 64-way arbitration are in different cycles.
 
@@ -289,6 +326,42 @@ worst paths                  ``g_port[5].u_pack/rem_q`` (remaining capacity) to
                              descriptor FIFO level to the ID table ``u_ids/tbl_slot_q``
                              (21 levels), +1,048.4 ps
 run                          4 min 16 s, 0.9 GB
+===========================  ==================================================================
+
+Segment unit (``AMP_UNIT=seg``, commit b64823f; four lanes' feeders, checksum and placement):
+
+===========================  ==================================================================
+cells, boundary registers    181,187; 11,510
+macros                       640 (5,242,880 bits: the four holding buffers, 160 each)
+``core_clk`` worst slack     raw -3,290.2 ps; buffered +622.7 ps
+failing end points           raw 4,524, none buffered: 4,480 from a holding buffer's read
+                             pointer ``u_hold.rd_ptr_q`` to the read address pins of its 160
+                             macros (1 level: the unbuffered net of 160 macro loads), 44 from
+                             its write pointer ``u_hold.wr_ptr_q`` to itself (the pointer's
+                             output also drives the 160 macros' write address)
+worst paths (buffered)       ``g_lane[0].u_lane.slot_o`` to ``g_lane[1].u_feeder/u_beat_fifo``
+                             (39 levels), +622.7 ps; ``u_sched/slot_wrerr_q`` to the feeders'
+                             beat FIFOs (39 levels), +631.0 ps; ``u_comb`` Adler-32 combine
+                             (33 levels), +633.5 ps
+run                          7 min 40 s, 1.2 GB; the buffered view 13 min 45 s
+===========================  ==================================================================
+
+The holding buffer (``amp_rdma_fifo`` on a 4,096 x 263 ``amp_ram_1r1w``) is 32 rows of five
+register-file macros with one address net to all 160: before placement that net has no buffer
+tree, and the raw view fails on it alone. The buffered view passes; after placement the tree
+spans the 160 macros' area, so the wire delay of this net remains to be measured in a layout.
+
+Debug and performance unit (``AMP_UNIT=dbg``, commit b64823f; 48 counters, 512-entry trace):
+
+===========================  ==================================================================
+cells, boundary registers    263,765; 5,041
+macros                       4 (32,768 bits: the event trace)
+``core_clk`` worst slack     +585.2 ps
+failing end points           none
+worst paths                  ``u_tevt/slot_valid_o`` (event trace slot) to the trace's input
+                             queue ``u_trace/q_mem_q`` (26 levels), +585.2 ps; the register
+                             window's request to ``u_trace`` pointers (21 levels), +979.1 ps
+run                          17 min 27 s, 1.3 GB
 ===========================  ==================================================================
 
 Whole design
