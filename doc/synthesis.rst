@@ -308,9 +308,9 @@ worst paths                  ``u_regs/size_q`` (a queue's ring size) to ``u_fetc
 run                          6 min 48 s, 0.8 GB; the buffered view 3 min 1 s
 ===========================  ==================================================================
 
-The buffered view is worse here: the buffer trees it adds to the eligibility and grant nets
-sit on the path. Fix (queue manager, not made here): register the fetch eligibility vector before the
-arbiter, or the arbiter's grant before the credit update, so that the eligibility and the
+The buffered view is worse here: the buffer trees it adds to the eligibility and grant nets sit
+on the path. Fix (queue manager, not made here): register the fetch eligibility vector before
+the arbiter, or the arbiter's grant before the credit update, so that the eligibility and the
 64-way arbitration are in different cycles.
 
 Write DMA (``AMP_UNIT=wdma``, commit b64823f; 12 writer ports, 32 outstanding):
