@@ -33,12 +33,31 @@ CONFIGS = {
     "bringup": [REPO / "rtl/top/amp_bringup.f"],
 }
 TB_DIR = Path(__file__).resolve().parent
-# The longest modules first, so that the parallel run does not end on one of them.
-LONG_FIRST = ("tb_compress_large", "tb_compress_throughput", "tb_compress_throughput_fixed",
-              "tb_compress_rate", "tb_inflate_stateful", "tb_inflate_zlib",
-              "tb_inflate_throughput", "tb_inflate_dynblock")
-TBS = sorted((p.stem for p in TB_DIR.glob("tb_*.py")),
-             key=lambda t: (LONG_FIRST.index(t) if t in LONG_FIRST else len(LONG_FIRST), t))
+# The longest tests first, so that the parallel run does not end on one of them: module and
+# configuration, longest first, by their wall times in one make test run (-n 4, on a loaded
+# machine, so the ranking is approximate); the others follow by module name, server first.
+LONG_FIRST = ("tb_compress_large-bringup", "tb_compress_size-server",
+              "tb_compress_random-server", "tb_compress_prime_edge-bringup",
+              "tb_compress_random-bringup", "tb_compress_throughput-bringup",
+              "tb_compress_large-server", "tb_compress_throughput_fixed-bringup",
+              "tb_compress_size-bringup", "tb_compress_compaction-bringup",
+              "tb_compress_rate-server", "tb_compress_prime_edge-server",
+              "tb_compress_overlap-server", "tb_compress_split-bringup",
+              "tb_compress_rate-bringup", "tb_compress_split-server",
+              "tb_compress_compaction-server", "tb_compress_dynamic-bringup",
+              "tb_compress_split_24-server", "tb_compress_dynamic-server",
+              "tb_compress_throughput_fixed-server", "tb_inflate_stateful-server")
+TBS = sorted(p.stem for p in TB_DIR.glob("tb_*.py"))
+
+
+def _run_order(case):
+    tb, config = case
+    name = f"{tb}-{config}"
+    first = LONG_FIRST.index(name) if name in LONG_FIRST else len(LONG_FIRST)
+    return first, tb, list(CONFIGS).index(config)
+
+
+CASES = sorted(((tb, config) for tb in TBS for config in CONFIGS), key=_run_order)
 SEED = 12345
 PY_PATHS = [REPO / "dv/env", REPO / "dv/model", TB_DIR]
 
@@ -172,8 +191,8 @@ def build(config: str) -> Path:
     return bdir
 
 
-@pytest.mark.parametrize("config", list(CONFIGS))
-@pytest.mark.parametrize("tb", TBS)
+@pytest.mark.parametrize("tb,config", [pytest.param(tb, config, id=f"{tb}-{config}")
+                                       for tb, config in CASES])
 def test_top(config: str, tb: str) -> None:
     bdir = build(config)
     for p in PY_PATHS:
