@@ -16,9 +16,21 @@ invalid descriptor. Every job trace record written to host memory is caught as i
   for compress jobs that ran; 0 for the other opcodes and for the invalid descriptor;
 - ilane: below NUM_ILANES for decompress jobs, 0xFF for every other job; reserved bytes zero.
 
-Then JTRACE_HEAD counts the records; with JTRACE_CTRL.ENABLE = 0 a job writes no record and
-JTRACE_HEAD holds; a JTRACE_SIZE write sets JTRACE_HEAD to 0 and the next record goes to
-index 0.
+Then JTRACE_HEAD counts the records and JTRACE_DROPS is 0 (no record dropped so far: the
+trace writes kept up); with JTRACE_CTRL.ENABLE = 0 a job writes no record and JTRACE_HEAD and
+JTRACE_DROPS hold; a JTRACE_SIZE write sets JTRACE_HEAD and JTRACE_DROPS to 0 and the next
+record goes to index 0.
+
+Drops (register map, "Job trace records pass through a queue of 4 records"): a completion
+record issued while the queue is full gets no job trace record, is not counted in JTRACE_HEAD
+and is counted in JTRACE_DROPS. After a JTRACE_SIZE write with the trace queue empty, a burst
+of ``DROP_JOBS`` NOPs on four queues completes while every write response takes
+``DROP_WR_LATENCY`` cycles (the trace writes back up behind the records). Once the trace writes
+have stopped: JTRACE_HEAD equals the trace records written since the write (monitor),
+JTRACE_HEAD + JTRACE_DROPS equals the completion records issued since it (the NOPs), bits 31:16
+of JTRACE_DROPS read 0, at least one record was dropped (the construction), and every trace
+record written is of a distinct job of the burst, in each queue's ring order, at ring index
+k mod 4, with the fields of its completion record.
 """
 
 import os
@@ -37,6 +49,9 @@ from compress_jobs import JobFactory  # noqa: E402
 
 R = regs
 LOG2 = 2
+JTRACE_DROPS = R.DBG_BASE + 0x034  # register map, debug and performance block
+DROP_JOBS = 15  # NOPs per queue in the drop phase (rings of 16)
+DROP_WR_LATENCY = 400  # cycles per write response in the drop phase
 
 
 @pyuvm.test()
@@ -136,17 +151,24 @@ class TbDbgJtrace(AmpBaseTest):
         head = await self.reg.read_ok(R.JTRACE_HEAD)
         if head != n_jobs:
             problems.append(f"JTRACE_HEAD {head}, expected {n_jobs}")
-        # Disabled: no record, JTRACE_HEAD holds
+        drops = await self.reg.read_ok(JTRACE_DROPS)
+        if head + drops != n_jobs:
+            problems.append(f"JTRACE_HEAD {head} + JTRACE_DROPS {drops}, expected {n_jobs} "
+                            f"completion records")
+        # Disabled: no record, JTRACE_HEAD and JTRACE_DROPS hold
         await self.reg.write_ok(R.JTRACE_CTRL, 0)
         await d.post(qa, [d.nop(qa)])
         await d.wait_idle([qa], timeout_cycles=20_000)
         await self.clocks.core_wait(500)
         if len(mon.records) != len(recs) or await self.reg.read_ok(R.JTRACE_HEAD) != n_jobs:
             problems.append("a job trace record was written with JTRACE_CTRL.ENABLE = 0")
-        # JTRACE_SIZE write: JTRACE_HEAD 0, next record at index 0
+        if await self.reg.read_ok(JTRACE_DROPS) != drops:
+            problems.append("JTRACE_DROPS changed with JTRACE_CTRL.ENABLE = 0")
+        # JTRACE_SIZE write: JTRACE_HEAD and JTRACE_DROPS 0, next record at index 0
         n_before = len(mon.records)
         await self.reg.write_ok(R.JTRACE_SIZE, LOG2)
         await self.reg.expect(R.JTRACE_HEAD, 0, what="JTRACE_HEAD after a JTRACE_SIZE write")
+        await self.reg.expect(JTRACE_DROPS, 0, what="JTRACE_DROPS after a JTRACE_SIZE write")
         await self.reg.write_ok(R.JTRACE_CTRL, R.JTRACE_CTRL_ENABLE)
         e = (await d.post(qb, [d.nop(qb)]))[0]
         await d.wait_idle([qb], timeout_cycles=20_000)
@@ -156,8 +178,83 @@ class TbDbgJtrace(AmpBaseTest):
             problems.append(f"after JTRACE_SIZE: record of job {t.job_id:#x} at index {slot}, "
                             f"expected job {e.desc.job_id:#x} at 0")
         await self.reg.expect(R.JTRACE_HEAD, 1, what="JTRACE_HEAD after one more record")
+        problems += await self.drop_phase(mon, [qa, qb])
         print(f"[{cfg.name}] {len(mon.records)} job trace records checked, {len(problems)} "
               f"problems", flush=True)
         for p in problems[:20]:
             self.log.error("%s", p)
         assert not problems, f"{len(problems)} problems; first: {problems[0]}"
+
+    async def drop_phase(self, mon, queues):
+        """Records dropped while the trace queue is full (see the docstring)."""
+        cfg = self.cfg
+        d = self.drv
+        problems = []
+        ids = {qs.q for qs in queues}
+        for q in range(cfg.num_queues):
+            if len(queues) == 4:
+                break
+            if q not in ids:
+                queues.append(await d.setup_queue(q, 4, msi=q % 2 == 0))
+        # The trace queue is empty: the last record of the previous phase was written.
+        await self.reg.write_ok(R.JTRACE_SIZE, LOG2)
+        await self.reg.expect(R.JTRACE_HEAD, 0, what="JTRACE_HEAD before the drop phase")
+        await self.reg.expect(JTRACE_DROPS, 0, what="JTRACE_DROPS before the drop phase")
+        n_before = len(mon.records)
+        lat = self.mem.cfg.wr_latency
+        self.mem.cfg.wr_latency = DROP_WR_LATENCY
+        burst = {}
+        for qs in queues:
+            burst[qs.q] = await d.post(qs, [d.nop(qs, irq=1) for _ in range(DROP_JOBS)],
+                                       doorbell=False)
+        for qs in queues:
+            await d.doorbell(qs)
+        await d.wait_idle(queues, timeout_cycles=200_000)
+        self.mem.cfg.wr_latency = lat
+        # The trace writes have stopped when no record was written for 4 write latencies.
+        last = -1
+        while len(mon.records) != last:
+            last = len(mon.records)
+            await self.clocks.core_wait(4 * DROP_WR_LATENCY)
+        new = mon.records[n_before:]
+        n_issued = sum(len(es) for es in burst.values())
+        head = await self.reg.read_ok(R.JTRACE_HEAD)
+        drops = await self.reg.read_ok(JTRACE_DROPS)
+        self.log.info("drop phase: %d completion records, %d trace records written, "
+                      "JTRACE_HEAD %d, JTRACE_DROPS %d", n_issued, len(new), head, drops)
+        print(f"[{cfg.name}] drop phase: {n_issued} completion records, {len(new)} job trace "
+              f"records written, JTRACE_HEAD {head}, JTRACE_DROPS {drops}", flush=True)
+        if drops >> 16:
+            problems.append(f"JTRACE_DROPS {drops:#x}: bits 31:16 not zero")
+        if head != len(new):
+            problems.append(f"drop phase: JTRACE_HEAD {head}, {len(new)} trace records written")
+        if head + drops != n_issued:
+            problems.append(f"drop phase: JTRACE_HEAD {head} + JTRACE_DROPS {drops}, expected "
+                            f"{n_issued} completion records")
+        if drops == 0:
+            problems.append("test construction: no job trace record was dropped in the drop "
+                            "phase")
+        by_job = {e.desc.job_id: e for es in burst.values() for e in es}
+        seen = {}
+        for k, (slot, _, t) in enumerate(new):
+            where = f"drop phase trace record {k} (ring index {slot}, job_id {t.job_id:#x})"
+            if slot != k % (1 << LOG2):
+                problems.append(f"{where}: written at ring index {slot}, expected "
+                                f"{k % (1 << LOG2)}")
+            e = by_job.get(t.job_id)
+            if e is None or t.job_id in seen:
+                problems.append(f"{where}: not a job of the burst, or its second record")
+                continue
+            seen[t.job_id] = k
+            c = e.record
+            for name, want in (("status", int(c.status)), ("qid", e.q),
+                               ("start_cycle", c.start_cycle), ("end_cycle", c.end_cycle),
+                               ("desc_index", e.slot)):
+                if getattr(t, name) != want:
+                    problems.append(f"{where}: {name} {getattr(t, name):#x}, completion "
+                                    f"record {want:#x}")
+        for q, es in burst.items():
+            order = [seen[e.desc.job_id] for e in es if e.desc.job_id in seen]
+            if order != sorted(order):
+                problems.append(f"drop phase, queue {q}: trace records out of ring order")
+        return problems
