@@ -179,7 +179,7 @@ unit        cells    macros  raw worst slack   raw       buffered worst slack, f
                                                failing
 ==========  =======  ======  ================  ========  ===================================
 ``csr``     1,291    0       +1,102.0 ps       0         not run (raw passes)
-``rdma``    378,426  16      +384.0 ps         0         not run (raw passes)
+``rdma``    378,426  16      +384.0 ps         0         +204.0 ps, 0
 ``mlane``   327,049  324     +728.4 ps         0         not run (raw passes)
 ``tokbuf``  135,660  256     +470.1 ps         0         not run (raw passes)
 ``enc``     97,516   41      -218.5 ps         19        -148.1 ps, 19
@@ -221,15 +221,16 @@ Read DMA (``AMP_UNIT=rdma``, commit b64823f; 14 requester ports, 64 outstanding)
 ===========================  ==================================================================
 cells, boundary registers    378,426; 6,047
 macros                       16 (131,072 bits: the reorder buffer)
-``core_clk`` worst slack     +384.0 ps
-failing end points           none
+``core_clk`` worst slack     raw +384.0 ps; buffered +204.0 ps (``u_idfree/shared_use_q`` to
+                             itself, 43 levels with the buffers)
+failing end points           none in either view
 worst paths                  ``u_idfree/shared_use_q`` to itself (shared credit count, 32
                              levels), +384.0 ps; ``g_port[1].u_retctl/cancel_seq_o`` to
                              ``g_port[12].u_split.cur_beat_q`` (31 levels), +390.6 ps;
                              ``u_idfree/shared_use_q`` to ``g_port[0].u_split.cur_beat_q``
                              (33 levels), +464.5 ps; ``u_idfree/shared_use_q`` to
                              ``u_idfree/in_use_q`` (29 levels), +724.3 ps
-run                          18 min 50 s, 1.8 GB
+run                          18 min 50 s, 1.8 GB; the buffered view 5 min 30 s
 ===========================  ==================================================================
 
 Match lane (``AMP_UNIT=mlane``, commit 0ec856f, the same lane RTL as b64823f; one lane):
