@@ -181,7 +181,7 @@ unit        cells    macros  raw worst slack   raw       buffered worst slack, f
 ``csr``     1,291    0       +1,102.0 ps       0         not run (raw passes)
 ``rdma``    378,426  16      +384.0 ps         0         +204.0 ps, 0
 ``mlane``   327,049  324     +728.4 ps         0         not run (raw passes)
-``tokbuf``  135,660  256     +470.1 ps         0         not run (raw passes)
+``tokbuf``  135,660  256     +470.1 ps         0         +941.2 ps, 0
 ``enc``     97,516   41      -218.5 ps         19        -148.1 ps, 19
 ``qm``      140,431  10      -53.8 ps          5         -223.7 ps, 21
 ``wdma``    148,271  60      +925.4 ps         0         not run (raw passes)
@@ -195,6 +195,9 @@ signal 9 after 21 min, at a peak of 5.1 GB, in the optimisation after technology
 when the machine's 23 GB were used up by other builds (the buffered timing of the encoder,
 0.7 GB, ran alongside it); no netlist, no figures. It was not started again, as the time left
 did not cover the 47 min or more that an earlier run spent in ABC on the sorter.
+
+The buffered view can be worse than the raw one (the queue manager, the read DMA), so a unit
+whose buffered view was not run is not shown to pass it.
 
 The inflate lane was not run here (its last unit run, on an older tree, is listed with the
 earlier runs below). The failing paths of the encoder and the queue manager are in units whose
@@ -255,12 +258,13 @@ Token buffer (``AMP_UNIT=tokbuf``, commit b64823f; one lane):
 ===========================  ==================================================================
 cells, boundary registers    135,660; 965
 macros                       256 (2,097,152 bits: the eight token banks)
-``core_clk`` worst slack     +470.1 ps
-failing end points           none
+``core_clk`` worst slack     raw +470.1 ps; buffered +941.2 ps (the debug read index to the
+                             histogram read data, 28 levels)
+failing end points           none in either view
 worst paths                  ``u_pp/wp_q`` (write position) to the token banks' write data
                              (9 levels; all 2,000 worst end points are of this group),
                              +470.1 ps
-run                          9 min 33 s, 0.9 GB
+run                          9 min 33 s, 0.9 GB; the buffered view 2 min 2 s
 ===========================  ==================================================================
 
 Encoder (``AMP_UNIT=enc``, commit b64823f; one lane):
