@@ -134,7 +134,9 @@ class TbCompressTableCreditHold(AmpBaseTest):
                                f"round {rnd}: every lane's token buffer input and encoder "
                                f"output stalled for {HELD} cycles with W held")
             await ClockCycles(self.env.dut.core_clk_i, SETTLE)
-            assert watch.all_held(HELD + SETTLE), (
+            # Both stalls unbroken through the settle cycles (the monitor samples each edge
+            # after this coroutine resumes, so it has counted SETTLE - 1 of them here).
+            assert watch.all_held(SETTLE - 1), (
                 f"round {rnd}: a lane left the held state during the {SETTLE} settle cycles: "
                 f"{[st.snapshot() for st in watch.st]}")
             held = (now_ps() - t0) // self.clocks.core_period_ps
