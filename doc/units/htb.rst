@@ -468,6 +468,13 @@ both configurations; all 22 tests pass), no backpressure, full alphabets:
   mixed 4 KiB, ``huff = dynamic``; target 2,400) and 2,577, 2,987 and 3,377 on bring-up, 2
   cycles more each than before the credit change (the encoder's token port waits at the
   block's end, *Table credit*); ``huff = dynamic`` does not use the cost stage.
+- The other compress tests, run with the same build: ``tb_compress_align``, ``_axi_err``,
+  ``_compaction``, ``_early_stop``, ``_gather``, ``_invalid``, ``_latency`` (942 to 944 cycles
+  on server, 1,458 to 1,622 on bring-up, as before), ``_overflow``, ``_overlap``,
+  ``_prime_edge``, ``_random``, ``_size``, ``_split``, ``_split_24``, ``_timing`` and
+  ``_unsupported`` pass on both configurations; ``_split_err`` passes on server and fails on
+  bring-up as the known-issues list has it. ``tb_compress_throughput``, ``_throughput_fixed``,
+  ``_large`` and ``_rate`` were not run.
 - ``tb_compress_htb_contend`` passes on server: at most 2 of 4 lanes requesting in one cycle
   in its ``huff = dynamic`` round and 4 of 4 (in 1,363 cycles) in its ``huff = auto`` round.
   It still fails on bring-up: at most 1 of 2 lanes in both rounds. There the builder (about
