@@ -457,7 +457,17 @@ waited on its full holding buffer with its feeder on the shared read credits and
 on its one reserved credit, about 0.6 output bytes per cycle (VPI samples of the placement
 channels every 10,000 cycles). ``tb_compress_throughput_fixed`` on bring-up passes: 215,082
 cycles, 2.44 input B/cycle, 342,217 output bytes (before, it did not finish in 400,000 cycles,
-for the same reason).
+for the same reason). With the same change, on server: ``tb_compress_split_err`` passes (round 0:
+the failed 4-segment job read 24.2 % of its source; round 1: 165,776 bytes produced; every other
+job OK), and ``tb_compress_basic``, ``tb_compress_large``, ``tb_compress_split``,
+``tb_compress_lanes``, ``tb_compress_compaction`` (no read-back on server) and
+``tb_queue_abort`` pass; ``tb_compress_throughput`` prints 24,685 cycles, 21.24 input B/cycle
+and fails its 27 B/cycle check (above). On bring-up ``tb_compress_large``, ``tb_compress_basic``,
+``tb_queue_abort``, ``tb_compress_split``, ``tb_compress_lanes`` and ``tb_compress_compaction``
+(17,504 and 9,184 bytes read back) pass as well. The server tests after ``tb_compress_basic`` and
+``tb_compress_large``, and the bring-up tests after the first two, ran the test modules on the
+same simulator builds through cocotb's runner directly (the pytest runner rebuilt the simulator
+whenever another file of the tree changed).
 
 Resets and errors
 -----------------
