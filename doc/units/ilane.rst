@@ -189,9 +189,17 @@ count of valid bits and the bit position of bit 0 in the source. Each cycle the 
 known from registers (``cons_lb``: the stored-block step); the append is computed from registers
 (buffer OR chunk shifted by the count, 384 bits). The consumption comes in two parts,
 ``cons = cons_lb + cons_late``: ``cons_lb``, whole bytes (the stored-block copy, else 0), known
-early from registers, shifts the extended buffer first; ``cons_late``, 0 to 63 bits (every
-other step: a loop step, a header field, a single-step symbol; 0 in the stored-block copy),
-comes late from the symbol loop and drives only the final 6-level shift. There is no bubble between chunks: a stored block moves 128 bits per cycle
+early from registers; ``cons_late``, 0 to 63 bits (every other step: a loop step, a header
+field, a single-step symbol; 0 in the stored-block copy), late, from the symbol loop. The late
+part takes no wide shift in its cycle. The buffer register keeps the late bits of the previous
+cycle in front of the window (``fine_q``, 6 bits) and drops them in the next cycle together
+with the early part (``cons_lb + fine_q``, both from registers); the buffer register thus
+holds ``bcnt + fine_q`` valid bits, at most 256. The first 48 bits of the window, every bit the
+decoder reads outside the stored-block copy, are formed exactly in a register of their own
+(``head_q``), by a late shift of 111 bits of the early-shifted buffer: 48 outputs, so the late
+select lines drive few multiplexers. The window the decoder sees is ``head_q`` followed by the
+buffer register shifted by ``fine_q`` (bits 48 to 127, used only as stored-block payload). The
+bit count is kept exact (a 9-bit subtraction of the late part). There is no bubble between chunks: a stored block moves 128 bits per cycle
 while a chunk of 128 bits arrives per cycle. ``end`` is set when the chunk with ``last`` was
 appended; then no further bits will come and a missing bit is ``TRUNCATED`` (or ``AXI_RD_ERR``
 when the read ended with an error). The position register lags one cycle behind the consumption
@@ -511,14 +519,18 @@ register-to-register paths, each one cycle:
      - from the window (bit buffer bits 0 to 47), the bit count and the decoder state: 11
        literal/length and 16 distance loop-table reads at fixed offsets, in parallel; per
        offset the sum ``p + t`` and its fit against the bit count; the 16-to-1 selection by
-       ``e0.t``; the step's kind, ``go`` and consumption; the late 6-level shift by
-       ``cons_late``
-     - bit buffer and bit count; decoder state; ``V1`` registers; long-code rank register
-   * - Bit buffer append
-     - from registers: chunk shifted by the bit count (384 bits), OR with the buffer, shift by
-       the whole bytes of ``cons_lb`` (5 levels; the stored-block step from ``srem`` and the
-       bit count)
-     - joins the late shift of the symbol loop
+       ``e0.t``; the step's kind and ``go``; the consumption, gated by conditions known
+       before the selection (the loop state, bits present, FIFO room, an end of block at
+       offset 0 waiting for the value stages), not by ``go``; the late shift of 111 bits to 48
+     - window head register, late-bit register ``fine_q`` and bit count; decoder state; ``V1``
+       registers; long-code rank register
+   * - Bit buffer
+     - from registers: chunk shifted by ``bcnt + fine_q`` (384 bits), OR with the buffer, shift
+       by ``cons_lb + fine_q`` (the stored-block step from ``srem`` and the bit count)
+     - buffer register; its first 111 bits join the late shift of the symbol loop
+   * - Window
+     - from registers: the buffer register shifted by ``fine_q``, bits 48 to 127
+     - stored-block payload into the command FIFO
    * - ``V1``
      - first-level RAM reads at addresses from the ``V1`` registers
      - RAM output registers
@@ -531,7 +543,8 @@ register-to-register paths, each one cycle:
      - rank register; RAM output registers; as a loop step
    * - Dynamic header
      - from the window: the code-length symbol (compared with all 19 codes), its extra bits,
-       the consumption (through the late shift) and the store write
+       the consumption (through the late shift) and the store write; an error or a suspend
+       consumes nothing, so the decoder's error decision does not gate the consumption
      - bit buffer; the header decoder's write registers (``len_*_o``)
    * - Code-length store
      - the registered write: the store RAM, valid bits and per-length counts
@@ -564,7 +577,9 @@ corner before placement, data pins only), 2026-12-19:
   in the decoder and the bit reader; 256 in the bit buffer (worst -1,132.6 ps: bit buffer, first table read to 684 ps, offset
   multiplexer, second table read to 1,625 ps, 5-bit ripple add, step, consumption, the
   256-bit shift's select buffers and multiplexers to 3,114 ps).
-- This pipeline (parallel loop-table reads, split shift, the registers above): 321,916 cells
+- The first attempt (parallel loop-table reads, the consumption split into an early and a late
+  part with the whole 256-bit buffer shifted by the late part, the registers above): 321,916
+  cells
   in the lane (2,412 in the boundary registers), 275 macros, 2,252,800 macro bits; worst slack
   -328.1 ps, 265 failing end points, all in the bit reader (256 bit-buffer flops, 9 of its
   bit count). Every other end point meets 2,000 ps (the decoder's state flops with 1.9 ps to
@@ -573,6 +588,13 @@ corner before placement, data pins only), 2026-12-19:
   zero, then the late shift, whose select lines reach 384 multiplexers each through five buffer levels
   (1,762 to 2,061 ps). The 126,605 cells more are mostly the 10 extra literal/length and 15
   extra distance read ports.
+- This pipeline (the first attempt plus the window head register and the late-bit register
+  of the bit reader, the loop's consumption gated without ``go``, no error gate on the
+  consumption): 330,506 cells in the lane (2,412 in the boundary registers), 275 macros,
+  2,252,800 macro bits; worst slack -112.0 ps, 57 failing end points: the framing parser's
+  state (worst -112.0 ps), the bit count (-100.0 ps), the window head register (-66.6 ps) and
+  two decoder flops (-4.6 ps), all from the window head through the decoder's step logic.
+  The bit buffer register itself now has +218.0 ps, the value stage registers +430 ps.
 
 Three of these add a cycle of latency where there was none; none changes a step or the cycle
 of a step of the symbol loop: the header decoder's store write (the build reads its counts two
@@ -636,10 +658,12 @@ record) weigh more.
 
 With the pipeline of this page (section "Pipeline and timing"), measured again: the unit bench
 (``AMP_ILANE_BUILD=... python3 -m pytest -n 2 dv/tests/units/ilane``, both configurations, 40
-tests) passes, and ``tb_ilane_rate_dynamic`` prints the same cycle counts as before (level 6
+tests) passes on the first attempt and on this pipeline, and ``tb_ilane_rate_dynamic`` prints
+the same cycle counts as before (level 6
 text 65,536 bytes in 12,142 cycles, 5.40 B/cycle; binary in 18,212 cycles, 3.60 B/cycle;
 4-bit literals 2.00 symbols per cycle; matches 1.00 per cycle), as the loop takes the same
-step in every cycle. ``tb_inflate_throughput`` (server) prints 3.21 output B/cycle per lane
+step in every cycle. ``tb_inflate_throughput`` (server, run on the first attempt's RTL; not
+yet run on this pipeline, whose loop takes the same steps) prints 3.21 output B/cycle per lane
 (131,072 bytes in 20,411 cycles; the two jobs 20,106 and 20,386 cycles doorbell to record,
 3.26 and 3.21 B/cycle), on a tree whose other units had changed since the figure above.
 
@@ -652,10 +676,13 @@ Limits of this release
   save has ended (both are bounded: at most 33,280 bytes).
 - The unit bench does not drive ``job_abort_i``, ``halt`` or ``dbg`` (its wrapper holds them
   idle); abort, halt and debug reads are exercised only by top-level tests.
-- The lane does not meet 2,000 ps at the slow corner: unit synthesis gives -328.1 ps on 265
-  end points of the bit reader (above, "Pipeline and timing"); before placement only.
+- The lane does not meet 2,000 ps at the slow corner: unit synthesis gives -112.0 ps on 57
+  end points (framing parser state, bit count, window head; above, "Pipeline and timing");
+  before placement only. Not yet done: the bit count kept as the buffer register's count
+  (the late subtraction then moves off the loop), and the framing parser's state update taken
+  off the consumption path.
 - The 11 and 16 loop-table read ports cost about 126,000 cells (the lane grew from 195,311 to
-  321,916 cells).
+  330,506 cells with the bit reader's registers).
 - For ``OUTPUT_OVERFLOW`` and AXI errors ``bytes_consumed`` is the decoder's position when the
   job ended (the decoder runs ahead of the output by up to the command FIFO); the specification
   does not predict it.

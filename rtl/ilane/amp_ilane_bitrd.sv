@@ -1,13 +1,15 @@
-// amp_ilane_bitrd: bit reader of the inflate lane. A 256-bit buffer whose bit 0 is the next
-// unread source bit, its valid bit count, and the source position of bit 0. Each cycle the
-// decoder consumes cons_i bits (0 .. 128, at most the count) and one 16-byte chunk is appended
-// behind the valid bits when it fits after cons_lb_i, a lower bound of cons_i in whole bytes
-// known from registers; cons_i = cons_lb_i + cons_late_i. Bits at and above the count are
-// zero. The append is formed from registers (384-bit OR), then shifted right by cons_lb_i; the
-// late cons_late_i (0 .. 63, from the symbol loop) drives only the final 6-level shift.
-// end_o: the chunk with last was appended (no more bits will come); err_o: the read ended with
-// an AXI error (resp_o). pos_o = pos_q + cons_q: the add uses registers only. bb_o is the first
-// LANE_W bits of the buffer (the decoder reads no further). Handshake: chunk valid/ready.
+// amp_ilane_bitrd: bit reader of the inflate lane. A 256-bit buffer of the unread source bits,
+// their valid bit count, and the source position of the next bit. Each cycle the decoder
+// consumes cons_i = cons_lb_i + cons_late_i bits (0 .. 128, at most the count): cons_lb_i, whole
+// bytes, known early from registers; cons_late_i (0 .. 63) late, from the symbol loop. One
+// 16-byte chunk is appended behind the valid bits when it fits after cons_lb_i. Bits at and
+// above the count are zero. The late part takes no wide shift in its cycle: the buffer register
+// keeps the late bits of the previous cycle in front (fine_q) and drops them with the next
+// cycle's early part, while the first HEAD_W bits of the window are formed exactly in a register
+// of their own by a narrow late shift (head_q). bb_o is the window: head_q, then the buffer from
+// bit fine_q + HEAD_W on (used only by the stored-block copy). end_o: the chunk with last was
+// appended (no more bits will come); err_o: the read ended with an AXI error (resp_o).
+// pos_o = pos_q + cons_q: the add uses registers only. Handshake: chunk valid/ready.
 // Latency: an appended chunk is visible the next cycle. clr_i empties the reader; ld_i (job
 // start) loads the residue bits of a restored context and the stream position of its first bit.
 module amp_ilane_bitrd
@@ -43,8 +45,14 @@ module amp_ilane_bitrd
   output logic [ POS_W-1:0] pos_o
 );
   localparam int unsigned EXT_W = BB_W + LANE_W;
+  // Exact window bits in head_q: every field the decoder reads outside the stored-block copy.
+  localparam int unsigned HEAD_W = LOOP_BITS;
+  localparam int unsigned HI_W = LANE_W - HEAD_W;
+  localparam int unsigned PRE_W = HEAD_W + 2 ** LATE_W - 1;
 
   logic [  BB_W-1:0] bb_q;
+  logic [LATE_W-1:0] fine_q;
+  logic [HEAD_W-1:0] head_q;
   logic [BCNT_W-1:0] bcnt_q;
   logic              end_q;
   logic              err_q;
@@ -52,9 +60,13 @@ module amp_ilane_bitrd
   logic [ POS_W-1:0] pos_q;
   logic [CONS_W-1:0] cons_q;
   logic              append;
+  logic [BCNT_W-1:0] fill;
+  logic [CONS_W-1:0] drop;
   logic [ EXT_W-1:0] ext;
-  logic [ EXT_W-1:0] ext_early;
   logic [  BB_W-1:0] ext_shr;
+  logic [ PRE_W-1:0] pre;
+  logic [HEAD_W-1:0] head_d;
+  logic [  HI_W-1:0] win_hi;
   logic [BCNT_W-1:0] add_bits;
 
   // A chunk fits when, after the consumption known from registers, at most 128 bits remain.
@@ -62,11 +74,17 @@ module amp_ilane_bitrd
   assign append = ck_valid_i & ck_ready_o;
   assign add_bits = append ? BCNT_W'({ck_nbytes_i, 3'b000}) : '0;
 
-  // Buffer with the chunk behind the valid bits (registers only), the early shift by the whole
-  // bytes of the lower bound (its low three bits are zero), then the late shift.
-  assign ext = {{LANE_W{1'b0}}, bb_q} | (append ? (EXT_W'(ck_data_i) << bcnt_q) : '0);
-  assign ext_early = ext >> {cons_lb_i[CONS_W-1:3], 3'b000};
-  assign ext_shr = BB_W'(ext_early >> cons_late_i);
+  // Buffer register: fill = bcnt_q + fine_q valid bits (at most BB_W: after a cycle it holds
+  // bcnt_q + add_bits - cons_lb_i bits, at most 128 + 128 with an append). The chunk goes
+  // behind them; the late bits of the previous cycle and the early part of this one
+  // are dropped (registers only), the late part of this cycle stays in front (fine_q next).
+  assign fill = bcnt_q + BCNT_W'(fine_q);
+  assign drop = {cons_lb_i[CONS_W-1:3], 3'b000} + CONS_W'(fine_q);
+  assign ext = EXT_W'(bb_q) | (append ? (EXT_W'(ck_data_i) << fill) : '0);
+  assign ext_shr = BB_W'(ext >> drop);
+  // Exact head of the next window: the late shift on PRE_W bits only.
+  assign pre = ext_shr[PRE_W-1:0];
+  assign head_d = HEAD_W'(pre >> cons_late_i);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -104,15 +122,23 @@ module amp_ilane_bitrd
   // control state.
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clr_i) begin
-      bb_q <= '0;
+      bb_q   <= '0;
+      head_q <= '0;
+      fine_q <= '0;
     end else if (ld_i) begin
-      bb_q <= BB_W'(ld_bits_i);
+      bb_q   <= BB_W'(ld_bits_i);
+      head_q <= HEAD_W'(ld_bits_i);
+      fine_q <= '0;
     end else begin
-      bb_q <= ext_shr;
+      bb_q   <= ext_shr;
+      head_q <= head_d;
+      fine_q <= cons_late_i;
     end
   end
 
-  assign bb_o   = bb_q[LANE_W-1:0];
+  // Window: the exact head, then the buffer from the late bits on (a shift by a register).
+  assign win_hi = HI_W'((bb_q >> fine_q) >> HEAD_W);
+  assign bb_o   = {win_hi, head_q};
   assign bcnt_o = bcnt_q;
   assign end_o  = end_q;
   assign err_o  = err_q;

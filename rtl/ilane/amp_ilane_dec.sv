@@ -465,8 +465,9 @@ module amp_ilane_dec
         end
       end
       D_SYM: begin
+        // The loop's consumption is 0 unless its step is taken (formed without go).
+        cons = lp_cons;
         if (lp_go) begin
-          cons = lp_cons;
           case (lp_kind)
             SK_LEN:  want_dist_d = 1'b1;
             SK_DIST: want_dist_d = 1'b0;
@@ -563,8 +564,9 @@ module amp_ilane_dec
       cmd_o       = v2_cmd;
     end
     susp = 1'b0;
+    // Every branch that sets err_set leaves cons at 0 (the dynamic header decoder consumes
+    // nothing when it fails or suspends), so the error decision does not reach the bit reader.
     if (err_set) begin
-      cons    = '0;
       state_d = D_END;
       if ((err_code == ERR_TRUNCATED) && err_i) begin
         err_st   = ST_AXI_RD_ERR;

@@ -1,7 +1,7 @@
 // amp_ilane_loop: symbol loop and value stages of the inflate lane's block decoder. The loop
 // decides each cycle the step the decoder takes: two literals, one literal, a length with its
-// distance, a lone length or distance, or the end of block (step_o, with the bits it consumes
-// in cons_o), from the loop tables (flops, kind and bits of each first-level code) read at
+// distance, a lone length or distance, or the end of block (step_o; the bits a taken step
+// consumes in cons_o, else 0), from the loop tables (flops, kind and bits of each code) read at
 // every offset a step can need, in parallel (NLOFS and NDOFS fixed offsets of the registered
 // window; the entry at offset 0 then selects among them); go_o says the step is taken (sym_i,
 // bits present, room in the command FIFO for every push still in the value stages). The symbol
@@ -68,6 +68,7 @@ module amp_ilane_loop
   logic  [   CONS_W-1:0]      lp_cons;
   logic  [          4:0]      lp_l1;
   logic                       room_ok;
+  logic                       take;
   logic                       v1_valid_q;
   step_e                      v1_kind_q;
   logic  [LOOP_BITS-1:0]      v1_w_q;
@@ -181,7 +182,13 @@ module amp_ilane_loop
   // code by zero, both of the slow kind.
   assign link_o = want_dist_i ? (~ed0.ok & (ed0.t != '0)) : ((e0.k == TK_SLOW) & (e0.t != '0));
   assign step_o = lp_kind;
-  assign cons_o = lp_cons;
+  // The consumption of a taken step, 0 otherwise. A step not taken for its kind (the slow kind)
+  // has lp_cons 0 already, so the gate needs only the conditions known before the selection
+  // by e0.t: the loop state, the bits present, FIFO room, and an end of block at offset 0
+  // waiting for the value stages. Equal to go_o ? lp_cons : 0.
+  assign take = sym_i & (end_i | (bcnt_i >= BCNT_W'(LOOP_BITS))) & room_ok &
+      ~(~want_dist_i & (e0.k == TK_EOB) & ~empty_o);
+  assign cons_o = take ? lp_cons : '0;
 
   // -------------------------------------------------------------------------------------------
   // Value stages. V1: first-level RAM reads at the step's offsets (copy 0 at the step, copy 1 at
