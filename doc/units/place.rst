@@ -254,14 +254,14 @@ One engine for all lanes, with its own writer port (``WR_COMP``) and read port (
 - No move waits for another lane: a read-back needs only its own segment's writes durable.
 
 Measured (top-level tests on a snapshot of this release, one run each, seeds of the tests):
-``tb_compress_compaction`` on bring-up passes with 17,504 bytes (random bytes, ``huff = auto``)
-and 10,384 bytes (random bytes, ``huff = fixed``; 9,184 with ``hold_o`` as in item 5) read
-back and none for the dynamic text job, every output equal to the model's and nothing written
-past it; on server no read-back (the holding buffers suffice). Before the output bound was added the same test read back 58,144 and
-63,264 bytes, but ``tb_compress_throughput_fixed`` on bring-up then found provisional bytes past
-the job's output. With the bound, and ``hold_o`` raised whenever no provisional beat may leave
-(item 5 above), that test passes on bring-up in 215,082 cycles (one run); with the bound alone
-it ran out of its 400,000 cycles, segment 0 reading on its one reserved credit.
+``tb_compress_compaction`` on bring-up passes with 17,504 bytes (random bytes, ``huff = auto``) and
+10,384 bytes (random bytes, ``huff = fixed``; 9,184 with ``hold_o`` as in item 5) read back and none
+for the dynamic text job, every output equal to the model's and nothing written past it; on server
+no read-back (the holding buffers suffice). Before the output bound was added the same test read
+back 58,144 and 63,264 bytes, but ``tb_compress_throughput_fixed`` on bring-up then found
+provisional bytes past the job's output. With the bound, and ``hold_o`` raised whenever no
+provisional beat may leave (item 5 above), that test passes on bring-up in 215,082 cycles (one run);
+with the bound alone it ran out of its 400,000 cycles, segment 0 reading on its one reserved credit.
 
 Cost: every provisional byte crosses the write port twice and the read port once. The 512 KiB
 target job on server keeps its held output within the 128 KiB holding buffers (sizing above)
