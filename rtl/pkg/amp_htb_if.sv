@@ -14,9 +14,10 @@
 // unused symbol), then hdr beats (valid/ready) carrying the block header after BTYPE: HLIT,
 // HDIST, HCLEN, the code-length code lengths and the run-length coded code lengths with their
 // extra bits, in stream order, least significant bit first, hdr_last on the final beat.
-// Table credit: res_ready is high only while the encoder can take a whole result (it falls only
-// with a res beat; tbl_ready and hdr_ready then stay high); the token buffer (modport mon) raises
-// req_valid only while res_ready is high and none of its requests waits for its res beat.
+// Table credit: the token buffer keeps at most two of the lane's blocks between their request
+// handshake and their release (the first token handshake after the block's end-of-block beat);
+// the encoder takes no token beat after an end-of-block beat until that block has given back its
+// table half and block-type entry, so res, tbl and hdr beats are taken when presented.
 interface amp_htb_if
   import amp_pkg::*;
 (

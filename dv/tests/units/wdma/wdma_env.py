@@ -21,6 +21,7 @@ ADDR_W = 48
 LEN_W = 32
 TAG_W = 4
 STREAM_SLOTS = 4  # streams of a port open or waiting for their status (specification)
+PRIO_STREAM_SLOTS = 16  # the same for a port of PRIORITY_PORTS (specification)
 WQ_DEPTH = 4  # bursts granted but not started on W (specification)
 MIN_AW_LATENCY = 5  # cycles from the closing data handshake to AWVALID (specification)
 AW_CACHE = 0b0010
@@ -241,7 +242,8 @@ class WrPortsAgent(uvm_component):
                     s = st.opening
                     if st.cur is not None:
                         self.violation(f"port {p}: open accepted while {st.cur!r} is open")
-                    if len(st.awaiting) >= STREAM_SLOTS:
+                    slots = PRIO_STREAM_SLOTS if self.env.is_priority(p) else STREAM_SLOTS
+                    if len(st.awaiting) >= slots:
                         self.violation(f"port {p}: open accepted with {len(st.awaiting)} "
                                        f"streams waiting for status")
                     s.open_cycle = t
