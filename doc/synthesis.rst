@@ -180,7 +180,7 @@ unit        cells    macros  raw worst slack   raw       buffered worst slack, f
 ==========  =======  ======  ================  ========  ===================================
 ``csr``     1,291    0       +1,102.0 ps       0         not run (raw passes)
 ``rdma``    378,426  16      +384.0 ps         0         +204.0 ps, 0
-``mlane``   327,049  324     +728.4 ps         0         not run (raw passes)
+``mlane``   327,049  324     +728.4 ps         0         +734.0 ps, 0
 ``tokbuf``  135,660  256     +470.1 ps         0         +941.2 ps, 0
 ``enc``     97,516   41      -218.5 ps         19        -148.1 ps, 19
 ``qm``      140,431  10      -53.8 ps          5         -223.7 ps, 21
@@ -241,8 +241,9 @@ Match lane (``AMP_UNIT=mlane``, commit 0ec856f, the same lane RTL as b64823f; on
 ===========================  ==================================================================
 cells, boundary registers    327,049; 791
 macros                       324 (2,801,664 bits: hash table 288 x 256x34, history 36)
-``core_clk`` worst slack     +728.4 ps
-failing end points           none
+``core_clk`` worst slack     raw +728.4 ps; buffered +734.0 ps (``u_sel/m_cap_q`` to the history
+                             RAM's read enable, 30 levels)
+failing end points           none in either view
 worst paths                  ``u_sel/m_cap_q`` (open match) to the history RAM's read address
                              (22 levels, 312 ps of it in the one gate that drives the address
                              of a bank's nine macros), +728.4 ps; byte count of the input beat
@@ -250,7 +251,7 @@ worst paths                  ``u_sel/m_cap_q`` (open match) to the history RAM's
                              valid to the hash table macros' enables (19 levels), +901.5 ps;
                              debug read address to the hash table macros' address (18 levels),
                              +931.2 ps
-run                          15 min 29 s, 1.1 GB
+run                          15 min 29 s, 1.1 GB; the buffered view 3 min 40 s
 ===========================  ==================================================================
 
 Token buffer (``AMP_UNIT=tokbuf``, commit b64823f; one lane):
