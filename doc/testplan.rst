@@ -159,8 +159,10 @@ Queues, descriptors, records and interrupts
      - ``tb_dma_backpressure``
      - pauses on all five channels; unaligned records (asserted)
      - exists
-   * - Weighted round robin inside a class: shares of completed jobs and of fetched NOP
-       descriptors in the ratio of WEIGHT + 1 (1:2:4) over the backlogged window
+   * - Weighted round robin inside a class: shares of fetched descriptors (compress and NOP
+       phases) in the ratio of WEIGHT + 1 (1:2:4) over windows in which every queue has posted,
+       unfetched descriptors; dispatch shares printed, not checked (no window keeps every
+       queue's dispatch backlogged, see the known issues)
      - ``tb_queue_qos_wrr``
      - three queues backlogged at once (asserted)
      - exists
@@ -189,6 +191,13 @@ Queues, descriptors, records and interrupts
    * - Table-builder wait of a lane whose holding buffer is full (per-lane table credit)
      - ``tb_compress_table_credit``
      - segment 1's output larger than its holding buffer (asserted)
+     - exists
+   * - The table credit's circular case (table builder page): every lane's token-buffer input
+       and encoder output stalled by held write data, a lane with its last token beat of a
+       block out, the next block closed and no free table half; completion and outputs
+     - ``tb_compress_table_credit_hold``; credit properties of ``dv/sva/tokbuf`` and
+       ``dv/sva/enc`` in every top test
+     - the page's state on the dynamic job's segment 1 (asserted)
      - exists
    * - AXI4 manager protocol: VALID held, payload stable, INCR, at most 8 full-width beats, no
        4 KiB crossing, WLAST on the AW length, outstanding limits, AxCACHE/AxPROT/AxQOS of the
@@ -455,9 +464,10 @@ Debug and performance unit
      - a wrap past 2^64 - 1
      - exists
    * - Job trace ring: every record field against the completion records and the model, wrap,
-       JTRACE_HEAD
+       JTRACE_HEAD; JTRACE_DROPS with a flood of completions (JTRACE_HEAD + JTRACE_DROPS equals
+       the records issued, at least one drop)
      - ``tb_dbg_jtrace``
-     - the ring wraps (asserted)
+     - the ring wraps and records are dropped (asserted)
      - exists
    * - Event trace: triggers on queue, job ID (TRACE_TRIG = job_id:0x2a) and error, pre- and
        post-trigger counts, WRAPPED, WPTR, entry types and order

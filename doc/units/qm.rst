@@ -872,7 +872,8 @@ beats with ``dat_last`` on the last, MSI streams of one 4-byte beat; no FIFO pus
 pop when empty; ``rsp_last`` only on the last beat of a command's last descriptor; the stateful
 dispatch rule.
 
-Properties of the completion engine for several records in flight per queue (the
+The properties below are bound in ``amp_qm_order_chk`` (``dv/sva/qm``). Properties of the
+completion engine for several records in flight per queue (the
 one-record-in-flight properties "at most one entry per queue in the record or MSI states", "a
 record is opened only for the oldest job of its queue", "the opened record's ring index equals
 ``QHEAD``" and "retirement only from ``ENT_REC`` or ``ENT_MSI`` or a flush candidate" do not
