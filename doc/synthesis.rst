@@ -178,15 +178,15 @@ Summary (``core_clk`` setup slack before placement; details and worst paths per 
 unit        cells    macros  raw worst slack   raw       buffered worst slack, failing
                                                failing
 ==========  =======  ======  ================  ========  ===================================
-``csr``     1,291    0       +1,102.0 ps       0         not run (raw passes)
+``csr``     1,291    0       +1,102.0 ps       0         +1,102.0 ps, 0
 ``rdma``    378,426  16      +384.0 ps         0         +204.0 ps, 0
 ``mlane``   327,049  324     +728.4 ps         0         +734.0 ps, 0
 ``tokbuf``  135,660  256     +470.1 ps         0         +941.2 ps, 0
 ``enc``     97,516   41      -218.5 ps         19        -148.1 ps, 19
 ``qm``      140,431  10      -53.8 ps          5         -223.7 ps, 21
-``wdma``    148,271  60      +925.4 ps         0         not run (raw passes)
+``wdma``    148,271  60      +925.4 ps         0         +796.4 ps, 0
 ``seg``     181,187  640     -3,290.2 ps       4,524     +622.7 ps, 0
-``dbg``     263,765  4       +585.2 ps         0         not run (raw passes)
+``dbg``     263,765  4       +585.2 ps         0         +328.1 ps, 0
 ``htb``     none     none    none (ended)      none      none
 ==========  =======  ======  ================  ========  ===================================
 
@@ -196,8 +196,9 @@ when the machine's 23 GB were used up by other builds (the buffered timing of th
 0.7 GB, ran alongside it); no netlist, no figures. It was not started again, as the time left
 did not cover the 47 min or more that an earlier run spent in ABC on the sorter.
 
-The buffered view can be worse than the raw one (the queue manager, the read DMA), so a unit
-whose buffered view was not run is not shown to pass it.
+The buffered view can be worse than the raw one (queue manager, read DMA, debug unit): its
+buffer trees add delay on the paths they serve, while the raw view times the same nets with
+slow edges but no buffers. Neither view has wire loads.
 
 The inflate lane was not run here (its last unit run, on an older tree, is listed with the
 earlier runs below). The failing paths of the encoder and the queue manager are in units whose
@@ -214,9 +215,10 @@ macros                       none
                              7 levels)
 ``reg_clk`` worst slack      +2,878.0 ps (output port)
 crossing exceptions          197 end points, worst +1,440.8 ps
-                             (``u_cdc.dst_req_data_o`` to ``u_regfile/irq_enable_q``)
-failing end points           none
-run                          44 s
+                             (``u_cdc.dst_req_data_o`` to ``u_regfile/irq_enable_q``);
+                             buffered +1,353.7 ps
+failing end points           none in either view (buffered: the same clock slacks)
+run                          44 s; the buffered view 9 s
 ===========================  ==================================================================
 
 Read DMA (``AMP_UNIT=rdma``, commit b64823f; 14 requester ports, 64 outstanding):
@@ -325,13 +327,13 @@ Write DMA (``AMP_UNIT=wdma``, commit b64823f; 12 writer ports, 32 outstanding):
 cells, boundary registers    148,271; 5,075
 macros                       60 (491,520 bits: the twelve port buffers of 16 x 288, five
                              register-file macros each)
-``core_clk`` worst slack     +925.4 ps
-failing end points           none
+``core_clk`` worst slack     raw +925.4 ps; buffered +796.4 ps (the same path, 25 levels)
+failing end points           none in either view
 worst paths                  ``g_port[5].u_pack/rem_q`` (remaining capacity) to
                              ``g_port[5].u_sts.pend_q`` (19 levels), +925.4 ps; a port's
                              descriptor FIFO level to the ID table ``u_ids/tbl_slot_q``
                              (21 levels), +1,048.4 ps
-run                          4 min 16 s, 0.9 GB
+run                          4 min 16 s, 0.9 GB; the buffered view 1 min 21 s
 ===========================  ==================================================================
 
 Segment unit (``AMP_UNIT=seg``, commit b64823f; four lanes' feeders, checksum and placement):
@@ -362,12 +364,13 @@ Debug and performance unit (``AMP_UNIT=dbg``, commit b64823f; 48 counters, 512-e
 ===========================  ==================================================================
 cells, boundary registers    263,765; 5,041
 macros                       4 (32,768 bits: the event trace)
-``core_clk`` worst slack     +585.2 ps
-failing end points           none
+``core_clk`` worst slack     raw +585.2 ps; buffered +328.1 ps (the same path, 41 levels with
+                             the buffers)
+failing end points           none in either view
 worst paths                  ``u_tevt/slot_valid_o`` (event trace slot) to the trace's input
                              queue ``u_trace/q_mem_q`` (26 levels), +585.2 ps; the register
                              window's request to ``u_trace`` pointers (21 levels), +979.1 ps
-run                          17 min 27 s, 1.3 GB
+run                          17 min 27 s, 1.3 GB; the buffered view 2 min 31 s
 ===========================  ==================================================================
 
 Whole design
