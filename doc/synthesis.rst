@@ -327,7 +327,7 @@ Write DMA (``AMP_UNIT=wdma``, commit b64823f; 12 writer ports, 32 outstanding):
 cells, boundary registers    148,271; 5,075
 macros                       60 (491,520 bits: the twelve port buffers of 16 x 288, five
                              register-file macros each)
-``core_clk`` worst slack     raw +925.4 ps; buffered +796.4 ps (the same path, 25 levels)
+``core_clk`` worst slack     raw +925.4 ps; buffered +796.4 ps (the same registers, 25 levels)
 failing end points           none in either view
 worst paths                  ``g_port[5].u_pack/rem_q`` (remaining capacity) to
                              ``g_port[5].u_sts.pend_q`` (19 levels), +925.4 ps; a port's
@@ -364,7 +364,7 @@ Debug and performance unit (``AMP_UNIT=dbg``, commit b64823f; 48 counters, 512-e
 ===========================  ==================================================================
 cells, boundary registers    263,765; 5,041
 macros                       4 (32,768 bits: the event trace)
-``core_clk`` worst slack     raw +585.2 ps; buffered +328.1 ps (the same path, 41 levels with
+``core_clk`` worst slack     raw +585.2 ps; buffered +328.1 ps (the same registers, 41 levels with
                              the buffers)
 failing end points           none in either view
 worst paths                  ``u_tevt/slot_valid_o`` (event trace slot) to the trace's input
