@@ -260,9 +260,10 @@ Error codes
 Job trace record (64 bytes)
 ---------------------------
 
-Written by the debug and performance unit to the job trace ring (register map,
-``JTRACE_*``) for every completion record written while ``JTRACE_CTRL.ENABLE`` is 1 (but for
-the drops of the register map's job trace queue rule), after that record is issued; ring index ``JTRACE_HEAD mod 2^JTRACE_SIZE``, address base + 64 x index.
+Written by the debug and performance unit to the job trace ring (register map, ``JTRACE_*``) for
+every completion record written while ``JTRACE_CTRL.ENABLE`` is 1 (but for the drops of the
+register map's job trace queue rule), after that record is issued; ring index ``JTRACE_HEAD mod
+2^JTRACE_SIZE``, address base + 64 x index.
 
 .. list-table::
    :header-rows: 1

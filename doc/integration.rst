@@ -94,11 +94,12 @@ synchronously from the synchronized reset. Each core-clock unit takes its reset 
 its own reset register and the synchronized core reset, so that no single net fans out to every
 flop: reset reaches every unit in the cycle the synchronizer asserts it, and is released one
 ``core_clk`` cycle after the synchronizer releases it (three ``core_clk`` rising edges after
-``core_rst_ni`` rises instead of two), in the same cycle for all units. The only signals crossing between the domains are
-the register access request and response (``amp_cdc_handshake``, bundled data, toggle
-handshake) and the levels of a reset handshake (``amp_cdc_sync``) that makes both halves of
-the register crossing reset together; an access cut by a reset, or made while the crossing is
-in reset, gets SLVERR. Assert both resets together for a full reset.
+``core_rst_ni`` rises instead of two), in the same cycle for all units. The only signals
+crossing between the domains are the register access request and response
+(``amp_cdc_handshake``, bundled data, toggle handshake) and the levels of a reset handshake
+(``amp_cdc_sync``) that makes both halves of the register crossing reset together; an access cut
+by a reset, or made while the crossing is in reset, gets SLVERR. Assert both resets together for
+a full reset.
 
 Bus ports
 ---------

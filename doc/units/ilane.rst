@@ -187,23 +187,24 @@ An error beat becomes a chunk with no bytes, ``last`` and the error flag.
 count of valid bits and the bit position of bit 0 in the source. Each cycle the decoder consumes
 0 to 128 bits and a chunk is appended behind the valid bits when it fits after the consumption
 known from registers (``cons_lb``: the stored-block step); the append is computed from registers
-(buffer OR chunk shifted by the count, 384 bits). The consumption comes in two parts,
-``cons = cons_lb + cons_late``: ``cons_lb``, whole bytes (the stored-block copy, else 0), known
-early from registers; ``cons_late``, 0 to 63 bits (every other step: a loop step, a header
-field, a single-step symbol; 0 in the stored-block copy), late, from the symbol loop. The late
-part takes no wide shift in its cycle. The buffer register keeps the late bits of the previous
-cycle in front of the window (``fine_q``, 6 bits) and drops them in the next cycle together
-with the early part (``cons_lb + fine_q``, both from registers); the buffer register thus
-holds ``bcnt + fine_q`` valid bits, at most 256. The first 48 bits of the window, every bit the
-decoder reads outside the stored-block copy, are formed exactly in a register of their own
-(``head_q``), by a late shift of 111 bits of the early-shifted buffer: 48 outputs, so the late
-select lines drive few multiplexers. The window the decoder sees is ``head_q`` followed by the
-buffer register shifted by ``fine_q`` (bits 48 to 127, used only as stored-block payload). The
-bit count is kept exact (a 9-bit subtraction of the late part). There is no bubble between chunks: a stored block moves 128 bits per cycle
-while a chunk of 128 bits arrives per cycle. ``end`` is set when the chunk with ``last`` was
-appended; then no further bits will come and a missing bit is ``TRUNCATED`` (or ``AXI_RD_ERR``
-when the read ended with an error). The position register lags one cycle behind the consumption
-(it is the sum of two registers where it is used), keeping the 36-bit add off the symbol loop.
+(buffer OR chunk shifted by the count, 384 bits). The consumption comes in two parts, ``cons =
+cons_lb + cons_late``: ``cons_lb``, whole bytes (the stored-block copy, else 0), known early
+from registers; ``cons_late``, 0 to 63 bits (every other step: a loop step, a header field, a
+single-step symbol; 0 in the stored-block copy), late, from the symbol loop. The late part takes
+no wide shift in its cycle. The buffer register keeps the late bits of the previous cycle in
+front of the window (``fine_q``, 6 bits) and drops them in the next cycle together with the
+early part (``cons_lb + fine_q``, both from registers); the buffer register thus holds ``bcnt +
+fine_q`` valid bits, at most 256. The first 48 bits of the window, every bit the decoder reads
+outside the stored-block copy, are formed exactly in a register of their own (``head_q``), by a
+late shift of 111 bits of the early-shifted buffer: 48 outputs, so the late select lines drive
+few multiplexers. The window the decoder sees is ``head_q`` followed by the buffer register
+shifted by ``fine_q`` (bits 48 to 127, used only as stored-block payload). The bit count is kept
+exact (a 9-bit subtraction of the late part). There is no bubble between chunks: a stored block
+moves 128 bits per cycle while a chunk of 128 bits arrives per cycle. ``end`` is set when the
+chunk with ``last`` was appended; then no further bits will come and a missing bit is
+``TRUNCATED`` (or ``AXI_RD_ERR`` when the read ended with an error). The position register lags
+one cycle behind the consumption (it is the sum of two registers where it is used), keeping the
+36-bit add off the symbol loop.
 
 Framing (``amp_ilane_frame``)
 -----------------------------
@@ -566,26 +567,25 @@ Measured by unit synthesis, ``AMP_UNIT=ilane syn/run_synth.sh`` (the steps of ``
 for the lane's flat-port top ``syn/amp_syn_ilane.sv``, server parameters, setup at the slow
 corner before placement, data pins only), 2026-12-19:
 
-- Before this pipeline (the lane with the two chained loop-table reads, commit 0ec856f):
-  195,311 cells in the lane (2,412 more in the boundary registers), 275 macros, 2,252,800
-  macro bits; worst slack -1,132.6 ps, 10,044 failing end points. By end register: 5,977 in
-  the loop tables and 1,490 in the distance first-level RAM's flops, from the build's walk
-  registers through the entry and the address decode (worst -57.7 ps); 1,280 in the
-  code-length store's flops, 384 in the build's counts and valid bits, from the bit buffer
-  through the dynamic header decoder (worst -232.0 ps); 506 in the decoder's end record and
-  saved state (worst -944.0 ps); 107 in the value stage registers (worst -342.6 ps); 44 more
-  in the decoder and the bit reader; 256 in the bit buffer (worst -1,132.6 ps: bit buffer, first table read to 684 ps, offset
-  multiplexer, second table read to 1,625 ps, 5-bit ripple add, step, consumption, the
-  256-bit shift's select buffers and multiplexers to 3,114 ps).
+- Before this pipeline (the lane with the two chained loop-table reads, commit 0ec856f): 195,311
+  cells in the lane (2,412 more in the boundary registers), 275 macros, 2,252,800 macro bits;
+  worst slack -1,132.6 ps, 10,044 failing end points. By end register: 5,977 in the loop tables
+  and 1,490 in the distance first-level RAM's flops, from the build's walk registers through the
+  entry and the address decode (worst -57.7 ps); 1,280 in the code-length store's flops, 384 in
+  the build's counts and valid bits, from the bit buffer through the dynamic header decoder
+  (worst -232.0 ps); 506 in the decoder's end record and saved state (worst -944.0 ps); 107 in
+  the value stage registers (worst -342.6 ps); 44 more in the decoder and the bit reader; 256 in
+  the bit buffer (worst -1,132.6 ps: bit buffer, first table read to 684 ps, offset multiplexer,
+  second table read to 1,625 ps, 5-bit ripple add, step, consumption, the 256-bit shift's select
+  buffers and multiplexers to 3,114 ps).
 - The first attempt (parallel loop-table reads, the consumption split into an early and a late
   part with the whole 256-bit buffer shifted by the late part, the registers above): 321,916
-  cells
-  in the lane (2,412 in the boundary registers), 275 macros, 2,252,800 macro bits; worst slack
-  -328.1 ps, 265 failing end points, all in the bit reader (256 bit-buffer flops, 9 of its
+  cells in the lane (2,412 in the boundary registers), 275 macros, 2,252,800 macro bits; worst
+  slack -328.1 ps, 265 failing end points, all in the bit reader (256 bit-buffer flops, 9 of its
   bit count). Every other end point meets 2,000 ps (the decoder's state flops with 1.9 ps to
-  spare). The worst path: bit buffer, the dynamic header decoder's code-length symbol match
-  and result (to 1,394 ps), the decoder's error decision, which forced the consumption to
-  zero, then the late shift, whose select lines reach 384 multiplexers each through five buffer levels
+  spare). The worst path: bit buffer, the dynamic header decoder's code-length symbol match and
+  result (to 1,394 ps), the decoder's error decision, which forced the consumption to zero, then
+  the late shift, whose select lines reach 384 multiplexers each through five buffer levels
   (1,762 to 2,061 ps). The 126,605 cells more are mostly the 10 extra literal/length and 15
   extra distance read ports.
 - This pipeline (the first attempt plus the window head register and the late-bit register

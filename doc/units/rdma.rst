@@ -32,12 +32,12 @@ parameter          default                      legal values (checked at elabora
 
 A *credit* is one allocated burst: an AXI ID and its eight reorder-buffer beats. ``PORT_MIN[p]``
 credits are reserved for port ``p``; the remaining ``POOL = OUTSTANDING - sum(PORT_MIN)`` are
-shared. Port ``p`` may allocate a burst when it holds fewer than ``PORT_MIN[p]`` credits, or when
-it holds fewer than ``PORT_CAP[p]``, a shared credit is free and ``pool_hold_i[p]`` is low. A port's shared use is the
-number of its credits above its minimum (``max(0, in_use[p] - PORT_MIN[p])``); the shared
-credits in use are the sum of these. So at most ``sum(PORT_MIN) + POOL = OUTSTANDING`` credits
-are ever held, and a port that may allocate always finds a free ID. With ``PORT_MIN =
-PORT_CAP`` (no pool) every port has a fixed share.
+shared. Port ``p`` may allocate a burst when it holds fewer than ``PORT_MIN[p]`` credits, or
+when it holds fewer than ``PORT_CAP[p]``, a shared credit is free and ``pool_hold_i[p]`` is low.
+A port's shared use is the number of its credits above its minimum (``max(0, in_use[p] -
+PORT_MIN[p])``); the shared credits in use are the sum of these. So at most ``sum(PORT_MIN) +
+POOL = OUTSTANDING`` credits are ever held, and a port that may allocate always finds a free ID.
+With ``PORT_MIN = PORT_CAP`` (no pool) every port has a fixed share.
 
 ``PORT_MIN`` and ``PORT_CAP`` are declared ``parameter int unsigned PORT_MIN [NUM_PORTS]``.
 When ``NUM_PORTS`` differs from its default, pass them as named array ``localparam``\ s:
