@@ -188,6 +188,7 @@ unit        cells    macros  raw worst slack   raw       buffered worst slack, f
 ``seg``     181,187  640     -3,290.2 ps       4,524     +622.7 ps, 0
 ``dbg``     263,765  4       +585.2 ps         0         +328.1 ps, 0
 ``htb``     none     none    none (ended)      none      none
+``ilane``   330,506  275     -112.0 ps         57        not run
 ==========  =======  ======  ================  ========  ===================================
 
 Table builder (``AMP_UNIT=htb``, commit b64823f, the sorter array packed): Yosys was ended by
@@ -200,9 +201,13 @@ The buffered view can be worse than the raw one (queue manager, read DMA, debug 
 buffer trees add delay on the paths they serve, while the raw view times the same nets with
 slow edges but no buffers. Neither view has wire loads.
 
-The inflate lane was not run here (its last unit run, on an older tree, is listed with the
-earlier runs below). The failing paths of the encoder and the queue manager are in units whose
-RTL is outside this work; their fixes are named in their sections.
+The inflate lane row is the lane's own unit run at commit 78d4d76 with the same command (build
+folder of its own), before and after its loop pipeline in the inflate lane page ("Pipeline and
+timing"): 195,311 cells and -1,132.6 ps with 10,044 failing end points at 0ec856f, -328.1 ps
+(265) at a48e7c0, -112.0 ps (57: the framing parser's state, the bit count and the window head
+register, from the window head through the decoder's step logic) at 78d4d76; its buffered view
+was not run. The failing paths of the encoder and the queue manager are in units whose RTL is
+outside this work; their fixes are named in their sections.
 
 Register unit (``AMP_UNIT=csr``, commit b64823f; both clocks):
 
