@@ -15,7 +15,7 @@ module amp_syn_enc
   localparam int unsigned CNT_W = $clog2(DATA_BYTES + 1),
   localparam int unsigned HNB_W = $clog2(HTB_HDR_W + 1),
   localparam int unsigned SEG_IN_W = 1 + $bits(seg_cmd_t),
-  localparam int unsigned TOK_IN_W = 1 + N_TOK * TOKEN_W + TCNT_W + 1 + 1,
+  localparam int unsigned TOK_IN_W = 1 + N_TOK * TOKEN_W + TCNT_W + 1 + 1 + 1,
   localparam int unsigned CKS_IN_W = 1 + TAG_W + 32 + 32 + 32,
   localparam int unsigned HTB_IN_W   = 1 + 2 + 1 + HTB_IDX_W + MAX_CODE_LEN + 4 + 1 + HTB_HDR_W +
       HNB_W + 1,
@@ -31,7 +31,7 @@ module amp_syn_enc
   // Segment command: {valid, cmd} in, ready out
   input  logic [  SEG_IN_W-1:0] seg_in_i,
   output logic                  seg_ready_o,
-  // Tokens: {valid, tok, count, eob, last} in, ready out
+  // Tokens: {valid, tok, count, eob, cred, last} in, ready out
   input  logic [  TOK_IN_W-1:0] tok_in_i,
   output logic                  tok_ready_o,
   // Checksums: {valid, tag, crc32, adler32, isize} in, ready out
@@ -93,7 +93,7 @@ module amp_syn_enc
   end
 
   assign {seg_if.valid, seg_if.cmd} = seg_in_q;
-  assign {tok_if.valid, tok_if.tok, tok_if.count, tok_if.eob, tok_if.last} = tok_in_q;
+  assign {tok_if.valid, tok_if.tok, tok_if.count, tok_if.eob, tok_if.cred, tok_if.last} = tok_in_q;
   assign {cks_if.valid, cks_if.tag, cks_if.crc32, cks_if.adler32, cks_if.isize} = cks_in_q;
   assign {htb_if.res_valid, htb_if.res_btype, htb_if.tbl_valid, htb_if.tbl_sym, htb_if.tbl_code,
           htb_if.tbl_len, htb_if.hdr_valid, htb_if.hdr_bits, htb_if.hdr_nbits, htb_if.hdr_last} =

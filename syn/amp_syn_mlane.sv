@@ -31,6 +31,7 @@ module amp_syn_mlane
   output logic [    CLANE_BYTES*TOKEN_W-1:0] tok_data_o,
   output logic [$clog2(CLANE_BYTES + 1)-1:0] tok_count_o,
   output logic                               tok_eob_o,
+  output logic                               tok_cred_o,
   output logic                               tok_last_o,
   // Events
   output logic [                        7:0] evt_drop_o,
@@ -83,6 +84,7 @@ module amp_syn_mlane
     tok_data_o        <= tok_if.tok;
     tok_count_o       <= tok_if.count;
     tok_eob_o         <= tok_if.eob;
+    tok_cred_o        <= tok_if.cred;
     tok_last_o        <= tok_if.last;
     evt_drop_o        <= evt_drop;
     evt_lit_o         <= evt_lit;

@@ -14,7 +14,7 @@ module amp_syn_tokbuf
   parameter int unsigned N_TOK = SRV_CLANE_BYTES,
   parameter int unsigned DEPTH = SRV_TOKBUF_DEPTH,
   localparam int unsigned CNT_W = $clog2(N_TOK + 1),
-  localparam int unsigned TOK_W = 1 + N_TOK * TOKEN_W + CNT_W + 1 + 1,
+  localparam int unsigned TOK_W = 1 + N_TOK * TOKEN_W + CNT_W + 1 + 1 + 1,
   localparam int unsigned HTB_OUT_W = 1 + 2 + 1 + HTB_SRC_W + HIST_RD_N * HIST_W,
   localparam int unsigned HTB_IN_W = 1 + 1 + HTB_IDX_W + 1,
   localparam int unsigned DBG_IN_W = 1 + DBG_ADDR_W,
@@ -25,10 +25,10 @@ module amp_syn_tokbuf
   // Segment command: {valid, cmd} in, ready out
   input  logic [1+$bits(seg_cmd_t)-1:0] seg_in_i,
   output logic                          seg_ready_o,
-  // Tokens from the selector: {valid, tok, count, eob, last} in, ready out
+  // Tokens from the selector: {valid, tok, count, eob, cred, last} in, ready out
   input  logic [             TOK_W-1:0] tok_in_i,
   output logic                          tok_in_ready_o,
-  // Tokens to the encoder: ready in, {valid, tok, count, eob, last} out
+  // Tokens to the encoder: ready in, {valid, tok, count, eob, cred, last} out
   input  logic                          tok_out_ready_i,
   output logic [             TOK_W-1:0] tok_out_o,
   // Table builder: {req_ready, hist_rd_en, hist_rd_idx, hist_done} in, modport tb outputs out
@@ -66,8 +66,9 @@ module amp_syn_tokbuf
   end
 
   assign {seg_if.valid, seg_if.cmd} = seg_in_q;
-  assign {tok_in_if.valid, tok_in_if.tok, tok_in_if.count, tok_in_if.eob, tok_in_if.last} =
-      tok_in_q;
+  assign {
+    tok_in_if.valid, tok_in_if.tok, tok_in_if.count, tok_in_if.eob, tok_in_if.cred, tok_in_if.last
+  } = tok_in_q;
   assign tok_out_if.ready = tok_out_ready_q;
   assign {htb_if.req_ready, htb_if.hist_rd_en, htb_if.hist_rd_idx, htb_if.hist_done} = htb_in_q;
   assign halt_if.stopped = halt_stopped_q;
@@ -77,7 +78,12 @@ module amp_syn_tokbuf
     seg_ready_o <= seg_if.ready;
     tok_in_ready_o <= tok_in_if.ready;
     tok_out_o <= {
-      tok_out_if.valid, tok_out_if.tok, tok_out_if.count, tok_out_if.eob, tok_out_if.last
+      tok_out_if.valid,
+      tok_out_if.tok,
+      tok_out_if.count,
+      tok_out_if.eob,
+      tok_out_if.cred,
+      tok_out_if.last
     };
     htb_out_o <= {
       htb_if.req_valid, htb_if.req_huff, htb_if.req_first, htb_if.req_src_bytes, htb_if.hist_rd_data

@@ -195,15 +195,18 @@ Timing
   header beat per cycle), while the current block is being coded and whatever the output
   does. A table half is free once the block that used it has ended.
 - Block release, the encoder's side of the table credit (table builder page, "Table
-  credit"): after the encoder takes a ``tok`` beat with ``eob`` it takes no further ``tok``
-  beat until the sequencer has passed the end of that block: the block's type entry was
-  popped at its start, and a dynamic block's half is freed with its end-of-block code, any
-  other block's with its last beat (``blk_end``). ``tok.ready`` stays a function of flops (the
+  credit"): after the encoder takes a ``tok`` beat with ``eob`` and ``cred`` (a block that
+  requested a table) it takes no further ``tok`` beat until the sequencer has passed the end
+  of that block: the block's type entry was popped at its start, and a dynamic block's half is
+  freed with its end-of-block code, any other block's with its last beat (``blk_end``, raised
+  only for a beat with ``cred``, which the skid buffer carries with the beat, so that the end
+  of a block without a table never ends the wait of a later block). Blocks without ``cred``
+  (``huff = fixed``) cost no wait. ``tok.ready`` stays a function of flops (the
   skid buffer's and the release flag). So the token buffer sees the block released at the
   next ``tok`` handshake and keeps at most two of the lane's blocks between request and
   release, which leaves a free half and type entry for every result the builder presents.
-  Cost: the beat after an ``eob`` beat waits until the ``eob`` beat has left the skid buffer
-  and passed the sequencer (about 3 cycles, more while the output stalls).
+  Cost: the beat after an ``eob`` beat with ``cred`` waits until the ``eob`` beat has left the
+  skid buffer and passed the sequencer (about 3 cycles, more while the output stalls).
 - Per segment: the header, the segment end (one beat, two for a non-last segment) and the
   trailer each take one pipeline slot; the accumulator takes the next stream's first beat in
   the cycle the previous stream's final beat leaves it.

@@ -139,9 +139,12 @@ unit pages) from what both see on the lane's ``amp_htb_if`` and token port:
   is neither loading, loaded nor in use; a dynamic ``res`` beat reserves that half, and
   ``tbl_ready`` and ``hdr_ready`` are high for the whole table (the loader writes one beat per
   cycle and waits for nothing else).
-- Encoder, token port (block release): after the encoder takes a token beat with ``eob`` on
-  ``tok``, it takes no further beat until it has passed the end of that block: its type entry
-  is popped, and for a dynamic block its half is freed (end-of-block code sent). So a ``tok``
+- Encoder, token port (block release): after the encoder takes a token beat with ``eob`` and
+  ``cred`` on ``tok`` (``cred``: the block requested a table; the token buffer sets it on the
+  beats of its drain path, never on cut-through beats), it takes no further beat until it has
+  passed the end of that block: its type entry is popped, and for a dynamic block its half is
+  freed (end-of-block code sent). A block without ``cred`` (``huff = fixed``) holds no half and
+  no type entry, costs no wait and ends no wait. So a ``tok``
   handshake that follows an ``eob`` handshake shows that the block before it holds neither a
   half nor a type entry any more. The block is then *released*.
 - Token buffer: ``U`` counts the lane's requests from their request handshake until their

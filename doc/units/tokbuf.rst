@@ -109,7 +109,9 @@ Histograms and table-builder requests (buffered path)
 - Table credit (the table builder page, "Table credit", gives the argument): the unit counts
   the lane's requested blocks from their request handshake until their release, the first
   ``tok_out`` handshake after the handshake of the block's ``eob`` beat (the encoder takes no
-  beat after an ``eob`` beat until that block holds no table half and no type entry). The head
+  beat after an ``eob`` beat with ``cred`` until that block holds no table half and no type
+  entry). ``tok_out.cred`` is high on the beats of the drain path (every block there requested
+  a table) and low on cut-through beats. The head
   of the request queue is presented (``req_valid``) only while fewer than two blocks are
   counted; once presented it stays presented until taken, since the count only falls
   meanwhile. So a lane can have two requests in the builder, one per table half of its

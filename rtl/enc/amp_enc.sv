@@ -44,7 +44,7 @@ module amp_enc
   localparam int unsigned CNT_W = $clog2(N_TOK + 1);
   localparam int unsigned OCNT_W = $clog2(DATA_BYTES + 1);
   localparam int unsigned OUT_W = DATA_BYTES * 8;
-  localparam int unsigned TIN_W = N_TOK * TOKEN_W + CNT_W + 2;
+  localparam int unsigned TIN_W = N_TOK * TOKEN_W + CNT_W + 3;
   localparam int unsigned TOUT_W = OUT_W + OCNT_W + 1;
   localparam int unsigned CTL_W = N_TOK * 32;
   localparam int unsigned CBITS_W = $clog2(CTL_W + 1);
@@ -78,6 +78,7 @@ module amp_enc
   token_t   [       N_TOK-1:0]            t_tok;
   logic     [       CNT_W-1:0]            t_count;
   logic                                   t_eob;
+  logic                                   t_cred;
   logic                                   t_last;
   // Halt
   logic                                   hold;
@@ -86,7 +87,8 @@ module amp_enc
   logic                                   seq_bnd_stay;
   logic                                   blk_start;
   logic                                   blk_end;
-  // Table credit: a beat with eob was taken; that block's end has not passed the sequencer
+  // Table credit: a beat with eob of a block with a table credit was taken; that block's end
+  // has not passed the sequencer
   logic                                   eob_wait_q;
   logic                                   skid_ready;
   logic                                   lk_busy;
@@ -165,16 +167,19 @@ module amp_enc
 
   // ---------------------------------------------------------------------------------------------
   // Token input skid buffer (registered ready towards the token buffer). Table credit (table
-  // builder page, "Table credit"): after a beat with eob no beat is taken until that block has
-  // given back its type entry and table half (blk_end), so the token buffer counts a block as
-  // released at the next handshake. Both terms of tok.ready are flops.
+  // builder page, "Table credit"): after a beat with eob of a block that requested a table
+  // (cred) no beat is taken until that block has given back its type entry and table half
+  // (blk_end, which only such blocks raise), so the token buffer counts the block as released
+  // at the next handshake; a block without a table (huff = fixed) costs no cycle. At most one
+  // block with a credit is between this handshake and its end. Both terms of tok.ready are
+  // flops.
   // ---------------------------------------------------------------------------------------------
   assign tok.ready = skid_ready && !eob_wait_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       eob_wait_q <= 1'b0;
-    end else if (tok.valid && tok.ready && tok.eob) begin
+    end else if (tok.valid && tok.ready && tok.eob && tok.cred) begin
       eob_wait_q <= 1'b1;
     end else if (blk_end) begin
       eob_wait_q <= 1'b0;
@@ -188,13 +193,13 @@ module amp_enc
     .rst_ni     (rst_ni),
     .in_valid_i (tok.valid && !eob_wait_q),
     .in_ready_o (skid_ready),
-    .in_data_i  ({tok.last, tok.eob, tok.count, tok.tok}),
+    .in_data_i  ({tok.last, tok.cred, tok.eob, tok.count, tok.tok}),
     .out_valid_o(t_valid),
     .out_ready_i(t_ready),
     .out_data_o (t_data)
   );
 
-  assign {t_last, t_eob, t_count, t_tok} = t_data;
+  assign {t_last, t_cred, t_eob, t_count, t_tok} = t_data;
 
   // ---------------------------------------------------------------------------------------------
   // Sequencer (E1)
@@ -217,6 +222,7 @@ module amp_enc
     .t_tok_i            (t_tok),
     .t_count_i          (t_count),
     .t_eob_i            (t_eob),
+    .t_cred_i           (t_cred),
     .t_last_i           (t_last),
     .cks_valid_i        (cks.valid),
     .cks_ready_o        (cks.ready),

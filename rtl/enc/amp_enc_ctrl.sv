@@ -35,6 +35,7 @@ module amp_enc_ctrl
   input  token_t   [       N_TOK-1:0] t_tok_i,
   input  logic     [       CNT_W-1:0] t_count_i,
   input  logic                        t_eob_i,
+  input  logic                        t_cred_i,
   input  logic                        t_last_i,
   // Checksums of the segment
   input  logic                        cks_valid_i,
@@ -58,7 +59,8 @@ module amp_enc_ctrl
   output logic                        bnd_o,
   output logic                        bnd_stay_o,
   output logic                        blk_start_o,
-  // Table credit: the block of the last eob beat taken holds no type entry or table half
+  // Table credit: the block with a credit of the last eob beat taken holds no type entry or
+  // table half
   output logic                        blk_end_o,
   // Block types and code tables (amp_enc_tbl)
   input  logic                        bt_valid_i,
@@ -266,9 +268,11 @@ module amp_enc_ctrl
                     ((bt_type_i != BT_DYNAMIC) || tbl_avail_i);
   assign tbl_take_o = bt_pop_o && (bt_type_i == BT_DYNAMIC);
   assign tbl_free_o = (state_q == ENC_DEOB) && (pipe_en_i || drop_i);
-  // Block end for the table credit: the type entry was popped at the block's start; a dynamic
-  // block gives its half back with the end-of-block code, any other block with its last beat.
-  assign blk_end_o = (t_fire && tok_eob && !((state_q == ENC_TOK) && blk_dyn)) || tbl_free_o;
+  // Block end for the table credit, only of a block with a credit (t_cred_i): the type entry
+  // was popped at the block's start; a dynamic block gives its half back with the end-of-block
+  // code, any other block with its last beat.
+  assign blk_end_o = (t_fire && tok_eob && t_cred_i && !((state_q == ENC_TOK) && blk_dyn)) ||
+      tbl_free_o;
   assign cnt_seg_o = seg_fire;
   assign cnt_first_o = seg_cmd_i.seg_start;
   assign cnt_beat_o = t_fire;

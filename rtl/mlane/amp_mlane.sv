@@ -346,4 +346,5 @@ module amp_mlane
 
   assign tok.count = tok_count;
   assign tok.eob   = 1'b0;
+  assign tok.cred  = 1'b0;
 endmodule : amp_mlane

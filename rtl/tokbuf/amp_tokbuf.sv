@@ -293,5 +293,7 @@ module amp_tokbuf
   assign tok_out.tok = dq_valid ? dq_tok : h_tok;
   assign tok_out.count = dq_valid ? dq_count : h_count;
   assign tok_out.eob = dq_valid ? dq_eob : h_eob;
+  // Every block of the drain path requested a table; cut-through blocks (huff = fixed) did not.
+  assign tok_out.cred = dq_valid;
   assign tok_out.last = dq_valid ? dq_last : h_last;
 endmodule : amp_tokbuf
