@@ -10,42 +10,46 @@ release has none of the first three kinds.
 Features not built
 ------------------
 
-- **Pipelined completions**: the queue manager still opens one record (or MSI) per queue at a
-  time, so one queue of short jobs is bound by the write-response latency (``tb_cmpl_pipelined``
-  prints 2.35 NOP and 2.11 4 KiB compress jobs per 1,000 cycles on server). The rest of the
-  pipelined completion engine is built and in use (finished state, age bits, the error rule);
-  letting a successor's record open once its predecessor's record is issued is one term of the
-  record candidate rule (queue manager page, "Completion engine"), not enabled because four
-  properties of ``dv/sva/qm`` and the record-error tests assume one record in flight and must
-  be rewritten with it. Measured in a private build with that term: 19.44 NOP and 4.00
-  compress jobs per 1,000 cycles.
-- **Job trace drop count**: the debug unit counts job trace records dropped by its 4-record
-  queue (register map, "Job trace records pass through a queue"), but no register reads the
-  count.
+None that this page knows of among the requirements' features; the sign-off checks below are
+not built.
 
 Targets not met or not measured
 -------------------------------
 
 - 27 input bytes per cycle on 512 KiB, level fast, huff dynamic, prime 8K, lanes 4, 200-cycle
-  memory: 21.24 B/cycle (``tb_compress_throughput``, server, ``make test``; ``tb_dbg_overhead``
-  measures 21.239 on the same job). The split rule's stagger (``STAGGER_SHIFT = 5``) alone bounds
-  the job at 25.9 B/cycle: its last segment does 161,792 bytes of work at 8 B per cycle; each
-  later segment's held output drains only once the earlier segments have ended (segment unit
-  page, throughput analysis; a stagger of ``STAGGER_SHIFT = 6`` would raise the bound to 28.0,
-  not measured, and changes the split rule of the specification and the model). One attempt.
-- 500 MHz on ASAP7 (``make synth``): no whole-design figure for the present tree. The first
-  whole run (earlier tree) gave a core-clock worst slack of -2,503.1 ps (reg_clk +2,761.3 ps);
-  two later whole runs stopped, one at the flow's memory check (the table builder's sorter
-  array, since declared packed) and one killed for memory at 11 GB while other builds shared
-  the machine. Unit runs: match lane +728.4 ps; inflate lane -877.7 ps (2,774 failing end
-  points, all from the bit buffer through the two chained first- and second-level lookups into
-  the bit-buffer shift; measured before the lane's 10-bit first-level table, which adds a
-  multiplexer level to both lookups); table builder not measured (its run was stopped after
-  47 min in technology mapping of the sorter). Two attempts at the whole design; the inflate
-  lane's loop is to be pipelined (synthesis page).
-- Table builder under ``huff = auto``: about 426 cycles per table sustained, but about 1,220
-  cycles of latency for a block that ends dynamic (architecture budget about 900; the
-  requirements' 4 KiB dynamic target uses ``huff = dynamic`` and is met).
+  memory: 21.24 B/cycle (``tb_compress_throughput``, server, ``make test``). Two attempts. A
+  probe of the job (segment unit page, "Throughput and the stagger") shows each lane searching at
+  about 8 B/cycle and the write channel saturated from the end of segment 0 on (227,806 bytes
+  in 7,120 cycles, 32.0 B/cycle): the output of segments 1 to 3 can go to its final place only
+  once segment 0's size is final, 1,950 to 2,850 cycles after its search ends (its last
+  block's table, then that block's encode). A timing model calibrated on the run rates
+  ``STAGGER_SHIFT`` 4 to 7 at 19.6 to 21.2 B/cycle (5, the rule, is the best), and 23.7 B/cycle
+  for the best split even with no last-block delay, so 27 is out of reach of this placement at
+  this job's 55 % output ratio. Changes the page rates: a short last block per segment in the
+  token buffer (about 23.0, changes the output), each segment's final size reported from its
+  last block's table cost before the encode (about 22.1, output unchanged).
+- 500 MHz on ASAP7 (``make synth``): no whole-design figure for the present tree. The whole
+  run was ended by the out-of-memory killer three times (the last after 52 min of Yosys at
+  12.9 GB, with other builds sharing the machine's 23 GB); it needs a machine to itself. Unit
+  by unit (synthesis page, "Unit runs"; ``AMP_UNIT=<unit>`` of ``make synth``'s script), setup
+  at the slow corner before placement: the encoder -218.5 ps (19 end points, the output
+  accumulator's ready back through the packer into the distance code table reads), the queue
+  manager -53.8 ps (5; -223.7 ps, 21, with the pre-placement buffer trees: the fetch
+  eligibility and the 64-queue weighted round robin and the fetch credit in one cycle), the
+  inflate lane -112.0 ps (57, from its window head register through the decoder's step logic;
+  -1,132.6 ps before this release's loop pipeline), the segment unit -3,290.2 ps without buffer
+  trees (each holding buffer's read address drives 160 macros) and +622.7 ps with them; the
+  register unit, read DMA, match lane, token buffer, write DMA and debug unit meet 2,000 ps.
+  The table builder has no figure: its run was ended by the out-of-memory killer after 21 min
+  (an earlier one was stopped after 47 min in the mapping of its sorter). The dispatch
+  arbiter of the queue manager was rewritten after its run and is not timed. Two attempts at
+  the whole design and at the inflate lane.
+- Table builder under ``huff = auto``: a block that ends dynamic takes 922 cycles from request
+  to the end of its result (``tb_htb_rate`` on bring-up, its one auto request; 1,198 before
+  this release's four-symbol cost scan; 932 to 943 on both configurations in a modified copy of
+  the test, not committed, in which every auto block ends dynamic) against the architecture's
+  budget of about 900; ``huff = dynamic`` (818 / 852 cycles worst, server / bring-up) is within
+  it, and the requirements' 4 KiB dynamic target (``huff = dynamic``) is met.
 
 Failing tests
 -------------
@@ -54,26 +58,13 @@ Each is a row of ``dv/known_failures.csv``; it runs in ``make test`` and reports
 failure.
 
 - ``tb_compress_throughput`` (server): 21.24 B/cycle against 27 (above).
-- ``tb_compress_throughput_fixed`` (bring-up): the 512 KiB fixed-Huffman split job does not
-  finish within the test's 400,000 cycles once provisional writes are limited to below the
-  output's lower bound (the dynamic job of ``tb_compress_throughput`` finishes in 217,303
-  cycles); cause not found.
-- ``tb_compress_htb_contend`` (server and bring-up): with the per-lane table credit a lane
-  presents no table request while its previous one waits for its result, so all lanes request
-  at once only when their requests appear in the same cycle; the test sees at most 3 of 4
-  (server) and 1 of 2 (bring-up, as before the credit). The credit removes the deadlock below; allowing two requests per lane (one
-  per free table half of the encoder) would bring back the overlap. The outputs match the model.
-- ``tb_compress_split_err`` (bring-up): after the AXI read error in a 2-segment job, three
-  other compress jobs of the round get no record within the test's 200,000 cycles (time-out).
-  The server case passes since the feeder fix (a final beat taken while the feeder waited for
-  the checksum engine); the bring-up hang remains, cause not found. A hang after an error.
-- ``tb_queue_qos_wrr`` (server and bring-up): the test's own backlog check fails (the weight-3
-  queue has 7 jobs left after the measurement window, the check needs 8), so the shares are
-  not checked; in the window the queues of weights 0, 1 and 3 completed 18, 27 and 49 jobs
-  (server) and 14, 25 and 45 (bring-up) against shares of 1:2:4.
-- ``tb_queue_abort_err`` (server and bring-up): the test's construction check fails: the
-  injected read-error range is never read, because the jobs that would read it are cancelled by
-  the abort first, so the abort-with-error case is not reached (``tb_queue_abort`` passes).
+- ``tb_compress_htb_contend`` (bring-up): at most 1 of the 2 lanes requests a table at once.
+  With the two-request table credit (table builder page) results never wait, and the builder
+  (about 426 cycles per table) is faster than a bring-up lane closes its 4K-token blocks (at
+  least 1,024 cycles), so both lanes request at once only when their requests appear in the
+  same cycle; the test's jobs start a few register writes apart. The test passed on bring-up
+  before the table credit; on server it passes again (4 of 4 lanes at once in its auto round).
+  The outputs match the model.
 
 Sign-off checks not run
 -----------------------
@@ -93,41 +84,73 @@ Weaknesses
   cap / N`` region, which would never apply to a capacity close to the output size. Where no
   room is left the lane waits, as before. A read error during a read-back is reported as an
   AXI write error; bytes held in a holding buffer when a job is stopped are still written.
-- The per-lane table credit fixes the deadlock by reasoning found earlier (a waiting lane could
-  take a result while both table halves were in use and hold the builder's in-order results);
-  ``tb_compress_table_credit`` provokes the full-holding-buffer case and passes, but it did not
-  reproduce the deadlock on the earlier design either, so it guards the fix without having
-  shown the failure. The credit limits a lane to one table per result latency (about 850
-  cycles dynamic, 1,220 auto): below a server lane's fastest block rate (one block per 2,048
-  cycles), above a bring-up lane's (one per 1,024 cycles) for auto blocks that end dynamic.
-- Table builder: the frequency and rank RAMs are duplicated (two readers) for the cost stage;
-  the 316-cell sort and tree array is the unit's largest logic; neither is synthesized.
+- The table credit (two requests per lane, table builder page) removes a deadlock found by
+  reasoning. ``tb_compress_table_credit_hold`` builds the page's circular state (every lane's
+  token buffer and encoder stalled by held write data, a lane with a block's last token beat
+  out, the next block closed and no free table half) and requires it, but it has not been shown
+  to hang on a design without the credit (on the tree before the credit the encoder stopped
+  elsewhere, as that tree's placement wrote provisional bytes). Its stop point is tuned on the
+  design's buffering (32 B and 16 B past the holding buffer): a change there makes its
+  construction check fail and the tuning must be redone. Three credit properties of the page
+  are not bound (halves plus pending requests, type-queue level plus pending requests, the
+  token-port hold after an end-of-block beat); the token-buffer and encoder checkers cover the
+  counts at the ports, and the encoder-side check allows the half's release in the cycle of the
+  releasing token beat, one cycle later than the page.
+- Table builder: the rank RAM has a four-bank copy for the cost scan and the frequency RAM a
+  second reader; the 316-cell sort and tree array is the unit's largest logic; not synthesized.
 - Token buffer: the histograms are flops (9,480 bits per lane), not RAM: every bin can change
   in every cycle (the unit page argues it).
 - Encoder: a lane whose blocks are all stored runs at about 6 B/cycle (the source re-read),
   against 8; each literal/length code-table copy is 5 fake-RAM macros with 19 of 64 bits used.
   ``res_ready`` of the table credit depends on the type queue's pop without a register.
 - Inflate lane: the symbol loop's tables (1,024 x 7 and 64 x 6 bits) are flops outside the RAM
-  wrappers, read in the cycle at a data-dependent offset; ``amp_ilane_dec.sv`` (721 lines) and
-  ``amp_ilane.sv`` (843 lines) are past 600 lines in total, with 396 and 298 lines of logic;
+  wrappers, read through 11 literal/length and 16 distance ports at once (about 126,000 cells:
+  the lane is 330,506 cells in its unit run, 195,311 before); ``amp_ilane_dec.sv`` (751 lines)
+  and ``amp_ilane.sv`` (841 lines) are past 600 lines in total;
   codes longer than 10 bits (literal/length) or 6 bits (distance) leave the one-step loop and
   cost 3 cycles each.
 - Debug unit: read latencies of 65,536 cycles or more wrap; after a block step HALTED is held
   low for a fixed 4 cycles while the lanes' ``stopped`` falls; job trace write statuses are not
   checked; no unit bench; not synthesized (about 9,700 flops and 35,072 RAM bits on server,
   counted from the RTL).
-- Queue QoS: the dispatch pick over the 64-bit queue vector is one pipeline stage, not timed.
+- Queue QoS: the dispatch pick over the 64-bit queue vector is one pipeline stage (prefix ORs,
+  proved equal to the earlier form by Yosys ``equiv_induct`` for 64, 4 and 1 queues), not timed.
+  Dispatch shares are printed by ``tb_queue_qos_wrr`` but not checked: the weight-0 queue holds
+  about 2 of the 16 cache entries, so no window keeps every queue's dispatch backlogged; the
+  weighted round robin at dispatch is not verified by a test (fetch shares are).
+- The queue manager's order checker (``amp_qm_order_chk``) binds internal signals of the
+  descriptor cache and queue state; it relies on the write DMA returning statuses in open
+  order, a rule of that unit's page. ``tb_dbg_jtrace`` checks ``JTRACE_HEAD + JTRACE_DROPS``
+  against the records issued and at least one drop, not the cycle of each drop.
+- Pipelined completions: the record and MSI engines take one record or MSI every 3 cycles
+  (server), above the 16-entry cache's bound but not the port's maximum. With 16 record slots
+  and 4 trace-write slots a flood of NOPs drops more job trace records than before (within the
+  written drop rule).
 - Bring-up: a 4,096-token block cannot reach a code deeper than 15 bits (that needs a total
   weight of 4,180), so the length limit is exercised there only by the table builder's unit
   bench with synthetic histograms.
+- Bring-up: split jobs run mostly one segment after another: a later segment waits once its
+  16 KiB holding buffer fills, since its provisional bytes stay above the job's output bound.
+- Storage (synthesis page, "Storage"): the token buffers use their register-file macros to
+  38 %, the inflate history to one eighth, the write DMA port buffers (4,608 bits, just over the
+  flop limit) to 11 % of 5 macros each, the descriptor cache to one eighth. The segment unit's
+  holding-buffer read address drives 160 macros: its wire delay is known only after placement.
+  The read DMA's buffered margin is +204 ps over 43 logic levels (shared credit counter).
+- The unit synthesis tops (``syn/amp_syn_<unit>.sv``) are linted by ``syn/lint_tops.sh``
+  (slang, Verilator ``-Wall``, Verible), which ``make lint`` does not call.
+- The simulation builds make public only the ports and nets of ``amp_top`` and its interface
+  instances (``dv/tests/top/amp_top_public.vlt``) and the bench wrappers' signals
+  (``dv/tests/units/common/unit_public.vlt``): a test that reads a signal deeper needs a line
+  there.
 - Bring-up: with 8 reads outstanding and nine read ports the descriptor fetch has no reserved
   read credit (the compaction read port takes it) and waits for the pool when it is busy.
-- ``.ci/run`` took 38 minutes on an 8-core machine (``make test`` 33 minutes, 254 CPU minutes),
-  past the half hour the project keeps it under; the longest tests and the top-level builds set
-  it (the longest modules are scheduled first).
-- Several top-level tests run past two minutes of wall time on server (``tb_compress_large``,
-  ``tb_compress_rate``, ``tb_inflate_stateful``, ``tb_inflate_zlib``, ``tb_dbg_overhead``,
-  ``tb_regs_ratio``, ``tb_compress_table_credit``).
+- ``.ci/run`` took 23 min 23 s on an 8-core machine (``make test`` 18 min 33 s; 89.5 CPU minutes
+  of user time for the whole run), measured once on a clean clone. Lint and elab run first and
+  one after the other (about 8 minutes); on a 2-core machine the run is estimated at about an
+  hour, not measured. The longest tests set the wall time: ``tb_compress_large`` (691 s server,
+  607 s bring-up), ``tb_compress_size`` and ``tb_compress_random`` (server, about 570 s), the
+  bring-up 512 KiB throughput tests (about 480 s each); the first tests' times include the wait
+  for the simulator builds.
 - Read gather lists with many short entries run below the read DMA's full rate: the walker is
   bound by the list latency, about four entries per read latency.
 - The bring-up configuration's bandwidth is bounded by its 8 reads and 4 writes outstanding.

@@ -57,7 +57,7 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, Python 3.11.
 - `make synth` (not part of CI): the OpenROAD flow's synthesis of the server configuration on
   ASAP7 and its slow-corner timing, with cells and RAM bits per unit (`doc/synthesis.rst`).
 
-A full `.ci/run` took 38 minutes on an 8-core machine (`make test` 33 minutes).
+A full `.ci/run` took 23 minutes on an 8-core machine (`make test` 18.5 minutes).
 
 ## Features in this release
 
@@ -65,9 +65,9 @@ A full `.ci/run` took 38 minutes on an 8-core machine (`make test` 33 minutes).
   two priority classes with weighted round robin inside each (at descriptor fetch and at
   dispatch), drain and abort; descriptor fetch of up to four descriptors per burst with ring
   wrap; a shared 16-entry descriptor cache; descriptor validation; completion records in order
-  per queue, written only after the job's data writes are durable, each followed by its MSI;
-  queue error state on a descriptor-fetch, record or MSI write error with the wired interrupt
-  `irq_o`.
+  per queue (up to 16 records and MSI writes of a queue in flight), written only after the job's
+  data writes are durable, each followed by its MSI; queue error state on a descriptor-fetch,
+  record or MSI write error with the wired interrupt `irq_o`.
 - Read DMA: requester ports with a shared credit pool (a reserved minimum and a cap of bursts
   and reorder-buffer space per port), unaligned start and length, a skip into the source,
   4 KiB splits, INCR bursts of up to 8 beats, source gather lists, a reorder buffer that returns
@@ -101,8 +101,7 @@ A full `.ci/run` took 38 minutes on an 8-core machine (`make test` 33 minutes).
   step, and debug reads of hash tables, histograms, code tables and histories while halted.
 - `sw/`: register header and a small driver for the whole map.
 
-Not built yet (several completion records in flight per queue), targets not met and tests that
-fail: `doc/known_issues.rst`.
+Targets not met and tests that fail: `doc/known_issues.rst`.
 
 ## Measured results
 
@@ -114,28 +113,29 @@ clock; fixed seeds), or by `make synth`.
 | 4 KiB compress, lanes=1, huff=fixed, 100-cycle memory, doorbell to record | 942-944 cycles | 1458-1622 cycles | 1,200 (server) | `tb_compress_latency` |
 | 4 KiB compress, lanes=1, huff=dynamic, 100-cycle memory, doorbell to record | 1706-2214 cycles | 2577-3377 cycles | 2,400 (server) | `tb_compress_latency_dyn` |
 | 512 KiB mix, fast, prime 8K, lanes 4, 200-cycle memory, doorbell to record, huff=dynamic | 21.24 B/cycle | 2.41 B/cycle | 27 (server) | `tb_compress_throughput` |
-| the same with huff=fixed | 22.81 B/cycle | does not finish (known issue) | - | `tb_compress_throughput_fixed` |
+| the same with huff=fixed | 22.81 B/cycle | 2.44 B/cycle | - | `tb_compress_throughput_fixed` |
 | output size, 512 KiB mix, dynamic, lanes 4 prime 32K against lanes 1 | -0.01 % | -0.30 % | within 3 % | `tb_compress_size` |
 | compression ratio on the 512 KiB mix (dynamic / fixed; zlib level 1 and 6) | 1.809 / 1.577; 1.949 and 2.121 | - | information | `tb_compress_throughput`, `_fixed` |
-| one lane on 512 KiB, huff=fixed, fast, doorbell to record | 7.910 B/cycle (200-cycle memory) | 3.986 B/cycle (100-cycle memory) | lane 8 / 4 | `tb_compress_rate` |
+| one lane on 512 KiB, huff=fixed, fast, doorbell to record | 7.908 B/cycle (200-cycle memory) | 3.985 B/cycle (100-cycle memory) | lane 8 / 4 | `tb_compress_rate` |
 | aggregate read rate, every compress lane streaming, 200-cycle memory | 31.89 B/cycle | 2.99 B/cycle | 95 % of 32 (server) | `tb_rd_throughput` |
 | match lane alone, sustained | 8.000 B/cycle | 4.000 B/cycle | 8 / 4 | unit `tb_mlane_throughput` |
 | table builder, full alphabets, huff=dynamic: latency / sustained | 818 cycles / 426 cycles per table | 852 / 427 | about 900 / 512 | unit `tb_htb_rate` |
+| table builder, huff=auto block that ends dynamic: request to end of result | - | 922 cycles | about 900 | unit `tb_htb_rate` |
 | inflate, zlib level-6 mix, both lanes busy, 200-cycle memory | 3.21 B/cycle per lane | - | 3 | `tb_inflate_throughput` |
 | inflate lane alone: level-6 text / binary | 5.40 / 3.60 B/cycle | same | - | unit `tb_ilane_rate_dynamic` |
 | read DMA, one requester, 200-cycle latency | 32.00 B/cycle | - | 95 % of 32 | unit `tb_rdma_throughput` |
 | NOP, doorbell to record, 100-cycle memory | 142 cycles | 148 cycles | - | `tb_nop_latency` |
-| jobs per 1,000 cycles on one queue, 200-cycle write responses: NOP / 4 KiB compress | 2.35 / 2.11 | 2.33 / 0.97 | - | `tb_cmpl_pipelined` |
+| jobs per 1,000 cycles on one queue, 200-cycle write responses: NOP / 4 KiB compress | 38.12 / 4.00 | 10.13 / 0.95 | - | `tb_cmpl_pipelined` |
 | throughput loss with every counter and both traces on: 512 KiB compress / inflate | 0.00 % / 0.06 % | - / 0.22 % | under 1 % | `tb_dbg_overhead` |
-| slow-corner worst slack, whole design (core / register clock), first run on an earlier tree | -2,503.1 ps / +2,761.3 ps | - | >= 0 at 500 / 200 MHz | `make synth` |
-| slow-corner worst slack, match lane alone | +728.4 ps | - | >= 0 | `AMP_UNIT=mlane make synth` |
-| slow-corner worst slack, inflate lane alone (before its 10-bit first-level table) | -877.7 ps | - | >= 0 | `AMP_UNIT=ilane make synth` |
+| slow-corner worst slack before placement, unit by unit (core clock): csr, rdma, mlane, tokbuf, wdma, dbg | +1,102.0, +384.0, +728.4, +470.1, +925.4, +585.2 ps | - | >= 0 at 500 MHz | `AMP_UNIT=<unit> make synth` |
+| the same, failing units: enc, qm, ilane, seg (seg: +622.7 ps with pre-placement buffer trees) | -218.5, -53.8, -112.0, -3,290.2 ps | - | >= 0 | `AMP_UNIT=<unit> make synth` |
+| register clock, register unit alone | +2,878.0 ps | - | >= 0 at 200 MHz | `AMP_UNIT=csr make synth` |
 
-Cells and RAM bits per unit of the runs are on the synthesis page (`doc/synthesis.rst`); the
-whole design has not been synthesized again since the first run (one later run stopped at the
-flow's memory check, one for lack of memory on a shared machine). The 500 MHz clock and the
-27 B/cycle compression target are missed, and a bring-up split job can hang after an AXI error
-(`tb_compress_split_err`): `doc/known_issues.rst` gives the figures and causes.
+Cells and RAM bits per unit are on the synthesis page (`doc/synthesis.rst`); the table builder
+has no figure, and the whole design of this tree has not been synthesized (its runs ran out of
+memory on a machine shared with other builds; it needs more than 12.9 GB). The 500 MHz clock
+and the 27 B/cycle compression target are missed: `doc/known_issues.rst` gives the figures and
+causes.
 
 ## Repository layout
 
