@@ -310,18 +310,28 @@ Fetch arbitration
 A queue is *eligible* in a cycle when ``enable_i``, ``QCTRL.ENABLE``, ``RING_SIZE != 0``, not
 ``ERROR``, not ``DRAIN``, not ``ABORT``, neither error-recovery flag, and
 ``(QTAIL mod 2^size) != fetch pointer``. The vector of eligible queues comes from flops through
-a 16-bit compare per queue.
+a 16-bit compare per queue, and ``amp_qm_fetch`` registers it (``elig_q``) before the arbiter,
+so the arbiter sees each queue's eligibility of the previous cycle. A queue is held out of
+arbitration while it is in fetch stage B or C and in the cycle after C (D): its fetch pointer
+advance, made at the end of C, is in ``elig_q`` only from the cycle after D, so a grant never
+rests on the state before the queue's previous fetch. Any other change that ends a queue's
+eligibility (``ERROR``, ``DRAIN``, ``ABORT``, disable, a register write) reaches ``elig_q`` one
+cycle late; a fetch granted in that cycle is dropped in stage C, which checks the live
+eligibility (see Fetch pipeline), so it never fetches past ``QTAIL`` or the wrap and takes no
+cache or QoS credit.
 
-``amp_qm_fetch_arb`` picks one queue per cycle among the eligible queues that are not already in
-fetch stage B or C, by the rule of the register map ("Queue QoS"), built in ``amp_qm_wrr_arb``:
+``amp_qm_fetch_arb`` picks one queue per cycle among the queues eligible in ``elig_q`` that are
+not in fetch stage B, C or D, by the rule of the register map ("Queue QoS"), built in
+``amp_qm_wrr_arb``:
 
 - Per queue the arbiter keeps a credit count (0 .. 16) and the class taken at the queue's last
   reload; per class a round-robin mask (the queues after the last granted one).
 - The winning class is 1 when a requesting queue's class is 1, else 0 (strict priority).
 - *Reload*: when the winning class has a request and no queue of it that requests or is in
-  stage B or C has credit, every queue of the class is loaded with ``WEIGHT + 1`` and takes its
-  current ``CLASS`` (so a change of either takes effect at the queue's next reload), in the same
-  cycle as the grant. Credits are 0 after reset, so the first request reloads.
+  stage B, C or D (and eligible in ``elig_q``) has credit, every queue of the class is loaded
+  with ``WEIGHT + 1`` and takes its current ``CLASS`` (so a change of either takes effect at the
+  queue's next reload), in the same cycle as the grant. Credits are 0 after reset, so the first
+  request reloads.
 - The grant goes to the first requesting queue of the class with credit at or after the mask
   (``x & -x`` on the masked vector, else on the whole vector); the mask moves past it.
 - The grant carries the queue's credit (after a reload in the same cycle) into stages B and C,
@@ -334,14 +344,25 @@ arbiter is a plain round robin (a queue with descriptors waits at most ``NUM_QUE
 grants). Over a backlogged interval, fetched descriptors are shared in the ratio of
 ``WEIGHT + 1`` when every fetch takes the full credit (a queue whose fetch is cut short by its
 available descriptors, the ring wrap or the cache credits uses fewer descriptors and may be
-granted again in the same round). The round costs at most two cycles without a grant while a
-queue in B or C still holds the class's last credits.
+granted again in the same round). The round costs at most three cycles without a grant while a
+queue in B, C or D still holds the class's last credits.
 
 No grant is made while the register access waits for the ring-base RAM, while the cache has no
 free credit, or while the command queue could not take the fetches in stages B and C.
 
-Timing: the arbiter (the same module picks in dispatch stage P2) is one stage (A): two 64-bit
-OR reductions, the candidate vector, two 64-bit lowest-set-bit picks and the round-robin mask
+Timing: the eligibility compare (the ring mask from ``RING_SIZE``, the masked tail against the
+fetch pointer, per queue) ends in ``elig_q`` and the arbitration starts from that register, so
+the two are in different cycles; before this split the path from ``u_regs/size_q`` through the
+eligibility and the arbiter to ``u_fetch/fb_cred_q`` failed in the unit synthesis (see the
+synthesis page, "Unit runs"). With the register (``AMP_UNIT=qm NUM_CORES=2 syn/run_synth.sh``,
+slow corner, before placement) the raw worst slack is +63.5 ps with no failing end point (was
+-53.8 ps, 5); the buffered view is -175.3 ps with 13 failing end points (was -223.7 ps, 21):
+``u_dcache`` credits through the fetch start condition and the arbiter to ``u_fetch/fb_cred_q``
+(5, 58 levels with the buffers) and to the arbiter's ``mask_q``, and the dispatch arbiter
+``u_qos`` from ``u_dispatch/p3_q_q`` to its ``mask_q`` (-34.5 ps). These remain open.
+
+The arbiter (the same module picks in dispatch stage P2) is one stage (A): two 64-bit OR
+reductions, the candidate vector, two 64-bit lowest-set-bit picks and the round-robin mask
 update. The lowest-set-bit picks (``x & ~(prefix_or(x) << 1)``) and the mask (the prefix OR of
 the granted queue's successor bit) use log-depth prefix ORs, 6 levels of 2-input ORs for 64
 queues, instead of the 64-bit carry chains of ``x & -x`` and ``~(g - 1)``; the grant index is
@@ -349,14 +370,16 @@ the OR of the one-hot grant. That form was proved equivalent to the carry-chain 
 ``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct -seq 2``, ``equiv_status -assert`` on
 the module alone, ``NUM_QUEUES`` 64, 4 and 1). Its longest path after mapping to 2-input gates
 and multiplexers (Yosys ``synth``, ``abc -g``, ``ltp -noff``, 64 queues) fell from 107 to 85
-cells; it has not been timed on ASAP7 (``make synth`` was not run for this change).
+cells. In the unit synthesis with the eligibility register (above) the dispatch instance
+``u_qos`` times at +173.6 ps raw (``u_dispatch/p3_q_q`` to its ``mask_q``, 36 levels) and
+-34.5 ps buffered.
 
 Fetch pipeline
 --------------
 
-Three stages, each registered:
+Three stages, each registered, after the eligibility register:
 
-- **A** (arbitrate): grant queue ``g``.
+- **A** (arbitrate): grant queue ``g`` from ``elig_q`` (eligibility one cycle old).
 - **B** (snapshot): the ring mask, tail (masked) and fetch pointer of ``g`` are muxed from the
   per-queue flops into registers; the ring-base RAM is read at ``g``.
 - **C** (size and issue): ``n = min(4, available, to_wrap, credits, qos)`` with
@@ -371,9 +394,11 @@ Three stages, each registered:
 So a fetch is at most four contiguous descriptors (one read of at most 256 bytes), never
 crosses the ring wrap, never takes more descriptors than there are free cache entries, and
 never includes an index at or past the tail. Because ``g`` is kept out of stage A while it is
-in B or C, a queue's per-queue state is read after its previous fetch's update; one queue can
-issue a fetch every third cycle, different queues every cycle. The issue also takes ``n`` QoS
-credits of ``g``.
+in B, C or D, a queue's per-queue state and its eligibility are read after its previous fetch's
+update; one queue can issue a fetch every fourth cycle, different queues every cycle. Latency:
+a queue that becomes eligible is granted one cycle later at the earliest (the ``elig_q``
+register), its command is at ``desc_rd`` three cycles after the grant. The issue also takes
+``n`` QoS credits of ``g``.
 
 The command queue (``amp_fifo_sync``, 4 entries) drives ``desc_rd.cmd_*`` (``cmd_len = 64 n``,
 ``cmd_tag`` 0, no gather). At the command handshake ``{queue, first index, n}`` enters the return
@@ -548,11 +573,12 @@ Drain
 -----
 
 ``QCTRL.DRAIN`` (register map, "Drain") removes the queue from the eligible vector, so no fetch
-is granted, and a fetch of the queue in stage B or C is not issued (the issue checks
-eligibility in C). A fetch already issued completes and its descriptors enter the cache. Jobs
-in the cache run normally. ``QSTATUS.DRAINED`` is ``DRAIN`` and *quiet*: the queue had no
-entry in the cache and no outstanding fetch (nor fetch discard or record flush) in this cycle
-and the previous one. The second cycle covers the descriptor whose last beat has returned: its
+is granted from the cycle after ``elig_q`` has taken it, and a fetch of the queue in stage B or
+C (including one granted on the ``elig_q`` of the cycle before) is not issued (the issue checks
+the live eligibility in C). A fetch already issued completes and its descriptors enter the
+cache. Jobs in the cache run normally. ``QSTATUS.DRAINED`` is ``DRAIN`` and *quiet*: the queue
+had no entry in the cache and no outstanding fetch (nor fetch discard or record flush) in this
+cycle and the previous one. The second cycle covers the descriptor whose last beat has returned: its
 fetch is no longer outstanding in the cycle it is allocated.
 
 Abort

@@ -1,15 +1,17 @@
 // amp_qm_fetch: descriptor fetch pipeline and receive path of the queue manager.
-// Stage A grants an eligible queue (amp_qm_fetch_arb, classes and weighted round robin), stage B
-// takes the queue's snapshot and reads its ring base, stage C sizes the fetch (at most 4
-// descriptors, never past the wrap, the tail, the free cache credits or the queue's QoS credits),
+// The eligibility vector is registered (elig_q, one cycle old); stage A grants a queue eligible in
+// elig_q (amp_qm_fetch_arb, classes and weighted round robin), stage B takes the queue's snapshot
+// and reads its ring base, stage C sizes the fetch (at most 4 descriptors, never past the wrap,
+// the tail, the free cache credits or the queue's QoS credits) and checks the live eligibility,
 // reserves cache credits, uses QoS credits, advances the fetch pointer and queues the command.
-// A queue in stage B or C is kept out of stage A, so each fetch sees the previous one's update.
+// A queue in stage B, C or the cycle after C (D, while elig_q still shows the state before the
+// update) is kept out of stage A, so each grant sees the previous fetch's update.
 // Commands leave through a 4-entry queue to desc_rd (valid/ready); their {queue, index, count}
 // wait in a 16-entry return queue. Returned beats (DATA_BYTES each, rsp_ready always high) are
 // assembled into 64-byte descriptors; the cycle after a descriptor's last beat (R1) it is
 // presented for allocation with its queue, ring index and check code (no handshake: the cache
 // always takes it). An error beat ends the command and reports the first index not received.
-// Latency: grant to cmd_valid 3 cycles; last beat to allocation 1 cycle.
+// Latency: elig_i to grant 1 cycle, grant to cmd_valid 3 cycles; last beat to allocation 1 cycle.
 module amp_qm_fetch
   import amp_pkg::*;
 #(
@@ -91,6 +93,8 @@ module amp_qm_fetch
   } ret_t;
 
   // Stage A
+  logic [  NUM_QUEUES-1:0] elig_q;
+  logic [  NUM_QUEUES-1:0] arb_hold;
   logic [  NUM_QUEUES-1:0] arb_req;
   logic                    arb_gnt_valid;
   logic [      QIDX_W-1:0] arb_gnt_q;
@@ -108,6 +112,9 @@ module amp_qm_fetch
   logic [       PTR_W-1:0] fc_tail_q;
   logic [       PTR_W-1:0] fc_fptr_q;
   logic [QCTRL_WEIGHT_W:0] fc_cred_q;
+  // Stage D: the cycle after stage C
+  logic                    fd_valid_q;
+  logic [      QIDX_W-1:0] fd_q_q;
   logic [             2:0] fc_n_qos;
   logic [       PTR_W-1:0] fc_avail;
   logic [       PTR_W-1:0] fc_wrap_m1;
@@ -143,7 +150,7 @@ module amp_qm_fetch
   // ---------------------------------------------------------------------------------------------
   // Stage A: arbitration
   // ---------------------------------------------------------------------------------------------
-  // hold_o: queues in stage B or C; they are not granted again until their update is visible.
+  // hold_o: queues in stage B or C (the register unit delays a ring size write to them).
   always_comb begin
     hold_o = '0;
     if (fb_valid_q) begin
@@ -154,11 +161,32 @@ module amp_qm_fetch
     end
   end
 
+  // Eligibility registered before the arbiter: it is one cycle old in stage A. A queue's fetch
+  // pointer advance (issued in C) is visible in elig_i in D and in elig_q one cycle after D, so
+  // arb_hold keeps the queue out of stage A through B, C and D; a grant on stale eligibility
+  // therefore cannot repeat a fetch past QTAIL or the wrap. Any other loss of eligibility since
+  // elig_q was taken (error, disable, drain, abort, register write) is caught by the live check
+  // of elig_i in stage C, as before.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      elig_q <= '0;
+    end else begin
+      elig_q <= elig_i;
+    end
+  end
+
+  always_comb begin
+    arb_hold = hold_o;
+    if (fd_valid_q) begin
+      arb_hold[fd_q_q] = 1'b1;
+    end
+  end
+
   // Room: the command queue must be able to take every fetch in stages B and C plus this one.
   assign stages_busy = 3'(fb_valid_q) + 3'(fc_valid_q);
   assign can_start = ~rb_hold_i & (credits_i != '0) &
                      ((32'(cmdq_level) + 32'(stages_busy)) < CMDQ_DEPTH);
-  assign arb_req = can_start ? (elig_i & ~hold_o) : '0;
+  assign arb_req = can_start ? (elig_q & ~arb_hold) : '0;
 
   amp_qm_fetch_arb #(
     .NUM_QUEUES(NUM_QUEUES)
@@ -166,7 +194,7 @@ module amp_qm_fetch
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .req_i       (arb_req),
-    .busy_i      (elig_i & hold_o),
+    .busy_i      (elig_q & arb_hold),
     .class_i     (class_i),
     .weight_i    (weight_i),
     .gnt_valid_o (arb_gnt_valid),
@@ -226,9 +254,11 @@ module amp_qm_fetch
     if (!rst_ni) begin
       fb_valid_q <= 1'b0;
       fc_valid_q <= 1'b0;
+      fd_valid_q <= 1'b0;
     end else begin
       fb_valid_q <= arb_gnt_valid;
       fc_valid_q <= fb_valid_q;
+      fd_valid_q <= fc_valid_q;
     end
   end
 
@@ -246,6 +276,12 @@ module amp_qm_fetch
       fc_tail_q <= snap_tail_i;
       fc_fptr_q <= snap_fptr_i;
       fc_cred_q <= fb_cred_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fc_valid_q) begin
+      fd_q_q <= fc_q_q;
     end
   end
 
