@@ -34,16 +34,20 @@ Targets not met or not measured
   by unit (synthesis page, "Unit runs"; ``AMP_UNIT=<unit>`` of ``make synth``'s script), setup
   at the slow corner before placement: the encoder -218.5 ps (19 end points, the output
   accumulator's ready back through the packer into the distance code table reads), the queue
-  manager -53.8 ps (5; -223.7 ps, 21, with the pre-placement buffer trees: the fetch
-  eligibility and the 64-queue weighted round robin and the fetch credit in one cycle), the
+  manager +63.5 ps without buffer trees but -175.3 ps (13 end points) with the pre-placement
+  buffer trees (the descriptor cache's credit count through the fetch start condition and the
+  64-queue weighted round robin to the fetch credit; the dispatch arbiter -34.5 ps), after this
+  release's registered fetch eligibility (-53.8 ps and -223.7 ps before it), the
   inflate lane -112.0 ps (57, from its window head register through the decoder's step logic;
   -1,132.6 ps before this release's loop pipeline), the segment unit -3,290.2 ps without buffer
   trees (each holding buffer's read address drives 160 macros) and +622.7 ps with them; the
   register unit, read DMA, match lane, token buffer, write DMA and debug unit meet 2,000 ps.
   The table builder has no figure: its run was ended by the out-of-memory killer after 21 min
-  (an earlier one was stopped after 47 min in the mapping of its sorter). The dispatch
-  arbiter of the queue manager was rewritten after its run and is not timed. Two attempts at
-  the whole design and at the inflate lane.
+  (an earlier one was stopped after 47 min in the mapping of its sorter). Two attempts at
+  the whole design, the inflate lane and the queue manager; one at the encoder (a registered
+  ready between its packer and accumulator meets timing, +403.8 ps, in a build of its own, but
+  moves the point where ``tb_compress_table_credit_hold`` finds the encoder stopped, whose
+  tuning must follow; not in this tree).
 - Table builder under ``huff = auto``: a block that ends dynamic takes 922 cycles from request
   to the end of its result (``tb_htb_rate`` on bring-up, its one auto request; 1,198 before
   this release's four-symbol cost scan; 932 to 943 on both configurations in a modified copy of

@@ -322,9 +322,13 @@ run                          6 min 48 s, 0.8 GB; the buffered view 3 min 1 s
 ===========================  ==================================================================
 
 The buffered view is worse here: the buffer trees it adds to the eligibility and grant nets sit
-on the path. Fix (queue manager, not made here): register the fetch eligibility vector before
-the arbiter, or the arbiter's grant before the credit update, so that the eligibility and the
-64-way arbitration are in different cycles.
+on the path. The fetch eligibility vector is now registered before the arbiter (queue manager
+page, "Fetch arbitration"); a run of that RTL with the same command, in a build folder of its
+own (before the merge into this tree): raw +63.5 ps, no failing end point; buffered -175.3 ps,
+13 failing end points (from the descriptor cache's credit count through the fetch start
+condition and the arbiter to ``u_fetch/fb_cred_q``, -175.3 ps, 58 levels; the arbiter's
+``mask_q`` -45.3 ps; the dispatch arbiter ``u_qos`` from ``u_dispatch/p3_q_q`` to its
+``mask_q`` -34.5 ps, +173.6 ps raw). The table row above is the run of commit b64823f.
 
 Write DMA (``AMP_UNIT=wdma``, commit b64823f; 12 writer ports, 32 outstanding):
 

@@ -127,8 +127,8 @@ clock; fixed seeds), or by `make synth`.
 | NOP, doorbell to record, 100-cycle memory | 142 cycles | 148 cycles | - | `tb_nop_latency` |
 | jobs per 1,000 cycles on one queue, 200-cycle write responses: NOP / 4 KiB compress | 38.12 / 4.00 | 10.13 / 0.95 | - | `tb_cmpl_pipelined` |
 | throughput loss with every counter and both traces on: 512 KiB compress / inflate | 0.00 % / 0.06 % | - / 0.22 % | under 1 % | `tb_dbg_overhead` |
-| slow-corner worst slack before placement, unit by unit (core clock): csr, rdma, mlane, tokbuf, wdma, dbg | +1,102.0, +384.0, +728.4, +470.1, +925.4, +585.2 ps | - | >= 0 at 500 MHz | `AMP_UNIT=<unit> make synth` |
-| the same, failing units: enc, qm, ilane, seg (seg: +622.7 ps with pre-placement buffer trees) | -218.5, -53.8, -112.0, -3,290.2 ps | - | >= 0 | `AMP_UNIT=<unit> make synth` |
+| slow-corner worst slack before placement, unit by unit (core clock): csr, rdma, mlane, tokbuf, wdma, dbg, qm (qm: -175.3 ps with pre-placement buffer trees) | +1,102.0, +384.0, +728.4, +470.1, +925.4, +585.2, +63.5 ps | - | >= 0 at 500 MHz | `AMP_UNIT=<unit> make synth` |
+| the same, failing units: enc, ilane, seg (seg: +622.7 ps with pre-placement buffer trees) | -218.5, -112.0, -3,290.2 ps | - | >= 0 | `AMP_UNIT=<unit> make synth` |
 | register clock, register unit alone | +2,878.0 ps | - | >= 0 at 200 MHz | `AMP_UNIT=csr make synth` |
 
 Cells and RAM bits per unit are on the synthesis page (`doc/synthesis.rst`); the table builder
