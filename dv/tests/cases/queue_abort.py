@@ -32,19 +32,19 @@ Checks of the round:
 - after the abort, setting ENABLE runs the descriptors left in A's ring and a new job on A,
   which complete with the model's records.
 
-With ``err`` set, one inflate job of B meets SLVERR in the middle of its source while A is
-aborted (the requirements' corner case: a queue abort or AXI error while the aborted job's
-reads are still returning and its IDs are being reused), and one compress job of A meets DECERR
-on its source: its record is the AXI error record or ABORTED.
+The round runs in four steps, ``start`` (post the jobs, write ABORT), ``finish`` (the checks
+above up to the construction), ``check_construction`` and ``restart``; a subclass that places
+errors (tb_queue_abort_err) overrides ``start`` and ``check_construction``.
 """
 
 import zlib
+from types import SimpleNamespace
 
 import casegen
 from ampenv import regs
 from ampenv.dvq_queues import (QCTRL_ABORT, check_dest, fetched_slots, now_ps, ring_reads,
                                write_qctrl)
-from ampmodel.codes import Err, Fmt, Level, Status
+from ampmodel.codes import Fmt, Level
 from ampmodel.completion import is_aborted
 from ampmodel.job import JobResult
 from compress_jobs import JobFactory
@@ -55,12 +55,11 @@ SPLIT_BYTES = 72 * 1024  # two segments of at least 32 KiB each in both configur
 
 
 class AbortRound:
-    def __init__(self, test, qa, qb, qc, k: int, err: bool = False):
+    def __init__(self, test, qa, qb, qc, k: int):
         self.t = test
         self.jobs = JobFactory(test)
         self.qa, self.qb, self.qc = qa, qb, qc
         self.k = k
-        self.err = err
         self.log = test.log
         self.period = test.clocks.core_period_ps
 
@@ -113,31 +112,42 @@ class AbortRound:
 
     # The round ----------------------------------------------------------------------------------
     async def run(self):
-        t = self.t
-        d = t.drv
-        r = t.reg
-        mem = t.mem
+        rd = await self.start()
+        await self.finish(rd)
+        self.check_construction(rd)
+        await self.restart(rd)
+        return len(rd.aborted)
+
+    async def post_round(self):
+        """Posts the round's jobs on A, B and C; returns the round's state."""
         qa, qb, qc = self.qa, self.qb, self.qc
-        t_start = now_ps()
-        a_cases = self.a_jobs()
-        b_cases = self.other_jobs(qb, f"B{self.k}", 200 + 10 * self.k)
-        c_cases = self.other_jobs(qc, f"C{self.k}", 300 + 10 * self.k)
-        err_ranges = []
-        if self.err:
-            bad_b = b_cases[1]
-            err_ranges.append(mem.err_map.add(bad_b.src + len(bad_b.data) // 2, 64, regs.SLVERR,
-                                              read=True, write=False))
-            bad_a = a_cases[2]
-            err_ranges.append(mem.err_map.add(bad_a.src + 4096, 64, regs.DECERR, read=True,
-                                              write=False))
-        a_entries = await self.post(qa, a_cases)
-        t.sb.allow_abort(a_entries)
-        if self.err:
-            self.jobs.expect_axi_error(a_cases[2], Status.AXI_RD_ERR, Err.AXI_DECERR)
-        await self.post(qb, b_cases)
-        if self.err:
-            self.jobs.expect_axi_error(b_cases[1], Status.AXI_RD_ERR, Err.AXI_SLVERR)
-        await self.post(qc, c_cases)
+        rd = SimpleNamespace(t_start=now_ps(), a_cases=self.a_jobs(),
+                             b_cases=self.other_jobs(qb, f"B{self.k}", 200 + 10 * self.k),
+                             c_cases=self.other_jobs(qc, f"C{self.k}", 300 + 10 * self.k))
+        self.place_errors(rd)
+        rd.a_entries = await self.post(qa, rd.a_cases)
+        self.t.sb.allow_abort(rd.a_entries)
+        await self.post(qb, rd.b_cases)
+        self.expect_errors(rd)
+        await self.post(qc, rd.c_cases)
+        return rd
+
+    def place_errors(self, rd):
+        """Error ranges a subclass places in the host memory before the jobs are posted."""
+
+    def expect_errors(self, rd):
+        """The error records a subclass expects, once A's and B's jobs are posted."""
+
+    async def write_abort(self, rd):
+        """Writes ABORT and records the bursts of A outstanding at its response."""
+        rd.t_abort = await write_qctrl(self.t.reg, self.qa, abort=True)
+        rd.at_abort = self.outstanding(self.src_reads(self.split), rd.t_abort)
+        a_bursts = [b for c in rd.a_cases if c is not None for b in self.src_reads(c)]
+        rd.out_at_abort = self.outstanding(a_bursts, rd.t_abort)
+
+    async def start(self):
+        rd = await self.post_round()
+        d = self.t.drv
         split = self.split
         # Abort once at least two bursts of the split job's source are outstanding (round 0) or
         # once a quarter of its source has been read (round 1).
@@ -153,13 +163,22 @@ class AbortRound:
 
         await d.wait_until(ready, 100_000, "outstanding source reads of A's split job",
                            poll_cycles=4)
-        t_abort = await write_qctrl(r, qa, abort=True)
-        at_abort = self.outstanding(self.src_reads(split), t_abort)
-        a_bursts = [b for c in a_cases if c is not None for b in self.src_reads(c)]
-        out_at_abort = self.outstanding(a_bursts, t_abort)
+        await self.write_abort(rd)
         self.log.info("round %d: ABORT written at %d ps with %d source bursts of A's split job "
-                      "and %d of A in all outstanding", self.k, t_abort, len(at_abort),
-                      len(out_at_abort))
+                      "and %d of A in all outstanding", self.k, rd.t_abort, len(rd.at_abort),
+                      len(rd.out_at_abort))
+        return rd
+
+    async def finish(self, rd):
+        """The round's checks after the ABORT write, up to the construction checks."""
+        t = self.t
+        d = t.drv
+        r = t.reg
+        mem = t.mem
+        qa, qb, qc = self.qa, self.qb, self.qc
+        t_start, t_abort = rd.t_start, rd.t_abort
+        a_cases, b_cases, c_cases, a_entries = rd.a_cases, rd.b_cases, rd.c_cases, rd.a_entries
+        at_abort, out_at_abort = rd.at_abort, rd.out_at_abort
         # Other queues go on at once and reuse the IDs; A gets descriptors it must not fetch.
         b2 = self.other_jobs(qb, f"B{self.k}'", 400 + 10 * self.k)
         c2 = self.other_jobs(qc, f"C{self.k}'", 500 + 10 * self.k)
@@ -240,23 +259,29 @@ class AbortRound:
                         "outstanding at the ABORT write")
         self.log.info("round %d: %d reuses of AXI IDs held at the abort (first ID %d)", self.k,
                       len(reused), reused[0][0].axid)
-        for e in err_ranges:
-            assert e.hits, "test construction: an injected error range was never read"
-            mem.err_map.remove(e)
+        rd.late_a, rd.aborted = late_a, aborted
+
+    def check_construction(self, rd):
+        """Checks of the stimulus a subclass adds (errors placed); none in the plain round."""
+
+    async def restart(self, rd):
+        """Setting ENABLE runs the descriptors left in A's ring and a new job on A."""
+        d = self.t.drv
+        qa, qb, qc = self.qa, self.qb, self.qc
         # Restart: the descriptors left in the ring and a new job run normally.
-        restart_cases = [c for c in a_cases + late_a if c is not None and c.entry.record is None]
+        restart_cases = [c for c in rd.a_cases + rd.late_a
+                         if c is not None and c.entry.record is None]
         qa.enable = True
-        await write_qctrl(r, qa)
+        await write_qctrl(self.t.reg, qa)
         new = [self.inflate(qa, 700 + self.k, 6000, Fmt.RAW, f"A{self.k} after restart"), None]
         await self.post(qa, new)
         await d.wait_idle([qa, qb, qc], timeout_cycles=200_000)
         self.jobs.check_all(restart_cases + [c for c in new if c is not None])
         self.log.info("round %d: A restarted; %d jobs left in the ring and %d new completed",
                       self.k, len(restart_cases), 2)
-        return len(aborted)
 
 
-async def run_abort_test(test, rounds, err: bool):
+async def run_abort_test(test, rounds):
     d = test.drv
     nq = test.cfg.num_queues
     await d.enable()
@@ -266,6 +291,6 @@ async def run_abort_test(test, rounds, err: bool):
     qc = await d.setup_queue(ids[2], 4, msi=False)
     total = 0
     for k in range(rounds):
-        total += await AbortRound(test, qa, qb, qc, k, err).run()
+        total += await AbortRound(test, qa, qb, qc, k).run()
     test.log.info("%d ABORTED records in %d rounds; %d records, %d MSI writes", total, rounds,
                   test.sb.records, test.sb.msis)

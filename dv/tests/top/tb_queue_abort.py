@@ -29,4 +29,4 @@ class TbQueueAbort(AmpBaseTest):
                 "wr_latency": 60, "wr_jitter": 20, "reorder": True}
 
     async def body(self):
-        await run_abort_test(self, rounds=2, err=False)
+        await run_abort_test(self, rounds=2)
