@@ -118,7 +118,10 @@ Weaknesses
   checked; no unit bench; not synthesized (about 9,700 flops and 35,072 RAM bits on server,
   counted from the RTL).
 - Queue QoS: the dispatch pick over the 64-bit queue vector is one pipeline stage (prefix ORs,
-  proved equal to the earlier form by Yosys ``equiv_induct`` for 64, 4 and 1 queues), not timed.
+  proved equal to the earlier form by Yosys ``equiv_induct`` for 64, 4 and 1 queues): +173.6 ps
+  without buffer trees, -34.5 ps with them (queue manager unit run). A queue that becomes
+  eligible for fetch is granted one cycle later than before the registered eligibility, and one
+  queue fetches at most every fourth cycle.
   Dispatch shares are printed by ``tb_queue_qos_wrr`` but not checked: the weight-0 queue holds
   about 2 of the 16 cache entries, so no window keeps every queue's dispatch backlogged; the
   weighted round robin at dispatch is not verified by a test (fetch shares are).
