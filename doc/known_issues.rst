@@ -151,13 +151,14 @@ Weaknesses
   there.
 - Bring-up: with 8 reads outstanding and nine read ports the descriptor fetch has no reserved
   read credit (the compaction read port takes it) and waits for the pool when it is busy.
-- ``.ci/run`` took 23 min 23 s on an 8-core machine (``make test`` 18 min 33 s; 89.5 CPU minutes
-  of user time for the whole run), measured once on a clean clone. Lint and elab run first and
-  one after the other (about 8 minutes); on a 2-core machine the run is estimated at about an
-  hour, not measured. The longest tests set the wall time: ``tb_compress_large`` (691 s server,
-  607 s bring-up), ``tb_compress_size`` and ``tb_compress_random`` (server, about 570 s), the
-  bring-up 512 KiB throughput tests (about 480 s each); the first tests' times include the wait
-  for the simulator builds.
+- ``.ci/run`` took 15 min 30 s on an 8-core machine (``make test`` 10 min 49 s; 82.3 CPU minutes
+  of user time for the whole run), measured once on a clean clone; an earlier run of the same
+  day took 23 min 23 s while two unit syntheses shared the machine. Lint and elab run first and
+  one after the other (about 5 minutes with the package install); on a 2-core machine the run is
+  estimated at 45 to 60 minutes, not measured. The longest tests set the wall time:
+  ``tb_compress_large`` (268 s server, 215 s bring-up), ``tb_compress_size`` and
+  ``tb_compress_random`` (server, about 200 s), the bring-up 512 KiB throughput tests (about 175
+  s each); the first tests' times include the wait for the simulator builds.
 - Read gather lists with many short entries run below the read DMA's full rate: the walker is
   bound by the list latency, about four entries per read latency.
 - The bring-up configuration's bandwidth is bounded by its 8 reads and 4 writes outstanding.

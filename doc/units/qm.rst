@@ -851,14 +851,15 @@ repository's tests and the queue manager checkers as the verification engineer w
 them for this rule (``dv/sva/qm`` with the one-record-in-flight properties removed and a new
 ordering checker; no checker fired in any of the runs below):
 
-- ``tb_cmpl_pipelined`` (one queue, MSIs on, 40-cycle reads, 200-cycle write responses)
-  passed and printed: server, 60 NOPs at **38.12 jobs per 1,000 cycles** with at most 16
-  record bursts in flight at once, 12 4 KiB compress jobs at **4.00 jobs per 1,000 cycles**
-  (at most 4 record bursts in flight); bring-up, NOPs at 10.13 and 4 KiB compress jobs at 0.95
-  jobs per 1,000 cycles, at most 4 record bursts in flight (the bring-up write DMA has 4 AXI
-  write IDs, ``WR_OUTSTANDING``). The server NOP figure matches the estimate of about 34 per
-  1,000 cycles above (the cache bound); the compress figure is bound by the lanes, as
-  estimated.
+- ``tb_cmpl_pipelined`` (one queue, MSIs on, 40-cycle reads, 200-cycle write responses; with the
+  registered fetch eligibility of *Fetch arbitration*, ``make test`` prints 37.83 and 10.12 NOPs
+  per 1,000 cycles, compress unchanged) passed and printed: server, 60 NOPs at **38.12 jobs per
+  1,000 cycles** with at most 16 record bursts in flight at once, 12 4 KiB compress jobs at
+  **4.00 jobs per 1,000 cycles** (at most 4 record bursts in flight); bring-up, NOPs at 10.13
+  and 4 KiB compress jobs at 0.95 jobs per 1,000 cycles, at most 4 record bursts in flight (the
+  bring-up write DMA has 4 AXI write IDs, ``WR_OUTSTANDING``). The server NOP figure matches the
+  estimate of about 34 per 1,000 cycles above (the cache bound); the compress figure is bound by
+  the lanes, as estimated.
 - Passed on both configurations: ``tb_nop_single``, ``tb_nop_multi``, ``tb_nop_latency``,
   ``tb_queue_order``, ``tb_queue_control``, ``tb_queue_drain``, ``tb_queue_abort``,
   ``tb_queue_qos_class`` (class-1 jobs 653 to 930 cycles against a bound of 1,994 on server,

@@ -57,7 +57,7 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, Python 3.11.
 - `make synth` (not part of CI): the OpenROAD flow's synthesis of the server configuration on
   ASAP7 and its slow-corner timing, with cells and RAM bits per unit (`doc/synthesis.rst`).
 
-A full `.ci/run` took 23 minutes on an 8-core machine (`make test` 18.5 minutes).
+A full `.ci/run` took 15.5 minutes on an 8-core machine (`make test` 11 minutes).
 
 ## Features in this release
 
@@ -124,8 +124,8 @@ clock; fixed seeds), or by `make synth`.
 | inflate, zlib level-6 mix, both lanes busy, 200-cycle memory | 3.21 B/cycle per lane | - | 3 | `tb_inflate_throughput` |
 | inflate lane alone: level-6 text / binary | 5.40 / 3.60 B/cycle | same | - | unit `tb_ilane_rate_dynamic` |
 | read DMA, one requester, 200-cycle latency | 32.00 B/cycle | - | 95 % of 32 | unit `tb_rdma_throughput` |
-| NOP, doorbell to record, 100-cycle memory | 142 cycles | 148 cycles | - | `tb_nop_latency` |
-| jobs per 1,000 cycles on one queue, 200-cycle write responses: NOP / 4 KiB compress | 38.12 / 4.00 | 10.13 / 0.95 | - | `tb_cmpl_pipelined` |
+| NOP, doorbell to record, 100-cycle memory | 143 cycles | 149 cycles | - | `tb_nop_latency` |
+| jobs per 1,000 cycles on one queue, 200-cycle write responses: NOP / 4 KiB compress | 37.83 / 4.00 | 10.12 / 0.95 | - | `tb_cmpl_pipelined` |
 | throughput loss with every counter and both traces on: 512 KiB compress / inflate | 0.00 % / 0.06 % | - / 0.22 % | under 1 % | `tb_dbg_overhead` |
 | slow-corner worst slack before placement, unit by unit (core clock): csr, rdma, mlane, tokbuf, wdma, dbg, qm (qm: -175.3 ps with pre-placement buffer trees) | +1,102.0, +384.0, +728.4, +470.1, +925.4, +585.2, +63.5 ps | - | >= 0 at 500 MHz | `AMP_UNIT=<unit> make synth` |
 | the same, failing units: enc, ilane, seg (seg: +622.7 ps with pre-placement buffer trees) | -218.5, -112.0, -3,290.2 ps | - | >= 0 | `AMP_UNIT=<unit> make synth` |
