@@ -9,10 +9,10 @@
 // Halt (amp_enc_halt): no block starts at a block boundary while halt is high; stopped when idle
 // or held there; dbg_code reads the last dynamic block's code table while stopped.
 // Handshakes: valid/ready on seg, tok, cks, htb, src_rd, wr and done; registered ready on tok
-// and registered valid on wr data (skid buffers).
-// Throughput: one token beat and one output beat per cycle. Latency: a token beat's bits are in
-// the accumulator 5 + log2(N_TOK) cycles after the beat is taken; a full output beat is on wr
-// the cycle after the accumulator holds it.
+// and registered valid on wr data, a registered ready between packer and accumulator (skid
+// buffers). Throughput: one token beat and one output beat per cycle. Latency: a token beat's
+// bits are in the accumulator 6 + log2(N_TOK) cycles after the beat is taken; a full output
+// beat is on wr the cycle after the accumulator holds it.
 module amp_enc
   import amp_pkg::*;
 #(
@@ -50,6 +50,7 @@ module amp_enc
   localparam int unsigned CBITS_W = $clog2(CTL_W + 1);
   localparam int unsigned V_W = N_TOK * 48;
   localparam int unsigned VLEN_W = $clog2(V_W + 8);
+  localparam int unsigned MRG_W = V_W + VLEN_W + 2;  // merged beat: value, length, align, eos
   localparam int unsigned ENT_W = MAX_CODE_LEN + 4;
   localparam int unsigned HWORD_W = 6;
   localparam int unsigned HBITS_W = 7;
@@ -144,7 +145,17 @@ module amp_enc
   logic                                   drop_beat;
   logic                                   ovf_q;
   logic                                   acc_ready;
-  logic                                   last_fire;  // Merged beats
+  logic                                   last_fire;
+  // Merged beats from the packer
+  logic                                   p_valid;
+  logic                                   p_ready;
+  logic     [         V_W-1:0]            p_val;
+  logic     [      VLEN_W-1:0]            p_len;
+  logic                                   p_align;
+  logic                                   p_eos;
+  logic     [       MRG_W-1:0]            p_data;
+  // Merged beats into the accumulator
+  logic     [       MRG_W-1:0]            v_data;
   logic                                   v_valid;
   logic     [         V_W-1:0]            v_val;
   logic     [      VLEN_W-1:0]            v_len;
@@ -204,7 +215,9 @@ module amp_enc
   // ---------------------------------------------------------------------------------------------
   // Sequencer (E1)
   // ---------------------------------------------------------------------------------------------
-  assign pipe_en = !v_valid || v_take;
+  // The pipeline moves when its last stage is empty or the merged-beat skid buffer takes it:
+  // p_ready is a flop, so the accumulator's take does not reach the stage enables.
+  assign pipe_en = !p_valid || p_ready;
   assign open_fire = wr.open_valid && wr.open_ready;
 
   amp_enc_ctrl #(
@@ -385,12 +398,34 @@ module amp_enc
     .lk_ll_i    (lk_ll_data),
     .lk_d_i     (lk_d_data),
     .lk_busy_o  (lk_busy),
-    .out_valid_o(v_valid),
-    .out_val_o  (v_val),
-    .out_len_o  (v_len),
-    .out_align_o(v_align),
-    .out_eos_o  (v_eos)
+    .out_valid_o(p_valid),
+    .out_val_o  (p_val),
+    .out_len_o  (p_len),
+    .out_align_o(p_align),
+    .out_eos_o  (p_eos)
   );
+
+  // ---------------------------------------------------------------------------------------------
+  // Merged-beat skid buffer (registered ready towards the packer): the accumulator's take, which
+  // depends on its fill and flush state, ends here instead of stalling every packer stage, the
+  // sequencer and the code table reads in the same cycle. Holds up to two merged beats.
+  // ---------------------------------------------------------------------------------------------
+  assign p_data = {p_eos, p_align, p_len, p_val};
+
+  amp_skid_buffer #(
+    .WIDTH(MRG_W)
+  ) u_mrg_skid (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (p_valid),
+    .in_ready_o (p_ready),
+    .in_data_i  (p_data),
+    .out_valid_o(v_valid),
+    .out_ready_i(v_take),
+    .out_data_o (v_data)
+  );
+
+  assign {v_eos, v_align, v_len, v_val} = v_data;
 
   // ---------------------------------------------------------------------------------------------
   // Bit accumulator and output skid buffer
