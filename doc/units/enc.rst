@@ -211,7 +211,7 @@ Timing
   trailer each take one pipeline slot; the accumulator takes the next stream's first beat in
   the cycle the previous stream's final beat leaves it.
 - Latency, without stalls: a token beat taken on ``tok`` in cycle ``c`` is in the accumulator in
-  cycle ``c + 5 + log2(N_TOK)`` (``c + 8`` server, ``c + 7`` bring-up); a full output beat is on
+  cycle ``c + 6 + log2(N_TOK)`` (``c + 9`` server, ``c + 8`` bring-up); a full output beat is on
   ``wr`` the cycle after the accumulator holds it, and so is the final beat after the
   accumulator has taken the trailer (or the segment end). ``done`` is valid the cycle after
   the status handshake.
@@ -242,6 +242,8 @@ stage    work (logic feeding the stage register)
 ``M1``   merge tree, first level: slot pairs, ``lo | hi << len(lo)``
 ``M2``   second level (the last one for bring-up)
 ``M3``   third level (server only)
+``MS``   ``amp_skid_buffer`` of the merged beat (value, length, ``align``, ``eos``):
+         registered ready towards the packer, so the accumulator's take ends here
 ``ACC``  bit accumulator: the merged string ``V`` (at most ``48 * N_TOK + 7`` bits) is placed
          above the held bits, full output beats are taken from the bottom
 ``OUT``  ``amp_skid_buffer`` to ``wr.dat_*``; in early stop every beat but the final one is
@@ -249,9 +251,27 @@ stage    work (logic feeding the stage register)
 =======  =====================================================================================
 
 The last merge level adds 7 to the length of a beat with an end-of-block (its seven bits are
-zero). ``E1`` to the last merge stage move under one enable, ``pipe_en = !V.valid || acc takes V``;
-the token skid buffer and the output skid buffer register the ready signals at both ends, so
-no ready path leaves the unit combinationally.
+zero). ``E1`` to the last merge stage move under one enable, ``pipe_en = !P.valid || P.ready``,
+where ``P`` is the last merge stage's beat and ``P.ready`` the ready of the merged-beat skid
+buffer ``MS``, a flop: the accumulator's take, which depends on its fill and flush state and on
+the output skid buffer, stalls ``MS`` only, and the stall of every packer stage, the sequencer
+and the code table reads starts from a register. The token skid buffer and the output skid
+buffer register the ready signals at both ends, so no ready path leaves the unit
+combinationally.
+
+Buffering between ``tok`` and ``wr``: when ``wr.dat_ready`` is held low and the sequencer is in
+``ENC_TOK``, the encoder takes token beats until it holds, from the writer port back: 2 output
+beats of ``DATA_BYTES`` bytes in the output skid buffer ``OUT``; in the accumulator at least
+``8 * DATA_BYTES`` and at most ``8 * DATA_BYTES - 1 + 48 * N_TOK + 7`` bits (it takes no merged
+beat once ``8 * DATA_BYTES`` bits remain after the output); 2 merged beats in ``MS``; one beat
+in each of ``E1``, ``E2``, ``E3`` and the ``log2(N_TOK)`` merge stages (5 pipeline beats on
+server, 4 on bring-up, each the coded form of one token beat); 2 token beats in the token skid
+buffer ``IN``. Then ``tok.ready`` falls. So ``log2(N_TOK) + 7`` token beats (server 10,
+bring-up 9) are inside the encoder past the accumulator's input when it stops, besides the
+beats whose bits are in the accumulator and in ``OUT``: two merged beats more than before the
+``MS`` stage. Which token beats these are depends on the coded size of each (one merged beat
+per token beat, control beats included: headers, end-of-block codes and stored-block data take
+pipeline slots of their own).
 
 Fixed code
 ~~~~~~~~~~
@@ -410,7 +430,8 @@ registers with enables and no reset.
 Modules
 -------
 
-- ``amp_enc``: top, parameter checks, skid buffers, connection.
+- ``amp_enc``: top, parameter checks, skid buffers (token input, merged beat, output),
+  connection.
 - ``amp_enc_ctrl``: sequencer, stream open, checksum register, ``E1``.
 - ``amp_enc_code``: fixed-code lookup, literal/length and distance symbols and extra bits of
   one token (combinational, one per slot).

@@ -334,8 +334,10 @@ not in fetch stage B, C or D, by the rule of the register map ("Queue QoS"), bui
   request reloads.
 - The grant goes to the first requesting queue of the class with credit at or after the mask
   (``x & -x`` on the masked vector, else on the whole vector); the mask moves past it.
-- The grant carries the queue's credit (after a reload in the same cycle) into stages B and C,
-  where it bounds the fetch size; the issue in stage C takes ``n`` credits (saturating at 0). A
+- The granted queue's credit (after a reload in the grant's cycle) is read from the arbiter's
+  credit register in stage B and carried into stage C, where it bounds the fetch size; the issue
+  in stage C takes ``n`` credits (saturating at 0). In the grant's cycle the queue is not in
+  stage C, so no use changes its credit then, and the register holds in B what the grant saw. A
   queue in B or C with credit keeps its class from being reloaded, so the credit it carries is
   still its credit at C, and a fetch never takes more descriptors than the queue has credits.
 
@@ -347,26 +349,38 @@ available descriptors, the ring wrap or the cache credits uses fewer descriptors
 granted again in the same round). The round costs at most three cycles without a grant while a
 queue in B, C or D still holds the class's last credits.
 
-No grant is made while the register access waits for the ring-base RAM, while the cache has no
-free credit, or while the command queue could not take the fetches in stages B and C.
+No grant is made while the register access waits for the ring-base RAM, or when in the
+previous cycle the cache had no free credit or the command queue could not have taken the
+fetches of the next cycle's stages B and C (the start condition is a register, ``start_ok_q``:
+``credits != 0`` and ``level + B + C + grant < 4`` in the cycle before, which bounds the level
+plus B plus C of the grant's cycle: that cycle's C is the B before, its B the grant before, and
+its level at most the level before plus the issue of the C before). A credit freed in the cycle before is used one cycle late; a grant made on a credit
+taken meanwhile by an earlier fetch is sized to zero in stage C and dropped, as before.
 
 Timing: the eligibility compare (the ring mask from ``RING_SIZE``, the masked tail against the
 fetch pointer, per queue) ends in ``elig_q`` and the arbitration starts from that register, so
 the two are in different cycles; before this split the path from ``u_regs/size_q`` through the
 eligibility and the arbiter to ``u_fetch/fb_cred_q`` failed in the unit synthesis (see the
 synthesis page, "Unit runs"). With the register (``AMP_UNIT=qm NUM_CORES=2 syn/run_synth.sh``,
-slow corner, before placement) the raw worst slack is +63.5 ps with no failing end point (was
--53.8 ps, 5); the buffered view is -175.3 ps with 13 failing end points (was -223.7 ps, 21):
+slow corner, before placement) the raw worst slack was +63.5 ps with no failing end point (was
+-53.8 ps, 5); the buffered view -175.3 ps with 13 failing end points (was -223.7 ps, 21):
 ``u_dcache`` credits through the fetch start condition and the arbiter to ``u_fetch/fb_cred_q``
 (5, 58 levels with the buffers) and to the arbiter's ``mask_q``, and the dispatch arbiter
-``u_qos`` from ``u_dispatch/p3_q_q`` to its ``mask_q`` (-34.5 ps). These remain open.
+``u_qos`` from ``u_dispatch/p3_q_q`` to its ``mask_q`` (-34.5 ps). Three changes address these:
+the start condition is a register (above), so the cache's credit count and the command queue
+level reach the arbiter a cycle apart; the grant's credit is read in stage B from a registered
+index instead of through the grant index and a 64-way multiplexer in stage A (``fb_cred_q`` is
+gone); and the queues of stages B, C and D (dispatch: P3 and the previous take) are kept one-hot
+in registers, so the held-out vector needs no index decoder in front of the arbiter.
 
 The arbiter (the same module picks in dispatch stage P2) is one stage (A): two 64-bit OR
 reductions, the candidate vector, two 64-bit lowest-set-bit picks and the round-robin mask
 update. The lowest-set-bit picks (``x & ~(prefix_or(x) << 1)``) and the mask (the prefix OR of
 the granted queue's successor bit) use log-depth prefix ORs, 6 levels of 2-input ORs for 64
 queues, instead of the 64-bit carry chains of ``x & -x`` and ``~(g - 1)``; the grant index is
-the OR of the one-hot grant. That form was proved equivalent to the carry-chain form (Yosys
+the OR of the one-hot grant. The mask takes the prefix OR of the pick's own input (the masked or
+the whole candidate vector, as the pick), shifted by one: the prefix OR of a vector's lowest set
+bit equals the prefix OR of the vector, so the mask needs no second prefix OR after the grant. That form was proved equivalent to the carry-chain form (Yosys
 ``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct -seq 2``, ``equiv_status -assert`` on
 the module alone, ``NUM_QUEUES`` 64, 4 and 1). Its longest path after mapping to 2-input gates
 and multiplexers (Yosys ``synth``, ``abc -g``, ``ltp -noff``, 64 queues) fell from 107 to 85

@@ -94,8 +94,9 @@ module amp_qm_dispatch
   logic  [      NENT-1:0]             arb_gnt;  // entry taken (one-hot)
   logic  [     TAG_W-1:0]             arb_idx;
   logic                               arb_valid;
-  logic                               tk_valid_q;
-  logic  [    QIDX_W-1:0]             tk_q_q;
+  // One-hot queue of P3 and of the take of the previous cycle (zero when empty)
+  logic  [NUM_QUEUES-1:0]             p3_oh_q;
+  logic  [NUM_QUEUES-1:0]             tk_oh_q;
   logic  [    PORT_W-1:0]             d0_port;
   // D1, D2
   logic                               d1_valid_q;
@@ -159,23 +160,14 @@ module amp_qm_dispatch
 
   // ---------------------------------------------------------------------------------------------
   // P2: QoS pick. The queue in P3 and the queue taken in the previous cycle still show in the
-  // two-cycle-old vector, so they are held out; the queue in P3 has its credit use pending.
+  // two-cycle-old vector, so they are held out; the queue in P3 has its credit use pending. The
+  // two queues are kept one-hot in registers, so no index decoder sits before the arbiter.
   // ---------------------------------------------------------------------------------------------
   assign may_take = ~halt_i | step_q;
+  assign p2_hold  = p3_oh_q | tk_oh_q;
+  assign p2_busy  = p3_oh_q;
 
-  always_comb begin
-    p2_hold = '0;
-    p2_busy = '0;
-    if (p3_valid_q) begin
-      p2_hold[p3_q_q] = 1'b1;
-      p2_busy[p3_q_q] = 1'b1;
-    end
-    if (tk_valid_q) begin
-      p2_hold[tk_q_q] = 1'b1;
-    end
-  end
-
-  assign arb_req = may_take ? (qreq_q & ~p2_hold) : '0;
+  assign arb_req  = may_take ? (qreq_q & ~p2_hold) : '0;
 
   amp_qm_wrr_arb #(
     .NUM_QUEUES(NUM_QUEUES)
@@ -189,7 +181,8 @@ module amp_qm_dispatch
     .gnt_valid_o (pick_valid),
     .gnt_q_o     (pick_q),
     .gnt_onehot_o(pick_onehot),
-    .gnt_credit_o(pick_credit),
+    .rd_q_i      (p3_q_q),
+    .rd_credit_o (pick_credit),
     .use_i       (arb_valid),
     .use_q_i     (p3_q_q),
     .use_n_i     (CRED_W'(1))
@@ -198,19 +191,18 @@ module amp_qm_dispatch
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       p3_valid_q <= 1'b0;
-      tk_valid_q <= 1'b0;
+      p3_oh_q    <= '0;
+      tk_oh_q    <= '0;
     end else begin
       p3_valid_q <= pick_valid;
-      tk_valid_q <= arb_valid;
+      p3_oh_q    <= pick_onehot;
+      tk_oh_q    <= arb_valid ? p3_oh_q : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (pick_valid) begin
       p3_q_q <= pick_q;
-    end
-    if (arb_valid) begin
-      tk_q_q <= p3_q_q;
     end
   end
 
@@ -383,5 +375,5 @@ module amp_qm_dispatch
   end
 
   logic unused_pick;
-  assign unused_pick = ^{pick_onehot, pick_credit};
+  assign unused_pick = ^pick_credit;
 endmodule : amp_qm_dispatch

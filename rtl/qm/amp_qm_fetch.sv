@@ -1,9 +1,11 @@
 // amp_qm_fetch: descriptor fetch pipeline and receive path of the queue manager.
-// The eligibility vector is registered (elig_q, one cycle old); stage A grants a queue eligible in
-// elig_q (amp_qm_fetch_arb, classes and weighted round robin), stage B takes the queue's snapshot
-// and reads its ring base, stage C sizes the fetch (at most 4 descriptors, never past the wrap,
-// the tail, the free cache credits or the queue's QoS credits) and checks the live eligibility,
-// reserves cache credits, uses QoS credits, advances the fetch pointer and queues the command.
+// The eligibility vector is registered (elig_q, one cycle old), and so is the start condition
+// (start_ok_q: a free cache credit and command queue room, from the previous cycle's state);
+// stage A grants a queue eligible in elig_q (amp_qm_fetch_arb, classes and weighted round robin),
+// stage B takes the queue's snapshot and QoS credit and reads its ring base, stage C sizes the
+// fetch (at most 4 descriptors, never past the wrap, the tail, the free cache credits or the
+// queue's QoS credits) and checks the live eligibility, reserves cache credits, uses QoS
+// credits, advances the fetch pointer and queues the command.
 // A queue in stage B, C or the cycle after C (D, while elig_q still shows the state before the
 // update) is kept out of stage A, so each grant sees the previous fetch's update.
 // Commands leave through a 4-entry queue to desc_rd (valid/ready); their {queue, index, count}
@@ -98,13 +100,18 @@ module amp_qm_fetch
   logic [  NUM_QUEUES-1:0] arb_req;
   logic                    arb_gnt_valid;
   logic [      QIDX_W-1:0] arb_gnt_q;
-  logic [QCTRL_WEIGHT_W:0] arb_gnt_credit;
-  logic                    can_start;
+  logic [  NUM_QUEUES-1:0] arb_gnt_onehot;
+  logic [QCTRL_WEIGHT_W:0] arb_rd_credit;
+  logic                    start_ok_q;
+  logic                    start_ok_d;
   logic [             2:0] stages_busy;
   // Stage B
   logic                    fb_valid_q;
   logic [      QIDX_W-1:0] fb_q_q;
-  logic [QCTRL_WEIGHT_W:0] fb_cred_q;
+  // One-hot queue of stages B, C and D (zero when the stage is empty)
+  logic [  NUM_QUEUES-1:0] fb_oh_q;
+  logic [  NUM_QUEUES-1:0] fc_oh_q;
+  logic [  NUM_QUEUES-1:0] fd_oh_q;
   // Stage C
   logic                    fc_valid_q;
   logic [      QIDX_W-1:0] fc_q_q;
@@ -112,9 +119,6 @@ module amp_qm_fetch
   logic [       PTR_W-1:0] fc_tail_q;
   logic [       PTR_W-1:0] fc_fptr_q;
   logic [QCTRL_WEIGHT_W:0] fc_cred_q;
-  // Stage D: the cycle after stage C
-  logic                    fd_valid_q;
-  logic [      QIDX_W-1:0] fd_q_q;
   logic [             2:0] fc_n_qos;
   logic [       PTR_W-1:0] fc_avail;
   logic [       PTR_W-1:0] fc_wrap_m1;
@@ -150,16 +154,9 @@ module amp_qm_fetch
   // ---------------------------------------------------------------------------------------------
   // Stage A: arbitration
   // ---------------------------------------------------------------------------------------------
-  // hold_o: queues in stage B or C (the register unit delays a ring size write to them).
-  always_comb begin
-    hold_o = '0;
-    if (fb_valid_q) begin
-      hold_o[fb_q_q] = 1'b1;
-    end
-    if (fc_valid_q) begin
-      hold_o[fc_q_q] = 1'b1;
-    end
-  end
+  // hold_o: queues in stage B or C (the register unit delays a ring size write to them). The
+  // stages keep their queue one-hot as well, so no index decoder sits before the arbiter.
+  assign hold_o = fb_oh_q | fc_oh_q;
 
   // Eligibility registered before the arbiter: it is one cycle old in stage A. A queue's fetch
   // pointer advance (issued in C) is visible in elig_i in D and in elig_q one cycle after D, so
@@ -175,18 +172,29 @@ module amp_qm_fetch
     end
   end
 
-  always_comb begin
-    arb_hold = hold_o;
-    if (fd_valid_q) begin
-      arb_hold[fd_q_q] = 1'b1;
+  assign arb_hold = fb_oh_q | fc_oh_q | fd_oh_q;
+
+  // Start condition, registered so that the cache's credit count and the command queue level
+  // do not reach the arbiter in the same cycle. Room: the command queue must be able to take
+  // every fetch in stages B and C plus a grant in the next cycle. In the next cycle stage C
+  // holds this cycle's stage B, stage B this cycle's grant, and the command queue at most this
+  // cycle's level plus this cycle's stage C, so level + B + C + grant of this cycle bounds the
+  // next cycle's level + B + C. Credits are seen one cycle late; stage C sizes the fetch with
+  // the live credits and drops it when there is none. The ring-base hold (decoded from the
+  // register access state) stays live, as before.
+  assign stages_busy = 3'(fb_valid_q) + 3'(fc_valid_q);
+  assign start_ok_d = (credits_i != '0) &
+                      ((32'(cmdq_level) + 32'(stages_busy) + 32'(arb_gnt_valid)) < CMDQ_DEPTH);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      start_ok_q <= 1'b0;
+    end else begin
+      start_ok_q <= start_ok_d;
     end
   end
 
-  // Room: the command queue must be able to take every fetch in stages B and C plus this one.
-  assign stages_busy = 3'(fb_valid_q) + 3'(fc_valid_q);
-  assign can_start = ~rb_hold_i & (credits_i != '0) &
-                     ((32'(cmdq_level) + 32'(stages_busy)) < CMDQ_DEPTH);
-  assign arb_req = can_start ? (elig_q & ~arb_hold) : '0;
+  assign arb_req = (start_ok_q & ~rb_hold_i) ? (elig_q & ~arb_hold) : '0;
 
   amp_qm_fetch_arb #(
     .NUM_QUEUES(NUM_QUEUES)
@@ -199,7 +207,9 @@ module amp_qm_fetch
     .weight_i    (weight_i),
     .gnt_valid_o (arb_gnt_valid),
     .gnt_q_o     (arb_gnt_q),
-    .gnt_credit_o(arb_gnt_credit),
+    .gnt_onehot_o(arb_gnt_onehot),
+    .rd_q_i      (fb_q_q),
+    .rd_credit_o (arb_rd_credit),
     .use_i       (issue_o),
     .use_q_i     (fc_q_q),
     .use_n_i     (fc_n)
@@ -220,8 +230,8 @@ module amp_qm_fetch
   assign fc_n_wrap  = (fc_wrap_m1 >= PTR_W'(MAX_FETCH - 1)) ? 3'(MAX_FETCH) :
                       (fc_wrap_m1[2:0] + 3'd1);
   assign fc_n_cred = (credits_i >= CREDIT_W'(MAX_FETCH)) ? 3'(MAX_FETCH) : credits_i[2:0];
-  // The queue's QoS credit as granted in stage A: a queue in stages B and C with credit keeps
-  // its class from being reloaded, so the value is still the queue's credit here.
+  // The queue's QoS credit as granted in stage A (read in B): a queue in stages B and C with
+  // credit keeps its class from being reloaded, so the value is still the queue's credit here.
   assign fc_n_qos = (fc_cred_q >= (QCTRL_WEIGHT_W + 1)'(MAX_FETCH)) ? 3'(MAX_FETCH) :
                     fc_cred_q[2:0];
 
@@ -254,18 +264,21 @@ module amp_qm_fetch
     if (!rst_ni) begin
       fb_valid_q <= 1'b0;
       fc_valid_q <= 1'b0;
-      fd_valid_q <= 1'b0;
+      fb_oh_q    <= '0;
+      fc_oh_q    <= '0;
+      fd_oh_q    <= '0;
     end else begin
       fb_valid_q <= arb_gnt_valid;
       fc_valid_q <= fb_valid_q;
-      fd_valid_q <= fc_valid_q;
+      fb_oh_q    <= arb_gnt_onehot;
+      fc_oh_q    <= fb_oh_q;
+      fd_oh_q    <= fc_oh_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (arb_gnt_valid) begin
       fb_q_q <= arb_gnt_q;
-      fb_cred_q <= arb_gnt_credit;
     end
   end
 
@@ -275,13 +288,7 @@ module amp_qm_fetch
       fc_mask_q <= snap_mask_i;
       fc_tail_q <= snap_tail_i;
       fc_fptr_q <= snap_fptr_i;
-      fc_cred_q <= fb_cred_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fc_valid_q) begin
-      fd_q_q <= fc_q_q;
+      fc_cred_q <= arb_rd_credit;
     end
   end
 

@@ -1,12 +1,13 @@
 // amp_qm_fetch_arb: choice of the queue that fetches next (register map, "Queue QoS").
 // req_i holds the queues that may start a fetch in this cycle (eligible and not already in the
-// fetch pipeline), busy_i the eligible queues in fetch stages B and C. The grant is
-// combinational: gnt_valid_o with the queue index gnt_q_o and the queue's credit gnt_credit_o
-// (the most descriptors the fetch may take); it is taken in the same cycle (the fetch pipeline
-// always accepts a grant). Strict priority between the two classes, weighted round robin with
-// WEIGHT + 1 credits per round inside a class (amp_qm_wrr_arb); a fetch issued in stage C uses
-// one credit per descriptor (use_i). With one class and WEIGHT 0 everywhere it is a plain round
-// robin: a requesting queue waits for at most NUM_QUEUES - 1 grants of other queues.
+// fetch pipeline), busy_i the eligible queues in fetch stages B, C and D. The grant is
+// combinational: gnt_valid_o with the queue index gnt_q_o; it is taken in the same cycle (the
+// fetch pipeline always accepts a grant). The granted queue's credit (the most descriptors the
+// fetch may take) is read in the next cycle, stage B, as rd_credit_o for rd_q_i, so the credit
+// multiplexer is not behind the grant. Strict priority between the two classes, weighted round
+// robin with WEIGHT + 1 credits per round inside a class (amp_qm_wrr_arb); a fetch issued in
+// stage C uses one credit per descriptor (use_i). With one class and WEIGHT 0 everywhere it is a
+// plain round robin: a requesting queue waits for at most NUM_QUEUES - 1 grants of other queues.
 module amp_qm_fetch_arb
   import amp_pkg::*;
 #(
@@ -24,7 +25,10 @@ module amp_qm_fetch_arb
   // Grant, taken in the cycle it is given
   output logic                                      gnt_valid_o,
   output logic [    QIDX_W-1:0]                     gnt_q_o,
-  output logic [    CRED_W-1:0]                     gnt_credit_o,
+  output logic [NUM_QUEUES-1:0]                     gnt_onehot_o,
+  // Credit of the queue in stage B (its grant's credit, after that grant's reload)
+  input  logic [    QIDX_W-1:0]                     rd_q_i,
+  output logic [    CRED_W-1:0]                     rd_credit_o,
   // Fetch issued: descriptors taken from the queue's credit
   input  logic                                      use_i,
   input  logic [    QIDX_W-1:0]                     use_q_i,
@@ -49,9 +53,12 @@ module amp_qm_fetch_arb
     .gnt_valid_o (gnt_valid_o),
     .gnt_q_o     (gnt_q_o),
     .gnt_onehot_o(gnt_onehot),
-    .gnt_credit_o(gnt_credit_o),
+    .rd_q_i      (rd_q_i),
+    .rd_credit_o (rd_credit_o),
     .use_i       (use_i),
     .use_q_i     (use_q_i),
     .use_n_i     (CRED_W'(use_n_i))
   );
+
+  assign gnt_onehot_o = gnt_onehot;
 endmodule : amp_qm_fetch_arb

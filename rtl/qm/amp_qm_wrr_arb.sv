@@ -7,10 +7,11 @@
 // as they are then. The grant is combinational and always taken; the pointer moves past it.
 // Credits are used later through use_i (fetch: the descriptors fetched; dispatch: one job);
 // a busy queue with credit blocks the reload, so the use always applies to the credit the
-// queue was granted with. gnt_credit_o is the granted queue's credit after a reload this cycle.
-// Timing: one stage; the lowest-set-bit picks and the pointer mask use log-depth prefix ORs
-// (6 levels for 64 queues) and the grant index is an OR of the one-hot grant, so no carry chain
-// runs across the queue vector.
+// queue was granted with. rd_credit_o is the credit of queue rd_q_i from the register: in the
+// cycle after a grant it is the granted queue's credit (after that grant's reload), as long as
+// no use of that queue fell in the grant cycle. Timing: one stage; the lowest-set-bit picks and
+// the pointer mask share log-depth prefix ORs (6 levels for 64 queues) and the grant index is an
+// OR of the one-hot grant, so no carry chain runs across the queue vector.
 module amp_qm_wrr_arb #(
   parameter  int unsigned NUM_QUEUES = 64,
   localparam int unsigned QIDX_W     = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1,
@@ -28,7 +29,9 @@ module amp_qm_wrr_arb #(
   output logic                                gnt_valid_o,
   output logic [    QIDX_W-1:0]               gnt_q_o,
   output logic [NUM_QUEUES-1:0]               gnt_onehot_o,
-  output logic [    CRED_W-1:0]               gnt_credit_o,
+  // Credit of a queue, from the register (read in the cycle after its grant)
+  input  logic [    QIDX_W-1:0]               rd_q_i,
+  output logic [    CRED_W-1:0]               rd_credit_o,
   // Credit use of an earlier grant
   input  logic                                use_i,
   input  logic [    QIDX_W-1:0]               use_q_i,
@@ -53,9 +56,12 @@ module amp_qm_wrr_arb #(
   logic reload;
   logic [NUM_QUEUES-1:0] cand;
   logic [NUM_QUEUES-1:0] cand_masked;
+  logic [NUM_QUEUES-1:0] por_masked;
+  logic [NUM_QUEUES-1:0] por_unmasked;
   logic [NUM_QUEUES-1:0] gnt_masked;
   logic [NUM_QUEUES-1:0] gnt_unmasked;
-  logic [NUM_QUEUES-1:0] gnt_shl;
+  logic [NUM_QUEUES-1:0] por_gnt;
+  logic [NUM_QUEUES-1:0] mask_next;
 
   // Bit i of the result is the OR of bits 0 .. i of x (log-depth, NUM_QUEUES <= 64).
   function automatic logic [NUM_QUEUES-1:0] prefix_or(input logic [NUM_QUEUES-1:0] x);
@@ -65,11 +71,6 @@ module amp_qm_wrr_arb #(
       y = y | (y << k);
     end
     return y;
-  endfunction
-
-  // The lowest set bit of x: set and no lower bit set.
-  function automatic logic [NUM_QUEUES-1:0] lowest_set(input logic [NUM_QUEUES-1:0] x);
-    return x & ~(prefix_or(x) << 1);
   endfunction
 
   // ---------------------------------------------------------------------------------------------
@@ -88,13 +89,20 @@ module amp_qm_wrr_arb #(
   assign cand = reload ? cls_req : (cls_req & has_credit);
 
   // ---------------------------------------------------------------------------------------------
-  // Round robin inside the class: lowest candidate at or after the pointer, else lowest
+  // Round robin inside the class: lowest candidate at or after the pointer, else lowest. The
+  // lowest set bit of x is x & ~(prefix_or(x) << 1); the prefix OR of that bit equals the prefix
+  // OR of x, so the next mask (the queues after the granted one) is the selected prefix OR
+  // shifted by one and needs no prefix OR of its own after the grant.
   // ---------------------------------------------------------------------------------------------
   assign cand_masked = cand & mask_q[win_cls];
-  assign gnt_masked = lowest_set(cand_masked);
-  assign gnt_unmasked = lowest_set(cand);
+  assign por_masked = prefix_or(cand_masked);
+  assign por_unmasked = prefix_or(cand);
+  assign gnt_masked = cand_masked & ~(por_masked << 1);
+  assign gnt_unmasked = cand & ~(por_unmasked << 1);
   assign gnt_onehot_o = (cand_masked != '0) ? gnt_masked : gnt_unmasked;
   assign gnt_valid_o = (cand != '0);
+  assign por_gnt = (cand_masked != '0) ? por_masked : por_unmasked;
+  assign mask_next = por_gnt << 1;
 
   // The grant is one-hot or zero: its index is the OR of the granted queue's number (0 without
   // a grant).
@@ -105,13 +113,7 @@ module amp_qm_wrr_arb #(
     end
   end
 
-  assign gnt_credit_o = reload ? (CRED_W'(weight_i[gnt_q_o]) + 1'b1) : credit_q[gnt_q_o];
-
-  if (NUM_QUEUES > 1) begin : g_shl
-    assign gnt_shl = {gnt_onehot_o[NUM_QUEUES-2:0], 1'b0};
-  end else begin : g_shl_one
-    assign gnt_shl = 1'b0;
-  end
+  assign rd_credit_o = credit_q[rd_q_i];
 
   // ---------------------------------------------------------------------------------------------
   // Credits: reload of the winning class, then the use (saturating at 0)
@@ -143,8 +145,7 @@ module amp_qm_wrr_arb #(
       credit_q <= credit_d;
       cls_q <= cls_d;
       if (gnt_valid_o) begin
-        // The queues after the granted one (gnt_shl is its successor's bit).
-        mask_q[win_cls] <= prefix_or(gnt_shl);
+        mask_q[win_cls] <= mask_next;
       end
     end
   end
