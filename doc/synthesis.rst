@@ -182,7 +182,7 @@ unit        cells    macros  raw worst slack   raw       buffered worst slack, f
 ``rdma``    378,426  16      +384.0 ps         0         +204.0 ps, 0
 ``mlane``   327,049  324     +728.4 ps         0         +734.0 ps, 0
 ``tokbuf``  135,660  256     +470.1 ps         0         +941.2 ps, 0
-``enc``     97,516   41      -218.5 ps         19        -148.1 ps, 19
+``enc``     101,157  41      +436.2 ps         0         +523.8 ps, 0
 ``qm``      140,431  10      -53.8 ps          5         -223.7 ps, 21
 ``wdma``    148,271  60      +925.4 ps         0         +796.4 ps, 0
 ``seg``     181,187  640     -3,290.2 ps       4,524     +622.7 ps, 0
@@ -275,31 +275,32 @@ worst paths                  ``u_pp/wp_q`` (write position) to the token banks' 
 run                          9 min 33 s, 0.9 GB; the buffered view 2 min 2 s
 ===========================  ==================================================================
 
-Encoder (``AMP_UNIT=enc``, commit b64823f; one lane):
+Encoder (``AMP_UNIT=enc``, commit 4c32649, with the merged-beat skid buffer between packer and
+accumulator; one lane):
 
 ===========================  ==================================================================
-cells, boundary registers    97,516; 1,765
+cells, boundary registers    101,157; 1,766
 macros                       41 (335,872 bits: eight literal/length code-table copies, the
                              header RAM)
-``core_clk`` worst slack     raw -218.5 ps; buffered -148.1 ps (the same 19 end points; from
-                             ``u_acc/fill_q``, 61 levels with the buffers)
-failing end points           19, all in ``u_tbl/g_copy[*].u_d/rdata_o`` (the distance code
-                             tables' read data, flop arrays of 60 x 19)
-worst paths                  ``u_acc/flush_q`` to ``u_tbl/g_copy[0].u_d/rdata_o`` (43 levels),
-                             -218.5 ps: the output accumulator's flush state (to 860 ps,
-                             with four buffer stages), the stall of the packer's stages
-                             (``u_pack``, to 1,433 ps, the last gate with 66 loads, 287 ps),
-                             the table read enable in ``u_tbl`` (to 1,822 ps), the 60-entry
-                             read multiplexer of the flop array (to 2,208 ps); the same start
-                             to the literal/length macros' read address +39.7 ps and from
-                             ``u_acc/fill_q`` +27.9 ps (34 levels)
-run                          4 min 1 s, 0.7 GB; the buffered view 5 min
+``core_clk`` worst slack     raw +436.2 ps; buffered +523.8 ps (``u_mrg_skid/skid_valid_q`` to
+                             ``u_tbl/g_copy[0].u_d/rdata_o``, 39 levels with the buffers)
+failing end points           none in either view
+worst paths                  ``u_mrg_skid/skid_valid_q`` (the merged-beat skid buffer's ready) to
+                             the distance code tables' read data ``u_tbl/g_copy[0].u_d/rdata_o``
+                             (27 levels), +436.2 ps; the same start to the literal/length
+                             macros' read address (18 levels) +700.8 ps and read enable
+                             (22 levels) +728.3 ps; the table loader's ``u_tbl/t1_sym_q`` to
+                             the distance tables' flops (11 levels) +780.7 ps; buffered, the
+                             accumulator's ``u_acc/flush_q`` to ``u_acc/acc_q`` (35 levels)
+                             +721.0 ps and to the skid buffer's registers +743.5 ps
+run                          35 min 6 s, 0.8 GB (the flow's synthesis 25 min 22 s), on a
+                             machine with a load average of about 40
 ===========================  ==================================================================
 
-The failing paths are the encoder's backpressure: the accumulator's ready reaches the code
-table reads through every packer stage in the same cycle. Fix (encoder, not made here): a
-registered ready (skid buffer) between the accumulator and the packer, or between the packer
-and the table lookup, so that the stall has a cycle of its own.
+The stall of the packer's stages starts from the skid buffer's ready register; the accumulator's
+take, which failed before (commit b64823f: raw -218.5 ps, buffered -148.1 ps, 19 end points at
+the distance tables' read data, from ``u_acc/flush_q`` through every packer stage's enable, 43
+levels; 97,516 cells), now ends at the skid buffer.
 
 Queue manager (``AMP_UNIT=qm``, commit b64823f; 64 queues):
 

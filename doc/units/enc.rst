@@ -477,10 +477,17 @@ Verification
   ``tb_compress_early_stop`` and the split-job tests; they need the segment scheduler to
   dispatch ``huff = dynamic`` and ``huff = auto`` jobs to the lanes.
 - Measured with ``tb_compress_latency_dyn`` (server, lanes=1, 100-cycle memory, whole-job
-  dispatch): 1768, 2160 and 2333 cycles from the doorbell to the record for the text, binary
-  and mixed 4 KiB inputs (target 2,400); bring-up 5183, 5745 and 6129 cycles (no target; its
-  huff = fixed figure on the same build is 3987 to 4081 cycles). ``tb_compress_latency``
-  (huff = fixed) stays at 931 to 933 cycles on the server configuration.
+  dispatch) at commit 4c32649 (with the merged-beat skid buffer): 1708, 2040 and 2216 cycles
+  from the doorbell to the record for the text, binary and mixed 4 KiB inputs (target 2,400);
+  bring-up 2579, 2989 and 3379 cycles (no target). ``tb_compress_latency`` (huff = fixed) at the
+  same commit: 946, 944 and 945 cycles on server (target 1,200), 1460, 1460 and 1624 on
+  bring-up (no target). The tree before the skid buffer was not run in the same session, so
+  the change is not measured as a difference; the unstalled latency through the encoder is one
+  cycle longer (*Timing*).
+- ``tb_compress_table_credit_hold`` fails its construction check on both configurations at
+  that commit (the lane of the dynamic job's segment 1 does not stop in the table builder
+  page's narrow state): its stop point was tuned on the buffering before ``MS``, which holds
+  two merged beats more (*Pipeline*). No bound assertion fired in either run.
 - The code table RAMs are 5 fake-RAM macros (128 x 64) per literal/length copy under the
   ASAP7 mapping, 40 per server lane, with 19 of 64 bits used; packing three entries per word
   (written on every third ``tbl`` beat, which arrive in symbol order) would cut that to 2 per
