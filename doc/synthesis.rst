@@ -183,7 +183,7 @@ unit        cells    macros  raw worst slack   raw       buffered worst slack, f
 ``mlane``   327,049  324     +728.4 ps         0         +734.0 ps, 0
 ``tokbuf``  135,660  256     +470.1 ps         0         +941.2 ps, 0
 ``enc``     101,157  41      +436.2 ps         0         +523.8 ps, 0
-``qm``      140,431  10      -53.8 ps          5         -223.7 ps, 21
+``qm``      142,071  10      +248.5 ps         0         +81.0 ps, 0
 ``wdma``    148,271  60      +925.4 ps         0         +796.4 ps, 0
 ``seg``     181,187  640     -3,290.2 ps       4,524     +622.7 ps, 0
 ``dbg``     263,765  4       +585.2 ps         0         +328.1 ps, 0
@@ -206,8 +206,8 @@ folder of its own), before and after its loop pipeline in the inflate lane page 
 timing"): 195,311 cells and -1,132.6 ps with 10,044 failing end points at 0ec856f, -328.1 ps
 (265) at a48e7c0, -112.0 ps (57: the framing parser's state, the bit count and the window head
 register, from the window head through the decoder's step logic) at 78d4d76; its buffered view
-was not run. The failing paths of the encoder and the queue manager are in units whose RTL is
-outside this work; their fixes are named in their sections.
+was not run. The encoder and queue manager rows are runs of commits 4c32649 and cd7adb6, after
+the changes named in their sections.
 
 Register unit (``AMP_UNIT=csr``, commit b64823f; both clocks):
 
@@ -302,34 +302,41 @@ take, which failed before (commit b64823f: raw -218.5 ps, buffered -148.1 ps, 19
 the distance tables' read data, from ``u_acc/flush_q`` through every packer stage's enable, 43
 levels; 97,516 cells), now ends at the skid buffer.
 
-Queue manager (``AMP_UNIT=qm``, commit b64823f; 64 queues):
+Queue manager (``AMP_UNIT=qm``, commit cd7adb6, with the registered fetch start condition, the
+fetch credit read in stage B and the one-hot stage registers; 64 queues):
 
 ===========================  ==================================================================
-cells, boundary registers    140,431; 4,200
+cells, boundary registers    142,071; 4,200
 macros                       10 (81,920 bits: descriptor cache 8, MSI table 2)
-``core_clk`` worst slack     raw -53.8 ps; buffered -223.7 ps (59 levels with the buffers)
-failing end points           raw 5, all ``u_fetch/fb_cred_q`` (the fetch burst credit);
-                             buffered 21: those 5, 14 of the arbiter's ``mask_q`` and 2 of
-                             its ``credit_q``, from the same start
-worst paths                  ``u_regs/size_q`` (a queue's ring size) to ``u_fetch/fb_cred_q``
-                             (44 levels), -53.8 ps: the per-queue fetch eligibility in
-                             ``u_regs`` (to 643 ps), the 64-queue weighted round robin
-                             ``u_fetch/u_arb.u_wrr`` (to 2,014 ps), the credit update; the
-                             same start to the arbiter's mask, credit and class registers
-                             +52.1, +149.0 and +349.5 ps; dispatch ``u_dispatch/p3_q_q`` through
-                             the dispatch arbiter ``u_qos`` +197.7 ps (36 levels); completion
-                             ``u_cmpl`` to ``u_regs/head_q`` +342.4 ps (37 levels)
-run                          6 min 48 s, 0.8 GB; the buffered view 3 min 1 s
+``core_clk`` worst slack     raw +248.5 ps; buffered +81.0 ps (``u_cmpl`` to ``u_regs/head_q``,
+                             48 levels with the buffers)
+failing end points           none in either view
+worst paths                  completion ``u_cmpl`` (a register that Yosys left unnamed) to the
+                             head pointers ``u_regs/head_q`` (38 levels), +248.5 ps, and to the
+                             cache's per-queue counts ``u_dcache/cnt_q`` +309.3 ps; an abort
+                             flag ``u_regs/abort_q`` to the dispatch arbiter's ``u_qos/credit_q``
+                             (33 levels) +432.8 ps; the register access address
+                             ``u_regs/rq_addr_q`` to the fetch arbiter's ``credit_q`` (29
+                             levels) +522.0 ps, its ``mask_q`` +558.7 ps and ``u_fetch/start_ok_q``
+                             +560.8 ps; buffered, ``u_dcache/queue_q`` to ``u_qos/credit_q``
+                             +307.9 ps, ``rq_addr_q`` to the fetch arbiter's ``credit_q``
+                             +367.5 ps and ``mask_q`` +443.2 ps; the dispatch arbiter's
+                             ``mask_q`` is not among the 2,000 worst end points of either view
+                             (above +567.1 ps raw, +459.6 ps buffered)
+run                          36 min 33 s, 1.0 GB (the flow's synthesis 21 min 42 s), on a
+                             machine with a load average of about 40
 ===========================  ==================================================================
 
-The buffered view is worse here: the buffer trees it adds to the eligibility and grant nets sit
-on the path. The fetch eligibility vector is now registered before the arbiter (queue manager
-page, "Fetch arbitration"); a run of that RTL with the same command, in a build folder of its
-own (before the merge into this tree): raw +63.5 ps, no failing end point; buffered -175.3 ps,
-13 failing end points (from the descriptor cache's credit count through the fetch start
-condition and the arbiter to ``u_fetch/fb_cred_q``, -175.3 ps, 58 levels; the arbiter's
-``mask_q`` -45.3 ps; the dispatch arbiter ``u_qos`` from ``u_dispatch/p3_q_q`` to its
-``mask_q`` -34.5 ps, +173.6 ps raw). The table row above is the run of commit b64823f.
+Before these changes (commit b64823f: raw -53.8 ps with 5 failing end points, buffered -223.7 ps
+with 21; 140,431 cells) the worst paths ran from ``u_regs/size_q`` through the fetch
+eligibility and the 64-queue weighted round robin to ``u_fetch/fb_cred_q`` (44 levels); with
+the fetch eligibility registered (queue manager page, "Fetch arbitration"), in a build folder of
+its own, raw +63.5 ps and buffered -175.3 ps with 13 failing end points (from the descriptor
+cache's credit count through the fetch start condition and the arbiter to ``u_fetch/fb_cred_q``,
+-175.3 ps, 58 levels; the arbiter's ``mask_q`` -45.3 ps; the dispatch arbiter ``u_qos`` from
+``u_dispatch/p3_q_q`` to its ``mask_q`` -34.5 ps, +173.6 ps raw). The start condition is now a
+register, the grant's credit is read in stage B (``fb_cred_q`` is gone) and the stage queues are
+one-hot registers, so none of these paths is among the worst.
 
 Write DMA (``AMP_UNIT=wdma``, commit b64823f; 12 writer ports, 32 outstanding):
 

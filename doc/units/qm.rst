@@ -371,7 +371,12 @@ the start condition is a register (above), so the cache's credit count and the c
 level reach the arbiter a cycle apart; the grant's credit is read in stage B from a registered
 index instead of through the grant index and a 64-way multiplexer in stage A (``fb_cred_q`` is
 gone); and the queues of stages B, C and D (dispatch: P3 and the previous take) are kept one-hot
-in registers, so the held-out vector needs no index decoder in front of the arbiter.
+in registers, so the held-out vector needs no index decoder in front of the arbiter. With them
+(commit cd7adb6, the same command) the unit has no failing end point in either view: raw
++248.5 ps, buffered +81.0 ps, both on the completion engine's path to the head pointers
+``u_regs/head_q``; the fetch arbiter's worst end points are at +367.5 ps (``credit_q``) and
++443.2 ps (``mask_q``) buffered, the dispatch arbiter's ``credit_q`` at +307.9 ps buffered, and
+its ``mask_q`` is not among the 2,000 worst end points (synthesis page, "Unit runs").
 
 The arbiter (the same module picks in dispatch stage P2) is one stage (A): two 64-bit OR
 reductions, the candidate vector, two 64-bit lowest-set-bit picks and the round-robin mask
