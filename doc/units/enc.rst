@@ -481,9 +481,11 @@ Verification
   from the doorbell to the record for the text, binary and mixed 4 KiB inputs (target 2,400);
   bring-up 2579, 2989 and 3379 cycles (no target). ``tb_compress_latency`` (huff = fixed) at the
   same commit: 946, 944 and 945 cycles on server (target 1,200), 1460, 1460 and 1624 on
-  bring-up (no target). The tree before the skid buffer was not run in the same session, so
-  the change is not measured as a difference; the unstalled latency through the encoder is one
-  cycle longer (*Timing*).
+  bring-up (no target). Each figure is 2 cycles above the README's figure of the same test
+  (942 to 944 and 1706 to 2214 cycles on server, 1458 to 1622 and 2577 to 3377 on bring-up),
+  which is from an earlier full ``make test`` recorded at commit 0afed1d; the tree just before
+  the skid buffer was not run, so the difference is not measured for this change alone. The
+  unstalled latency of a token beat through the encoder is one cycle longer (*Timing*).
 - ``tb_compress_table_credit_hold`` fails its construction check on both configurations at
   that commit (the lane of the dynamic job's segment 1 does not stop in the table builder
   page's narrow state): its stop point was tuned on the buffering before ``MS``, which holds
