@@ -901,6 +901,17 @@ ordering checker; no checker fired in any of the runs below):
 The dispatch and fetch arbiter's prefix-OR form (Fetch arbitration, "Timing") was committed
 after these runs; it was proved equivalent to the form that ran, not simulated itself.
 
+With the registered fetch start condition, the fetch credit read in stage B, the one-hot stage
+registers and the mask from the pick's prefix OR (commit cd7adb6, which has the prefix-OR form),
+the queue tests ran on both configurations and all 32 passed: ``tb_queue_order``,
+``tb_queue_control``, ``tb_queue_drain``, ``tb_queue_abort``, ``tb_queue_abort_err``,
+``tb_queue_qos_class`` (class-1 jobs 802 to 929 cycles against 2,000 on server, 1,737 to 2,598
+against 3,204 on bring-up), ``tb_queue_qos_wrr`` (fetched shares within the 0.06 tolerance on
+both), ``tb_nop_single``, ``tb_nop_multi``, ``tb_nop_latency`` (143 and 149 cycles, server and
+bring-up), ``tb_cmpl_addr_high``, ``tb_cmpl_error_resume``, ``tb_cmpl_pipelined`` (NOPs 37.76
+and 10.12 per 1,000 cycles, 4 KiB compress 3.99 and 0.95), ``tb_cmpl_write_error``,
+``tb_fetch_error`` and ``tb_qerr_multi``.
+
 Assertions
 ----------
 
