@@ -193,13 +193,20 @@ from registers; ``cons_late``, 0 to 63 bits (every other step: a loop step, a he
 single-step symbol; 0 in the stored-block copy), late, from the symbol loop. The late part takes
 no wide shift in its cycle. The buffer register keeps the late bits of the previous cycle in
 front of the window (``fine_q``, 6 bits) and drops them in the next cycle together with the
-early part (``cons_lb + fine_q``, both from registers); the buffer register thus holds ``bcnt +
-fine_q`` valid bits, at most 256. The first 48 bits of the window, every bit the decoder reads
-outside the stored-block copy, are formed exactly in a register of their own (``head_q``), by a
-late shift of 111 bits of the early-shifted buffer: 48 outputs, so the late select lines drive
-few multiplexers. The window the decoder sees is ``head_q`` followed by the buffer register
-shifted by ``fine_q`` (bits 48 to 127, used only as stored-block payload). The bit count is kept
-exact (a 9-bit subtraction of the late part). There is no bubble between chunks: a stored block
+early part (``cons_lb + fine_q``, both from registers); the buffer register thus holds ``vcnt_q
+= bcnt + fine_q`` valid bits, at most 256, and that count is the register kept: ``vcnt_q`` takes
+``vcnt_q + append - cons_lb - fine_q`` (registers only), and the exact count the decoder sees is
+``bcnt = vcnt_q - fine_q``, a subtraction of two registers at the start of the cycle, so the
+late part reaches no adder of the bit reader. The first 48 bits of the window, every bit the
+decoder reads outside the stored-block copy, are formed exactly in a register of their own
+(``head_q``), by a late shift of 111 bits of the early-shifted buffer: 48 outputs, so the late
+select lines drive few multiplexers. The late shift takes the late part in two parts whose sum
+it is: ``cons_late1`` (0 to 15), the code at offset 0 of a loop step, known as soon as the loop
+table's offset-0 read, and ``cons_late2`` (0 to 63), the second code of a pair, a pending
+distance, or the whole late part of any other step, known last; the 111 bits are shifted by the
+first (111 outputs) while the loop selects the second, then by the second (48 outputs). The
+window the decoder sees is ``head_q`` followed by the buffer register shifted by ``fine_q``
+(bits 48 to 127, used only as stored-block payload). There is no bubble between chunks: a stored block
 moves 128 bits per cycle while a chunk of 128 bits arrives per cycle. ``end`` is set when the
 chunk with ``last`` was appended; then no further bits will come and a missing bit is
 ``TRUNCATED`` (or ``AXI_RD_ERR`` when the read ended with an error). The position register lags
@@ -226,7 +233,11 @@ Byte-serial parser under the decoder's control, one byte per cycle:
   values. The alignment to a byte (and the stored-block alignment in the decoder) consumes
   ``(0 - position) mod 8`` bits, formed in a 3-bit signal. A field cut off by the end of the
   source gives ``TRUNCATED``; for gzip a cut-off ISIZE still lets a CRC mismatch win, as the
-  semantics page orders the checks.
+  semantics page orders the checks. The trailer start (the end of the final block, decided in
+  the symbol loop or the stored-block copy) is registered in the decoder and reaches the
+  parser one cycle later: the parser's state is never a function of the loop's step in the
+  same cycle. The decoder waits in its trailer state for that cycle (the parser, idle,
+  consumes nothing), one cycle per stream.
 
 Block decoder (``amp_ilane_dec``)
 ---------------------------------
@@ -251,7 +262,9 @@ ports: a first-level literal code has 1 to 10 bits, so the second literal of a p
 one of them), the distance loop table at offsets 0 to 15 (16 ports: a first-level length code
 with its extra bits has at most 10 + 5 bits, so the distance of a pair starts at one of them).
 Entry ``e0`` is the one at offset 0; beside it, for every offset ``p``, the sum ``p + t`` of
-the entry there and whether it fits in the bits present are formed; ``e0.t`` then selects the
+the entry there and whether it fits in the bits present are formed (the fit as a 5-bit compare
+of ``t`` with the bits behind ``p``, ``bcnt - p``, formed from the bit count alone in parallel
+with the reads: no add in front of the compare); ``e0.t`` then selects the
 second literal ``e1`` (offset ``e0.t`` of the literal/length ports) and the distance entry
 ``ed`` of a pair (offset ``e0.t`` of the distance ports) with their sums; a pending distance
 uses the distance entry at offset 0. No read address depends on another read in the same
@@ -271,9 +284,11 @@ command FIFO has room for it after every push still in the value stages. The ste
 the same, cycle for cycle, as with a second table read at offset ``e0.t`` (the structure of the
 previous release); only the order of the logic changed. The path from the registered window
 to the bit buffer holds no RAM and one table read: the 11 and 16 parallel reads (a 1,024-to-1
-and a 64-to-1 multiplexer each), the 5-bit sums and fit compares per offset, a 16-to-1
-selection by ``e0.t``, the step's kind and consumption, then only the late part of the bit
-buffer's shift (below, "Pipeline and timing").
+and a 64-to-1 multiplexer each), the 5-bit fit compares per offset, a 16-to-1 selection by
+``e0.t``, the step's kind and the bits of its second code, then only the second part of the
+late shift of the window head (below, "Pipeline and timing"). The consumption is also given in
+two parts for that shift: the bits of ``e0`` (or 0) and the bits of the second code, the
+pending distance (or 0); the sums ``p + t`` feed only the registers of the consumption.
 
 Value stages. The step's registered window (48 bits), kind, second offset and position go to
 ``V1``, which reads the first-level RAMs from those registers: literal/length copy 0 at the
@@ -519,16 +534,21 @@ register-to-register paths, each one cycle:
    * - Symbol loop
      - from the window (bit buffer bits 0 to 47), the bit count and the decoder state: 11
        literal/length and 16 distance loop-table reads at fixed offsets, in parallel; per
-       offset the sum ``p + t`` and its fit against the bit count; the 16-to-1 selection by
-       ``e0.t``; the step's kind and ``go``; the consumption, gated by conditions known
-       before the selection (the loop state, bits present, FIFO room, an end of block at
-       offset 0 waiting for the value stages), not by ``go``; the late shift of 111 bits to 48
-     - window head register, late-bit register ``fine_q`` and bit count; decoder state; ``V1``
-       registers; long-code rank register
+       offset the 5-bit fit compare of ``t`` with ``bcnt - p`` (formed from registers beside
+       the reads); the 16-to-1 selection by ``e0.t``; the step's kind and ``go``; the
+       consumption in two parts, gated by conditions known before the selection (the loop
+       state, bits present, FIFO room, an end of block at offset 0 waiting for the value
+       stages), not by ``go``; the late shift of 111 bits by the first part (overlapping the
+       selection), then to 48 bits by the second. The sum ``p + t`` and the total consumption
+       end in ``fine_q`` and the position's consumption register, with no shift after them
+     - window head register, late-bit register ``fine_q``, consumption register; decoder
+       state; ``V1`` registers; long-code rank register
    * - Bit buffer
-     - from registers: chunk shifted by ``bcnt + fine_q`` (384 bits), OR with the buffer, shift
-       by ``cons_lb + fine_q`` (the stored-block step from ``srem`` and the bit count)
-     - buffer register; its first 111 bits join the late shift of the symbol loop
+     - from registers: chunk shifted by ``vcnt_q`` (384 bits), OR with the buffer, shift by
+       ``cons_lb + fine_q`` (the stored-block step from ``srem`` and the bit count); the count
+       ``vcnt_q + append - cons_lb - fine_q``
+     - buffer register and its count ``vcnt_q``; its first 111 bits join the late shift of
+       the symbol loop
    * - Window
      - from registers: the buffer register shifted by ``fine_q``, bits 48 to 127
      - stored-block payload into the command FIFO

@@ -32,7 +32,7 @@ module amp_ilane_dec
   input  logic                                    step_i,
   output logic                                    held_o,
   // Bit reader
-  input  logic       [  LANE_W-1:0]               bb_i,         // first bits of the window
+  input  logic       [  LANE_W-1:0]               bb_i,          // first bits of the window
   input  logic       [  BCNT_W-1:0]               bcnt_i,
   input  logic                                    end_i,
   input  logic                                    err_i,
@@ -41,6 +41,8 @@ module amp_ilane_dec
   output logic       [  CONS_W-1:0]               cons_o,
   output logic       [  CONS_W-1:0]               cons_lb_o,
   output logic       [  LATE_W-1:0]               cons_late_o,
+  output logic       [ LATE1_W-1:0]               cons_late1_o,
+  output logic       [ LATE2_W-1:0]               cons_late2_o,
   // Table build
   input  logic                                    fix_valid_i,
   output logic                                    req_fix_o,
@@ -108,88 +110,91 @@ module amp_ilane_dec
     D_HALT
   } dec_state_e;
 
-  dec_state_e                     state_q;
-  dec_state_e                     state_d;
-  logic                           bfinal_q;
-  logic                           dyn_q;
-  logic                           want_dist_q;
-  logic                           want_dist_d;
-  logic         [       8:0]      len_q;
-  logic         [       8:0]      len_d;
-  logic                           len_we;
-  logic         [      15:0]      srem_q;
-  logic         [      15:0]      srem_d;
-  logic         [ L2_AW-1:0]      l2_addr_q;
-  logic                           l2_bad_q;
-  logic                           breq_q;
-  logic                           step_q;
-  dec_end_t                       end_q;
-  dec_end_t                       err_rec;
-  logic                           err_set;
-  logic         [       7:0]      err_st;
-  logic         [       7:0]      err_code;
-  logic         [ POS_W-1:0]      err_off;
-  logic                           susp;
-  ctx_state_t                     sav_q;
-  ctx_state_t                     sav_d;
+  dec_state_e                      state_q;
+  dec_state_e                      state_d;
+  logic                            bfinal_q;
+  logic                            dyn_q;
+  logic                            want_dist_q;
+  logic                            want_dist_d;
+  logic         [        8:0]      len_q;
+  logic         [        8:0]      len_d;
+  logic                            len_we;
+  logic         [       15:0]      srem_q;
+  logic         [       15:0]      srem_d;
+  logic         [  L2_AW-1:0]      l2_addr_q;
+  logic                            l2_bad_q;
+  logic                            breq_q;
+  logic                            step_q;
+  dec_end_t                        end_q;
+  dec_end_t                        err_rec;
+  logic                            err_set;
+  logic         [        7:0]      err_st;
+  logic         [        7:0]      err_code;
+  logic         [  POS_W-1:0]      err_off;
+  logic                            susp;
+  ctx_state_t                      sav_q;
+  ctx_state_t                      sav_d;
   // End capture, one cycle behind the decision to end
-  logic                           end_take;
-  logic                           end_pend_q;
-  dec_end_t                       rec_q;
-  ctx_state_t                     sav_c_q;
+  logic                            end_take;
+  logic                            end_pend_q;
+  dec_end_t                        rec_q;
+  ctx_state_t                      sav_c_q;
   // Framing parser
-  logic                           fr_hdr_start;
-  logic                           fr_trl_start;
-  logic                           fr_hdr_done;
-  logic         [       5:0]      fr_cons;
-  logic                           fr_end;
-  dec_end_t                       fr_rec;
-  logic         [       4:0]      fr_state;
-  logic         [       7:0]      fr_flg;
-  logic         [      15:0]      fr_cnt;
-  logic         [      31:0]      fr_crc;
+  logic                            fr_hdr_start;
+  logic                            fr_trl_start;
+  logic                            trl_start_q;
+  logic                            fr_hdr_done;
+  logic         [        5:0]      fr_cons;
+  logic                            fr_end;
+  dec_end_t                        fr_rec;
+  logic         [        4:0]      fr_state;
+  logic         [        7:0]      fr_flg;
+  logic         [       15:0]      fr_cnt;
+  logic         [       31:0]      fr_crc;
   // Dynamic header
-  logic                           dh_start;
-  logic                           dh_rs;
-  logic         [       4:0]      dh_cons;
-  logic                           dh_done;
-  logic                           dh_fail;
-  logic         [       7:0]      dh_err;
-  logic                           dh_susp;
-  phase_e                         dh_phase;
-  logic         [       4:0]      dh_hclen;
-  logic         [       8:0]      dh_n_read;
-  logic         [       3:0]      dh_prev;
-  logic         [NCLSYM-1:0][2:0] dh_cl_len;
+  logic                            dh_start;
+  logic                            dh_rs;
+  logic         [        4:0]      dh_cons;
+  logic                            dh_done;
+  logic                            dh_fail;
+  logic         [        7:0]      dh_err;
+  logic                            dh_susp;
+  phase_e                          dh_phase;
+  logic         [        4:0]      dh_hclen;
+  logic         [        8:0]      dh_n_read;
+  logic         [        3:0]      dh_prev;
+  logic         [ NCLSYM-1:0][2:0] dh_cl_len;
   // Symbol step
-  lut_ent_t                       ent;
-  logic                           bits_ok;
-  logic                           has_xb;
-  logic         [       4:0]      need;
-  logic         [      12:0]      xval;
-  logic                           trunc;
-  logic         [CONS_W-1:0]      cons;
-  copy_fields_t                   cf;
+  lut_ent_t                        ent;
+  logic                            bits_ok;
+  logic                            has_xb;
+  logic         [        4:0]      need;
+  logic         [       12:0]      xval;
+  logic                            trunc;
+  logic         [ CONS_W-1:0]      cons;
+  copy_fields_t                    cf;
   // Long codes
-  logic         [ L2_AW-1:0]      l2_rank;
-  logic                           l2_hit;
+  logic         [  L2_AW-1:0]      l2_rank;
+  logic                            l2_hit;
   // Symbol loop
-  step_e                          lp_kind;
-  logic         [CONS_W-1:0]      lp_cons;
-  logic                           lp_go;
-  logic                           lp_link;
-  logic                           l2_fast;
-  logic                           pipe_empty;
-  logic                           v2_push;
-  cmd_t                           v2_cmd;
-  logic                           v2_len_we;
-  logic         [       8:0]      v2_len;
-  logic                           cmd_room;
-  sav_src_e                       sav_src;
+  step_e                           lp_kind;
+  logic         [ CONS_W-1:0]      lp_cons;
+  logic         [LATE1_W-1:0]      lp_cons1;
+  logic         [LATE2_W-1:0]      lp_cons2;
+  logic                            lp_go;
+  logic                            lp_link;
+  logic                            l2_fast;
+  logic                            pipe_empty;
+  logic                            v2_push;
+  cmd_t                            v2_cmd;
+  logic                            v2_len_we;
+  logic         [        8:0]      v2_len;
+  logic                            cmd_room;
+  sav_src_e                        sav_src;
   // Stored blocks
-  logic         [       4:0]      s_nb;
-  logic         [      12:0]      s_avail;
-  logic         [       2:0]      pad_bits;
+  logic         [        4:0]      s_nb;
+  logic         [       12:0]      s_avail;
+  logic         [        2:0]      pad_bits;
 
   amp_ilane_frame u_frame (
     .clk_i      (clk_i),
@@ -198,7 +203,7 @@ module amp_ilane_dec
     .fmt_i      (fmt_i),
     .last_i     (last_i),
     .hdr_start_i(fr_hdr_start),
-    .trl_start_i(fr_trl_start),
+    .trl_start_i(trl_start_q),
     .rs_valid_i (rs_valid_i && start_i),
     .rs_i       (rs_i),
     .hdr_done_o (fr_hdr_done),
@@ -277,6 +282,8 @@ module amp_ilane_dec
     .cmd_level_i(cmd_level_i),
     .step_o     (lp_kind),
     .cons_o     (lp_cons),
+    .cons1_o    (lp_cons1),
+    .cons2_o    (lp_cons2),
     .go_o       (lp_go),
     .link_o     (lp_link),
     .empty_o    (pipe_empty),
@@ -597,8 +604,14 @@ module amp_ilane_dec
   // stored lengths 32, a framing field at most 63) and the lower bound is 0; in the copy the
   // consumption equals the lower bound, whole bytes known from registers. So cons = cons_lb +
   // cons_late, and the bit reader applies the late part last.
+  // The window's late shift takes the late part in two parts: in the loop the code at offset
+  // 0 (cons_late1_o) and the rest (cons_late2_o), so that the shift by the first part overlaps
+  // the selection of the second; in every other state the whole late part in cons_late2_o.
+  // cons_late1_o + cons_late2_o = cons_late_o.
   assign cons_o = cons;
   assign cons_late_o = (state_q == D_SCOPY) ? '0 : LATE_W'(cons);
+  assign cons_late1_o = (state_q == D_SYM) ? lp_cons1 : '0;
+  assign cons_late2_o = (state_q == D_SYM) ? lp_cons2 : (state_q == D_SCOPY) ? '0 : LATE2_W'(cons);
   assign held_o = (state_q == D_BHDR) & halt_i & ~step_q;
   assign cmd_room = (cmd_level_i < CMDL_W'(CMD_DEPTH));
   assign end_rec_o = end_q;
@@ -739,6 +752,17 @@ module amp_ilane_dec
       end_pend_q <= 1'b0;
     end else begin
       end_pend_q <= end_take & ~(start_i & rs_valid_i);
+    end
+  end
+
+  // The trailer start reaches the framing parser one cycle after the decision (the end of the
+  // final block, from the symbol loop): the decision then drives one flop, not the parser's
+  // state. D_TRL waits for it; the parser's state in that cycle (R_HALT) consumes nothing.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clr_i) begin
+      trl_start_q <= 1'b0;
+    end else begin
+      trl_start_q <= fr_trl_start & ~start_i;
     end
   end
 

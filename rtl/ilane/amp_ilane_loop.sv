@@ -43,6 +43,8 @@ module amp_ilane_loop
   input  logic     [   CMDL_W-1:0]               cmd_level_i,
   output step_e                                  step_o,
   output logic     [   CONS_W-1:0]               cons_o,
+  output logic     [  LATE1_W-1:0]               cons1_o,      // first code of the step
+  output logic     [  LATE2_W-1:0]               cons2_o,      // rest: cons_o = cons1_o + cons2_o
   output logic                                   go_o,
   output logic                                   link_o,       // a long code at offset 0
   output logic                                   empty_o,
@@ -52,10 +54,26 @@ module amp_ilane_loop
   output logic                                   len_we_o,
   output logic     [          8:0]               len_o
 );
+  // Parameter check: the code at offset 0 with its extra bits fits the first part of the
+  // consumption.
+  if ((LL1_BITS + LEN_XB_MAX) >= (2 ** LATE1_W)) begin : g_param_check
+    $error("amp_ilane_loop: LL1_BITS + LEN_XB_MAX must be below 2 ** LATE1_W");
+  end
+
   tll_t                       e0;
   logic  [    OFS_W-1:0]      sel;
   logic  [    NDOFS-1:0]      lit_at;
   logic  [    NDOFS-1:0]      lit2_fit_at;
+  logic  [    NDOFS-1:0]      room_neg_at;
+  logic  [    NDOFS-1:0]      room_big_at;
+  logic  [    NDOFS-1:0][4:0] room_at;
+  logic                       e0_fit;
+  logic                       ed0_fit;
+  logic                       e0_code;
+  logic                       sec_ok;
+  logic  [          4:0]      sec_t;
+  logic  [  LATE1_W-1:0]      lp_c1;
+  logic  [  LATE2_W-1:0]      lp_c2;
   logic  [    NDOFS-1:0][4:0] lit2_cons_at;
   logic  [    NDOFS-1:0]      pair_ok_at;
   logic  [    NDOFS-1:0][5:0] pair_cons_at;
@@ -101,8 +119,32 @@ module amp_ilane_loop
   // A literal's or a length's bits are at most LL1_BITS + LEN_XB_MAX, below NDOFS.
   assign sel = OFS_W'(e0.t);
 
+  // Bits present behind each offset p, from the bit count alone (in parallel with the table
+  // reads): a code of t bits at offset p fits when t <= bcnt - p. room_neg_at: fewer than p
+  // bits; room_big_at: 32 or more bits behind p, so any code fits; else the low five bits
+  // room_at are compared with t. The fit of a table entry is then a 5-bit compare, with no add
+  // in front of it.
+  function automatic logic fits(input logic neg, input logic big, input logic [4:0] room,
+                                input logic [4:0] t);
+    return ~neg & (big | (t <= room));
+  endfunction
+
+  always_comb begin
+    room_neg_at = '0;
+    room_big_at = '0;
+    room_at     = '0;
+    for (int unsigned p = 0; p < NDOFS; p++) begin
+      logic [BCNT_W:0] r;
+      r              = {1'b0, bcnt_i} - (BCNT_W + 1)'(p);
+      room_neg_at[p] = r[BCNT_W];
+      room_big_at[p] = (r[BCNT_W-1:5] != '0);
+      room_at[p]     = r[4:0];
+    end
+  end
+
   // Candidate second codes, one per offset: offset 0 has none (a code has at least one bit),
-  // and no literal code of the first level ends past offset LL1_BITS.
+  // and no literal code of the first level ends past offset LL1_BITS. The sums p + t are the
+  // consumption of the step (cons_o); the shift of the window takes the two parts apart.
   always_comb begin
     lit_at       = '0;
     lit2_fit_at  = '0;
@@ -110,7 +152,7 @@ module amp_ilane_loop
     for (int unsigned p = 1; p < NLOFS; p++) begin
       lit_at[p]       = (tll_i[p].k == TK_LIT);
       lit2_cons_at[p] = 5'(p) + tll_i[p].t;
-      lit2_fit_at[p]  = (BCNT_W'(lit2_cons_at[p]) <= bcnt_i);
+      lit2_fit_at[p]  = fits(room_neg_at[p], room_big_at[p], room_at[p], tll_i[p].t);
     end
   end
 
@@ -119,22 +161,25 @@ module amp_ilane_loop
     pair_cons_at = '0;
     for (int unsigned p = 1; p < NDOFS; p++) begin
       pair_cons_at[p] = 6'(p) + 6'(td_i[p].t);
-      pair_ok_at[p]   = td_i[p].ok & (BCNT_W'(pair_cons_at[p]) <= bcnt_i);
+      pair_ok_at[p]   = td_i[p].ok & fits(room_neg_at[p], room_big_at[p], room_at[p], td_i[p].t);
     end
   end
 
   // Selected by the bits of the code at offset 0.
-  assign lit2_ok   = lit_at[sel] & lit2_fit_at[sel];
+  assign lit2_ok = lit_at[sel] & lit2_fit_at[sel];
   assign lit2_cons = lit2_cons_at[sel];
-  assign pair_ok   = pair_ok_at[sel];
+  assign pair_ok = pair_ok_at[sel];
   assign pair_cons = pair_cons_at[sel];
+
+  assign e0_fit = fits(1'b0, room_big_at[0], room_at[0], e0.t);
+  assign ed0_fit = fits(1'b0, room_big_at[0], room_at[0], ed0.t);
 
   always_comb begin
     lp_kind = SK_SLOW;
     lp_cons = '0;
     lp_l1   = '0;
     if (!want_dist_i) begin
-      if (BCNT_W'(e0.t) > bcnt_i) begin
+      if (!e0_fit) begin
         lp_kind = SK_SLOW;
       end else begin
         case (e0.k)
@@ -165,9 +210,33 @@ module amp_ilane_loop
           default: lp_kind = SK_SLOW;
         endcase
       end
-    end else if (ed0.ok && (BCNT_W'(ed0.t) <= bcnt_i)) begin
+    end else if (ed0.ok && ed0_fit) begin
       lp_kind = SK_DIST;
       lp_cons = CONS_W'(ed0.t);
+    end
+  end
+
+  // The same consumption in two parts for the window's late shift: the code at offset 0
+  // (lp_c1, known from the offset-0 read) and the second code of a pair or the pending
+  // distance (lp_c2, after the selection by e0.t). lp_c1 + lp_c2 = lp_cons in every case;
+  // neither needs the sums p + t.
+  assign e0_code = (e0.k != TK_SLOW) & e0_fit;
+  assign sec_ok  = (e0.k == TK_LIT) ? (lit_at[sel] & lit2_fit_at[sel]) :
+      (e0.k == TK_LEN) ? pair_ok_at[sel] : 1'b0;
+  assign sec_t = (e0.k == TK_LIT) ? tll_i[sel].t : td_i[sel].t;
+
+  always_comb begin
+    lp_c1 = '0;
+    lp_c2 = '0;
+    if (!want_dist_i) begin
+      if (e0_code) begin
+        lp_c1 = LATE1_W'(e0.t);
+        if (sec_ok) begin
+          lp_c2 = LATE2_W'(sec_t);
+        end
+      end
+    end else if (ed0.ok && ed0_fit) begin
+      lp_c2 = LATE2_W'(ed0.t);
     end
   end
 
@@ -189,6 +258,8 @@ module amp_ilane_loop
   assign take = sym_i & (end_i | (bcnt_i >= BCNT_W'(LOOP_BITS))) & room_ok &
       ~(~want_dist_i & (e0.k == TK_EOB) & ~empty_o);
   assign cons_o = take ? lp_cons : '0;
+  assign cons1_o = take ? lp_c1 : '0;
+  assign cons2_o = take ? lp_c2 : '0;
 
   // -------------------------------------------------------------------------------------------
   // Value stages. V1: first-level RAM reads at the step's offsets (copy 0 at the step, copy 1 at

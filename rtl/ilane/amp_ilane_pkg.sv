@@ -51,6 +51,11 @@ package amp_ilane_pkg;
   localparam int unsigned NLOFS = LL1_BITS + 1;
   localparam int unsigned NDOFS = LL1_BITS + LEN_XB_MAX + 1;
   localparam int unsigned OFS_W = $clog2(NDOFS);  // offset of a second read port
+  // The late consumption of a loop step in two parts, for the window's late shift: the code at
+  // offset 0 with its extra bits (at most LL1_BITS + LEN_XB_MAX, checked in amp_ilane_loop),
+  // then the rest (a pair's second code, a pending distance, or any other step's consumption).
+  localparam int unsigned LATE1_W = 4;
+  localparam int unsigned LATE2_W = LATE_W;
 
   // Loop tables (flops, read at any offset of the window in the cycle): for each first-level
   // index the kind of the code and its bits with extra bits; the symbol loop needs no more.
