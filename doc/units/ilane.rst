@@ -76,7 +76,7 @@ Structure
                 |                                                        v
                 +-- amp_ilane_dhdr / amp_ilane_ctx            command FIFO (4 entries)
                                                                          v
-                                   amp_ilane_copy (history 16 x 2048 x 8, recent 48 bytes)
+                                   amp_ilane_copy (history 2 x 1024 x 128, recent 48 bytes)
                                          v 16 B beats                    v save beats
                                    amp_ilane_out --> wr      amp_ilane_ctx <--> ctx_rd, ctx_wr
                                    (capacity cut), packer --> amp_seg_cks
@@ -162,15 +162,16 @@ While ``halt.halt`` is high the decoder waits in its block-header state before i
 header's bits (``held``): the next block boundary, after the end of block (or the stored
 block's last byte) of the previous block, or after the zlib or gzip header for the first block;
 never inside a stream header or a block. ``halt.stopped`` (a flop) is high when the lane is
-idle, or held with the command FIFO and the copy engine empty, so that the history banks' read
+idle, or held with the command FIFO and the copy engine empty, so that the history RAMs' read
 port is free. A ``halt.step`` pulse while held lets exactly one block header through; the lane
 stops again at the next boundary (or ends the job and is idle). A step while not held is
 ignored. Output stage and write stream keep running while held (they do not use the history).
 
 ``amp_ilane_dbgrd`` serves ``dbg`` (target IHIST): index ``i`` below 4,096 returns the 8
-bytes at history RAM address ``8i`` (byte ``8i`` in bits 7:0), that is row ``i / 2`` of the 16
-byte-wide banks, banks 0 to 7 for an even index and 8 to 15 for an odd one, read through the
-banks' own read port (the RAM wrapper's debug address) while the lane is stopped or idle;
+bytes at history address ``8i`` (byte ``8i`` in bits 7:0), that is bytes 0 to 7 (even index)
+or 8 to 15 (odd index) of history row ``i / 2``, read through the row RAMs' own read port (the
+RAM wrapper's debug address; the partial row from the assembly register, "Copy engine") while
+the lane is stopped or idle;
 the response follows the request by one cycle. A request while the lane is not stopped, or
 with an index of 4,096 or more, is answered with ``rsp_err`` and reads nothing. ``req_ready``
 is always high. The byte of output position ``p`` of the stream sits at address
@@ -449,25 +450,51 @@ stages:
   bytes repeats and the index is ``48 - d + phase(d, i)``, the phase ``i mod d`` coming from a
   constant replicate table (15 rows of 16 four-bit phases, built at elaboration by a pattern
   pointer that wraps to 0 at ``d``; no divider or modulo in hardware).
-- S2, assembly: literal bytes from the command; distance of 48 or more: 16 history banks (byte
-  wide, 2048 rows, ``amp_ram_1r1w``) read at the source address ``a0 = position - d``, bank
-  ``b`` at row ``(a0 + ((b - a0) mod 16)) / 16``, and the 16 bank outputs rotated by ``a0 mod
-  16``; distance below 48: one 48-to-1 byte multiplexer per output byte on the recent-output
-  register (the last 48 output bytes, updated with each beat as it leaves S2).
-- S3, output register; the beat's bytes are written to the history banks in its first cycle
-  there (bank ``b`` takes byte ``(b - position) mod 16`` when it is inside the beat).
+- S2, assembly: literal bytes from the command; distance of 48 or more: the two history rows
+  that hold the 16 source bytes from ``a0 = position - d`` (rows ``a0 / 16`` and ``a0 / 16 +
+  1``, one even, one odd; the second unused for an aligned ``a0``), read from the two row RAMs
+  (below), placed lower row first and rotated by ``a0 mod 16``; distance below 48: one 48-to-1
+  byte multiplexer per output byte on the recent-output register (the last 48 output bytes,
+  updated with each beat as it leaves S2). For a distance of 48 to 63 the bytes ``i >= d - 48``
+  of the beat (less than 48 bytes back) come from the recent-output register too, at the same
+  index ``48 - d + i``; S1 registers which bytes (a 16-bit mask from the distance).
+- S3, output register; in its first cycle there the beat goes into the history's assembly
+  register, and the row it completes, if any, is written (below).
 
-Hazard: when beat ``B`` reads the banks (cycle of S1 to S2), beat ``B-1`` is in S2 and beat
-``B-2`` is in its first S3 cycle, writing (a read in the cycle of the write returns the old
-byte), so up to 32 bytes before ``B`` are not yet in the banks. Every source byte of a distance
-of 48 or more lies before them. The recent-output register holds every byte before ``B`` when
-``B`` is assembled, so distances 1 to 47 never wait for a write: this is the read-after-write
-bypass. A copy whose length exceeds its distance reads bytes of its own earlier beats in the
-same way. The history RAM output goes only to the S3 register (no RAM-to-RAM path).
+History rows. The 32 KiB history is kept in aligned rows of 16 bytes: history address ``a``
+is byte ``a mod 16`` of row ``a / 16`` (2,048 rows), the even rows in one ``amp_ram_1r1w`` of
+1,024 x 128 bits and the odd rows in another, so that a 16-byte read at any address reads one
+row of each RAM in the same cycle (odd RAM at ``(a0 / 16) / 2``, even RAM at ``(a0 / 16 + 1) /
+2``). The history is written in order, so the rows fill in order: the assembly register holds
+the bytes of the row being filled (below the write position mod 16); a beat of ``n`` bytes at
+write position ``w`` puts its byte ``i`` at byte ``(w + i) mod 16`` of the row ``w / 16``
+(a 16-to-1 rotation of the S3 register), the row's bytes below ``w mod 16`` coming from the
+assembly register; a beat that reaches the row's end (``w mod 16 + n >= 16``) completes it and
+the whole row is written to its RAM, and its bytes past the row's end start the next row in the
+assembly register. As ``n <= 16``, a beat completes at most one row: one RAM write per cycle,
+never with a write mask. The restored history of a context record enters the same way.
 
-A save beat reads ``n <= 16`` bytes starting ``d >= n`` bytes back, all at least 32 bytes
-behind the newest byte when ``d >= 48``, so the same hazard rule holds; it does not move the
-recent-output register.
+Hazard: when beat ``B`` reads the rows (cycle of S1 to S2), beat ``B-1`` is in S2, beat ``B-2``
+may be in its first S3 cycle (its row written at the end of the cycle: a read in the cycle of
+the write returns the old row), and the assembly register holds up to 15 bytes before ``B-2``
+that are in no row yet: up to 47 bytes before ``B`` are not in the RAMs. Every byte 48 or more
+bytes back is. So a distance of 64 or more takes all 16 bytes from the rows, a distance of 48
+to 63 only the bytes 48 or more back, and the recent-output register, which holds every byte
+before ``B`` when ``B`` is assembled, serves the rest: this is the read-after-write bypass,
+and distances 1 to 47 never wait for a write. A copy whose length exceeds its distance reads
+bytes of its own earlier beats in the same way. The history RAM output goes only to the S3
+register (no RAM-to-RAM path).
+
+A save beat reads ``n <= 16`` bytes starting ``d >= n`` bytes back after the last output beat
+(the copy engine is empty, only the assembly register's bytes are outside the rows), with the
+same rule; it does not move the recent-output register.
+
+Debug read of the history (``amp_ilane_dbgrd``, target IHIST): row ``r`` of the history is read
+through the debug port of its RAM (``r mod 2``) at ``r / 2``; when ``r`` is the row the
+assembly register is filling, its bytes below the fill level replace the RAM's. The assembly
+register and its position are kept when the copy engine is cleared at the end of a job (reset
+only), so a read after the job sees the job's last partial row; the next job's first beat
+starts a new row at address 0.
 
 Output (``amp_ilane_out``) and checksum
 ---------------------------------------

@@ -1,22 +1,23 @@
 // amp_ilane_copy: copy engine of the inflate lane. Turns literal, copy and end commands into
-// output beats of up to 16 bytes per cycle, keeping 32 KiB of history in 16 byte-wide banks.
-// S1 (beat register): a copy is split into beats of up to 16 bytes, its first beat straight
-// from the command; a distance beyond the bytes produced (count saturating at 32768) becomes an
-// end beat with dist_err_o and the bit offset in dist_off_o. S1 -> S2: for a distance below 48
-// the recent-output index of every byte is formed from the registered distance (distances below
-// 16 through a constant replicate table of pattern phases) and registered. S2: for a distance
-// of 48 or more the banks (read when the beat entered S2) give the bytes, rotated by the source
-// address; for a shorter one the recent-output register (last 48 bytes, updated as each beat
-// leaves S2) does, which bypasses the history writes still in flight. S3: output register; the
-// beat is written to the banks in its first cycle there. Hazard: beats B-1 and B-2 (32 bytes)
-// may be unwritten when B reads the banks, and every source byte of a distance >= 48 is older.
+// output beats of up to 16 bytes per cycle, keeping 32 KiB of history in aligned 16-byte rows:
+// two 1R1W RAMs of 1,024 x 128 bits, even and odd rows, filled row by row from an assembly
+// register. S1 (beat register): a copy is split into beats of up to 16 bytes, its first beat
+// straight from the command; a distance beyond the bytes produced (count saturating at 32768)
+// becomes an end beat with dist_err_o and the bit offset in dist_off_o. S1 -> S2: both RAMs are
+// read (the two rows holding the 16 source bytes, one even and one odd) for a distance of 48 or
+// more; the recent-output index of every byte (distances below 16 through a constant replicate
+// table of pattern phases) and which bytes come from it are registered. S2: the two rows rotated
+// by the source address; bytes less than 48 back (distances 48 to 63) and every byte of a shorter
+// distance from the recent-output register (last 48 bytes, updated as each beat leaves S2), which
+// bypasses the bytes not yet in a row. S3: output register; in its first cycle the beat goes into
+// the assembly register, and a row it completes is written. Hazard: the assembly register's
+// partial row and beats B-1 and B-2 (47 bytes in all) may be outside the RAMs when B reads them.
 // History commands (context restore) are written like literals but give no beat; save commands
 // (context save, accepted also after the end beat) read up to 16 history bytes like a copy but
 // write nothing, move no position and give a beat marked ctx.
-// Debug reads (dbg_req_i, only while idle_o): every bank at row dbg_row_i, the 16 bytes on
-// dbg_data_o one cycle later, through the banks' own read port.
-// No RAM-to-RAM path. Handshakes: command valid/ready (pop), beat valid/ready; latency 3
-// cycles; one beat per cycle.
+// Debug reads (dbg_req_i, only while idle_o): row dbg_row_i, the 16 bytes on dbg_data_o one
+// cycle later (the assembly register's bytes for its partial row). No RAM-to-RAM path.
+// Handshakes: command valid/ready (pop), beat valid/ready; latency 3 cycles; one beat per cycle.
 module amp_ilane_copy
   import amp_pkg::*;
   import amp_ilane_pkg::*;
@@ -40,15 +41,25 @@ module amp_ilane_copy
   input  logic  [HROW_W-1:0] dbg_row_i,
   output logic  [LANE_W-1:0] dbg_data_o
 );
-  localparam int unsigned NBANK = LANE_BYTES;
+  localparam int unsigned NBANK = LANE_BYTES;  // bytes of a history row
   localparam int unsigned ROWS = IHIST_BYTES / NBANK;
   localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned HROWS = ROWS / 2;  // rows of each RAM (even, odd)
+  localparam int unsigned HR_W = ROW_W - 1;
   localparam int unsigned HA_W = $clog2(IHIST_BYTES);  // history address, 15 bits
   localparam int unsigned RB = 48;  // recent-output bytes
-  localparam logic [15:0] RAM_MIN_DIST = 16'd48;
+  // A distance of RAM_MIN_DIST or more reads the RAMs; below RAM_ALL_DIST the bytes less than
+  // RB back still come from the recent-output register.
+  localparam logic [15:0] RAM_MIN_DIST = 16'(RB);
+  localparam logic [15:0] RAM_ALL_DIST = 16'(RB + NBANK);
   localparam logic [15:0] HIST_MAX = 16'(IHIST_BYTES);
 
   localparam int unsigned REP_DMAX = 16;  // distances below it replicate their pattern
+
+  // Parameter checks: the history is a whole, even number of rows of one beat.
+  if ((ROWS * NBANK != IHIST_BYTES) || (ROWS < 4) || (2 ** ROW_W != ROWS)) begin : g_param_check
+    $error("amp_ilane_copy: IHIST_BYTES must be a power-of-two number of 16-byte rows");
+  end
 
   // Replicate table: entry [d][i] is the pattern phase i mod d of byte i of a beat at distance
   // d (1 .. 15; row 0 unused). Elaboration-time constant, built with a pattern pointer that
@@ -93,13 +104,22 @@ module amp_ilane_copy
   logic         [  HA_W-1:0]      s2_w_q;
   logic         [ NBANK-1:0][5:0] s1_sel;
   logic         [ NBANK-1:0][5:0] s2_sel_q;
+  logic         [ NBANK-1:0]      s1_rec;
+  logic         [ NBANK-1:0]      s2_rec_q;
   logic         [       3:0]      s2_rot_q;
+  logic                           s2_odd_q;
   logic                           s2_ram_q;
   logic         [LANE_W-1:0]      s2_data_q;
   logic                           s2_derr_q;
   logic                           s2_hist_q;
   logic                           s2_ctx_q;
-  logic         [ NBANK-1:0][7:0] bank_rd;
+  logic                           h_re;
+  logic         [  HR_W-1:0]      h_raddr_even;
+  logic         [  HR_W-1:0]      h_raddr_odd;
+  logic         [ NBANK-1:0][7:0] rd_even;
+  logic         [ NBANK-1:0][7:0] rd_odd;
+  logic         [ NBANK-1:0][7:0] rd_lo;
+  logic         [ NBANK-1:0][7:0] rd_hi;
   logic         [ NBANK-1:0][7:0] s2_out;
   logic         [    RB-1:0][7:0] recent_q;
   // S3
@@ -112,6 +132,19 @@ module amp_ilane_copy
   logic         [  NB_W-1:0]      s3_n_q;
   logic         [  HA_W-1:0]      s3_w_q;
   logic         [ NBANK-1:0][7:0] s3_out_q;
+  // Row assembly and writes
+  logic         [ NBANK-1:0][7:0] w_rot;
+  logic         [ NBANK-1:0][7:0] w_row;
+  logic                           w_merge;
+  logic                           w_full;
+  logic         [ ROW_W-1:0]      w_rowidx;
+  logic         [ NBANK-1:0][7:0] asm_q;
+  logic         [  HA_W-1:0]      asm_pos_q;
+  // Debug reads
+  logic                           dbg_odd_q;
+  logic                           dbg_hit_q;
+  logic         [       3:0]      dbg_fill_q;
+  logic         [ NBANK-1:0][7:0] dbg_row;
   // Command split
   logic                           busy_q;
   logic                           halt_q;
@@ -265,36 +298,75 @@ module amp_ilane_copy
   end
 
   // -------------------------------------------------------------------------------------------
-  // History banks: read on S1 -> S2, written from S3 in its first cycle
+  // History rows: read on S1 -> S2, written from S3 in its first cycle
   // -------------------------------------------------------------------------------------------
-  for (genvar b = 0; b < NBANK; b++) begin : g_bank
-    logic [      3:0] ridx;
-    logic [ROW_W-1:0] rrow;
-    logic [      3:0] widx;
-    logic [ROW_W-1:0] wrow;
-    logic             we;
+  // The 16 source bytes from a0 lie in rows a0 / 16 and a0 / 16 + 1 (the second unused for an
+  // aligned a0): one even and one odd row. The odd RAM's index is (a0 / 16) / 2 for both, the
+  // even RAM's (a0 / 16 + 1) / 2; s2_odd_q says that the lower row is the odd one.
+  assign h_re = s1_adv & (s1_kind_q == B_COPY) & (s1_d_q >= RAM_MIN_DIST);
+  assign h_raddr_odd = s1_a0_q[HA_W-1-:HR_W];
+  assign h_raddr_even = s1_a0_q[HA_W-1-:HR_W] + HR_W'(s1_a0_q[4]);
 
-    // Bank b holds the source byte at a0 + ((b - a0) mod 16); its row is that address / 16.
-    assign ridx = 4'(b) - s1_a0_q[3:0];
-    assign rrow = ROW_W'((s1_a0_q + HA_W'(ridx)) >> 4);
-    assign widx = 4'(b) - s3_w_q[3:0];
-    assign wrow = ROW_W'((s3_w_q + HA_W'(widx)) >> 4);
-    assign we   = s3_valid_q & s3_fresh_q & ~s3_ctx_q & (NB_W'(widx) < s3_n_q);
+  // Rows are filled in order: a beat of n bytes at write position w puts byte k of the row w / 16
+  // at k = (w + i) mod 16. Bytes below w mod 16 come from the assembly register; a beat that
+  // reaches the row's end completes it (one row per beat at most, n <= 16) and is written, and
+  // its bytes past the row start the next one in the assembly register.
+  always_comb begin
+    for (int unsigned k = 0; k < NBANK; k++) begin
+      w_rot[k] = s3_out_q[4'(k)-s3_w_q[3:0]];
+      w_row[k] = (4'(k) < s3_w_q[3:0]) ? asm_q[k] : w_rot[k];
+    end
+  end
 
-    amp_ram_1r1w #(
-      .DEPTH(ROWS),
-      .WIDTH(8)
-    ) u_hist (
-      .clk_i     (clk_i),
-      .we_i      (we),
-      .waddr_i   (wrow),
-      .wdata_i   (s3_out_q[widx]),
-      .re_i      (s1_adv && (s1_kind_q == B_COPY) && (s1_d_q >= RAM_MIN_DIST)),
-      .raddr_i   (rrow),
-      .rdata_o   (bank_rd[b]),
-      .dbg_req_i (dbg_req_i),
-      .dbg_addr_i(dbg_row_i)
-    );
+  assign w_merge  = s3_valid_q & s3_fresh_q & ~s3_ctx_q & (s3_n_q != '0);
+  assign w_full   = w_merge & ((5'(s3_w_q[3:0]) + 5'(s3_n_q)) >= 5'(NBANK));
+  assign w_rowidx = s3_w_q[HA_W-1-:ROW_W];
+
+  amp_ram_1r1w #(
+    .DEPTH(HROWS),
+    .WIDTH(NBANK * 8)
+  ) u_hist_even (
+    .clk_i     (clk_i),
+    .we_i      (w_full && !w_rowidx[0]),
+    .waddr_i   (w_rowidx[ROW_W-1:1]),
+    .wdata_i   (w_row),
+    .re_i      (h_re),
+    .raddr_i   (h_raddr_even),
+    .rdata_o   (rd_even),
+    .dbg_req_i (dbg_req_i),
+    .dbg_addr_i(dbg_row_i[ROW_W-1:1])
+  );
+
+  amp_ram_1r1w #(
+    .DEPTH(HROWS),
+    .WIDTH(NBANK * 8)
+  ) u_hist_odd (
+    .clk_i     (clk_i),
+    .we_i      (w_full && w_rowidx[0]),
+    .waddr_i   (w_rowidx[ROW_W-1:1]),
+    .wdata_i   (w_row),
+    .re_i      (h_re),
+    .raddr_i   (h_raddr_odd),
+    .rdata_o   (rd_odd),
+    .dbg_req_i (dbg_req_i),
+    .dbg_addr_i(dbg_row_i[ROW_W-1:1])
+  );
+
+  // Assembly register: the bytes of the row being filled, below asm_pos_q mod 16. It and its
+  // position are kept past clr_i, so that a debug read after the job still sees the last
+  // partial row; the next job's first beat starts a row at position 0.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      asm_pos_q <= '0;
+    end else if (w_merge) begin
+      asm_pos_q <= s3_w_q + HA_W'(s3_n_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_merge) begin
+      asm_q <= w_full ? w_rot : w_row;
+    end
   end
 
   // -------------------------------------------------------------------------------------------
@@ -303,11 +375,14 @@ module amp_ilane_copy
   // RB - d + i for d >= 16. Below 16 the d-byte pattern repeats: index RB - d + (i mod d), the
   // phase i mod d coming from a constant replicate table indexed by d.
   // -------------------------------------------------------------------------------------------
+  // For a distance of RAM_MIN_DIST up to RAM_ALL_DIST the bytes i >= d - RB (less than RB back)
+  // take the same recent index, the others come from the rows (s1_rec).
   always_comb begin
     for (int unsigned i = 0; i < NBANK; i++) begin
       logic [3:0] phase;
       phase = (s1_d_q < 16'(REP_DMAX)) ? REP_PHASE[s1_d_q[3:0]][i] : 4'(i);
       s1_sel[i] = 6'(RB) - 6'(s1_d_q[5:0]) + 6'(phase);
+      s1_rec[i] = (s1_d_q < RAM_ALL_DIST) & ((16'(i) + 16'(RB)) >= s1_d_q);
     end
   end
 
@@ -328,8 +403,10 @@ module amp_ilane_copy
       s2_n_q    <= s1_n_q;
       s2_w_q    <= s1_w_q;
       s2_rot_q  <= s1_a0_q[3:0];
+      s2_odd_q  <= s1_a0_q[4];
       s2_ram_q  <= (s1_d_q >= RAM_MIN_DIST);
       s2_sel_q  <= s1_sel;
+      s2_rec_q  <= s1_rec;
       s2_data_q <= s1_data_q;
       s2_derr_q <= s1_derr_q;
       s2_hist_q <= s1_hist_q;
@@ -337,14 +414,21 @@ module amp_ilane_copy
     end
   end
 
-  // Byte i of a copy: from bank (a0 + i) mod 16, or from the recent bytes at the index that S1
-  // selected (s2_sel_q).
+  // Byte i of a copy: byte (a0 mod 16) + i of the lower row and the upper row read, or the
+  // recent byte at the index that S1 selected (s2_sel_q): for every byte of a distance below
+  // RAM_MIN_DIST, and for the bytes less than RB back (s2_rec_q) of a distance below
+  // RAM_ALL_DIST, which may not be in a row yet.
+  assign rd_lo = s2_odd_q ? rd_odd : rd_even;
+  assign rd_hi = s2_odd_q ? rd_even : rd_odd;
+
   always_comb begin
+    logic [2*NBANK-1:0][7:0] two_rows;
+    two_rows = {rd_hi, rd_lo};
     for (int unsigned i = 0; i < NBANK; i++) begin
       if (s2_kind_q == B_LIT) begin
         s2_out[i] = s2_data_q[8*i+:8];
-      end else if (s2_ram_q) begin
-        s2_out[i] = bank_rd[4'(i)+s2_rot_q];
+      end else if (s2_ram_q && !s2_rec_q[i]) begin
+        s2_out[i] = two_rows[5'(i)+5'(s2_rot_q)];
       end else begin
         s2_out[i] = recent_q[s2_sel_q[i]];
       end
@@ -400,5 +484,21 @@ module amp_ilane_copy
   assign dist_off_o      = dist_off_q;
   // Nothing in the stages or being split: the banks' read port is free for a debug read.
   assign idle_o          = ~busy_q & ~s1_valid_q & ~s2_valid_q & ~s3_valid_q;
-  assign dbg_data_o      = bank_rd;
+
+  // Debug read: the row's RAM, and the assembly register's bytes when it is the partial row.
+  always_ff @(posedge clk_i) begin
+    if (dbg_req_i) begin
+      dbg_odd_q  <= dbg_row_i[0];
+      dbg_hit_q  <= (dbg_row_i == asm_pos_q[HA_W-1-:ROW_W]);
+      dbg_fill_q <= asm_pos_q[3:0];
+    end
+  end
+
+  assign dbg_row = dbg_odd_q ? rd_odd : rd_even;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NBANK; k++) begin
+      dbg_data_o[8*k+:8] = (dbg_hit_q && (4'(k) < dbg_fill_q)) ? asm_q[k] : dbg_row[k];
+    end
+  end
 endmodule : amp_ilane_copy

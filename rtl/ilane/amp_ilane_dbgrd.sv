@@ -1,9 +1,9 @@
 // amp_ilane_dbgrd: debug reads of the inflate lane's history (register map, "Halt, step and
-// debug reads", target IHIST). Index i returns the 8 bytes at history RAM address 8i (byte 8i in
-// bits 7:0): row i / 2 of the 16 byte-wide banks, banks 0..7 for an even index and 8..15 for an
-// odd one. A request is served through the banks' own read port only while allow_i (the lane
-// is stopped or idle, its copy engine empty) and the index is below 4,096; otherwise the
-// response has rsp_err and no read happens.
+// debug reads", target IHIST). Index i returns the 8 bytes at history address 8i (byte 8i in
+// bits 7:0): bytes 0..7 of history row i / 2 for an even index, 8..15 for an odd one. A request
+// is served through the row RAMs' own read port (the copy engine's debug read) only while
+// allow_i (the lane is stopped or idle, its copy engine empty) and the index is below 4,096;
+// otherwise the response has rsp_err and no read happens.
 // Handshake: req_ready is always high; the response (rsp_valid pulse, data or error) follows
 // one cycle after the request, so at most one request is outstanding.
 module amp_ilane_dbgrd
