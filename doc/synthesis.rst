@@ -117,7 +117,8 @@ Per inflate lane (two lanes):
 ==========================  ===============================  ==========  ===================
 array                       organisation                     array bits  macros (macro bits)
 ==========================  ===============================  ==========  ===================
-history (copy engine)       16 x 2,048 x 8                   262,144     256 (2,097,152)
+history (copy engine)       2 x 1,024 x 128 (even and odd    262,144     32 (262,144)
+                            16-byte rows)
 literal/length, first       2 copies x 2 halves x 512 x 26   53,248      16 (131,072)
 level
 literal/length, second      288 x 26                         7,488       3 (24,576)
@@ -126,8 +127,14 @@ distance tables, code       64 x 26, 32 x 26, 320 x 4        3,776       flops
 lengths
 loop tables                 1,024 x 7 and 64 x 6 (flops,     7,552       flops
                             not RAM wrappers)
-lane total (RAM wrappers)                                    326,656     275 (2,252,800)
+lane total (RAM wrappers)                                    326,656     51 (417,792)
 ==========================  ===============================  ==========  ===================
+
+The inflate lane's rows are those of its history kept in aligned 16-byte rows (inflate lane
+page, "Copy engine"), later than the commit named above: the same wrapper rule on the two
+1,024 x 128 RAMs (8 x 2 register-file macros each). Before it the history was 16 byte-wide
+banks of 2,048 x 8 in 256 macros (2,097,152 macro bits, an eighth used), 275 macros and
+2,252,800 macro bits per lane.
 
 Shared units:
 
@@ -206,7 +213,9 @@ folder of its own), before and after its loop pipeline in the inflate lane page 
 timing"): 195,311 cells and -1,132.6 ps with 10,044 failing end points at 0ec856f, -328.1 ps
 (265) at a48e7c0, -112.0 ps (57: the framing parser's state, the bit count and the window head
 register, from the window head through the decoder's step logic) at 78d4d76; its buffered view
-was not run. The failing paths of the encoder and the queue manager are in units whose RTL is
+was not run. The lane's timing changes against those end points and its history in 16-byte
+rows (inflate lane page) came later and have not been synthesized: no figure of the present
+lane, its macro count (51 by the wrapper rule, *Storage*) included. The failing paths of the encoder and the queue manager are in units whose RTL is
 outside this work; their fixes are named in their sections.
 
 Register unit (``AMP_UNIT=csr``, commit b64823f; both clocks):

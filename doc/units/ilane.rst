@@ -353,7 +353,9 @@ codes and the first code of each length over 7 cycles (``OVERSUBSCRIBED`` or
 ``INCOMPLETE_CODE`` at the bit after the last length, also for all lengths 0), then the
 bit-reversed code of each of the 19 symbols, one per cycle; then one code-length symbol with its
 extra bits per cycle, found by comparing the window's first bits with all 19 codes in parallel
-(the one that matches; the code is complete). A length 0 .. 15 is written to the store (index
+(the one that matches; the code is complete and prefix-free, so at most one matches, and the
+symbol and its code length are formed as ORs over the matching entries, without a priority
+chain). A length 0 .. 15 is written to the store (index
 ``k``), symbol 16 writes the previous length 3 to 6 times (one write per cycle, the symbol
 consumed in the first), symbols 17 and 18 only advance ``k`` (lengths not written are 0).
 ``BAD_CODE_LENGTHS`` at the symbol's first bit for a 16 at ``k = 0`` and for a repeat past
@@ -642,6 +644,14 @@ corner before placement, data pins only), 2026-12-19:
   state (worst -112.0 ps), the bit count (-100.0 ps), the window head register (-66.6 ps) and
   two decoder flops (-4.6 ps), all from the window head through the decoder's step logic.
   The bit buffer register itself now has +218.0 ps, the value stage registers +430 ps.
+- Then, against those 57 end points (section "Input: read beats to a bit window" and the
+  symbol loop): the bit count kept as the buffer register's count ``vcnt_q`` (no adder after
+  the late part), the late shift of the window head in two parts (the offset-0 code first,
+  overlapping the selection of the second code), the loop's fit checks as 5-bit compares
+  against ``bcnt - p`` formed beside the table reads, the trailer start registered before the
+  framing parser, the consumptions of the loop, the stored-block copy and the other states
+  joined by an OR, and the dynamic header's symbol match without a priority chain. Not yet
+  measured by unit synthesis: no slack figure for this pipeline.
 
 Three of these add a cycle of latency where there was none; none changes a step or the cycle
 of a step of the symbol loop: the header decoder's store write (the build reads its counts two
@@ -709,10 +719,14 @@ tests) passes on the first attempt and on this pipeline, and ``tb_ilane_rate_dyn
 the same cycle counts as before (level 6
 text 65,536 bytes in 12,142 cycles, 5.40 B/cycle; binary in 18,212 cycles, 3.60 B/cycle;
 4-bit literals 2.00 symbols per cycle; matches 1.00 per cycle), as the loop takes the same
-step in every cycle. ``tb_inflate_throughput`` (server, run on the first attempt's RTL; not
-yet run on this pipeline, whose loop takes the same steps) prints 3.21 output B/cycle per lane
-(131,072 bytes in 20,411 cycles; the two jobs 20,106 and 20,386 cycles doorbell to record,
-3.26 and 3.21 B/cycle), on a tree whose other units had changed since the figure above.
+step in every cycle. ``tb_inflate_throughput`` (server, run on the first attempt's RTL) printed
+3.21 output B/cycle per lane (131,072 bytes in 20,411 cycles; the two jobs 20,106 and 20,386
+cycles doorbell to record, 3.26 and 3.21 B/cycle), on a tree whose other units had changed
+since the figure above. With the bit count as the buffer register's count, the two-part late
+shift, the registered trailer start and the history in 16-byte rows (before the OR of the
+consumptions and the header decoder's match without a priority chain), it prints 3.21 output
+B/cycle per lane (131,072 bytes in 20,413 cycles), and the unit bench prints the same
+``tb_ilane_rate_dynamic`` cycle counts.
 
 Limits of this release
 ----------------------
@@ -723,11 +737,10 @@ Limits of this release
   save has ended (both are bounded: at most 33,280 bytes).
 - The unit bench does not drive ``job_abort_i``, ``halt`` or ``dbg`` (its wrapper holds them
   idle); abort, halt and debug reads are exercised only by top-level tests.
-- The lane does not meet 2,000 ps at the slow corner: unit synthesis gives -112.0 ps on 57
-  end points (framing parser state, bit count, window head; above, "Pipeline and timing");
-  before placement only. Not yet done: the bit count kept as the buffer register's count
-  (the late subtraction then moves off the loop), and the framing parser's state update taken
-  off the consumption path.
+- Timing at 2,000 ps is not shown: the last unit synthesis (-112.0 ps on 57 end points,
+  before placement; above, "Pipeline and timing") predates the bit reader's count register,
+  the two-part late shift, the registered trailer start and the history rows, and the lane
+  has not been synthesized since; the buffered view was never run.
 - The 11 and 16 loop-table read ports cost about 126,000 cells (the lane grew from 195,311 to
   330,506 cells with the bit reader's registers).
 - For ``OUTPUT_OVERFLOW`` and AXI errors ``bytes_consumed`` is the decoder's position when the

@@ -434,7 +434,6 @@ module amp_ilane_dec
         end else if (s_nb == '0) begin
           err_set = end_i;
         end else if (cmd_room) begin
-          cons        = CONS_W'({s_nb, 3'b000});
           cons_lb_o   = CONS_W'({s_nb, 3'b000});
           srem_d      = srem_q - 16'(s_nb);
           cmd_valid_o = 1'b1;
@@ -472,8 +471,8 @@ module amp_ilane_dec
         end
       end
       D_SYM: begin
-        // The loop's consumption is 0 unless its step is taken (formed without go).
-        cons = lp_cons;
+        // The loop's consumption (lp_cons, 0 unless its step is taken, formed without go) joins
+        // cons below.
         if (lp_go) begin
           case (lp_kind)
             SK_LEN:  want_dist_d = 1'b1;
@@ -603,15 +602,17 @@ module amp_ilane_dec
   // Outside the stored-block copy the consumption is below 64 bits (a loop step at most 34, the
   // stored lengths 32, a framing field at most 63) and the lower bound is 0; in the copy the
   // consumption equals the lower bound, whole bytes known from registers. So cons = cons_lb +
-  // cons_late, and the bit reader applies the late part last.
-  // The window's late shift takes the late part in two parts: in the loop the code at offset
-  // 0 (cons_late1_o) and the rest (cons_late2_o), so that the shift by the first part overlaps
-  // the selection of the second; in every other state the whole late part in cons_late2_o.
+  // cons_late, and the bit reader applies the late part last. cons holds the consumption of
+  // every state but the loop (lp_cons, 0 outside D_SYM) and the stored-block copy (cons_lb_o, 0
+  // outside D_SCOPY), so the three are joined by an OR. The window's late shift takes the late
+  // part in two parts: the code at offset 0 of a loop step (cons_late1_o) and the rest
+  // (cons_late2_o: the loop's second code or pending distance, or any other state's
+  // consumption), so that the shift by the first part overlaps the selection of the second.
   // cons_late1_o + cons_late2_o = cons_late_o.
-  assign cons_o = cons;
-  assign cons_late_o = (state_q == D_SCOPY) ? '0 : LATE_W'(cons);
-  assign cons_late1_o = (state_q == D_SYM) ? lp_cons1 : '0;
-  assign cons_late2_o = (state_q == D_SYM) ? lp_cons2 : (state_q == D_SCOPY) ? '0 : LATE2_W'(cons);
+  assign cons_o = cons | lp_cons | cons_lb_o;
+  assign cons_late_o = LATE_W'(cons) | LATE_W'(lp_cons);
+  assign cons_late1_o = lp_cons1;
+  assign cons_late2_o = LATE2_W'(cons) | lp_cons2;
   assign held_o = (state_q == D_BHDR) & halt_i & ~step_q;
   assign cmd_room = (cmd_level_i < CMDL_W'(CMD_DEPTH));
   assign end_rec_o = end_q;

@@ -107,7 +107,9 @@ module amp_ilane_dhdr
     end
   end
 
-  // Symbol of the window: the one code that matches its leading bits.
+  // Symbol of the window: the one code that matches its leading bits. The code-length code is
+  // a complete prefix code when the lengths are read (checked in H_CLK), so at most one code
+  // matches and the symbol and its length are ORs of the matching entries (no priority chain).
   always_comb begin
     sym  = '0;
     slen = '0;
@@ -115,10 +117,8 @@ module amp_ilane_dhdr
       logic [6:0] mask;
       mask   = 7'((8'd1 << cl_len_q[s]) - 8'd1);
       hit[s] = (cl_len_q[s] != '0) & ((bits_i[6:0] & mask) == cl_rev_q[s]);
-      if (hit[s]) begin
-        sym  = 5'(s);
-        slen = cl_len_q[s];
-      end
+      sym    = sym | (hit[s] ? 5'(s) : 5'd0);
+      slen   = slen | (hit[s] ? cl_len_q[s] : 3'd0);
     end
   end
 
