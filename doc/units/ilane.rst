@@ -76,7 +76,7 @@ Structure
                 |                                                        v
                 +-- amp_ilane_dhdr / amp_ilane_ctx            command FIFO (4 entries)
                                                                          v
-                                   amp_ilane_copy (history 16 x 2048 x 8, recent 48 bytes)
+                                   amp_ilane_copy (history 2 x 1024 x 128, recent 48 bytes)
                                          v 16 B beats                    v save beats
                                    amp_ilane_out --> wr      amp_ilane_ctx <--> ctx_rd, ctx_wr
                                    (capacity cut), packer --> amp_seg_cks
@@ -162,15 +162,16 @@ While ``halt.halt`` is high the decoder waits in its block-header state before i
 header's bits (``held``): the next block boundary, after the end of block (or the stored
 block's last byte) of the previous block, or after the zlib or gzip header for the first block;
 never inside a stream header or a block. ``halt.stopped`` (a flop) is high when the lane is
-idle, or held with the command FIFO and the copy engine empty, so that the history banks' read
+idle, or held with the command FIFO and the copy engine empty, so that the history RAMs' read
 port is free. A ``halt.step`` pulse while held lets exactly one block header through; the lane
 stops again at the next boundary (or ends the job and is idle). A step while not held is
 ignored. Output stage and write stream keep running while held (they do not use the history).
 
 ``amp_ilane_dbgrd`` serves ``dbg`` (target IHIST): index ``i`` below 4,096 returns the 8
-bytes at history RAM address ``8i`` (byte ``8i`` in bits 7:0), that is row ``i / 2`` of the 16
-byte-wide banks, banks 0 to 7 for an even index and 8 to 15 for an odd one, read through the
-banks' own read port (the RAM wrapper's debug address) while the lane is stopped or idle;
+bytes at history address ``8i`` (byte ``8i`` in bits 7:0), that is bytes 0 to 7 (even index)
+or 8 to 15 (odd index) of history row ``i / 2``, read through the row RAMs' own read port (the
+RAM wrapper's debug address; the partial row from the assembly register, "Copy engine") while
+the lane is stopped or idle;
 the response follows the request by one cycle. A request while the lane is not stopped, or
 with an index of 4,096 or more, is answered with ``rsp_err`` and reads nothing. ``req_ready``
 is always high. The byte of output position ``p`` of the stream sits at address
@@ -193,13 +194,20 @@ from registers; ``cons_late``, 0 to 63 bits (every other step: a loop step, a he
 single-step symbol; 0 in the stored-block copy), late, from the symbol loop. The late part takes
 no wide shift in its cycle. The buffer register keeps the late bits of the previous cycle in
 front of the window (``fine_q``, 6 bits) and drops them in the next cycle together with the
-early part (``cons_lb + fine_q``, both from registers); the buffer register thus holds ``bcnt +
-fine_q`` valid bits, at most 256. The first 48 bits of the window, every bit the decoder reads
-outside the stored-block copy, are formed exactly in a register of their own (``head_q``), by a
-late shift of 111 bits of the early-shifted buffer: 48 outputs, so the late select lines drive
-few multiplexers. The window the decoder sees is ``head_q`` followed by the buffer register
-shifted by ``fine_q`` (bits 48 to 127, used only as stored-block payload). The bit count is kept
-exact (a 9-bit subtraction of the late part). There is no bubble between chunks: a stored block
+early part (``cons_lb + fine_q``, both from registers); the buffer register thus holds ``vcnt_q
+= bcnt + fine_q`` valid bits, at most 256, and that count is the register kept: ``vcnt_q`` takes
+``vcnt_q + append - cons_lb - fine_q`` (registers only), and the exact count the decoder sees is
+``bcnt = vcnt_q - fine_q``, a subtraction of two registers at the start of the cycle, so the
+late part reaches no adder of the bit reader. The first 48 bits of the window, every bit the
+decoder reads outside the stored-block copy, are formed exactly in a register of their own
+(``head_q``), by a late shift of 111 bits of the early-shifted buffer: 48 outputs, so the late
+select lines drive few multiplexers. The late shift takes the late part in two parts whose sum
+it is: ``cons_late1`` (0 to 15), the code at offset 0 of a loop step, known as soon as the loop
+table's offset-0 read, and ``cons_late2`` (0 to 63), the second code of a pair, a pending
+distance, or the whole late part of any other step, known last; the 111 bits are shifted by the
+first (111 outputs) while the loop selects the second, then by the second (48 outputs). The
+window the decoder sees is ``head_q`` followed by the buffer register shifted by ``fine_q``
+(bits 48 to 127, used only as stored-block payload). There is no bubble between chunks: a stored block
 moves 128 bits per cycle while a chunk of 128 bits arrives per cycle. ``end`` is set when the
 chunk with ``last`` was appended; then no further bits will come and a missing bit is
 ``TRUNCATED`` (or ``AXI_RD_ERR`` when the read ended with an error). The position register lags
@@ -226,7 +234,11 @@ Byte-serial parser under the decoder's control, one byte per cycle:
   values. The alignment to a byte (and the stored-block alignment in the decoder) consumes
   ``(0 - position) mod 8`` bits, formed in a 3-bit signal. A field cut off by the end of the
   source gives ``TRUNCATED``; for gzip a cut-off ISIZE still lets a CRC mismatch win, as the
-  semantics page orders the checks.
+  semantics page orders the checks. The trailer start (the end of the final block, decided in
+  the symbol loop or the stored-block copy) is registered in the decoder and reaches the
+  parser one cycle later: the parser's state is never a function of the loop's step in the
+  same cycle. The decoder waits in its trailer state for that cycle (the parser, idle,
+  consumes nothing), one cycle per stream.
 
 Block decoder (``amp_ilane_dec``)
 ---------------------------------
@@ -251,7 +263,9 @@ ports: a first-level literal code has 1 to 10 bits, so the second literal of a p
 one of them), the distance loop table at offsets 0 to 15 (16 ports: a first-level length code
 with its extra bits has at most 10 + 5 bits, so the distance of a pair starts at one of them).
 Entry ``e0`` is the one at offset 0; beside it, for every offset ``p``, the sum ``p + t`` of
-the entry there and whether it fits in the bits present are formed; ``e0.t`` then selects the
+the entry there and whether it fits in the bits present are formed (the fit as a 5-bit compare
+of ``t`` with the bits behind ``p``, ``bcnt - p``, formed from the bit count alone in parallel
+with the reads: no add in front of the compare); ``e0.t`` then selects the
 second literal ``e1`` (offset ``e0.t`` of the literal/length ports) and the distance entry
 ``ed`` of a pair (offset ``e0.t`` of the distance ports) with their sums; a pending distance
 uses the distance entry at offset 0. No read address depends on another read in the same
@@ -271,9 +285,11 @@ command FIFO has room for it after every push still in the value stages. The ste
 the same, cycle for cycle, as with a second table read at offset ``e0.t`` (the structure of the
 previous release); only the order of the logic changed. The path from the registered window
 to the bit buffer holds no RAM and one table read: the 11 and 16 parallel reads (a 1,024-to-1
-and a 64-to-1 multiplexer each), the 5-bit sums and fit compares per offset, a 16-to-1
-selection by ``e0.t``, the step's kind and consumption, then only the late part of the bit
-buffer's shift (below, "Pipeline and timing").
+and a 64-to-1 multiplexer each), the 5-bit fit compares per offset, a 16-to-1 selection by
+``e0.t``, the step's kind and the bits of its second code, then only the second part of the
+late shift of the window head (below, "Pipeline and timing"). The consumption is also given in
+two parts for that shift: the bits of ``e0`` (or 0) and the bits of the second code, the
+pending distance (or 0); the sums ``p + t`` feed only the registers of the consumption.
 
 Value stages. The step's registered window (48 bits), kind, second offset and position go to
 ``V1``, which reads the first-level RAMs from those registers: literal/length copy 0 at the
@@ -337,7 +353,9 @@ codes and the first code of each length over 7 cycles (``OVERSUBSCRIBED`` or
 ``INCOMPLETE_CODE`` at the bit after the last length, also for all lengths 0), then the
 bit-reversed code of each of the 19 symbols, one per cycle; then one code-length symbol with its
 extra bits per cycle, found by comparing the window's first bits with all 19 codes in parallel
-(the one that matches; the code is complete). A length 0 .. 15 is written to the store (index
+(the one that matches; the code is complete and prefix-free, so at most one matches, and the
+symbol and its code length are formed as ORs over the matching entries, without a priority
+chain). A length 0 .. 15 is written to the store (index
 ``k``), symbol 16 writes the previous length 3 to 6 times (one write per cycle, the symbol
 consumed in the first), symbols 17 and 18 only advance ``k`` (lengths not written are 0).
 ``BAD_CODE_LENGTHS`` at the symbol's first bit for a 16 at ``k = 0`` and for a repeat past
@@ -434,25 +452,51 @@ stages:
   bytes repeats and the index is ``48 - d + phase(d, i)``, the phase ``i mod d`` coming from a
   constant replicate table (15 rows of 16 four-bit phases, built at elaboration by a pattern
   pointer that wraps to 0 at ``d``; no divider or modulo in hardware).
-- S2, assembly: literal bytes from the command; distance of 48 or more: 16 history banks (byte
-  wide, 2048 rows, ``amp_ram_1r1w``) read at the source address ``a0 = position - d``, bank
-  ``b`` at row ``(a0 + ((b - a0) mod 16)) / 16``, and the 16 bank outputs rotated by ``a0 mod
-  16``; distance below 48: one 48-to-1 byte multiplexer per output byte on the recent-output
-  register (the last 48 output bytes, updated with each beat as it leaves S2).
-- S3, output register; the beat's bytes are written to the history banks in its first cycle
-  there (bank ``b`` takes byte ``(b - position) mod 16`` when it is inside the beat).
+- S2, assembly: literal bytes from the command; distance of 48 or more: the two history rows
+  that hold the 16 source bytes from ``a0 = position - d`` (rows ``a0 / 16`` and ``a0 / 16 +
+  1``, one even, one odd; the second unused for an aligned ``a0``), read from the two row RAMs
+  (below), placed lower row first and rotated by ``a0 mod 16``; distance below 48: one 48-to-1
+  byte multiplexer per output byte on the recent-output register (the last 48 output bytes,
+  updated with each beat as it leaves S2). For a distance of 48 to 63 the bytes ``i >= d - 48``
+  of the beat (less than 48 bytes back) come from the recent-output register too, at the same
+  index ``48 - d + i``; S1 registers which bytes (a 16-bit mask from the distance).
+- S3, output register; in its first cycle there the beat goes into the history's assembly
+  register, and the row it completes, if any, is written (below).
 
-Hazard: when beat ``B`` reads the banks (cycle of S1 to S2), beat ``B-1`` is in S2 and beat
-``B-2`` is in its first S3 cycle, writing (a read in the cycle of the write returns the old
-byte), so up to 32 bytes before ``B`` are not yet in the banks. Every source byte of a distance
-of 48 or more lies before them. The recent-output register holds every byte before ``B`` when
-``B`` is assembled, so distances 1 to 47 never wait for a write: this is the read-after-write
-bypass. A copy whose length exceeds its distance reads bytes of its own earlier beats in the
-same way. The history RAM output goes only to the S3 register (no RAM-to-RAM path).
+History rows. The 32 KiB history is kept in aligned rows of 16 bytes: history address ``a``
+is byte ``a mod 16`` of row ``a / 16`` (2,048 rows), the even rows in one ``amp_ram_1r1w`` of
+1,024 x 128 bits and the odd rows in another, so that a 16-byte read at any address reads one
+row of each RAM in the same cycle (odd RAM at ``(a0 / 16) / 2``, even RAM at ``(a0 / 16 + 1) /
+2``). The history is written in order, so the rows fill in order: the assembly register holds
+the bytes of the row being filled (below the write position mod 16); a beat of ``n`` bytes at
+write position ``w`` puts its byte ``i`` at byte ``(w + i) mod 16`` of the row ``w / 16``
+(a 16-to-1 rotation of the S3 register), the row's bytes below ``w mod 16`` coming from the
+assembly register; a beat that reaches the row's end (``w mod 16 + n >= 16``) completes it and
+the whole row is written to its RAM, and its bytes past the row's end start the next row in the
+assembly register. As ``n <= 16``, a beat completes at most one row: one RAM write per cycle,
+never with a write mask. The restored history of a context record enters the same way.
 
-A save beat reads ``n <= 16`` bytes starting ``d >= n`` bytes back, all at least 32 bytes
-behind the newest byte when ``d >= 48``, so the same hazard rule holds; it does not move the
-recent-output register.
+Hazard: when beat ``B`` reads the rows (cycle of S1 to S2), beat ``B-1`` is in S2, beat ``B-2``
+may be in its first S3 cycle (its row written at the end of the cycle: a read in the cycle of
+the write returns the old row), and the assembly register holds up to 15 bytes before ``B-2``
+that are in no row yet: up to 47 bytes before ``B`` are not in the RAMs. Every byte 48 or more
+bytes back is. So a distance of 64 or more takes all 16 bytes from the rows, a distance of 48
+to 63 only the bytes 48 or more back, and the recent-output register, which holds every byte
+before ``B`` when ``B`` is assembled, serves the rest: this is the read-after-write bypass,
+and distances 1 to 47 never wait for a write. A copy whose length exceeds its distance reads
+bytes of its own earlier beats in the same way. The history RAM output goes only to the S3
+register (no RAM-to-RAM path).
+
+A save beat reads ``n <= 16`` bytes starting ``d >= n`` bytes back after the last output beat
+(the copy engine is empty, only the assembly register's bytes are outside the rows), with the
+same rule; it does not move the recent-output register.
+
+Debug read of the history (``amp_ilane_dbgrd``, target IHIST): row ``r`` of the history is read
+through the debug port of its RAM (``r mod 2``) at ``r / 2``; when ``r`` is the row the
+assembly register is filling, its bytes below the fill level replace the RAM's. The assembly
+register and its position are kept when the copy engine is cleared at the end of a job (reset
+only), so a read after the job sees the job's last partial row; the next job's first beat
+starts a new row at address 0.
 
 Output (``amp_ilane_out``) and checksum
 ---------------------------------------
@@ -519,16 +563,21 @@ register-to-register paths, each one cycle:
    * - Symbol loop
      - from the window (bit buffer bits 0 to 47), the bit count and the decoder state: 11
        literal/length and 16 distance loop-table reads at fixed offsets, in parallel; per
-       offset the sum ``p + t`` and its fit against the bit count; the 16-to-1 selection by
-       ``e0.t``; the step's kind and ``go``; the consumption, gated by conditions known
-       before the selection (the loop state, bits present, FIFO room, an end of block at
-       offset 0 waiting for the value stages), not by ``go``; the late shift of 111 bits to 48
-     - window head register, late-bit register ``fine_q`` and bit count; decoder state; ``V1``
-       registers; long-code rank register
+       offset the 5-bit fit compare of ``t`` with ``bcnt - p`` (formed from registers beside
+       the reads); the 16-to-1 selection by ``e0.t``; the step's kind and ``go``; the
+       consumption in two parts, gated by conditions known before the selection (the loop
+       state, bits present, FIFO room, an end of block at offset 0 waiting for the value
+       stages), not by ``go``; the late shift of 111 bits by the first part (overlapping the
+       selection), then to 48 bits by the second. The sum ``p + t`` and the total consumption
+       end in ``fine_q`` and the position's consumption register, with no shift after them
+     - window head register, late-bit register ``fine_q``, consumption register; decoder
+       state; ``V1`` registers; long-code rank register
    * - Bit buffer
-     - from registers: chunk shifted by ``bcnt + fine_q`` (384 bits), OR with the buffer, shift
-       by ``cons_lb + fine_q`` (the stored-block step from ``srem`` and the bit count)
-     - buffer register; its first 111 bits join the late shift of the symbol loop
+     - from registers: chunk shifted by ``vcnt_q`` (384 bits), OR with the buffer, shift by
+       ``cons_lb + fine_q`` (the stored-block step from ``srem`` and the bit count); the count
+       ``vcnt_q + append - cons_lb - fine_q``
+     - buffer register and its count ``vcnt_q``; its first 111 bits join the late shift of
+       the symbol loop
    * - Window
      - from registers: the buffer register shifted by ``fine_q``, bits 48 to 127
      - stored-block payload into the command FIFO
@@ -595,6 +644,14 @@ corner before placement, data pins only), 2026-12-19:
   state (worst -112.0 ps), the bit count (-100.0 ps), the window head register (-66.6 ps) and
   two decoder flops (-4.6 ps), all from the window head through the decoder's step logic.
   The bit buffer register itself now has +218.0 ps, the value stage registers +430 ps.
+- Then, against those 57 end points (section "Input: read beats to a bit window" and the
+  symbol loop): the bit count kept as the buffer register's count ``vcnt_q`` (no adder after
+  the late part), the late shift of the window head in two parts (the offset-0 code first,
+  overlapping the selection of the second code), the loop's fit checks as 5-bit compares
+  against ``bcnt - p`` formed beside the table reads, the trailer start registered before the
+  framing parser, the consumptions of the loop, the stored-block copy and the other states
+  joined by an OR, and the dynamic header's symbol match without a priority chain. Not yet
+  measured by unit synthesis: no slack figure for this pipeline.
 
 Three of these add a cycle of latency where there was none; none changes a step or the cycle
 of a step of the symbol loop: the header decoder's store write (the build reads its counts two
@@ -662,10 +719,14 @@ tests) passes on the first attempt and on this pipeline, and ``tb_ilane_rate_dyn
 the same cycle counts as before (level 6
 text 65,536 bytes in 12,142 cycles, 5.40 B/cycle; binary in 18,212 cycles, 3.60 B/cycle;
 4-bit literals 2.00 symbols per cycle; matches 1.00 per cycle), as the loop takes the same
-step in every cycle. ``tb_inflate_throughput`` (server, run on the first attempt's RTL; not
-yet run on this pipeline, whose loop takes the same steps) prints 3.21 output B/cycle per lane
-(131,072 bytes in 20,411 cycles; the two jobs 20,106 and 20,386 cycles doorbell to record,
-3.26 and 3.21 B/cycle), on a tree whose other units had changed since the figure above.
+step in every cycle. ``tb_inflate_throughput`` (server, run on the first attempt's RTL) printed
+3.21 output B/cycle per lane (131,072 bytes in 20,411 cycles; the two jobs 20,106 and 20,386
+cycles doorbell to record, 3.26 and 3.21 B/cycle), on a tree whose other units had changed
+since the figure above. With the bit count as the buffer register's count, the two-part late
+shift, the registered trailer start and the history in 16-byte rows (before the OR of the
+consumptions and the header decoder's match without a priority chain), it prints 3.21 output
+B/cycle per lane (131,072 bytes in 20,413 cycles), and the unit bench prints the same
+``tb_ilane_rate_dynamic`` cycle counts.
 
 Limits of this release
 ----------------------
@@ -676,11 +737,10 @@ Limits of this release
   save has ended (both are bounded: at most 33,280 bytes).
 - The unit bench does not drive ``job_abort_i``, ``halt`` or ``dbg`` (its wrapper holds them
   idle); abort, halt and debug reads are exercised only by top-level tests.
-- The lane does not meet 2,000 ps at the slow corner: unit synthesis gives -112.0 ps on 57
-  end points (framing parser state, bit count, window head; above, "Pipeline and timing");
-  before placement only. Not yet done: the bit count kept as the buffer register's count
-  (the late subtraction then moves off the loop), and the framing parser's state update taken
-  off the consumption path.
+- Timing at 2,000 ps is not shown: the last unit synthesis (-112.0 ps on 57 end points,
+  before placement; above, "Pipeline and timing") predates the bit reader's count register,
+  the two-part late shift, the registered trailer start and the history rows, and the lane
+  has not been synthesized since; the buffered view was never run.
 - The 11 and 16 loop-table read ports cost about 126,000 cells (the lane grew from 195,311 to
   330,506 cells with the bit reader's registers).
 - For ``OUTPUT_OVERFLOW`` and AXI errors ``bytes_consumed`` is the decoder's position when the
