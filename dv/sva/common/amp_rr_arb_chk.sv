@@ -1,6 +1,8 @@
 // amp_rr_arb_chk: checker bound to every amp_rr_arb. The grant is one-hot or zero, goes only to
 // a requester, is given whenever one requests, matches gnt_idx_o, and a requester that keeps
-// requesting sees at most N-1 used grants to others before its own.
+// requesting sees at most N-1 used grants to others before its own, and the grant is the first
+// requester at or after a reference pointer that moves past each used grant. These are the SVA
+// twins of the formal proof dv/formal/rr_arb.sby.
 module amp_rr_arb_chk #(
   parameter  int unsigned N     = 4,
   localparam int unsigned IDX_W = (N > 1) ? $clog2(N) : 1
@@ -48,4 +50,30 @@ module amp_rr_arb_chk #(
     a_bounded_wait :
     assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q[i] < WAIT_W'(N));
   end
+
+  // Reference pointer: the requester after the last used grant (0 after reset).
+  logic [IDX_W-1:0] ptr_q;
+  logic [    N-1:0] pick;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ptr_q <= '0;
+    end else if (advance_i && gnt_valid_o) begin
+      ptr_q <= (32'(gnt_idx_o) == N - 1) ? '0 : gnt_idx_o + 1'b1;
+    end
+  end
+
+  always_comb begin
+    pick = '0;
+    for (int unsigned k = 0; k < N; k++) begin
+      int unsigned j;
+      j = (32'(ptr_q) + k) % N;
+      if (pick == '0 && req_i[j]) begin
+        pick[j] = 1'b1;
+      end
+    end
+  end
+
+  a_rr_pick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_o == pick);
 endmodule : amp_rr_arb_chk

@@ -177,6 +177,27 @@ bind amp_qm_fetch_arb amp_qm_fetch_arb_chk #(
   .gnt_q     (gnt_q_o)
 );
 
+bind amp_qm_wrr_arb amp_qm_wrr_arb_chk #(
+  .NUM_QUEUES(NUM_QUEUES)
+) u_amp_qm_wrr_arb_chk (
+  .clk_i       (clk_i),
+  .rst_ni      (rst_ni),
+  .req_i       (req_i),
+  .busy_i      (busy_i),
+  .class_i     (class_i),
+  .weight_i    (weight_i),
+  .gnt_valid_o (gnt_valid_o),
+  .gnt_q_o     (gnt_q_o),
+  .gnt_onehot_o(gnt_onehot_o),
+  .gnt_credit_o(gnt_credit_o),
+  .use_i       (use_i),
+  .use_q_i     (use_q_i),
+  .use_n_i     (use_n_i),
+  .credit_q    (credit_q),
+  .cls_q       (cls_q),
+  .mask_q      (mask_q)
+);
+
 bind amp_qm_dispatch amp_qm_dispatch_chk #(
   .NPORT(NPORT)
 ) u_amp_qm_dispatch_chk (

@@ -2,6 +2,7 @@ dv/sva/qm/amp_qm_chk.sv
 dv/sva/qm/amp_qm_dcache_chk.sv
 dv/sva/qm/amp_qm_fetch_chk.sv
 dv/sva/qm/amp_qm_fetch_arb_chk.sv
+dv/sva/qm/amp_qm_wrr_arb_chk.sv
 dv/sva/qm/amp_qm_dispatch_chk.sv
 dv/sva/qm/amp_qm_cmpl_chk.sv
 dv/sva/qm/amp_qm_regs_chk.sv

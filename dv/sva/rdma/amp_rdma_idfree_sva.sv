@@ -5,6 +5,11 @@
 // (OUTSTANDING less the minimums); a port below its minimum always has a credit; IDs held and
 // free IDs add up to OUTSTANDING. Covers: a port at its cap, a port above its minimum, the pool
 // fully in use, a port at its minimum with the pool full.
+// On a ghost owner of every ID (taken at an allocation, given back two cycles after the port's
+// release), the SVA twins of the formal proof dv/formal/rdma_idfree.sby: a port releases only an
+// ID it holds and has not released yet; alloc_id_o is the lowest ID no port holds and
+// alloc_avail_o whether there is one; the bitmap is the ghost's; credit_ok_o is the page's rule
+// on the ghost's counts; a port with a credit finds a free ID.
 module amp_rdma_idfree_sva #(
   parameter  int unsigned NUM_PORTS              = 4,
   parameter  int unsigned OUTSTANDING            = 64,
@@ -25,7 +30,10 @@ module amp_rdma_idfree_sva #(
   input logic                   free_valid_q [NUM_PORTS],
   input logic [            5:0] free_id_q    [NUM_PORTS],
   input logic [      USE_W-1:0] in_use_q     [NUM_PORTS],
-  input logic [      USE_W-1:0] shared_use_q
+  input logic [      USE_W-1:0] shared_use_q,
+  input logic                   free_valid_i [NUM_PORTS],
+  input logic [            5:0] free_id_i    [NUM_PORTS],
+  input logic [  NUM_PORTS-1:0] pool_hold_i
 );
   function automatic int unsigned pool_size();
     int unsigned s = 0;
@@ -104,6 +112,82 @@ module amp_rdma_idfree_sva #(
     cover property (@(posedge clk_i) disable iff (!rst_ni)
         POOL > 0 && int'(shared_use_q) == POOL && int'(in_use_q[p]) == PORT_MIN[p]);
   end
+
+  // Ghost owner of each ID (0 free, p + 1 held by port p) and the IDs released last cycle.
+  localparam int unsigned OWN_W = $clog2(NUM_PORTS + 1);
+
+  logic        [      OWN_W-1:0] own_q      [OUTSTANDING];
+  logic        [OUTSTANDING-1:0] ret_q;
+  logic        [OUTSTANDING-1:0] ghost_free;
+  int unsigned                   g_cnt      [  NUM_PORTS];
+  int unsigned                   g_shared;
+  logic        [  NUM_PORTS-1:0] g_rule;
+  logic        [  NUM_PORTS-1:0] credit_vec;
+  logic        [            5:0] g_low_free;
+  logic        [  NUM_PORTS-1:0] free_owned;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < OUTSTANDING; i++) begin
+        own_q[i] <= '0;
+      end
+      ret_q <= '0;
+    end else begin
+      ret_q <= '0;
+      for (int unsigned i = 0; i < OUTSTANDING; i++) begin
+        if (ret_q[i]) begin
+          own_q[i] <= '0;
+        end
+      end
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (free_valid_i[p] && 32'(free_id_i[p]) < OUTSTANDING) begin
+          ret_q[IDX_W'(free_id_i[p])] <= 1'b1;
+        end
+      end
+      if (alloc_i && 32'(alloc_id_o) < OUTSTANDING) begin
+        own_q[IDX_W'(alloc_id_o)] <= OWN_W'(alloc_port_i) + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    g_shared = 0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      g_cnt[p] = 0;
+      for (int unsigned i = 0; i < OUTSTANDING; i++) begin
+        g_cnt[p] += 32'(own_q[i] == OWN_W'(p + 1));
+      end
+      if (g_cnt[p] > PORT_MIN[p]) begin
+        g_shared += g_cnt[p] - PORT_MIN[p];
+      end
+    end
+    g_low_free = '0;
+    for (int i = OUTSTANDING - 1; i >= 0; i--) begin
+      ghost_free[i] = (own_q[i] == '0);
+      if (own_q[i] == '0) begin
+        g_low_free = 6'(i);
+      end
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      g_rule[p] = (g_cnt[p] < PORT_MIN[p]) ||
+          ((g_cnt[p] < PORT_CAP[p]) && (g_shared < POOL) && !pool_hold_i[p]);
+      credit_vec[p] = credit_ok_o[p];
+      free_owned[p] = !free_valid_i[p] || (32'(free_id_i[p]) < OUTSTANDING &&
+          own_q[IDX_W'(free_id_i[p])] == OWN_W'(p + 1) && !ret_q[IDX_W'(free_id_i[p])]);
+    end
+  end
+
+  a_free_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_owned == '1);
+  a_lowest_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_avail_o == (ghost_free != '0) && (!alloc_avail_o || alloc_id_o == g_low_free));
+  a_map_ghost :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_map_q == ghost_free);
+  a_credit_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_vec == g_rule);
+  a_credit_finds_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_vec != '0 |-> alloc_avail_o);
 
   c_pool_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) POOL > 0 && int'(shared_use_q) == POOL);

@@ -1,0 +1,137 @@
+// amp_qm_wrr_arb_chk: bound checker of every QoS arbiter (amp_qm_wrr_arb: fetch and dispatch),
+// passive. The SVA twins of the formal proof dv/formal/qm_wrr_arb.sby: a reference of the
+// register map's rule ("Queue QoS", detailed on the queue manager page, "Fetch arbitration"),
+// with per queue a credit (0 .. 16) and the class taken at its last reload and per class a
+// round-robin pointer; the grant, its index and its credit equal the reference's; the grant is
+// one-hot or zero, only of a requester of the winning class, with credit; credits at most 16;
+// the arbiter's credits, classes and masks equal the reference's.
+module amp_qm_wrr_arb_chk #(
+  parameter  int unsigned NUM_QUEUES = 64,
+  localparam int unsigned QIDX_W     = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1,
+  localparam int unsigned WEIGHT_W   = 4,
+  localparam int unsigned CRED_W     = WEIGHT_W + 1
+) (
+  input logic                                clk_i,
+  input logic                                rst_ni,
+  // Arbiter ports
+  input logic [NUM_QUEUES-1:0]               req_i,
+  input logic [NUM_QUEUES-1:0]               busy_i,
+  input logic [NUM_QUEUES-1:0]               class_i,
+  input logic [NUM_QUEUES-1:0][WEIGHT_W-1:0] weight_i,
+  input logic                                gnt_valid_o,
+  input logic [    QIDX_W-1:0]               gnt_q_o,
+  input logic [NUM_QUEUES-1:0]               gnt_onehot_o,
+  input logic [    CRED_W-1:0]               gnt_credit_o,
+  input logic                                use_i,
+  input logic [    QIDX_W-1:0]               use_q_i,
+  input logic [    CRED_W-1:0]               use_n_i,
+  // Arbiter state
+  input logic [NUM_QUEUES-1:0][  CRED_W-1:0] credit_q,
+  input logic [NUM_QUEUES-1:0]               cls_q,
+  input logic [NUM_QUEUES-1:0]               mask_q      [2]
+);
+  logic [NUM_QUEUES-1:0][CRED_W-1:0] ref_credit_q;
+  logic [NUM_QUEUES-1:0]             ref_cls_q;
+  logic [           1:0][QIDX_W-1:0] ref_ptr_q;
+  logic                              ref_win;
+  logic                              ref_reload;
+  logic                              ref_valid;
+  logic [    QIDX_W-1:0]             ref_gnt;
+  logic [    CRED_W-1:0]             ref_gnt_credit;
+  logic [NUM_QUEUES-1:0][CRED_W-1:0] ref_base;
+
+  always_comb begin
+    logic any_req;
+    logic any_credit;
+    ref_win = 1'b0;
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      ref_win |= req_i[q] && ref_cls_q[q];
+    end
+    any_req = 1'b0;
+    any_credit = 1'b0;
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      if (ref_cls_q[q] == ref_win) begin
+        any_req |= req_i[q];
+        any_credit |= (req_i[q] || busy_i[q]) && (ref_credit_q[q] != '0);
+      end
+    end
+    ref_reload = any_req && !any_credit;
+    ref_valid = 1'b0;
+    ref_gnt = '0;
+    for (int unsigned k = 0; k < NUM_QUEUES; k++) begin
+      int unsigned q;
+      q = (32'(ref_ptr_q[ref_win]) + k) % NUM_QUEUES;
+      if (!ref_valid && req_i[q] && ref_cls_q[q] == ref_win &&
+          (ref_reload || ref_credit_q[q] != '0)) begin
+        ref_valid = 1'b1;
+        ref_gnt   = QIDX_W'(q);
+      end
+    end
+    ref_gnt_credit = ref_reload ? CRED_W'(weight_i[ref_gnt]) + 1'b1 : ref_credit_q[ref_gnt];
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      ref_base[q] = (ref_reload && ref_cls_q[q] == ref_win) ? CRED_W'(weight_i[q]) + 1'b1 :
+          ref_credit_q[q];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ref_credit_q <= '0;
+      ref_cls_q    <= '0;
+      ref_ptr_q    <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        ref_credit_q[q] <= ref_base[q];
+        if (use_i && 32'(use_q_i) == q) begin
+          ref_credit_q[q] <= (ref_base[q] > use_n_i) ? ref_base[q] - use_n_i : '0;
+        end
+        if (ref_reload && ref_cls_q[q] == ref_win) begin
+          ref_cls_q[q] <= class_i[q];
+        end
+      end
+      if (ref_valid) begin
+        ref_ptr_q[ref_win] <= (32'(ref_gnt) == NUM_QUEUES - 1) ? '0 : ref_gnt + 1'b1;
+      end
+    end
+  end
+
+  logic [NUM_QUEUES-1:0] credit_eq;
+  logic [           1:0] mask_eq;
+  logic                  credit_max;
+  always_comb begin
+    credit_max = 1'b1;
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      credit_eq[q] = (credit_q[q] == ref_credit_q[q]);
+      credit_max &= (32'(ref_credit_q[q]) <= (1 << WEIGHT_W));
+    end
+    for (int unsigned c = 0; c < 2; c++) begin
+      logic [NUM_QUEUES-1:0] m;
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        m[q] = (q >= 32'(ref_ptr_q[c]));
+      end
+      mask_eq[c] = (mask_q[c] == m) || (ref_ptr_q[c] == '0 && mask_q[c] == '0);
+    end
+  end
+
+  a_state_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_eq == '1);
+  a_state_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cls_q == ref_cls_q);
+  a_state_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mask_eq == '1);
+  a_ref_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    gnt_valid_o == ref_valid && (!ref_valid || (gnt_q_o == ref_gnt &&
+      gnt_onehot_o == (NUM_QUEUES'(1) << ref_gnt) && gnt_credit_o == ref_gnt_credit)));
+  a_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt_onehot_o));
+  a_grant_requester :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (gnt_onehot_o & ~req_i) == '0);
+  a_grant_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    gnt_valid_o |-> ref_cls_q[gnt_q_o] == ref_win);
+  a_grant_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_valid_o |-> gnt_credit_o != '0);
+  a_credit_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_max);
+endmodule : amp_qm_wrr_arb_chk
