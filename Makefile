@@ -5,6 +5,7 @@
 #               combinational loop, no undriven or multiply driven net
 #   make test   self-checking model, unit and top-level tests (pytest over cocotb/Verilator)
 #   make ci     lint, elab and test
+#   make formal SymbiYosys proofs of dv/formal, one line per proof (not in ci)
 #   make synth  ASAP7 synthesis and slow-corner timing of the server configuration (not in ci)
 
 SHELL := /bin/bash
@@ -22,7 +23,7 @@ PYTEST_JOBS ?= $(shell nproc)
 
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format elab test clean synth
+.PHONY: all ci lint lint-verilator lint-slang lint-format elab test clean synth formal
 
 all: ci
 
@@ -78,6 +79,11 @@ test:
 
 synth:
 	syn/run_synth.sh $(BUILD)/synth
+
+# Every proof of dv/formal in parallel, one worker per CPU; fails on a proof that is not proved
+# (failed, undecided, timed out, not run) or a missing tool.
+formal:
+	python3 dv/formal/run_formal.py $(BUILD)/formal
 
 clean:
 	rm -rf $(BUILD)

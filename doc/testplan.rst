@@ -494,6 +494,112 @@ Debug and performance unit
      - \-
      - exists
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal`` (``run_formal.py``: one worker per
+CPU, one line per proof with its result and wall time; the run fails on any proof that is not
+proved, that is failed, undecided, timed out or not run, and on a missing tool). Each proof is a
+harness module ``amp_fv_<block>`` around the unmodified RTL: a reference model or ghost state
+written from the block's specification, input constraints (``assume``) for the neighbours'
+contracts, and immediate assertions of one expression each (Yosys with ``read_slang`` proves no
+SVA implication or sequence). Every assertion ``f_<name>`` of a harness has its concurrent SVA
+twin ``a_<name>`` in the bound checker named below, which Verilator runs in the tests named; a
+harness's ``assume`` of a neighbour's contract is an assertion of that neighbour's checker.
+Proofs are full (``mode prove``): ``abc pdr``, or k-induction with ``smtbmc yices`` at the depth
+given, where the ``f_state_*`` assertions (the block's state equal to the reference's) make the
+properties inductive. Parameters are the small values given, where the block scales.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 36 26
+
+   * - Proof (``.sby``), engine
+     - Block, parameters, environment
+     - Properties (``f_`` in the harness, ``a_`` twin)
+     - SVA twin, run in Verilator by
+   * - ``fifo_sync``, abc pdr
+     - ``amp_fifo_sync``, DEPTH 3 (a wrap that is not a power of two), WIDTH 2; inputs free,
+       reset at any time
+     - ``push_ready`` (not full, or a pop in the same cycle), ``valid_level``,
+       ``level_range``, ``level_model`` (twins ``a_level_push``, ``_pop``, ``_hold``),
+       ``data_order`` (a reference queue)
+     - ``amp_fifo_sync_chk`` (``dv/sva/common``), every instance: unit benches
+       ``dv/tests/units/{rdma,wdma,htb}`` and every top-level test
+   * - ``skid_buffer``, abc pdr
+     - ``amp_skid_buffer``, WIDTH 2; inputs free
+     - ``count_range``, ``valid_count``, ``ready_count``, ``out_hold``, ``data_order``
+     - ``amp_skid_buffer_chk``: as above
+   * - ``rr_arb_n4``, ``_n3``, ``_n2``, abc pdr
+     - ``amp_rr_arb`` (the table builder's request arbiter, advance = a request taken), N 4,
+       3, 2; requests and advance free
+     - ``onehot``, ``grant_requester``, ``grant_any``, ``grant_valid``, ``grant_index``,
+       ``rr_pick`` (the first requester at or after a reference pointer), ``bounded_wait``
+       (at most N - 1 used grants to others)
+     - ``amp_rr_arb_chk``: as above; the table builder's instance in ``tb_htb_lanes`` and
+       ``tb_compress_htb_contend``
+   * - ``cdc_handshake``, abc pdr, two free clocks
+     - ``amp_cdc_handshake``, REQ_W = RSP_W = 2; both domains reset together, then no reset;
+       synchronizers ideal (no metastability model)
+     - ``src_ready`` (only with no transaction open), ``dst_req_open``, ``dst_req_data``,
+       ``dst_hold``, ``src_rsp_answered``, ``src_rsp_data`` (ghost transaction numbers)
+     - ``amp_cdc_handshake_chk`` (checked while neither domain is in reset): every top-level
+       test's register accesses (``tb_regs_basic``, ``tb_reset_one_domain``)
+   * - ``rdma_idfree``, k-induction depth 3
+     - ``amp_rdma_idfree``, 3 ports, 6 IDs, minimums 1, 2, 0, caps 3, 3, 2 (pool 3);
+       allocation only with a credit and an offered ID, release only of an ID the port holds
+       (twins ``a_alloc_free_id``, ``a_alloc_credit``, ``a_free_owned``)
+     - ``lowest_free``, ``credit_rule`` (the read DMA page's rule on a ghost owner of every
+       ID), ``within_cap`` (``a_credit_range``), ``shared_within_pool``,
+       ``credit_finds_id``; ``state_map`` (``a_map_ghost``), ``state_counts``
+       (``a_shared_is_sum_above_min``)
+     - ``amp_rdma_idfree_sva`` (``dv/sva/rdma``): ``dv/tests/units/rdma``
+       (``tb_rdma_credit``, ``tb_rdma_abort``, ``tb_rdma_random``) and every top-level test
+   * - ``qm_wrr_arb_n4``, ``_n5``, k-induction depth 3
+     - ``amp_qm_wrr_arb``, 4 and 5 queues; requests, busy queues, classes, weights and uses
+       free
+     - ``ref_grant`` (grant, index and credit equal a reference of the register map's
+       "Queue QoS" rule), ``onehot``, ``grant_requester``, ``grant_class``,
+       ``grant_credit``, ``credit_max``; ``state_credit``, ``state_class``, ``state_mask``
+     - ``amp_qm_wrr_arb_chk`` (``dv/sva/qm``, both instances): ``tb_queue_qos_class``,
+       ``tb_queue_qos_wrr`` and every top-level test
+   * - ``wdma_sts``, k-induction depth 8
+     - ``amp_wdma_sts``, 4 slots, 2-bit burst counts; opens only with a free slot, burst and
+       close events only on an open stream, B responses only for a pending burst (existing
+       twins ``a_alloc_free_slot``, ``a_inc_used_open``, ``a_close_used``,
+       ``a_dec_pending``, ``a_inc_no_overflow``)
+     - ``slot_avail``, ``sts_valid`` (exactly when the oldest stream is closed with no burst
+       pending), ``sts_fields``, ``sts_hold`` (``a_sts_stable``); ``state``
+     - ``amp_wdma_sts_sva`` (``dv/sva/wdma``): ``dv/tests/units/wdma`` and every top-level
+       test (``tb_cmpl_pipelined``)
+   * - ``enc_credit``, k-induction depth 10
+     - ``amp_enc_tbl`` (the encoder side of the table credit), N_TOK 4; the token buffer's
+       credit (``a_req_credit``, ``a_credit_max`` of
+       ``amp_tokbuf_htb_chk``), the builder's result order (``amp_htb_chk``) and the
+       encoder's token-port hold (``a_release_after_end``) assumed
+     - ``res_taken``, ``tbl_taken``, ``hdr_taken`` (``amp_tokbuf_htb_chk``),
+       ``halves_pending``, ``queue_pending`` (``amp_tokbuf_credit_chk``), ``alloc_held``,
+       ``typeq_held`` (``amp_enc_htb_chk``)
+     - ``amp_tokbuf_credit_chk`` (``dv/sva/tokbuf``, bound at ``amp_top``): every
+       compress test, ``tb_compress_table_credit``, ``tb_compress_table_credit_hold``
+   * - ``tokbuf_credit``, k-induction depth 4
+     - ``amp_tokbuf`` (the token buffer side of the table credit), N_TOK 4, DEPTH 256, the
+       whole unit with its inputs free; a release only with U > 0 (``a_release_of_result``)
+     - ``credit_max`` (U at most 2), ``req_credit`` (a request only while U < 2),
+       ``req_stable`` (held with its payload until taken); ``state_counter``, ``state_rq``
+     - ``amp_tokbuf_htb_chk`` (``dv/sva/tokbuf``): ``a_credit_max``, ``a_req_credit``,
+       ``a_req_stable``; every compress test
+
+The proofs take 7 to 52 s each, 53 s for the whole run on a shared 8-core machine
+(``make formal``). Evidence that each proof can fail: ``run_formal.py BUILD --faults`` applies
+each line of ``dv/formal/faults.txt`` (one deliberate fault per block) to a copy of the RTL file
+under the build folder and expects its proof to fail (the failing property is printed where the
+engine names it). Not proved formally: the encoder's token-port hold (``amp_enc`` with its
+sequencer, packer and RAMs is too large for these engines; it is assumed by ``enc_credit`` and
+checked in simulation by ``a_release_after_end``), and the queue manager's completion ring
+order (its candidate rule lives in the descriptor cache and completion engine, 1,086 lines with
+RAMs; only the SVA of ``amp_qm_order_chk`` runs).
+
 Not covered yet
 ---------------
 

@@ -8,10 +8,10 @@
 // builder sends); the sequencer pops block types in order (a dynamic one only with a loaded
 // table, taking it), frees the half of a dynamic block it started, and a block is released
 // only after its type was popped and, for a dynamic block, its half freed (the encoder's
-// token-port rule). The code and header RAMs are cut (their data are free): no property reads
-// them. Lookups and debug reads are idle.
+// token-port rule). The RAMs are the wrappers' behavioural models (no property reads their
+// data). Lookups and debug reads are idle.
 // Properties (SVA twins: f_res_taken, f_tbl_taken, f_hdr_taken in amp_tokbuf_htb_chk;
-// f_halves_pending, f_queue_pending in amp_tokbuf_credit_chk; f_alloc_held, f_queue_held in
+// f_halves_pending, f_queue_pending in amp_tokbuf_credit_chk; f_alloc_held, f_typeq_held in
 // amp_enc_htb_chk): no result beat waits; P plus the halves allocated and P plus the type-queue
 // level are at most 2; halves allocated and type entries at most H. f_state_* are the
 // inductive invariants (the loader's state against the builder model and the block entries).
@@ -241,7 +241,7 @@ module amp_fv_enc_credit
       f_halves_pending : assert (3'(p_q) + 3'(u_dut.alloc_cnt_q) <= 3'd2);
       f_queue_pending : assert (3'(p_q) + 3'(u_dut.bt_level) <= 3'd2);
       f_alloc_held : assert (u_dut.alloc_cnt_q <= h_q);
-      f_queue_held : assert (u_dut.bt_level <= h_q);
+      f_typeq_held : assert (u_dut.bt_level <= h_q);
     end
   end
 endmodule : amp_fv_enc_credit

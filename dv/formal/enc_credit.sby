@@ -1,5 +1,5 @@
-# Table credit, encoder side (amp_enc_tbl): full proof (k-induction, smtbmc yices), N_TOK 4,
-# the RAM wrappers cut (harness amp_fv_enc_credit.sv).
+# Table credit, encoder side (amp_enc_tbl): full proof (k-induction, smtbmc yices), N_TOK 4
+# (harness amp_fv_enc_credit.sv).
 [options]
 mode prove
 depth 10
@@ -8,12 +8,11 @@ depth 10
 smtbmc yices
 
 [script]
-read_slang --top amp_fv_enc_credit amp_pkg.sv amp_htb_if.sv amp_dbgrd_if.sv amp_fifo_sync.sv amp_ram_1r1w.sv amp_enc_tbl.sv amp_fv_enc_credit.sv
-prep -top amp_fv_enc_credit
-cutpoint t:amp_ram_1r1w
+read_slang --top amp_fv_enc_credit -F enc_credit.f
 prep -top amp_fv_enc_credit
 
 [files]
+enc_credit.f
 ../../rtl/pkg/amp_pkg.sv
 ../../rtl/pkg/amp_htb_if.sv
 ../../rtl/pkg/amp_dbgrd_if.sv

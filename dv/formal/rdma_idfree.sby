@@ -1,4 +1,5 @@
-# amp_rdma_idfree: full proof (k-induction, smtbmc yices) with 3 ports and 6 IDs (harness amp_fv_rdma_idfree.sv).
+# amp_rdma_idfree: full proof (k-induction, smtbmc yices) with 3 ports and 6 IDs (harness
+# amp_fv_rdma_idfree.sv).
 [options]
 mode prove
 depth 3
