@@ -504,8 +504,13 @@ harness module ``amp_fv_<block>`` around the unmodified RTL: a reference model o
 written from the block's specification, input constraints (``assume``) for the neighbours'
 contracts, and immediate assertions of one expression each (Yosys with ``read_slang`` proves no
 SVA implication or sequence). Every assertion ``f_<name>`` of a harness has its concurrent SVA
-twin ``a_<name>`` in the bound checker named below, which Verilator runs in the tests named; a
-harness's ``assume`` of a neighbour's contract is an assertion of that neighbour's checker.
+twin ``a_<name>`` (or the twin named in parentheses) in the bound checker named below, which
+Verilator runs in the tests named; a harness's ``assume`` of a neighbour's contract is an
+assertion of that neighbour's checker. The exceptions are invariants that relate the RTL to the
+harness's own model of its neighbours and exist only to make the induction go through:
+``f_state_release`` (``rdma_idfree``), ``f_state_entries``, ``f_state_counts``,
+``f_state_loader`` (``enc_credit``), ``f_state_counter`` and ``f_state_rq``
+(``tokbuf_credit``); they have no twin.
 Proofs are full (``mode prove``): ``abc pdr``, or k-induction with ``smtbmc yices`` at the depth
 given, where the ``f_state_*`` assertions (the block's state equal to the reference's) make the
 properties inductive. Parameters are the small values given, where the block scales.
@@ -551,8 +556,9 @@ properties inductive. Parameters are the small values given, where the block sca
        (twins ``a_alloc_free_id``, ``a_alloc_credit``, ``a_free_owned``)
      - ``lowest_free``, ``credit_rule`` (the read DMA page's rule on a ghost owner of every
        ID), ``within_cap`` (``a_credit_range``), ``shared_within_pool``,
-       ``credit_finds_id``; ``state_map`` (``a_map_ghost``), ``state_counts``
-       (``a_shared_is_sum_above_min``)
+       ``credit_finds_id``; ``state_map`` (``a_map_ghost``), ``state_counts`` (in part:
+       ``a_shared_is_sum_above_min`` on the RTL's counts, the ghost's counts through
+       ``a_credit_rule``)
      - ``amp_rdma_idfree_sva`` (``dv/sva/rdma``): ``dv/tests/units/rdma``
        (``tb_rdma_credit``, ``tb_rdma_abort``, ``tb_rdma_random``) and every top-level test
    * - ``qm_wrr_arb_n4``, ``_n5``, k-induction depth 3
@@ -590,15 +596,18 @@ properties inductive. Parameters are the small values given, where the block sca
      - ``amp_tokbuf_htb_chk`` (``dv/sva/tokbuf``): ``a_credit_max``, ``a_req_credit``,
        ``a_req_stable``; every compress test
 
-The proofs take 7 to 52 s each, 53 s for the whole run on a shared 8-core machine
-(``make formal``). Evidence that each proof can fail: ``run_formal.py BUILD --faults`` applies
-each line of ``dv/formal/faults.txt`` (one deliberate fault per block) to a copy of the RTL file
-under the build folder and expects its proof to fail (the failing property is printed where the
-engine names it). Not proved formally: the encoder's token-port hold (``amp_enc`` with its
-sequencer, packer and RAMs is too large for these engines; it is assumed by ``enc_credit`` and
-checked in simulation by ``a_release_after_end``), and the queue manager's completion ring
-order (its candidate rule lives in the descriptor cache and completion engine, 1,086 lines with
-RAMs; only the SVA of ``amp_qm_order_chk`` runs).
+Measured by ``make formal`` (12 of 12 proved): 6 to 73 s per proof, 144 s for
+``tokbuf_credit``, about 2.5 minutes for the run, on an 8-core machine shared with other builds
+(load average about 50). Evidence that each proof can fail: ``run_formal.py BUILD --faults``
+applies each line of ``dv/formal/faults.txt`` (one deliberate fault per block) to a copy of the
+RTL file under the build folder and expects its proof to fail (the failing property is printed
+where the engine names it).
+
+Not proved formally (no proof was attempted): the encoder's token-port hold (``amp_enc``, whose
+sequencer, packer and RAMs were judged too large for these engines; ``enc_credit`` assumes it
+and ``a_release_after_end`` checks it in simulation) and the queue manager's completion ring
+order (its candidate rule lives in the descriptor cache and the completion engine, 1,086 lines
+with RAMs; only the SVA of ``amp_qm_order_chk`` runs).
 
 Not covered yet
 ---------------
