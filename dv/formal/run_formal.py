@@ -7,7 +7,8 @@ Every task of every .sby file here is one proof. A proof passes only when sby re
 FAIL, UNKNOWN, TIMEOUT, ERROR, a missing status file or a missing tool fail the run. One line
 per proof: name, result, wall time. With --faults each line of faults.txt (proof, file, old
 text, new text) is applied to a copy of that RTL file under BUILD_DIR/faults and its proof is
-run on the copy; the fault must make the proof fail (a build error is not a catch).
+run on the copy; the fault must make the proof fail (a build error is not a catch). An optional
+fifth field "depth N" runs that fault with a deeper base case than the proof's own depth.
 """
 import concurrent.futures
 import os
@@ -59,9 +60,14 @@ def run_sby(name, sby, task, workdir):
     return status, time.monotonic() - start, failed
 
 
-def fault_sby(sby, rtl_rel, copy):
-    """A copy of the .sby whose [files] line for rtl_rel names the faulty copy instead."""
+def fault_sby(sby, rtl_rel, copy, depth=None):
+    """A copy of the .sby whose [files] line for rtl_rel names the faulty copy instead (and
+    whose depth is the given one)."""
     text = sby.read_text()
+    if depth is not None:
+        text, n = re.subn(r"^depth \d+$", f"depth {depth}", text, flags=re.M)
+        if n != 1:
+            raise ValueError(f"{sby.name} has no depth option to override")
     line = f"../../{rtl_rel}"
     if text.count(line + "\n") != 1:
         raise ValueError(f"{sby.name} does not list {line} once")
@@ -88,7 +94,9 @@ def main():
         lines = [l for l in (HERE / "faults.txt").read_text().splitlines()
                  if l.strip() and not l.startswith("#")]
         for i, line in enumerate(lines):
-            proof, rtl_rel, old, new = [x.strip() for x in line.split("@@")]
+            fields = [x.strip() for x in line.split("@@")]
+            proof, rtl_rel, old, new = fields[:4]
+            depth = int(fields[4].split()[1]) if len(fields) > 4 else None
             sby, task = by_name[proof]
             src = HERE.parent.parent / rtl_rel
             text = src.read_text()
@@ -99,7 +107,7 @@ def main():
             fdir.mkdir(parents=True)
             copy = fdir / src.name
             copy.write_text(text.replace(old, new))
-            jobs.append((f"fault {i:02d} {proof}", fault_sby(sby, rtl_rel, copy), task,
+            jobs.append((f"fault {i:02d} {proof}", fault_sby(sby, rtl_rel, copy, depth), task,
                          fdir / "run", "FAIL"))
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=os.cpu_count() or 1) as pool:
