@@ -596,12 +596,12 @@ properties inductive. Parameters are the small values given, where the block sca
      - ``amp_tokbuf_htb_chk`` (``dv/sva/tokbuf``): ``a_credit_max``, ``a_req_credit``,
        ``a_req_stable``; every compress test
 
-Measured by ``make formal`` (12 of 12 proved): 6 to 73 s per proof, 144 s for
-``tokbuf_credit``, about 2.5 minutes for the run, on an 8-core machine shared with other builds
+Measured by ``make formal`` (12 of 12 proved): 7 to 69 s per proof, 102 s for
+``tokbuf_credit``, under 2 minutes for the run, on an 8-core machine shared with other builds
 (load average about 50). Evidence that each proof can fail: ``run_formal.py BUILD --faults``
 applies each line of ``dv/formal/faults.txt`` (one deliberate fault per block) to a copy of the
 RTL file under the build folder and expects its proof to fail (the failing property is printed
-where the engine names it).
+where the engine names it); 9 of 9 did.
 
 Not proved formally (no proof was attempted): the encoder's token-port hold (``amp_enc``, whose
 sequencer, packer and RAMs were judged too large for these engines; ``enc_credit`` assumes it
