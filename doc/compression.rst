@@ -29,36 +29,63 @@ Segment split
 
 The split is a pure function of the descriptor (``src_len``, ``lanes``, ``prime``) and of the
 configuration (``NUM_CLANES``, ``WIN``); lane availability, timing and other jobs never change
-it. Constants: ``SEG_MIN = 32768`` (shortest segment a job is split for) and
-``STAGGER_SHIFT = 5``.
+it. A large job becomes a *conveyor* of up to ``2 * NUM_CLANES`` long contiguous segments,
+issued in order to whichever lane is free; the lengths make the segments end in stream order,
+spaced so that the output each one holds can drain through the write port before the next one
+ends (segment unit page, *Throughput and the segment conveyor*). Constants, both
+configurations: ``SEG_MIN = 32768`` (no segment is shorter) and ``WGT_SHIFT = 10`` (weights in
+1/1024). Every operation is on unsigned integers; ``>>`` is a right shift.
 
 1. Requested count: ``r = NUM_CLANES`` for ``lanes = 0`` (auto), else the ``lanes`` field
-   (1, 2 or 4). A count above ``NUM_CLANES`` is clamped to ``NUM_CLANES``.
-2. Segment count ``n``: the largest of 4, 2, 1 with ``n <= r`` and either ``n = 1`` or
-   ``N >= n * SEG_MIN``. Jobs shorter than ``2 * SEG_MIN`` therefore always run whole, and a
-   gather job splits like any other.
-3. Prime ``p = min(prime, WIN)`` when ``n > 1``, else 0. (Bring-up: ``WIN = 4096`` clamps the
-   prime to 4 KiB.) Every segment but the first has ``prime_len = p``; segment 0 has none.
-   Because ``seg_start >= SEG_MIN >= WIN`` for ``k >= 1``, ``min(prime, seg_start) = p``.
-4. Lengths (every operation is on integers; ``>>`` is a right shift, ``log2(n)`` is 0, 1 or 2):
+   (1, 2 or 4), clamped to ``NUM_CLANES``. A value of ``r`` without rows of its own below
+   (``r = 3``) uses the rows of ``r = 2``.
+2. Prime: ``p = min(prime, WIN)``. (Bring-up: ``WIN = 4096`` clamps the prime to 4 KiB.)
+3. Segment count ``n``: the ``n`` of the first row ``(A, B, n)`` of ``COUNTS[r]``, in the order
+   listed, with ``N >= A * SEG_MIN + B * p``; when no row holds, ``n = 1``:
 
    .. code-block:: text
 
-      D     = N >> STAGGER_SHIFT                  stagger step in bytes
-      T     = N + (n - 1) * p - D * (n * (n - 1) / 2)
-      W     = T >> log2(n)                         work of segment 0 (prime + own bytes)
-      seg_len[0] = W
-      seg_len[k] = W + k * D - p                   for 1 <= k < n - 1
+      COUNTS[1] = ()
+      COUNTS[2] = ((5, 2, 4), (4, 2, 3), (2, 1, 2))
+      COUNTS[4] = ((15, 8, 8), (13, 8, 6), (11, 7, 5), (5, 2, 4), (4, 2, 3), (2, 1, 2))
+
+   The ``B * p`` term keeps every segment at least ``SEG_MIN`` long for every prime: a
+   segment's own bytes are its work minus ``p``, so a larger prime needs a longer job.
+4. Primes: with ``n = 1`` the job runs whole with no prime. Otherwise every segment but the
+   first has ``prime_len = p``; segment 0 has none. Because ``seg_start >= SEG_MIN >= WIN`` for
+   ``k >= 1``, ``min(prime, seg_start) = p``.
+5. Lengths, with the weight row ``w[n]`` (each row sums to 1024):
+
+   .. code-block:: text
+
+      w[2] = (512, 512)
+      w[3] = (280, 330, 414)
+      w[4] = (205, 236, 271, 312)
+      w[5] = (186, 213, 244, 279, 102)
+      w[6] = (170, 194, 223, 256, 98, 83)
+      w[8] = (158, 141, 175, 197, 100, 93, 87, 73)
+
+      T          = N + (n - 1) * p                     total work (own bytes and primes)
+      work[k]    = (T * w[n][k]) >> WGT_SHIFT           for 0 <= k < n - 1
+      seg_len[0] = work[0]
+      seg_len[k] = work[k] - p                          for 1 <= k < n - 1
       seg_len[n-1] = N - (seg_len[0] + ... + seg_len[n-2])
       seg_start[0] = 0;  seg_start[k] = seg_start[k-1] + seg_len[k-1]
 
-   Segment ``k``'s work (its prime plus its own bytes) is ``W + k * D``: later segments take a
-   little longer, so that each segment's held output can drain while the next one still runs
-   (the segment unit page gives the analysis). With ``n = 1``: ``seg_len[0] = N``. Every
-   ``seg_len`` is positive for ``N >= n * SEG_MIN``.
-5. Segment 0 is the first (it carries the zlib or gzip header), segment ``n - 1`` the last (the
+   With ``n = 1``: ``seg_len[0] = N``. For every ``N`` and ``p`` that select a row, every
+   ``seg_len`` is at least ``SEG_MIN`` (for ``k >= 1``, ``T * w[n][k] >= 1024 * (SEG_MIN + p)``
+   follows from the row's threshold; the last segment gets at least its weight's share
+   because the others are rounded down). ``N < 2^32`` gives ``T < 2^33`` and the weights are
+   below ``2^9``, so the product fits 42 bits; it is the only multiply (by a table constant),
+   and no divide is used.
+6. Segment 0 is the first (it carries the zlib or gzip header), segment ``n - 1`` the last (the
    final block and the trailer). Segments are issued in order ``k = 0 .. n - 1``; any free lane
    takes the next pending segment.
+
+Example (server, ``N = 524288``, ``lanes = 4``, ``prime = 8192``): the row ``(13, 8, 6)`` holds
+(``524288 >= 425984 + 65536``), ``T = 565248``, ``seg_len = (93840, 98896, 114904, 133120,
+45904, 37624)``: four segments that start together and end in order, then two short ones on
+the lanes that free up first.
 
 The hash table of a lane is logically empty at the start of each segment.
 

@@ -305,21 +305,280 @@ Pipeline (one contribution per cycle, 33 cycles):
 
 No modulo or divide operator is used.
 
-Throughput and the stagger
---------------------------
+Throughput and the segment conveyor
+-----------------------------------
 
 This section gives the requirements' compression target job (512 KiB text-and-binary mix,
-level fast, prime 8K, lanes 4, server, 200-cycle memory): the split, where the job's cycles go
-as measured, and what bounds the figure.
+level fast, ``huff = dynamic``, prime 8K, lanes 4, server, 200-cycle memory: at least 27 input
+bytes per cycle from doorbell to completion), the split rule of the conveyor (compression page,
+"Segment split") and the timing model it was chosen on. The figures of the rule are model
+figures; measured ones come from ``tb_compress_throughput`` once the conveyor's RTL (two
+segments per lane in flight, the feeder queueing the next segment's reads, priming at twice
+the search rate, the short last block) is in the build.
 
-**Split.** With ``N = 524288``, ``n = 4``, ``p = 8192``: ``D = 16384``, ``T = 450560``,
-``W = 112640``; segment lengths 112640, 120832, 137216, 153600; work (prime plus own bytes)
-112640, 129024, 145408, 161792 bytes, i.e. 14080, 16128, 18176 and 20224 cycles at 8 B/cycle.
-The reads (``N + 3p`` bytes) need 17152 cycles at 32 B/cycle; the four lanes together ask for
-32 B/cycle until segment 0 ends, so the read channel and the lanes are balanced.
+**Split of the target job.** ``N = 524288``, ``p = 8192``: row ``(13, 8, 6)`` of ``COUNTS[4]``,
+``T = 565248``, six segments of 93,840, 98,896, 114,904, 133,120, 45,904 and 37,624 bytes.
+Segments 0 to 3 start together on the four lanes and end in stream order about 1,700 to 2,300
+cycles apart, so each one's held output drains while the next one still searches; segments 4
+and 5 are short and run on the lanes that free up first (lanes 0 and 1), so the output still
+held when the second-to-last size is final is small.
 
-**Where the cycles go (measured).** ``tb_compress_throughput``'s job (``huff = dynamic``, data
-seed 401, server) was run once on a build of this release with a private copy of the test
+Timing model
+~~~~~~~~~~~~
+
+``dv/model/timing/conveyor.py`` is a fluid model of the design's timing, stepped in cycles; it
+predicts the cycles from doorbell to record of one split job from its segment list. It models:
+
+- the first segment start 250 cycles after the doorbell (descriptor fetch, split); a lane's
+  first data 200 cycles after it takes its first segment; a later segment's data when the
+  lane's previous search ends (``gap`` 0: the feeder queues the next segment's reads) or one
+  read latency later (``gap`` 200);
+- one shared read channel of 31.9 B/cycle (``tb_rd_throughput``), shared max-min fair by the
+  lanes, each asking the priming rate (8, 16 or 32 B/cycle) while it primes and 8 B/cycle
+  while it searches; every segment after the first re-reads its prime;
+- segments issued in order, each to the lowest lane whose search side is free and that has
+  fewer than two segments not yet done (the next segment's feed and search overlap the
+  previous one's last block, drain and write tail);
+- output at the job's ratio (55 %) of each searched byte, produced a last-block delay after it
+  is searched (table and encode after the last search cycle); the segment's size is final at
+  its search end plus that delay;
+- the write channel at 32 B/cycle, shared max-min fair by the lanes whose oldest unwritten
+  segment has a known offset (segments ``0 .. k-1`` final); each lane writes its segments in
+  order and holds the rest (the largest held amount per lane is reported);
+- a write tail of 220 cycles from a segment's last byte to its done (last B), the record 9
+  cycles after the last done.
+
+It does not model the holding buffer's capacity (a lane never waits on it and nothing is
+written provisionally), the table builder's arbitration between lanes, or output produced in
+block-sized steps.
+
+**Calibration.** With the former rule (four segments of 112,640, 120,832, 137,216 and 153,600
+bytes, priming at 8 B/cycle, a 2,800-cycle last-block delay, one segment per lane, ``gap``
+200) the model gives 24,715 cycles (21.21 B/cycle) against the 24,685 cycles (21.24) that
+``tb_compress_throughput`` measured on that rule; its search ends (14,324, 16,372, 18,420,
+20,468 cycles after the first segment's start) are within 85 cycles of the measured ones
+(table below).
+
+**Running it.** ``python3 dv/model/timing/rate_rules.py calib`` prints the calibration,
+``... table`` the table of rated rules and the chosen rule's timeline and held amounts,
+``... lengths`` the rule over job lengths and primes, ``... tune N`` tunes the weights of ``N``
+segments (coordinate descent over moves of 48 down to 1 units of 1/1024 between any two
+segments). A rule is rated in about 0.2 s (4-cycle steps); the figures below use 1-cycle steps.
+
+Rated rules
+~~~~~~~~~~~
+
+Weights tuned at the design point (priming 16 B/cycle, last-block delay 600, ``gap`` 0, 55 %
+output) for each segment count, the target job, input B/cycle from doorbell to record
+(``rate_rules.py table``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 12 12 12
+
+   * - scenario
+     - n = 4
+     - n = 5
+     - n = 6 (chosen)
+     - n = 7
+     - n = 8
+   * - design point
+     - 22.92
+     - 24.75
+     - 25.62
+     - 25.40
+     - 25.57
+   * - priming 8 or 32 B/cycle
+     - 22.92
+     - 24.75
+     - 25.62
+     - 25.40
+     - 25.57
+   * - last-block delay 900
+     - 22.62
+     - 24.41
+     - 25.25
+     - 25.03
+     - 25.20
+   * - last-block delay 1,400
+     - 22.14
+     - 23.85
+     - 24.65
+     - 24.45
+     - 24.61
+   * - last-block delay 2,800
+     - 20.91
+     - 22.42
+     - 23.13
+     - 22.95
+     - 23.09
+   * - ``gap`` 200
+     - 22.92
+     - 24.52
+     - 25.37
+     - 25.20
+     - 25.32
+   * - output 40 %
+     - 23.61
+     - 24.75
+     - 25.65
+     - 25.47
+     - 25.57
+   * - output 70 %
+     - 21.15
+     - 22.63
+     - 23.34
+     - 24.43
+     - 23.79
+   * - output 100 % (incompressible)
+     - 18.32
+     - 19.32
+     - 19.79
+     - 21.89
+     - 20.08
+   * - priming 8, delay 2,800, ``gap`` 200
+     - 20.91
+     - 22.23
+     - 22.93
+     - 22.79
+     - 22.89
+
+Weights of the alternatives: ``n = 4`` (217, 249, 286, 272), ``n = 5`` (185, 212, 241, 279,
+107), ``n = 7`` (101, 148, 186, 233, 150, 117, 89); ``n = 6`` and ``n = 8`` are the rule's rows.
+Six segments are best at the design point and within 0.1 B/cycle of the best at every scenario
+with a compressible output; seven are better on poorly compressible data (70 % and more),
+where the write channel, not the read channel, sets the end. The priming rate changes nothing
+for this job: whenever a segment primes the read channel is saturated (four lanes at 8 B/cycle
+ask for the channel's full rate), so a faster prime only takes read bandwidth from the other
+lanes, and each prime costs ``p / 31.9`` cycles of the read channel whatever its rate.
+
+**The chosen rule at the design point** (``rate_rules.py table``): 20,466 cycles, 25.62 input
+B/cycle. Cycles after the doorbell:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 14 14 14 14
+
+   * - segment (lane)
+     - start
+     - search end
+     - size final
+     - offset known
+     - last byte written
+   * - 0 (0), 93,840 B
+     - 250
+     - 12,217
+     - 12,817
+     - 250
+     - 12,817
+   * - 1 (1), 98,896 B
+     - 250
+     - 13,878
+     - 14,478
+     - 12,816
+     - 14,555
+   * - 2 (2), 114,904 B
+     - 250
+     - 15,885
+     - 16,485
+     - 14,477
+     - 16,497
+   * - 3 (3), 133,120 B
+     - 250
+     - 18,162
+     - 18,762
+     - 16,485
+     - 18,796
+   * - 4 (0), 45,904 B
+     - 12,217
+     - 18,990
+     - 19,590
+     - 18,762
+     - 19,591
+   * - 5 (1), 37,624 B
+     - 13,878
+     - 19,611
+     - 20,211
+     - 19,590
+     - 20,237
+
+The record follows 229 cycles after the last byte.
+
+**Why 27 B/cycle is not reached.** The requirements' figure needs 19,418 cycles. The reads
+alone (``N + (n - 1) p`` bytes at 31.9 B/cycle) take 17,720 cycles for six segments (18,233 for
+eight), to which the first data (450 cycles), the last segment's last block (600) and its write
+tail and record (229) add 1,279: 18,999 cycles (27.6 B/cycle) if the read channel were busy to
+the end. It is not: the four lanes together search exactly at the read rate, so every lane that
+has ended its last segment leaves read bandwidth unused, and the segments must end in order and
+apart, because the last segment's output held until the second-to-last size is final has to
+cross the write channel after that (the chosen rule leaves lanes 2 and 3 without work for the
+last 3,700 and 1,400 cycles). Under this model no weights of this form found by the search do
+better than 25.62 at the design point; with no last-block delay at all the best is 26.33, with a
+64 B/cycle write channel 26.25. The shortfall is a missed target (known issues).
+
+**Holding buffer.** Largest held amount per lane (``rate_rules.py table``), lanes 0 to 3: 21.6,
+47.1, 54.4 and 63.2 KB for the target job at the design point; 39.3, 85.6, 98.9 and 114.9 KB on
+incompressible data (100 % output). The 128 KiB per lane of the server configuration
+(``HOLD_WORDS = 4096``) holds both, so the model's assumption of no provisional writes holds for
+these jobs.
+
+**Other lengths and primes** (``rate_rules.py lengths``, design point, 4-cycle steps; segment
+count and input B/cycle):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 10 10 10 10 10 10
+
+   * - server, lanes 4
+     - 64 KiB
+     - 128 KiB
+     - 256 KiB
+     - 512 KiB
+     - 1 MiB
+     - 2 MiB
+     - 4 MiB
+   * - prime 0
+     - 2: 11.04
+     - 3: 16.58
+     - 4: 22.86
+     - 8: 27.53
+     - 8: 28.49
+     - 8: 28.99
+     - 8: 29.25
+   * - prime 8K
+     - 1: 6.92
+     - 2: 11.87
+     - 4: 21.44
+     - 6: 25.61
+     - 8: 27.45
+     - 8: 28.50
+     - 8: 29.05
+   * - prime 32K
+     - 1: 6.92
+     - 2: 10.60
+     - 4: 17.43
+     - 4: 20.93
+     - 8: 24.09
+     - 8: 26.82
+     - 8: 28.16
+
+A job of ``lanes = 2`` uses the rows of ``COUNTS[2]`` (up to four segments); rated on two
+lanes it gives 14.18 B/cycle at 512 KiB with prime 8K (two segments: 13.45).
+
+**Bring-up** (model: two 4 B/cycle lanes; 8 reads outstanding of 128-byte bursts, of which the
+two feeders hold five together and one feeder at most four, at about 213 cycles per burst:
+3.0 B/cycle for both, 2.4 for one; 16 B/cycle writes). The bring-up configuration is bound by
+its reads, so the conveyor adds little: 512 KiB with prime 8K (clamped to 4K) runs as four
+segments at 2.86 B/cycle (two segments of 512/512 weights 2.82, the whole job 2.39), with the
+largest held amounts 6.7 and 66.9 KB per lane (two segments: 143 KB on lane 1). Bring-up holds
+16 KiB per lane, so these jobs write provisionally and read back, which the model leaves out:
+its bring-up figures are optimistic.
+
+Measured on the former rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The timing model's calibration data. ``tb_compress_throughput``'s job (``huff = dynamic``, data
+seed 401, server) was run once on a build with the former rule with a private copy of the test
 module that samples the lanes', feeders', placement channels' and table-builder ports' state
 every cycle through VPI (not committed; the RTL is unchanged by it). It reproduced the test's
 figure: 24,685 cycles from doorbell to record, 21.24 input B/cycle, 289,828 output bytes. Times
@@ -374,7 +633,7 @@ The job's record follows the last done by a few cycles. Per step:
 
 - Prime and search: every lane searches at 7.9 to 8.0 input bytes per cycle after its first
   data (about 200 cycles after its start); the prime of a later segment takes about 1,030
-  cycles of it. The search ends match the work of the split above.
+  cycles of it. The search ends match the segments' work (own bytes plus prime) at 8 B/cycle.
 - Last block: each segment's size is final 1,950 to 2,850 cycles after its search ends: the
   last block's table takes 420 to 880 cycles (request to result; 880 where the builder was busy
   with another lane) and its encode about 1,500 to 2,400 cycles (the last block of these
@@ -387,70 +646,14 @@ The job's record follows the last done by a few cycles. Per step:
 - Write tail and record: 213 to 237 cycles from a stream's last beat to its done (the last B
   response), then the record.
 
-So the job is bound by the write channel from the end of segment 0 on: 78.6 % of the output
+So that job was bound by the write channel from the end of segment 0 on: 78.6 % of the output
 (segments 1 to 3) cannot be written before segment 0's size is final, and then crosses the
-32 B/cycle write channel. The stagger's own bound (the last segment's 20,224 cycles of work,
-``N / 20224 = 25.9`` B/cycle) is not what limits the job.
-
-**Model and the split constant.** A timing model with these measured rates (lanes at 8 B/cycle
-from 770 cycles after the doorbell, the output of a segment produced evenly over its search and
-shifted by a 2,800-cycle last-block delay, the write channel at 32 B/cycle to any segment whose
-offset is known; a throw-away script, not committed) gives 24,762 cycles to the last stream
-beat for this split, against 24,764 measured. Under the model, for this job:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 15 15 15 15
-
-   * - last-block delay (cycles)
-     - ``STAGGER_SHIFT = 4``
-     - 5 (this rule)
-     - 6
-     - 7
-   * - 2,800 (as measured)
-     - 19.6
-     - 21.2
-     - 20.2
-     - 19.7
-   * - 910 (a short last block)
-     - 21.1
-     - 23.0
-     - 21.7
-     - not run
-   * - 600
-     - 21.3
-     - 23.3
-     - 22.0
-     - not run
-
-(input B/cycle, doorbell to record). A smaller stagger lowers the figure: with ``D = N / 64``
-the later segments' held output is larger when the earlier segments end, and the write channel
-drains it after them. A search over four free segment lengths (4 KiB steps, 2,800-cycle delay)
-finds at best 24,562 cycles, 0.8 % better than this rule; with no last-block delay at all the
-best split found (8 KiB steps) gives 23.7 B/cycle. The rule (``STAGGER_SHIFT = 5``) is
-therefore kept. The requirements' 27 B/cycle (19,418 cycles) is not reachable under this
-placement for this job's output (289,828 bytes, 55 % of the input): about three quarters of
-the output can be written only after segment 0's size is final, at 32 B/cycle, while segment 0
-must be long enough for the other three lanes to finish their share of the reads; even with no
-last-block delay the model's best split stays at 23.7 B/cycle.
-
-**What would raise it.** In order of expected effect, none in this unit:
-
-- A short last block per segment (token buffer): for example, closing a block 8 KiB of source
-  before the segment's end, so that the last block is encoded in about 450 cycles. Model:
-  about 23.0 B/cycle (delay of about 910 cycles: table 425 plus encode). This changes the
-  block cuts and so the output; the token-buffer rule, its page and the model change together.
-- The segment's size known before its last block is encoded (encoder): the table builder's
-  cost gives the last block's exact size; a size reported from it would let the next segment's
-  drain start about 2,000 cycles earlier. Model (size known 850 cycles after the search ends,
-  the last beat still 2,800 after): about 22.1 B/cycle. The output does not change.
-
-Bring-up (two 4 B lanes, 8 reads and 4 writes outstanding) is bound by its outstanding reads:
-a feeder at its cap of four bursts reads about 2.5 B/cycle at 200-cycle memory.
+32 B/cycle write channel. That rule's own bound (the last segment's 20,224 cycles of work,
+``N / 20224 = 25.9`` B/cycle) is not what limited the job.
 
 Measured with the feeder hold covering every case in which no provisional beat may leave
-(output placement page, channel item 5), top-level tests, one run each, on a build of this
-release's working tree: ``tb_compress_split_err`` on bring-up passes (round 0, read error: the
+(output placement page, channel item 5), top-level tests, one run each, on a build with the
+former rule: ``tb_compress_split_err`` on bring-up passes (round 0, read error: the
 failed job read 7.3 % of its source; round 1, write error: 171,192 bytes produced; every other
 job OK); without the change it timed out in round 1, where segment 1 of the 2-segment job
 waited on its full holding buffer with its feeder on the shared read credits and segment 0 ran

@@ -551,7 +551,7 @@ def test_match_258_at_window_across_segment(cfg):
     # Requirements corner case: a 258-byte match at distance exactly WIN that reaches back
     # across the boundary of segment 1 into its primed history (prime = WIN).
     win = cfg.cwin_bytes
-    n = 2 * 32768 + 5000
+    n = 3 * 32768 + 5000  # split on both configurations (threshold 2 * SEG_MIN + p)
     segs = segment_plan(n, cfg, 2, 32768)
     s1 = segs[1][0]
     assert segs[1][2] == win and s1 >= win

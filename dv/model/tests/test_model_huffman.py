@@ -280,27 +280,35 @@ def test_auto_tie_rules():
 # Segment split
 # ------------------------------------------------------------------------------------------------
 def test_segment_split_hand():
-    # N = 131072, n = 4, p = 32768: D = 4096, T = 131072 + 98304 - 24576 = 204800, W = 51200.
+    # N = 131072, lanes 4, p = 32768: the first row that holds is (2, 1, 2) (65536 + 32768);
+    # T = 163840, work[0] = 163840 * 512 >> 10 = 81920.
     segs = segments.segment_plan(131072, 4, 32768, SRV)
-    assert [tuple(s) for s in segs] == [(0, 51200, 0), (51200, 22528, 32768),
-                                        (73728, 26624, 32768), (100352, 30720, 32768)]
-    # n = 2, N = 65536, p = 8192: D = 2048, T = 65536 + 8192 - 2048, W = 35840.
-    segs = segments.segment_plan(65536, 2, 8192, SRV)
-    assert [tuple(s) for s in segs] == [(0, 35840, 0), (35840, 29696, 8192)]
-    # Bring-up: two lanes at most, prime clamped to the 4 KiB window.
+    assert [tuple(s) for s in segs] == [(0, 81920, 0), (81920, 49152, 32768)]
+    # The target job: N = 524288, lanes 4, p = 8192: (13, 8, 6) holds (425984 + 65536),
+    # T = 565248; work[0] = 565248 * 170 >> 10 = 93840, work[1] = 565248 * 194 >> 10 = 107088.
+    segs = segments.segment_plan(524288, 4, 8192, SRV)
+    assert [tuple(s) for s in segs] == [(0, 93840, 0), (93840, 98896, 8192),
+                                        (192736, 114904, 8192), (307640, 133120, 8192),
+                                        (440760, 45904, 8192), (486664, 37624, 8192)]
+    # Bring-up: r = 2, prime clamped to the 4 KiB window; (5, 2, 4) holds (163840 + 8192),
+    # T = 536576, work[0] = 536576 * 205 >> 10 = 107420.
     segs = segments.segment_plan(524288, 4, 32768, BU)
-    d = 524288 >> 5
-    w = (524288 + 4096 - d) >> 1
-    assert [tuple(s) for s in segs] == [(0, w, 0), (w, 524288 - w, 4096)]
+    assert [tuple(s) for s in segs] == [(0, 107420, 0), (107420, 119568, 4096),
+                                        (226988, 137908, 4096), (364896, 159392, 4096)]
 
 
 def test_segment_count_rule():
     cnt = segments.segment_count
-    assert cnt(65535, 0, SRV) == 1 and cnt(65536, 0, SRV) == 2
-    assert cnt(131071, 0, SRV) == 2 and cnt(131072, 0, SRV) == 4
-    assert cnt(131072, 2, SRV) == 2 and cnt(1 << 20, 1, SRV) == 1
-    assert cnt(1 << 20, 4, BU) == 2 and cnt(1 << 20, 0, BU) == 2
-    assert cnt(100000, 4, SRV) == 2
+    assert cnt(65535, 0, 0, SRV) == 1 and cnt(65536, 0, 0, SRV) == 2
+    assert cnt(65536, 0, 1, SRV) == 1 and cnt(65537, 0, 1, SRV) == 2
+    assert cnt(131071, 0, 0, SRV) == 2 and cnt(131072, 0, 0, SRV) == 3
+    assert cnt(163840, 0, 0, SRV) == 4 and cnt(163840, 2, 0, SRV) == 4
+    assert cnt(360448, 4, 0, SRV) == 5 and cnt(360447, 4, 0, SRV) == 4
+    assert cnt(425984, 4, 0, SRV) == 6 and cnt(491520, 4, 0, SRV) == 8
+    assert cnt(491520, 2, 0, SRV) == 4 and cnt(1 << 20, 1, 0, SRV) == 1
+    assert cnt(1 << 20, 4, 0, BU) == 4 and cnt(1 << 20, 0, 32768, BU) == 4
+    # The prime term: 512 KiB with a 32 KiB prime gets four segments, not six.
+    assert cnt(524288, 4, 32768, SRV) == 4 and cnt(524288, 4, 8192, SRV) == 6
     # No split: prime does not apply.
     assert segments.segment_plan(60000, 4, 32768, SRV) == [(0, 60000, 0)]
     assert segments.segment_plan(0, 4, 32768, SRV) == [(0, 0, 0)]
@@ -316,18 +324,18 @@ def test_segment_split_sweep(cfg):
             for prime in (0, 1, 4096, 8192, 32767, 32768):
                 segs = segments.segment_plan(n, lanes, prime, cfg)
                 k = len(segs)
-                assert k == segments.segment_count(n, lanes, cfg)
+                assert k == segments.segment_count(n, lanes, prime, cfg)
+                assert k <= 2 * min(cfg.num_clanes, lanes or cfg.num_clanes)
                 assert sum(s.seg_len for s in segs) == n
                 assert segs[0].seg_start == 0 and segs[0].prime_len == 0
                 for a, b in zip(segs, segs[1:]):
                     assert b.seg_start == a.seg_end
                     assert b.prime_len == min(prime, cfg.cwin_bytes) <= b.seg_start
-                assert all(s.seg_len > 0 for s in segs)
+                assert all(s.seg_len >= segments.SEG_MIN for s in segs) or k == 1
                 if k > 1:
-                    d = n >> 5
                     p = min(prime, cfg.cwin_bytes)
-                    # Work (prime + own bytes) of segment k is W + k D except the last.
-                    w = segs[0].seg_len
+                    # Work (prime + own bytes) of segment i is its weight's share of T, but
+                    # for the last.
+                    t = n + (k - 1) * p
                     for i, s in enumerate(segs[:-1]):
-                        assert s.prime_len + s.seg_len == w + i * d
-                    assert p <= cfg.cwin_bytes
+                        assert s.prime_len + s.seg_len == (t * segments.WEIGHTS[k][i]) >> 10
