@@ -1,8 +1,9 @@
 """Blocks of a segment (compression algorithm page, "Blocks" to "Block bit costs").
 
 ``cut_blocks``: a block takes tokens in order and closes before a token that would make it hold
-more than ``TB`` tokens or cover more than 65535 source bytes. A segment of zero bytes has no
-block.
+more than ``TB`` tokens or cover more than 65535 source bytes, or that is the first token of
+the segment starting at or past a tail threshold ``seg_len - TAIL[j]`` (early close, for each
+``j`` with ``seg_len > TAIL[j]``). A segment of zero bytes has no block.
 
 ``plan_block``: for one block's histograms (``f_ll`` with the end-of-block count, ``f_d``), its
 source byte count, the Huffman mode and the bit position ``pos`` of its header, everything the
@@ -41,18 +42,34 @@ BT_DYNAMIC = 2
 BTYPE_NAMES = {BT_STORED: "stored", BT_FIXED: "fixed", BT_DYNAMIC: "dynamic"}
 
 
-def cut_blocks(tokens: Sequence[Token], tb: int) -> List[List[Token]]:
+# Early-close tail lengths in source bytes, both configurations ("Blocks", "Early close").
+TAIL = (49152, 24576, 8192)
+
+
+def cut_blocks(tokens: Sequence[Token], tb: int,
+               tail: Sequence[int] = TAIL) -> List[List[Token]]:
+    """Blocks of a segment's tokens. The tail thresholds split the segment's bytes into zones;
+    a token belongs to the zone of its start and no block holds tokens of two zones."""
+    seg_len = sum(token_bytes(t) for t in tokens)
+    thresholds = sorted(seg_len - t for t in tail if seg_len > t)
     blocks: List[List[Token]] = []
     cur: List[Token] = []
     covered = 0
+    start = 0
+    zone = 0
     for t in tokens:
         n = token_bytes(t)
-        if cur and (len(cur) + 1 > tb or covered + n > STORED_MAX):
+        z = zone
+        while z < len(thresholds) and start >= thresholds[z]:
+            z += 1
+        if cur and (len(cur) + 1 > tb or covered + n > STORED_MAX or z != zone):
             blocks.append(cur)
             cur = []
             covered = 0
+        zone = z
         cur.append(t)
         covered += n
+        start += n
     if cur:
         blocks.append(cur)
     return blocks

@@ -1,11 +1,14 @@
 """Tokenization of one compress segment, as the compression algorithm page defines it.
 
-The definition is sequential and bit-exact: positions are processed in windows of
-``W = clane_bytes``; per window each hash bank has one winner (the hashable position with the
+The definition is sequential and bit-exact: the prime positions are processed first, in prime
+windows of ``2W`` aligned so that the last one ends at ``seg_start`` (section "Priming"), then
+the segment's own positions in search windows of ``W = clane_bytes`` from ``seg_start``
+(``lane_windows``); per window each hash bank has one winner (the hashable position with the
 smallest offset in the window), whose bucket is read as it stands after all earlier windows'
 updates; positions of the window with the winner's bank and bucket index are served with the two
 slots read, the other positions of that bank are dropped (counted). Each winner's bucket then
-takes the winner in slot 0 and the old slot 0 in slot 1. Matches come from the usable candidate
+takes the winner in slot 0 and the old slot 0 in slot 1. Prime positions take no candidates
+and produce no token. Matches come from the usable candidate
 with the larger compare length over the first eight bytes (``L8``; slot 0 on a tie), extended to
 at most 258 bytes when ``L8 = 8``. Selection is greedy (level fast) or one-position lazy on
 ``L8`` (level default).
@@ -41,6 +44,35 @@ def common_prefix(s: bytes, a: int, b: int, limit: int) -> int:
     return n
 
 
+def lane_windows(seg_start: int, seg_end: int, prime_len: int,
+                 cfg: Config) -> Tuple[int, List[Tuple[int, int, int]]]:
+    """Windows of a segment in processing order, as ``(g, [(origin, first, end), ...])``.
+
+    ``g`` is the start of prime window 0 (``P0 - pad``; ``P0`` without a prime), the lane's
+    position 0. Each window covers the positions ``[first, end)`` (possibly none); ``origin`` is
+    the window's unclipped start (``g + 2W j`` for prime window ``j``, ``seg_start + W w`` for
+    search window ``w``). Prime windows: ``pad = (2W - prime_len mod 2W) mod 2W``,
+    ``NP = (prime_len + pad) / 2W``, window ``j`` holds ``g + 2W j + i`` (``i < 2W``) with
+    ``P0 <= p < seg_end``. Search windows hold ``seg_start + W w + i`` (``i < W``) below
+    ``seg_end``; there are none when ``seg_end <= seg_start`` (an early end inside the prime).
+    """
+    width = cfg.clane_bytes
+    p0 = seg_start - prime_len
+    out: List[Tuple[int, int, int]] = []
+    g = p0
+    if prime_len:
+        w2 = 2 * width
+        pad = (w2 - prime_len % w2) % w2
+        g = p0 - pad
+        for j in range((prime_len + pad) // w2):
+            org = g + w2 * j
+            first = max(org, p0)
+            out.append((org, first, max(first, min(org + w2, seg_end))))
+    for org in range(seg_start, seg_end, width):
+        out.append((org, org, min(org + width, seg_end)))
+    return g, out
+
+
 @dataclass
 class SegmentTrace:
     """Per-position detail of a tokenization (for debugging and directed checks)."""
@@ -64,7 +96,6 @@ def tokenize(src: bytes, cfg: Config, level: int = Level.FAST, seg_start: int = 
     if not 0 <= prime_len <= seg_start <= seg_end <= len(src):
         raise ValueError("segment outside the source")
     p0 = seg_start - prime_len
-    width = cfg.clane_bytes
     nbanks = cfg.hash_banks
     bank_mask = nbanks - 1
     win = cfg.cwin_bytes
@@ -86,10 +117,10 @@ def tokenize(src: bytes, cfg: Config, level: int = Level.FAST, seg_start: int = 
     # Match of each position of the segment: (L8, distance), or None.
     best: dict = {}
 
-    for wstart in range(p0, seg_end, width):
-        wend = min(wstart + width, last_hashable + 1)
+    _, windows = lane_windows(seg_start, seg_end, prime_len, cfg)
+    for _, wfirst, wend in windows:
         winners = {}  # bank -> (bucket, slot 0 read, slot 1 read, winner)
-        for p in range(wstart, wend):
+        for p in range(wfirst, min(wend, last_hashable + 1)):
             h = hashes[p]
             bank = h & bank_mask
             w = winners.get(bank)

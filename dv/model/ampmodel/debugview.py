@@ -25,7 +25,7 @@ from dataclasses import dataclass, field
 from typing import Dict, List, Optional, Sequence, Tuple
 
 from . import framing
-from .compress import SegmentTrace, hash3, tokenize
+from .compress import SegmentTrace, hash3, lane_windows, tokenize
 from .config import Config
 from .symbols import DIST_SYMS, LITLEN_SYMS, reverse_bits
 
@@ -154,21 +154,28 @@ def hash_table(src: bytes, cfg: Config, seg: Tuple[int, int, int],
     """
     seg_start, seg_len, prime_len = seg
     seg_end = seg_start + seg_len
-    p0 = seg_start - prime_len
     width = cfg.clane_bytes
     trace = SegmentTrace()
     tokenize(src, cfg, level, seg_start, seg_end, prime_len, trace)
     pmask = (1 << pos_w(cfg)) - 1
     shift = cfg.cwin_log2
+    # Lane positions count from g (the start of prime window 0); windows in processing order.
+    g, windows = lane_windows(seg_start, seg_end, prime_len, cfg)
+    n_prime = (seg_start - g) // (2 * width) if prime_len else 0
+
+    def window_of(p: int) -> int:
+        if p < seg_start:
+            return (p - g) // (2 * width)
+        return n_prime + (p - seg_start) // width
 
     def epoch(y: int) -> int:
-        return (y * width) >> shift
+        return (windows[y][0] - g) >> shift
 
     # bucket -> [slot0 pos, slot1 pos, slot1 valid, last write window]
     state: Dict[int, list] = {}
     last_win_written = None
     for p in trace.winners:
-        y = (p - p0) // width
+        y = window_of(p)
         h = hash3(src[p], src[p + 1], src[p + 2], cfg)
         old = state.get(h)
         if old is None:
@@ -184,10 +191,10 @@ def hash_table(src: bytes, cfg: Config, seg: Tuple[int, int, int],
                 valid = False
             else:
                 valid = None
-        state[h] = [p - p0, None if old is None else old[0], valid, y]
+        state[h] = [p - g, None if old is None else old[0], valid, y]
         last_win_written = y
     out: Dict[int, Bucket] = {}
-    n_windows = (prime_len + seg_len + width - 1) // width
+    n_windows = len(windows)
     for h in range(cfg.hash_buckets):
         st = state.get(h)
         if st is None:
@@ -269,16 +276,18 @@ def _words(ram: List[Optional[int]], nwords: int) -> List[Optional[int]]:
 
 
 def chist_words(src: bytes, cfg: Config, seg: Tuple[int, int, int]) -> List[Optional[int]]:
-    """CHIST data of every index after the segment: beat y (lane positions y*W ..) is word
-    y mod HWORDS, so lane position q sits at RAM byte q mod (HWORDS * W). Words holding a byte
-    no position of the segment wrote are None."""
+    """CHIST data of every index after the segment: word y holds lane positions y*W .. (lane
+    position 0 at the start of prime window 0, ``g``), so lane position q sits at RAM byte
+    q mod (HWORDS * W). Words holding a byte no position of the segment wrote (the prime
+    windows' alignment before ``P0`` included) are None."""
     seg_start, seg_len, prime_len = seg
     p0 = seg_start - prime_len
-    span = prime_len + seg_len
+    g, _ = lane_windows(seg_start, seg_start + seg_len, prime_len, cfg)
+    span = seg_start + seg_len - g
     nbytes = hist_bytes(cfg)
     ram: List[Optional[int]] = [None] * nbytes
-    for q in range(max(0, span - nbytes), span):
-        ram[q % nbytes] = src[p0 + q]
+    for q in range(max(p0 - g, span - nbytes), span):
+        ram[q % nbytes] = src[g + q]
     return _words(ram, nbytes // 8)
 
 

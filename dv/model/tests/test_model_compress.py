@@ -12,7 +12,7 @@ import casegen
 import pytest
 
 from ampmodel import bitstream, blocks, compress, framing, huffman
-from ampmodel.blocks import BT_DYNAMIC, BT_FIXED, BT_STORED, cut_blocks
+from ampmodel.blocks import BT_DYNAMIC, BT_FIXED, BT_STORED, TAIL, cut_blocks
 from ampmodel.codes import Err, Fmt, Huff, Level, Status
 from ampmodel.config import Config
 from ampmodel.descriptor import Descriptor
@@ -160,16 +160,66 @@ def test_token_word_roundtrip():
 
 
 def test_block_cut():
+    # 77,410 bytes: tail thresholds 28258, 52834, 69218; the matches start at 10 + 258 k, so
+    # matches 110, 205 and 269 (tokens 120, 215, 279) open the zones; 16 tokens per block.
     toks = [("L", 1)] * 10 + [("M", 258, 1)] * 300
     blocks = cut_blocks(toks, 16)
-    assert [len(b) for b in blocks] == [16] * 19 + [6]
+    assert [len(b) for b in blocks] == [16] * 7 + [8] + [16] * 5 + [15] + [16] * 4 + [16, 15]
+    # 154,800 bytes: thresholds 105648, 130224, 146608 open at matches 410, 505, 569;
+    # 65535 // 258 = 254 matches per block (254 * 258 = 65532) in the first zone.
     toks = [("M", 258, 1)] * 600
     blocks = cut_blocks(toks, 16384)
-    # 65535 // 258 = 254 matches per block (254 * 258 = 65532).
-    assert [len(b) for b in blocks] == [254, 254, 92]
+    assert [len(b) for b in blocks] == [254, 156, 95, 64, 31]
+    # 65,536 bytes of literals: zones at 16384, 40960, 57344.
     toks = [("L", 0)] * 65535 + [("L", 1)]
-    assert [len(b) for b in cut_blocks(toks, 1 << 20)] == [65535, 1]
+    assert [len(b) for b in cut_blocks(toks, 1 << 20)] == [16384, 24576, 16384, 8192]
+    # Greedy only: no tail closes a segment of at most 8192 bytes; 8193 bytes close after the
+    # first token (threshold 1).
+    assert [len(b) for b in cut_blocks([("L", 0)] * 8192, 1000)] == [1000] * 8 + [192]
+    assert [len(b) for b in cut_blocks([("L", 0)] * 8193, 1 << 20)] == [1, 8192]
+    # A match crossing a threshold stays in the zone of its start: 8,449 bytes, the threshold
+    # 257 lies inside the first match, so the block after it starts at the next token.
+    toks = [("M", 258, 1)] + [("L", 0)] * 8191
+    assert [len(b) for b in cut_blocks(toks, 1 << 20)] == [1, 8191]
     assert cut_blocks([], 16) == []
+
+
+def page_cut(tokens, tb, tail):
+    """The page's own wording of the early close: for each tail with seg_len > TAIL[j], the
+    token with the smallest start >= seg_len - TAIL[j] starts a new block; conditions 1 and 2
+    count from the last close."""
+    seg_len = sum(compress.token_bytes(t) for t in tokens)
+    opens = set()
+    for t_len in tail:
+        if seg_len > t_len:
+            start = 0
+            for i, t in enumerate(tokens):
+                if start >= seg_len - t_len:
+                    opens.add(i)
+                    break
+                start += compress.token_bytes(t)
+    out, cur, covered = [], [], 0
+    for i, t in enumerate(tokens):
+        n = compress.token_bytes(t)
+        if cur and (len(cur) == tb or covered + n > 65535 or i in opens):
+            out.append(cur)
+            cur, covered = [], 0
+        cur.append(t)
+        covered += n
+    return out + ([cur] if cur else [])
+
+
+def test_block_cut_page_wording():
+    rng = random.Random(77)
+    for _ in range(60):
+        toks = []
+        for _ in range(rng.randint(0, 3000)):
+            if rng.random() < 0.5:
+                toks.append(("L", rng.randrange(256)))
+            else:
+                toks.append(("M", rng.choice((3, 4, 17, 130, 258)), 1))
+        tb = rng.choice((16, 100, 4096, 16384))
+        assert cut_blocks(toks, tb) == page_cut(toks, tb, TAIL)
 
 
 @pytest.mark.parametrize("cfg", CFGS)
@@ -179,7 +229,8 @@ def test_many_blocks_inflate(cfg):
     stream, toks, _ = compress_bytes(data, cfg, Fmt.RAW)
     ntok = len(toks[0])
     assert ntok > 2 * cfg.tokbuf_depth
-    assert len(cut_blocks(toks[0], cfg.tokbuf_depth)) == -(-ntok // cfg.tokbuf_depth)
+    assert cut_blocks(toks[0], cfg.tokbuf_depth) == page_cut(toks[0], cfg.tokbuf_depth, TAIL)
+    assert len(cut_blocks(toks[0], cfg.tokbuf_depth)) >= -(-ntok // cfg.tokbuf_depth)
     assert zlib.decompress(stream, -15) == data
 
 
