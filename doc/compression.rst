@@ -72,8 +72,10 @@ token buffer and encoder close the segment as for any other. The job completes w
 Windows
 -------
 
-The lane processes positions in windows of ``W``: window ``w`` holds positions
-``P0 + w*W + i`` for ``i = 0 .. W-1`` that are below ``seg_end``. A position ``p`` is
+The lane processes the prime positions ``[P0, seg_start)`` first, in prime windows of ``2W``
+(section *Priming*), then the segment's own positions in search windows of ``W``: search window
+``w`` holds positions ``seg_start + w*W + i`` for ``i = 0 .. W-1`` that are below ``seg_end``.
+Without a prime (``P0 = seg_start``) there are only search windows. A position ``p`` is
 *hashable* when ``p + 3 <= seg_end``.
 
 Hash
@@ -111,6 +113,49 @@ For each window, in order:
 Only one position per bank reads and writes in a window, so one read-modify-write per bank per
 cycle implements it; the RTL forwards in-flight updates to younger reads of the same bucket so
 that step 2 always sees every earlier window's update.
+
+Priming
+-------
+
+Prime positions enter the hash table and produce no token, so the lane inserts them at ``2W``
+positions per window instead of ``W``. The prime windows are aligned so that the last one ends
+at ``seg_start`` (the first search window then starts a window, as in an unprimed segment)::
+
+    pad = (2W - prime_len mod 2W) mod 2W      positions before P0 in prime window 0
+    G   = P0 - pad                            start of prime window 0
+    NP  = (prime_len + pad) / (2W)            prime windows (0 when prime_len = 0)
+
+Prime window ``j`` (``j = 0 .. NP-1``) holds the positions ``p = G + 2W*j + i``,
+``i = 0 .. 2W-1``, with ``P0 <= p < seg_end`` (in window 0 the offsets ``i < pad`` hold no
+position). The windows are processed in order: prime windows ``0 .. NP-1``, then the search
+windows. For each prime window, with its ``2W`` positions in place of ``W``:
+
+1. **Bank arbitration** as for a search window: per bank the winner is the hashable position of
+   the window with the smallest ``i`` whose ``bank`` is ``b``.
+2. **Dropped positions** as for a search window: a hashable position whose ``idx`` differs from
+   its bank winner's ``idx`` is dropped and counted in ``HASH_BANK_DROP`` (with the drops of the
+   search windows; a prime window can drop up to ``2W - 1`` positions). The other hashable
+   positions of the winner's bucket are not dropped and, as in a search window, not inserted.
+   Prime positions take no candidates, so nothing else of the read is used.
+3. **Update** as for a search window: each winner's bucket becomes slot 0 = {valid, winner's
+   position, its 8 bytes}, slot 1 = the slot 0 that was read (the bucket as it stands after all
+   updates of earlier windows).
+
+The hash of a position and a slot's eight bytes use the bytes that follow the position, up to
+``seg_end`` (bytes at or past ``seg_end`` read as zero): the positions at the end of the last
+prime window hash and store the segment's first bytes. Every byte of ``[P0, seg_end)`` is
+history for match extension (section *Candidates and match length*); priming adds no other
+rule.
+
+Consequences: a segment with ``prime_len = 0`` has no prime window and its tokens and drop count
+are unchanged; the prime costs ``NP`` windows of lane time (``ceil(prime_len / 2W)``, for
+example 512 windows for 8 KiB on the server configuration); the search windows of a segment do
+not depend on ``prime_len`` (only the hash table they find does).
+
+Early end in or after the prime: with ``seg_end`` replaced by ``P0 + D`` as above, the prime
+windows keep their alignment (``pad`` and ``NP`` come from ``prime_len``); a prime window holds
+the positions of ``[P0, P0 + D)`` only, and there are no search windows when
+``D <= prime_len``.
 
 Candidates and match length
 ---------------------------

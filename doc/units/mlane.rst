@@ -5,7 +5,8 @@ The match-search lane turns the bytes of one segment into the segment's literal 
 tokens, exactly as the compression algorithm page defines them (hash, bank winner, read, serve
 and drop, bucket update, candidate validity, compare length, extension, greedy and one-position
 lazy selection). It takes ``W = CLANE_BYTES`` bytes per cycle and gives up to ``W`` tokens per
-cycle. Stalls, bubbles and backpressure never change a token.
+cycle, and it primes (inserts the prime positions, no lookup) at ``2W`` bytes per cycle.
+Stalls, bubbles and backpressure never change a token.
 
 This page is the unit's specification: the external behaviour (sections *Parameters* to
 *Timing*) binds the RTL and is what the unit testbench checks; the later sections describe the
@@ -35,10 +36,12 @@ signal              dir     width / type        function
 ``rst_ni``          in      1                   synchronous reset, active low
 ``seg``             --      ``amp_seg_if.dst``  segment command (``level``, ``seg_len`` and
                                                 ``prime_len`` are used)
-``bytes_in``        --      ``amp_bs_if.dst``   ``CLANE_BYTES`` wide: the bytes of the
-                                                segment's lane positions
+``bytes_in``        --      ``amp_bs_if.dst``   ``2 * CLANE_BYTES`` wide: the prime bytes
+                                                in beats of ``2W``, then the segment bytes
+                                                in beats of ``W``
 ``tok``             --      ``amp_tok_if.src``  ``N_TOK = CLANE_BYTES``: the segment's tokens
-``evt_drop_o``      out     8                   hashable positions dropped (``HASH_BANK_DROP``)
+``evt_drop_o``      out     8                   hashable positions dropped (``HASH_BANK_DROP``),
+                                                prime and search windows
 ``evt_lit_o``       out     8                   literal tokens in the ``tok`` beat taken this
                                                 cycle
 ``evt_match_o``     out     8                   match tokens in the ``tok`` beat taken this
@@ -67,19 +70,28 @@ Segment command
 Byte stream
 ~~~~~~~~~~~
 
-- Beat ``y`` carries the bytes of lane positions ``y*W .. y*W + W - 1`` in bytes ``0 ..
-  nbytes-1``. Every beat but the last is full (``nbytes = W``); the last beat has ``last`` set
-  and ``nbytes`` 0 .. ``W``. A segment with ``span = 0`` is one beat with ``nbytes = 0`` and
-  ``last``.
+The port is ``2W`` bytes wide. With ``NP = ceil(prime_len / 2W)`` prime beats:
+
+- Beats ``0 .. NP-1`` are *prime beats*: beat ``k`` carries the bytes of lane positions
+  ``P0 + 2W*k ..`` in bytes ``0 .. nbytes-1``, ``nbytes = 2W`` except beat ``NP-1``, which
+  carries the rest of the prime, ``prime_len - 2W*(NP-1)`` bytes (1 .. ``2W``). The lane tells
+  prime beats from segment beats by counting beats; no beat carries prime and segment bytes.
+- The beats after them are *segment beats*: segment beat ``y`` carries the bytes of positions
+  ``seg_start + y*W ..`` in bytes ``0 .. nbytes-1`` (bytes ``W .. 2W-1`` are ignored);
+  ``nbytes = W`` except in the last beat, which has ``last`` set and ``nbytes`` 0 .. ``W``.
+- A segment with ``span = 0`` is one beat with ``nbytes = 0`` and ``last``. A segment with
+  ``seg_len = 0`` and a prime ends with its last prime beat (``last`` set, full count) or with
+  an empty beat after it.
 - The stream has ``D`` bytes in all, ``D <= span``. ``D < span`` is an *early end* (the feeder
   ends the stream after a failed source read; compression algorithm page, *Early end of a
   segment*). The last beat may then come at any point, full, partial or with ``nbytes = 0``
-  (after full beats or alone, ``D = 0``); it may end the stream inside the prime. The lane
-  ends the segment at ``P0 + D``: tokens, hashability, compare lengths, match length
-  limits and drop counts are those of the same segment with ``seg_end = P0 + D``, the token
-  stream ends with ``last`` as for any segment, and the next segment starts with nothing of this
-  one left over (see *Early end*). Assertions check that no beat takes the total past
-  ``span`` and that a beat reaching ``span`` has ``last``.
+  (after full beats or alone, ``D = 0``); it may end the stream inside the prime (a prime beat
+  with ``last`` and 0 .. its full count of bytes). The lane ends the segment at ``P0 + D``:
+  tokens, hashability, compare lengths, match length limits and drop counts are those of the
+  same segment with ``seg_end = P0 + D``, the token stream ends with ``last`` as for any
+  segment, and the next segment starts with nothing of this one left over (see *Early end*).
+  Assertions check that no beat takes the total past ``span``, that a beat reaching ``span``
+  has ``last``, and that every beat without ``last`` has its full count.
 - Data bytes above ``nbytes`` are ignored.
 
 Token stream
@@ -138,8 +150,10 @@ without a register.
 Timing
 ------
 
-- Throughput: one window (``W`` bytes) per cycle while ``bytes_in`` has data and ``tok`` is
-  ready, on any data (the selector never waits; see *Stored bytes and the selector loop*).
+- Throughput: one window per cycle while ``bytes_in`` has data and ``tok`` is ready, on any
+  data (the selector never waits; see *Stored bytes and the selector loop*): ``W`` bytes per
+  cycle in search windows, ``2W`` bytes per cycle in prime windows (``NP`` cycles for the
+  prime, 64 cycles per KiB on the server configuration, 128 on bring-up).
 - Latency: window ``y`` needs the next ``LAW = 2`` beats or the segment's last beat. Without stalls,
   when the later of those beats is taken in cycle ``c``, the token beat of window ``y`` can be taken
   in cycle ``c + 18`` (or one cycle after the previous window's beat, whichever is later).
