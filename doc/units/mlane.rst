@@ -110,7 +110,8 @@ Events
 ~~~~~~
 
 - ``evt_drop_o``: one cycle after a window moves from the arbitration stage to the read stage,
-  the number of its hashable positions that are dropped (0 .. ``W``), else 0 (registered).
+  the number of its hashable positions that are dropped (0 .. ``W`` for a search window,
+  0 .. ``2W`` for a prime window), else 0 (registered).
 - ``evt_lit_o`` / ``evt_match_o``: the number of literals / matches of the ``tok`` beat that is
   taken (``valid && ready``) in this cycle, else 0.
 
@@ -130,13 +131,16 @@ and debug reads".
 - ``dbg_hash``: index ``h``, the bucket index (0 .. ``H - 1``; bank ``h mod B``, row
   ``h div B``). Data bit 63 the bucket's ``live`` bit, bit 62 slot 1's valid bit, bits 61:32
   slot 1's position, bits 31:0 slot 0's position (each the lane position modulo
-  ``2^POS_W``, zero-extended), read from the copy that ``newest`` names. The bits are the
+  ``2^POS_W``, zero-extended; lane position ``p - G`` of source position ``p``, with
+  ``G = P0 - pad`` of the compression algorithm page's *Priming*, ``G = P0`` without a prime),
+  read from the copy that ``newest`` names. The bits are the
   stored ones: slot 0's position and slot 1's fields mean nothing while ``live`` is 0, and
   ``live`` is cleared when a segment starts.
 - ``dbg_chist``: index ``i``, the 8 bytes at history RAM byte address ``8i`` .. ``8i + 7``
   (byte ``8i`` in bits 7:0); 0 .. ``HWORDS * W / 8 - 1`` (4,127 server, 527 bring-up). Lane
-  position ``p`` of the last segment is at byte address ``p mod (HWORDS * W)``: word ``y`` of
-  the RAM is beat ``y`` modulo ``HWORDS``.
+  position ``q = p - G`` of the last segment is at byte address ``q mod (HWORDS * W)``: word
+  ``y`` of the RAM holds lane positions ``y*W .. y*W + W - 1`` modulo ``HWORDS * W`` (the
+  ``pad`` bytes before ``P0`` are zero).
 
 The reads use the RAM wrappers' debug read inputs, which take the RAM's own port (a read
 address multiplexer in front of the single port or the read port): the hash read goes to one
@@ -154,9 +158,12 @@ Timing
   data (the selector never waits; see *Stored bytes and the selector loop*): ``W`` bytes per
   cycle in search windows, ``2W`` bytes per cycle in prime windows (``NP`` cycles for the
   prime, 64 cycles per KiB on the server configuration, 128 on bring-up).
-- Latency: window ``y`` needs the next ``LAW = 2`` beats or the segment's last beat. Without stalls,
-  when the later of those beats is taken in cycle ``c``, the token beat of window ``y`` can be taken
-  in cycle ``c + 18`` (or one cycle after the previous window's beat, whichever is later).
+- Latency: search window ``y`` needs the next ``LAW = 2`` words (beats of ``W``) or the
+  segment's last beat; a prime window needs the next ``2W`` bytes (the next prime beat, or the
+  first two segment beats after the last prime beat). Without stalls, when the later of those
+  beats is taken in cycle ``c``, the token beat of search window ``y`` can be taken in cycle
+  ``c + 18`` (or one cycle after the previous window's beat, whichever is later). The change
+  from the last prime window to the first search window costs one cycle.
 - After the last token beat of a segment the lane is idle in the next cycle. ``bytes_in.ready``
   can rise in the third cycle after the one in which the command is taken.
 
@@ -165,23 +172,26 @@ Microarchitecture
 
 Notation: ``W`` bytes per cycle, ``B`` banks, ``NBKT = H/B`` buckets per bank, ``WIN`` window,
 ``SB = 2W`` bytes stored per candidate (16 server, 8 bring-up), ``LAW = SB/W = 2`` look-ahead
-windows. Positions are lane-local (0 at ``P0``) unless called
-global. "Window ``y``" is lane positions ``y*W .. y*W+W-1`` and ``P_y = y*W``.
+windows, ``NPOS = 2W`` offsets of a record. Positions are lane-local (0 at ``G = P0 - pad``,
+see *Priming datapath*) unless called global. "Word ``y``" is lane positions
+``y*W .. y*W+W-1``; a search window is one word (``P_y = y*W``), a prime window two words
+(``y``, ``y+1`` with ``y`` even). Windows are numbered by their first word.
 
 Pipeline
 ~~~~~~~~
 
-Records move through the stages below, one window per record. The table gives the cycle in
+Records move through the stages below, one window (prime or search) per record. The table
+gives the cycle in
 which each stage register holds window ``y``, without stalls, when the beat that completes
 window ``y``'s look-ahead is taken in cycle ``c``, and the work of the logic that feeds it.
 
 =========  ======  ========================================================================
 register   cycle   work
 =========  ======  ========================================================================
-``ASM``    c+1     look-ahead buffer of ``LAW + 2`` beats; the beat is written to the history
-                   RAM in cycle ``c``
-``HS``     c+2     per position the hash, bank and bucket index, hashability
-                   (``p + 3 <= seg_end``), from the record's ``3W`` bytes
+``ASM``    c+1     look-ahead buffer of ``LAW + 4`` words; prime beats through the funnel;
+                   the beat's word or word pair is written to the history RAM in cycle ``c``
+``HS``     c+2     per offset (``NPOS``) the hash, bank and bucket index, hashability
+                   (``p + 3 <= seg_end``, ``p >= P0``), from the record's ``3W`` bytes
 ``AR``     c+3     bank arbitration: per bank the lowest hashable position of the bank
                    (one-hot), its position and bucket index
 ``RA``     c+4     hash RAM read issued at the end of ``c+3`` from ``AR`` (address = winner's
@@ -222,16 +232,68 @@ keep the selector's decision, which depends on history RAM data, off every other
 Hashing and bank arbitration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``HS`` computes ``h12``, ``h``, ``bank`` and ``idx`` for the ``W`` positions from the record's
-``3W`` bytes (positions at or past ``seg_end`` read as zero). ``AR`` computes, per bank, the
-request vector ``hashable[i] && bank[i] == b`` and its lowest set bit: a one-hot grant (checked
-by an assertion) that selects the winner's bucket index and position with a ``W``:1
-multiplexer. This multiplexer is the only steering into the RAMs: each bank's address, copy
+``HS`` computes ``h12``, ``h``, ``bank`` and ``idx`` for the ``NPOS = 2W`` offsets from the
+record's ``3W`` bytes (positions at or past ``seg_end`` read as zero); offsets ``W .. 2W-1``
+are hashable only in a prime window, and offsets before ``P0`` (``lead``, the first record
+only) never. ``AR`` computes, per bank, the request vector ``hashable[i] && bank[i] == b`` and
+its lowest set bit: a one-hot grant (checked by an assertion) that selects the winner's bucket
+index and offset with an ``NPOS``:1 multiplexer. This multiplexer is the only steering into the RAMs: each bank's address, copy
 select and write data come from its own winner, never from a per-position crossbar. ``RA``
 marks a hashable position served when its index equals its bank winner's index; the others are
 dropped and counted on ``evt_drop_o``. ``CS`` gives each served position its bank's bucket
 (``B``:1 multiplexer per position, after the RAM); a dropped or non-hashable position gets no
-candidate.
+candidate. Only offsets ``0 .. W-1`` go on to ``CS``; a prime record's compare results are
+never used (the selector emits nothing for it).
+
+Priming datapath
+~~~~~~~~~~~~~~~~
+
+Priming inserts ``2W`` positions per cycle with the port use of a search window: one winner
+per bank, whose bucket is read at ``AR`` from the newest copy and written at ``RD`` to the
+other copy. So a prime cycle needs no more RAM ports than a search cycle, and the forwarding,
+invalidation and copy rules below hold for prime and search records alike (records keep their
+order and stage distance; a prime record's positions all lie in one epoch, as ``2W`` divides
+``WIN``). Lookups need ``W`` served positions per window; inserts are limited by banks, not by
+positions, which is why priming can run at twice the rate: a prime window inserts at most
+``B`` positions (expected for uniformly random banks on 16 banks: 10.3 of 16 positions per
+prime window, against 6.5 of 8 per search window), and the others are dropped or share the
+winner's bucket.
+
+- Alignment. The controller computes ``pad = (-prime_len) mod 2W`` and
+  ``NP = ceil(prime_len / 2W)``; lane positions count from ``G = P0 - pad``, so prime windows
+  are the lane's words ``2j, 2j+1`` and the first search window (at ``seg_start``) is word
+  ``2 NP``. The feeder's prime beats start at ``P0``; a byte funnel in the assembler shifts
+  them by ``pad`` bytes: pair byte ``m`` is beat byte ``m - pad``, or byte ``2W - pad + m`` of
+  the previous prime beat (the carry register) for ``m < pad``. The shift is a per-segment
+  constant (a registered ``2W``:1 byte select), one beat in gives one pair out, and the last
+  prime beat, which holds ``2W - pad`` bytes, leaves the carry empty. Segment beats are aligned
+  already and bypass the funnel.
+- Assembler. The look-ahead buffer holds ``LAW + 4 = 6`` words. A prime beat needs room for two
+  words (``cnt <= 4``), a segment beat for one (``cnt <= 5``), both from registers only. A prime
+  record is presented with words ``y .. y+3`` (its two words and the ``2W`` bytes its last
+  offsets hash and store), a search record with ``y .. y+2``, as before; the first is removed by
+  a shift of two words, the second of one. The record keeps its ``3W`` bytes; the fourth word
+  goes beside it (``xb``) through ``HS`` and ``AR`` to ``RA``, where the winners' stored bytes
+  are selected from the ``4W`` bytes. The counters step by ``2W`` positions (``gpos``, ``rem``)
+  and two words (``wy``) per prime record.
+- History. A prime beat writes its word pair in one cycle: words ``a`` and ``a + 1`` (``a``
+  even) are in two different history banks at the same row, so the write port is ``2W`` bytes
+  wide with no change to the RAMs (each bank still takes at most one write per cycle).
+- Credit. A prime record takes one credit like a search record. Every prime record is older
+  than every search record, so while the selector is at a search window all the records in
+  flight behind it are search records of one word, and the history slack argument below holds
+  unchanged.
+- Early end. A last beat inside the prime (``last`` on one of the first ``NP`` beats) may carry
+  fewer bytes. The exact byte count of *Early end* becomes ``full words * W + pad + nbytes``
+  (the carry's ``pad`` bytes precede the beat's bytes), and an empty prime beat is a pure end
+  marker only when ``pad = 0`` (otherwise the carry still holds ``pad`` bytes of the beat
+  before). A last prime beat with more than ``2W - pad`` bytes leaves bytes in the carry; the
+  assembler then adds one more pair from the carry alone (flush) before it presents the
+  segment's last record. Only an early end can produce it.
+- Cost: ``W`` more hash units and ``2W``-wide arbitration per bank (``HS``, ``AR``), the
+  ``NPOS``:1 multiplexers of the winner's index and of its ``SB`` stored bytes (twice as many
+  inputs), the ``xb`` word in three stage registers, two more buffer words, the ``2W``-byte
+  carry register and the funnel, and the second write word of the history port.
 
 Hash table RAMs
 ~~~~~~~~~~~~~~~
@@ -271,7 +333,7 @@ flops, ``newest`` (the copy holding its latest value), ``live`` and the epoch pa
 last write.
 
 The position needs ``log2(WIN) + 2`` bits and no more: with the epoch rule below a live slot 0
-is less than ``3*WIN + 3W`` positions old, so its distance modulo ``2^POS_W`` is exact; with
+is less than ``3*WIN + 6W`` positions old, so its distance modulo ``2^POS_W`` is exact; with
 ``log2(WIN) + 1`` bits a slot 0 at distance ``2*WIN + d`` would read as ``d``. The bytes need
 ``2W`` (less the implied byte): a match opening at offset 0 of window ``y`` must have its
 length known, without history data, through the end of window ``y + 1`` (see *Stored bytes
@@ -321,10 +383,10 @@ per-bucket flops:
 
 - Every ``live`` bit is cleared in the cycle the segment starts (the pipeline is empty then);
   reset clears them too, so the RAMs' unknown contents after reset are never used. Positions
-  are lane positions, 0 at ``P0``, counted modulo ``2^32`` in the window records.
+  are lane positions, 0 at ``G``, counted modulo ``2^32`` in the window records.
 - A write makes its bucket live and stores the epoch parity of the written window,
   ``E = floor(p / WIN) mod 2``. Windows reach ``RD`` in position order and ``WIN`` is a
-  multiple of ``W``, so the epoch of the written window steps by at most one per window. When
+  multiple of ``2W``, so the epoch of the written window steps by at most one per window. When
   it steps to ``E``, every bucket whose last write has the parity of ``E`` (written in
   ``E - 2`` or earlier, already cleared then) and that is not written in that cycle loses
   ``live``: each later window is more than ``WIN`` past all of its positions, so none of them
@@ -338,9 +400,10 @@ per-bucket flops:
 
 Why this is the sequential definition: a live bucket was written in this segment, in epoch
 ``E - 1`` or ``E`` of the latest written window (``E - 2`` when it is read in the cycle that
-clears it), and the read window is at most three windows ahead of the written one. So slot 0
-is less than ``3*WIN + 3W`` positions old and ``d0`` is exact; slot 1, when it moved to slot 1,
-came from a live bucket of the same kind, so the gap is also below ``3*WIN + 3W`` and exact,
+clears it), and the read window is at most three windows (of at most ``2W`` positions) ahead
+of the written one. So slot 0
+is less than ``3*WIN + 6W`` positions old and ``d0`` is exact; slot 1, when it moved to slot 1,
+came from a live bucket of the same kind, so the gap is also below ``3*WIN + 6W`` and exact,
 and with ``d0 <= WIN`` and the gap at most ``WIN``, ``d1 <= 2*WIN`` is exact too (all below
 ``4*WIN = 2^POS_W``). A slot 1 that is usable by the definition (``d1 <= WIN``) has a newer,
 therefore usable, slot 0 and a gap below ``WIN``, a live bucket, and was valid when it moved
@@ -353,8 +416,8 @@ History RAM and bypass
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The history holds the lane's recent bytes for match extension past the ``SB`` stored bytes. It
-is written when a beat is taken (word ``y`` = beat ``y``, ``W`` bytes) and read by the
-selector. Organisation: four banks of ``amp_ram_1r1w``, each ``HROWS`` x ``8*W`` bits; word
+is written when a beat is taken (word ``y`` = lane positions ``y*W ..``: a segment beat
+writes one word, a prime beat a word pair, see *Priming datapath*) and read by the selector. Organisation: four banks of ``amp_ram_1r1w``, each ``HROWS`` x ``8*W`` bits; word
 ``a`` lives in bank ``a mod 4``, row ``(a div 4) mod HROWS``. ``HWORDS = 4*HROWS =
 WIN/W + KMAX`` with ``KMAX = 32`` windows of slack: server 4 x 1032 x 64 bits (33,024 bytes),
 bring-up 4 x 264 x 32 bits (4,224 bytes). The word index of a window is a counter that wraps

@@ -1,6 +1,7 @@
 // amp_mlane: match-search lane and match selector of one compression lane.
-// Turns the bytes of a segment (W = CLANE_BYTES per beat) into its literal and match tokens as
-// the compression algorithm page defines them: hash of every position, banked two-copy hash
+// Turns the bytes of a segment into its literal and match tokens as the compression algorithm
+// page defines them: prime bytes at 2W per beat and cycle (inserted, no lookup), segment bytes
+// at W = CLANE_BYTES per beat and cycle; hash of every position, banked two-copy hash
 // table (one read and one write per bank and cycle), two-slot buckets with forwarding, compare
 // on the 2W bytes stored with each candidate, match extension through the history RAM, greedy
 // or one-position lazy selection. One window per cycle on any data; up to W tokens per beat.
@@ -20,7 +21,7 @@ module amp_mlane
   input  logic                   rst_ni,
   // Segment command from the segment scheduler
          amp_seg_if.dst          seg,
-  // Bytes of the segment's lane positions (CLANE_BYTES wide)
+  // Prime beats (2 * CLANE_BYTES), then segment beats (CLANE_BYTES) of the lane's positions
          amp_bs_if.dst           bytes_in,
   // Tokens of the segment (N_TOK = CLANE_BYTES)
          amp_tok_if.src          tok,
@@ -37,6 +38,8 @@ module amp_mlane
   localparam int unsigned H = HASH_BUCKETS;
   localparam int unsigned WIN = CWIN_BYTES;
   localparam int unsigned LW = $clog2(W);
+  localparam int unsigned PW = LW + 1;
+  localparam int unsigned NPOS = 2 * W;  // offsets of a record (prime window)
   localparam int unsigned SB = 2 * W;  // stored bytes per hash-table slot
   localparam int unsigned LAW = (SB + W - 1) / W;
   localparam int unsigned RB = W * (LAW + 1);
@@ -62,6 +65,9 @@ module amp_mlane
   // ---------------------------------------------------------------------------------------------
   initial begin
     if ((W != 4) && (W != 8)) $error("amp_mlane: CLANE_BYTES must be 4 or 8");
+    if ($bits(bytes_in.data) != 16 * W) begin
+      $error("amp_mlane: bytes_in must be 2 * CLANE_BYTES bytes wide");
+    end
     if ((B < 2) || (B > 16) || ((B & (B - 1)) != 0)) begin
       $error("amp_mlane: HASH_BANKS must be a power of two, 2 .. 16");
     end
@@ -77,26 +83,31 @@ module amp_mlane
   logic                          seg_start;
   logic                          seg_run;
   logic [      31:0]             span;
-  logic [      31:0]             prime;
+  logic [    PW-1:0]             pad;
+  logic [      31:0]             nprime;
   logic                          lazy;
   logic                          seg_done;
   // Assembler and history writes
   logic                          fe_en;
   logic                          consume;
   logic                          hw_we;
+  logic                          hw_pair;
   logic [ HWI_W-1:0]             hw_idx;
-  logic [   W*8-1:0]             hw_data;
+  logic [ 2*W*8-1:0]             hw_data;
   logic                          asm_valid;
   logic [ REC_W-1:0]             asm_rec;
+  logic [   W*8-1:0]             asm_xb;
+  logic [    PW-1:0]             asm_lead;
   // AR stage
   logic                          ar_valid;
   logic [ REC_W-1:0]             ar_rec;
-  logic [     W-1:0]             ar_hashable;
-  logic [     W-1:0][BANK_W-1:0] ar_bank;
-  logic [     W-1:0][ IDX_W-1:0] ar_idx;
+  logic [   W*8-1:0]             ar_xb;
+  logic [  NPOS-1:0]             ar_hashable;
+  logic [  NPOS-1:0][BANK_W-1:0] ar_bank;
+  logic [  NPOS-1:0][ IDX_W-1:0] ar_idx;
   logic [     B-1:0]             ar_win_v;
-  logic [     B-1:0][     W-1:0] ar_win_oh;
-  logic [     B-1:0][    LW-1:0] ar_win_pos;
+  logic [     B-1:0][  NPOS-1:0] ar_win_oh;
+  logic [     B-1:0][    PW-1:0] ar_win_pos;
   logic [     B-1:0][ IDX_W-1:0] ar_win_idx;
   // RD stage
   logic                          rd_valid;
@@ -134,7 +145,9 @@ module amp_mlane
   logic                          hr_dbg_req;
   logic [ ROW_W-1:0]             hr_dbg_row;
 
-  amp_mlane_ctrl u_ctrl (
+  amp_mlane_ctrl #(
+    .W(W)
+  ) u_ctrl (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .seg_valid_i(seg.valid),
@@ -143,7 +156,8 @@ module amp_mlane
     .start_o    (seg_start),
     .run_o      (seg_run),
     .span_o     (span),
-    .prime_o    (prime),
+    .pad_o      (pad),
+    .nprime_o   (nprime),
     .lazy_o     (lazy),
     .seg_done_i (seg_done)
   );
@@ -157,7 +171,8 @@ module amp_mlane
     .start_i    (seg_start),
     .run_i      (seg_run),
     .span_i     (span),
-    .prime_i    (prime),
+    .pad_i      (pad),
+    .nprime_i   (nprime),
     .consume_i  (consume),
     .in_valid_i (bytes_in.valid),
     .in_ready_o (bytes_in.ready),
@@ -165,11 +180,14 @@ module amp_mlane
     .in_nbytes_i(bytes_in.nbytes),
     .in_last_i  (bytes_in.last),
     .hw_we_o    (hw_we),
+    .hw_pair_o  (hw_pair),
     .hw_idx_o   (hw_idx),
     .hw_data_o  (hw_data),
     .en_i       (fe_en),
     .rec_valid_o(asm_valid),
-    .rec_o      (asm_rec)
+    .rec_o      (asm_rec),
+    .xb_o       (asm_xb),
+    .lead_o     (asm_lead)
   );
 
   amp_mlane_hash #(
@@ -183,8 +201,11 @@ module amp_mlane
     .en_i         (fe_en),
     .rec_valid_i  (asm_valid),
     .rec_i        (asm_rec),
+    .xb_i         (asm_xb),
+    .lead_i       (asm_lead),
     .ar_valid_o   (ar_valid),
     .ar_rec_o     (ar_rec),
+    .ar_xb_o      (ar_xb),
     .ar_hashable_o(ar_hashable),
     .ar_bank_o    (ar_bank),
     .ar_idx_o     (ar_idx),
@@ -206,6 +227,7 @@ module amp_mlane
     .seg_start_i   (seg_start),
     .ar_valid_i    (ar_valid),
     .ar_rec_i      (ar_rec),
+    .ar_xb_i       (ar_xb),
     .ar_hashable_i (ar_hashable),
     .ar_bank_i     (ar_bank),
     .ar_idx_i      (ar_idx),
@@ -274,6 +296,7 @@ module amp_mlane
   ) u_hist (
     .clk_i  (clk_i),
     .we_i   (hw_we),
+    .pair_i (hw_pair),
     .widx_i (hw_idx),
     .wdata_i(hw_data),
     .re_i   (hr_re),

@@ -125,8 +125,8 @@ module amp_mlane_cmp #(
   // -----------------------------------------------------------------------------------------
   // C1: usable, byte equalities, distance
   // -----------------------------------------------------------------------------------------
-  // Distance d = p - c modulo 2^POS_W. For a live bucket slot 0 is less than 3*WIN + 3*W old
-  // (amp_mlane_htab), so d0 is exact, and slot 1 less than 3*WIN + 3*W older than slot 0, so
+  // Distance d = p - c modulo 2^POS_W. For a live bucket slot 0 is less than 3*WIN + 6*W old
+  // (amp_mlane_htab), so d0 is exact, and slot 1 less than 3*WIN + 6*W older than slot 0, so
   // the gap is exact. A candidate is usable when 1 <= d <= WIN (it always comes from an
   // earlier window, so d >= 1). Slot 1 is older than slot 0: it is tested only when slot 0 is
   // within WIN and the gap is at most WIN, which makes d1 < 2*WIN and exact.

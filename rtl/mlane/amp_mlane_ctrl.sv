@@ -1,25 +1,31 @@
 // amp_mlane_ctrl: segment control of the match-search lane.
 // Takes one segment command when the lane is idle, computes the lane span (prime + seg_len),
-// then starts the segment (the assembler's counters, an empty hash table) and lets the
-// assembler take beats until the segment's last token beat has been taken.
+// the prime alignment (pad = positions before P0 in the first 2W-position prime window) and
+// the number of prime beats and windows (ceil(prime_len / 2W)), then starts the segment (the
+// assembler's counters, an empty hash table) and lets the assembler take beats until the
+// segment's last token beat has been taken.
 // Handshake: seg.ready is high in the idle state only. Timing: bytes may be taken from the
 // third cycle after the command.
 module amp_mlane_ctrl
   import amp_pkg::*;
-(
-  input  logic            clk_i,
-  input  logic            rst_ni,
+#(
+  parameter  int unsigned W  = 8,
+  localparam int unsigned PW = $clog2(2 * W)  // offset in a prime window
+) (
+  input  logic              clk_i,
+  input  logic              rst_ni,
   // Segment command (amp_seg_if.dst fields)
-  input  logic            seg_valid_i,
-  output logic            seg_ready_o,
-  input  seg_cmd_t        seg_cmd_i,
+  input  logic              seg_valid_i,
+  output logic              seg_ready_o,
+  input  seg_cmd_t          seg_cmd_i,
   // Segment parameters and phase
-  output logic            start_o,      // one cycle: load the counters, empty the table
-  output logic            run_o,        // beats may be taken
-  output logic     [31:0] span_o,
-  output logic     [31:0] prime_o,
-  output logic            lazy_o,
-  input  logic            seg_done_i    // the segment's last token beat was taken
+  output logic              start_o,      // one cycle: load the counters, empty the table
+  output logic              run_o,        // beats may be taken
+  output logic     [  31:0] span_o,
+  output logic     [PW-1:0] pad_o,        // positions before P0 in prime window 0 (0 .. 2W-1)
+  output logic     [  31:0] nprime_o,     // prime beats (= prime windows)
+  output logic              lazy_o,
+  input  logic              seg_done_i    // the segment's last token beat was taken
 );
   typedef enum logic [1:0] {
     S_IDLE,   // waiting for a segment command
@@ -28,18 +34,21 @@ module amp_mlane_ctrl
     S_RUN     // segment running
   } state_e;
 
-  state_e        state_q;
-  state_e        state_d;
-  logic   [31:0] prime_q;
-  logic   [31:0] len_q;
-  logic   [31:0] span_q;
-  logic          lazy_q;
+  state_e          state_q;
+  state_e          state_d;
+  logic   [  31:0] prime_q;
+  logic   [  31:0] len_q;
+  logic   [  31:0] span_q;
+  logic   [PW-1:0] pad_q;
+  logic   [  31:0] nprime_q;
+  logic            lazy_q;
 
   assign seg_ready_o = (state_q == S_IDLE);
   assign start_o     = (state_q == S_START);
   assign run_o       = (state_q == S_RUN);
   assign span_o      = span_q;
-  assign prime_o     = prime_q;
+  assign pad_o       = pad_q;
+  assign nprime_o    = nprime_q;
   assign lazy_o      = lazy_q;
 
   always_comb begin
@@ -78,7 +87,9 @@ module amp_mlane_ctrl
       lazy_q  <= (seg_cmd_i.level != LVL_FAST);
     end
     if (state_q == S_SPAN) begin
-      span_q <= prime_q + len_q;
+      span_q   <= prime_q + len_q;
+      pad_q    <= ~prime_q[PW-1:0] + 1'b1;
+      nprime_q <= 32'((33'(prime_q) + 33'(2 * W - 1)) >> (PW));
     end
   end
 endmodule : amp_mlane_ctrl

@@ -1,8 +1,10 @@
 // amp_mlane_hash: hash and bank arbitration stages of the match-search lane (HS, AR).
-// HS: per position of the window the 12-bit hash of its three bytes, the folded hash, the bank
-// and the bucket index, and hashability (p + 3 <= seg_end).
-// AR: per bank the winner, the lowest hashable position of the bank (one-hot grant), its
-// position and bucket index.
+// A record has NPOS = 2W offsets: a prime window uses all of them, a search window the first
+// W (the others are not hashable). HS: per offset the 12-bit hash of its three bytes, the
+// folded hash, the bank and the bucket index, and hashability (p + 3 <= seg_end, and in the
+// segment's first prime window p >= P0). AR: per bank the winner, the lowest hashable offset
+// of the bank (one-hot grant), its offset and bucket index. The record's fourth word (the end
+// of a prime window's stored bytes) passes along for the hash table's new buckets.
 // Both registers load on en_i (front enable; bubbles are kept). Latency 2 cycles.
 module amp_mlane_hash #(
   parameter  int unsigned W      = 8,
@@ -10,6 +12,8 @@ module amp_mlane_hash #(
   parameter  int unsigned H      = 4096,
   parameter  int unsigned WIN    = 32768,
   localparam int unsigned LW     = $clog2(W),
+  localparam int unsigned NPOS   = 2 * W,
+  localparam int unsigned PW     = LW + 1,
   localparam int unsigned SB     = 2 * W,
   localparam int unsigned LAW    = (SB + W - 1) / W,
   localparam int unsigned RB     = W * (LAW + 1),
@@ -27,15 +31,18 @@ module amp_mlane_hash #(
   // Window record from the assembler
   input  logic                         rec_valid_i,
   input  logic [REC_W-1:0]             rec_i,
+  input  logic [  W*8-1:0]             xb_i,           // record word y+3
+  input  logic [   PW-1:0]             lead_i,         // offsets before P0
   // AR stage register
   output logic                         ar_valid_o,
   output logic [REC_W-1:0]             ar_rec_o,
-  output logic [    W-1:0]             ar_hashable_o,  // per position
-  output logic [    W-1:0][BANK_W-1:0] ar_bank_o,
-  output logic [    W-1:0][ IDX_W-1:0] ar_idx_o,
+  output logic [  W*8-1:0]             ar_xb_o,
+  output logic [ NPOS-1:0]             ar_hashable_o,  // per offset
+  output logic [ NPOS-1:0][BANK_W-1:0] ar_bank_o,
+  output logic [ NPOS-1:0][ IDX_W-1:0] ar_idx_o,
   output logic [    B-1:0]             ar_win_v_o,     // per bank: a winner exists
-  output logic [    B-1:0][     W-1:0] ar_win_oh_o,    // one-hot winner position
-  output logic [    B-1:0][    LW-1:0] ar_win_pos_o,
+  output logic [    B-1:0][  NPOS-1:0] ar_win_oh_o,    // one-hot winner offset
+  output logic [    B-1:0][    PW-1:0] ar_win_pos_o,
   output logic [    B-1:0][ IDX_W-1:0] ar_win_idx_o
 );
   typedef struct packed {
@@ -50,26 +57,28 @@ module amp_mlane_hash #(
   } rec_t;
 
   rec_t                         rec_in;
-  logic [    W-1:0]             hashable;
-  logic [    W-1:0][HASH_W-1:0] hval;
+  logic [ NPOS-1:0]             hashable;
+  logic [ NPOS-1:0][HASH_W-1:0] hval;
 
   logic                         hs_valid_q;
   logic [REC_W-1:0]             hs_rec_q;
-  logic [    W-1:0]             hs_hashable_q;
-  logic [    W-1:0][HASH_W-1:0] hs_hval_q;
+  logic [  W*8-1:0]             hs_xb_q;
+  logic [ NPOS-1:0]             hs_hashable_q;
+  logic [ NPOS-1:0][HASH_W-1:0] hs_hval_q;
 
-  logic [    B-1:0][     W-1:0] win_oh;
+  logic [    B-1:0][  NPOS-1:0] win_oh;
   logic [    B-1:0]             win_v;
-  logic [    B-1:0][    LW-1:0] win_pos;
+  logic [    B-1:0][    PW-1:0] win_pos;
   logic [    B-1:0][ IDX_W-1:0] win_idx;
 
   assign rec_in = rec_t'(rec_i);
 
   // -----------------------------------------------------------------------------------------
-  // HS: hash of every position (compression algorithm page, "Hash")
+  // HS: hash of every position (compression algorithm page, "Hash"). Offsets W .. 2W-1 exist
+  // in prime windows only; bytes past the record's three words are not needed for a hash.
   // -----------------------------------------------------------------------------------------
   always_comb begin
-    for (int unsigned i = 0; i < W; i++) begin
+    for (int unsigned i = 0; i < NPOS; i++) begin
       logic [ 7:0] b0;
       logic [ 7:0] b1;
       logic [ 7:0] b2;
@@ -79,7 +88,7 @@ module amp_mlane_hash #(
       b2 = rec_in.bytes[i+2];
       h12 = {b0, 4'h0} ^ {2'b00, b1, 2'b00} ^ {4'h0, b2} ^ {8'h00, b0[7:4]};
       hval[i] = h12[HASH_W-1:0] ^ HASH_W'({12'h000, h12} >> HASH_W);
-      hashable[i] = (rec_in.rem >= 9'(i + 3));
+      hashable[i] = (rec_in.rem >= 9'(i + 3)) & (PW'(i) >= lead_i) & ((i < W) | rec_in.prime_all);
     end
   end
 
@@ -94,7 +103,8 @@ module amp_mlane_hash #(
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       hs_rec_q      <= rec_i;
-      hs_hashable_q <= hashable & {W{rec_valid_i}};
+      hs_xb_q       <= xb_i;
+      hs_hashable_q <= hashable & {NPOS{rec_valid_i}};
       hs_hval_q     <= hval;
     end
   end
@@ -104,8 +114,8 @@ module amp_mlane_hash #(
   // -----------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned b = 0; b < B; b++) begin
-      logic [W-1:0] req;
-      for (int unsigned i = 0; i < W; i++) begin
+      logic [NPOS-1:0] req;
+      for (int unsigned i = 0; i < NPOS; i++) begin
         req[i] = hs_hashable_q[i] & (hs_hval_q[i][BANK_W-1:0] == BANK_W'(b));
       end
       win_oh[b] = req & (~req + 1'b1);
@@ -118,8 +128,8 @@ module amp_mlane_hash #(
     for (int unsigned b = 0; b < B; b++) begin
       win_pos[b] = '0;
       win_idx[b] = '0;
-      for (int unsigned i = 0; i < W; i++) begin
-        win_pos[b] = win_pos[b] | ({LW{win_oh[b][i]}} & LW'(i));
+      for (int unsigned i = 0; i < NPOS; i++) begin
+        win_pos[b] = win_pos[b] | ({PW{win_oh[b][i]}} & PW'(i));
         win_idx[b] = win_idx[b] | ({IDX_W{win_oh[b][i]}} & hs_hval_q[i][HASH_W-1:BANK_W]);
       end
     end
@@ -136,12 +146,13 @@ module amp_mlane_hash #(
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       ar_rec_o      <= hs_rec_q;
+      ar_xb_o       <= hs_xb_q;
       ar_hashable_o <= hs_hashable_q;
       ar_win_v_o    <= win_v;
       ar_win_oh_o   <= win_oh;
       ar_win_pos_o  <= win_pos;
       ar_win_idx_o  <= win_idx;
-      for (int unsigned i = 0; i < W; i++) begin
+      for (int unsigned i = 0; i < NPOS; i++) begin
         ar_bank_o[i] <= hs_hval_q[i][BANK_W-1:0];
         ar_idx_o[i]  <= hs_hval_q[i][HASH_W-1:BANK_W];
       end

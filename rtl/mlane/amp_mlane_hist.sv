@@ -1,6 +1,7 @@
 // amp_mlane_hist: history RAM of the match-search lane.
 // Four banks of amp_ram_1r1w, HROWS x W bytes each; word a (one window of W bytes) lives in
-// bank a mod 4, row a div 4. Write port: one word per cycle at a word index (0 .. HWORDS-1).
+// bank a mod 4, row a div 4. Write port: one word per cycle at a word index (0 .. HWORDS-1),
+// or a word pair at an even index (a, a+1: two banks, the same row) while priming.
 // Read port: the four words a .. a+3 for a first word a = 4*row0 + abank: bank k reads row0
 // when k >= abank, else row1 (= row0 + 1, wrapped); the reader picks 2W bytes at any byte
 // offset from words a, a+1, a+2. Read data on rdata_o the cycle after re_i, held until the
@@ -19,8 +20,9 @@ module amp_mlane_hist #(
   input  logic                      clk_i,
   // Write port (from the assembler)
   input  logic                      we_i,
+  input  logic                      pair_i,     // two words: widx_i (even) and widx_i + 1
   input  logic [HWI_W-1:0]          widx_i,
-  input  logic [  W*8-1:0]          wdata_i,
+  input  logic [2*W*8-1:0]          wdata_i,    // word widx_i in the low half
   // Read port (from the selector)
   input  logic                      re_i,
   input  logic [      1:0]          abank_i,
@@ -37,9 +39,13 @@ module amp_mlane_hist #(
 
   for (genvar k = 0; k < 4; k++) begin : g_bank
     logic             bank_we;
+    logic             bank_hi;  // this bank takes the second word of a pair
+    logic [  W*8-1:0] bank_wdata;
     logic [ROW_W-1:0] bank_raddr;
 
-    assign bank_we    = we_i & (widx_i[1:0] == 2'(k));
+    assign bank_hi    = pair_i & (2'(widx_i[1:0] + 2'd1) == 2'(k));
+    assign bank_we    = we_i & ((widx_i[1:0] == 2'(k)) | bank_hi);
+    assign bank_wdata = bank_hi ? wdata_i[W*8+:W*8] : wdata_i[0+:W*8];
     assign bank_raddr = below[k] ? row1_i : row0_i;
 
     amp_ram_1r1w #(
@@ -49,7 +55,7 @@ module amp_mlane_hist #(
       .clk_i     (clk_i),
       .we_i      (bank_we),
       .waddr_i   (ROW_W'(widx_i >> 2)),
-      .wdata_i   (wdata_i),
+      .wdata_i   (bank_wdata),
       .re_i      (re_i),
       .raddr_i   (bank_raddr),
       .rdata_o   (rdata_o[k]),

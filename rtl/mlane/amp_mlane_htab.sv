@@ -5,7 +5,8 @@
 // in RD writes its new bucket to the other copy (copy 0 when the bank has no read) and names it
 // newest. The read of window y misses the writes of y-1 and y-2, so RD forwards their new
 // buckets (index compares made at AR, registered). RD holds the bucket as the sequential
-// definition sees it, with its live bit, and the new bucket {winner slot, old slot 0}.
+// definition sees it, with its live bit, and the new bucket {winner slot, old slot 0}. A prime
+// window (2W offsets) has the same port use: one winner per bank, read and written.
 // Invalidation without a clearing pass: every live bit is cleared at the start of a segment,
 // and when the written window enters a new epoch (WIN positions) the buckets last written two
 // epochs back are cleared, so a live bucket's positions are exact modulo 2^POS_W.
@@ -18,6 +19,8 @@ module amp_mlane_htab #(
   parameter  int unsigned H      = 4096,
   parameter  int unsigned WIN    = 32768,
   localparam int unsigned LW     = $clog2(W),
+  localparam int unsigned NPOS   = 2 * W,
+  localparam int unsigned PW     = LW + 1,
   localparam int unsigned SB     = 2 * W,
   localparam int unsigned LAW    = (SB + W - 1) / W,
   localparam int unsigned RB     = W * (LAW + 1),
@@ -42,21 +45,22 @@ module amp_mlane_htab #(
   // AR stage register
   input  logic                          ar_valid_i,
   input  logic [ REC_W-1:0]             ar_rec_i,
-  input  logic [     W-1:0]             ar_hashable_i,
-  input  logic [     W-1:0][BANK_W-1:0] ar_bank_i,
-  input  logic [     W-1:0][ IDX_W-1:0] ar_idx_i,
+  input  logic [   W*8-1:0]             ar_xb_i,
+  input  logic [  NPOS-1:0]             ar_hashable_i,
+  input  logic [  NPOS-1:0][BANK_W-1:0] ar_bank_i,
+  input  logic [  NPOS-1:0][ IDX_W-1:0] ar_idx_i,
   input  logic [     B-1:0]             ar_win_v_i,
-  input  logic [     B-1:0][     W-1:0] ar_win_oh_i,
-  input  logic [     B-1:0][    LW-1:0] ar_win_pos_i,
+  input  logic [     B-1:0][  NPOS-1:0] ar_win_oh_i,
+  input  logic [     B-1:0][    PW-1:0] ar_win_pos_i,
   input  logic [     B-1:0][ IDX_W-1:0] ar_win_idx_i,
   // RD stage register
   output logic                          rd_valid_o,
   output logic [ REC_W-1:0]             rd_rec_o,
-  output logic [     W-1:0][BANK_W-1:0] rd_bank_o,
+  output logic [     W-1:0][BANK_W-1:0] rd_bank_o,       // offsets 0 .. W-1
   output logic [     W-1:0]             rd_served_o,
   output logic [     B-1:0][   BKT_W:0] rd_bucket_o,     // {live, bucket}
   // Event
-  output logic [       7:0]             evt_drop_o,      // dropped positions, one cycle after AR
+  output logic [       7:0]             evt_drop_o,      // dropped positions, cycle after AR
   // Debug read, only while the lane has no segment; fields valid the cycle after dbg_req_i
   input  logic                          dbg_req_i,
   input  logic [HASH_W-1:0]             dbg_hash_i,      // bucket index: {row, bank}
@@ -110,11 +114,12 @@ module amp_mlane_htab #(
   // RA stage
   logic                                        ra_valid_q;
   logic    [ REC_W-1:0]                        ra_rec_q;
+  logic    [   W*8-1:0]                        ra_xb_q;
   logic    [     W-1:0][BANK_W-1:0]            ra_bank_q;
   logic    [     W-1:0]                        ra_served_q;
   logic    [     B-1:0]                        ra_win_v_q;
-  logic    [     B-1:0][     W-1:0]            ra_win_oh_q;
-  logic    [     B-1:0][    LW-1:0]            ra_win_pos_q;
+  logic    [     B-1:0][  NPOS-1:0]            ra_win_oh_q;
+  logic    [     B-1:0][    PW-1:0]            ra_win_pos_q;
   logic    [     B-1:0][ IDX_W-1:0]            ra_win_idx_q;
   logic    [     B-1:0]                        ra_rcopy_q;
   logic    [     B-1:0]                        ra_live_q;
@@ -131,7 +136,7 @@ module amp_mlane_htab #(
   logic    [     B-1:0][  NBKT-1:0]            ep_q;
   logic                                        last_ep_q;
 
-  logic    [     W-1:0]                        served;
+  logic    [  NPOS-1:0]                        served;
   logic    [     B-1:0]                        rcopy;
   logic    [     B-1:0]                        rlive;
   logic    [     B-1:0]                        bkt_live;
@@ -150,8 +155,9 @@ module amp_mlane_htab #(
   bucket_t [     B-1:0]                        bucket;
   bucket_t [     B-1:0]                        nb;
   rec_t                                        ra_rec;
+  logic    [  RB+W-1:0][       7:0]            rec_ext;
   rec_t                                        rd_rec;
-  logic    [       3:0]                        drop_cnt;
+  logic    [       4:0]                        drop_cnt;
   // Debug read
   logic    [BANK_W-1:0]                        dbg_bank;
   logic    [ IDX_W-1:0]                        dbg_idx;
@@ -169,9 +175,9 @@ module amp_mlane_htab #(
   // -----------------------------------------------------------------------------------------
   always_comb begin
     drop_cnt = '0;
-    for (int unsigned i = 0; i < W; i++) begin
+    for (int unsigned i = 0; i < NPOS; i++) begin
       served[i] = ar_hashable_i[i] & (ar_idx_i[i] == ar_win_idx_i[ar_bank_i[i]]);
-      drop_cnt  = drop_cnt + ((ar_hashable_i[i] && !served[i]) ? 4'd1 : 4'd0);
+      drop_cnt  = drop_cnt + ((ar_hashable_i[i] && !served[i]) ? 5'd1 : 5'd0);
     end
   end
 
@@ -287,7 +293,7 @@ module amp_mlane_htab #(
   // window is more than WIN past their positions, so no candidate of them is usable. A live
   // bucket was therefore written in E-1 or E (E-2 when read in the cycle of its clear), and
   // the read window is at most three windows ahead of the written one: slot 0 is less than
-  // 3*WIN + 3*W positions old and slot 1 less than that older than slot 0, which
+  // 3*WIN + 6*W positions old and slot 1 less than that older than slot 0, which
   // POS_W = log2(WIN) + 2 bits resolve exactly (amp_mlane_cmp).
   for (genvar b = 0; b < B; b++) begin : g_live
     logic [NBKT-1:0] live_set;  // the bucket written in this cycle
@@ -325,8 +331,9 @@ module amp_mlane_htab #(
   always_ff @(posedge clk_i) begin
     if (en_i) begin
       ra_rec_q     <= ar_rec_i;
-      ra_bank_q    <= ar_bank_i;
-      ra_served_q  <= served;
+      ra_xb_q      <= ar_xb_i;
+      ra_bank_q    <= ar_bank_i[W-1:0];
+      ra_served_q  <= served[W-1:0];
       ra_win_v_q   <= ar_win_v_i & {B{ar_valid_i}};
       ra_win_oh_q  <= ar_win_oh_i;
       ra_win_pos_q <= ar_win_pos_i;
@@ -365,16 +372,21 @@ module amp_mlane_htab #(
     end
   end
 
+  // The winner's stored bytes: offsets up to 2W-1 of a prime window need the record's fourth
+  // word. Window starts are multiples of W (search) or 2W (prime), so the winner's offset is
+  // ORed into the window position.
+  assign rec_ext = {ra_xb_q, ra_rec.bytes};
+
   always_comb begin
     for (int unsigned b = 0; b < B; b++) begin
       logic [SB-1:0][7:0] wdat;
       wdat = '0;
-      for (int unsigned i = 0; i < W; i++) begin
+      for (int unsigned i = 0; i < NPOS; i++) begin
         for (int unsigned j = 0; j < SB; j++) begin
-          wdat[j] = wdat[j] | ({8{ra_win_oh_q[b][i]}} & ra_rec.bytes[i+j]);
+          wdat[j] = wdat[j] | ({8{ra_win_oh_q[b][i]}} & rec_ext[i+j]);
         end
       end
-      nb[b].s0.pos   = {ra_rec.gpos[POS_W-1:LW], ra_win_pos_q[b]};
+      nb[b].s0.pos   = ra_rec.gpos[POS_W-1:0] | POS_W'(ra_win_pos_q[b]);
       nb[b].s0.data  = IMPL2 ? SD_W'({wdat[SB-1:3], wdat[1:0]}) : SD_W'(wdat);
       nb[b].s1.valid = bkt_live[b];
       nb[b].s1.pos   = bucket[b].s0.pos;

@@ -1,9 +1,9 @@
 // amp_mlane_tb: unit test wrapper of the match lane (amp_mlane) for the cocotb bench.
 // Instantiates the segment, byte-stream and token interfaces and the DUT and exposes them as
-// flat ports: the segment command as one packed seg_cmd_t vector, the byte beat as CLANE_BYTES
-// bytes (byte k at bits [8k+7:8k]), the token beat as CLANE_BYTES token_t words (slot k at
-// bits [24k+23:24k]). The event outputs (8-bit counts per cycle) pass through, and so do the
-// debug read ports (hash table and history, amp_dbgrd_if signals as flat ports).
+// flat ports: the segment command as one packed seg_cmd_t vector, the byte beat as
+// 2 * CLANE_BYTES bytes (byte k at bits [8k+7:8k]), the token beat as CLANE_BYTES token_t words
+// (slot k at bits [24k+23:24k]). The event outputs (8-bit counts per cycle) pass through, and
+// so do the debug read ports (hash table and history, amp_dbgrd_if signals as flat ports).
 // No logic of its own: every signal is a wire between the flat ports and the interfaces, so the
 // wrapper adds no latency and no handshake of its own. Assertions start disabled and are enabled
 // at the first clock edge that samples reset low: with random initial state the simulator's
@@ -26,8 +26,8 @@ module amp_mlane_tb
   // Input bytes
   input  logic                               in_valid_i,
   output logic                               in_ready_o,
-  input  logic [          CLANE_BYTES*8-1:0] in_data_i,
-  input  logic [$clog2(CLANE_BYTES + 1)-1:0] in_nbytes_i,
+  input  logic [        2*CLANE_BYTES*8-1:0] in_data_i,
+  input  logic [$clog2(2*CLANE_BYTES+1)-1:0] in_nbytes_i,
   input  logic                               in_last_i,
   // Tokens
   output logic                               tok_valid_o,
@@ -63,7 +63,7 @@ module amp_mlane_tb
   end
 
   amp_seg_if seg_if (.clk_i(clk_i));
-  amp_bs_if #(.DATA_BYTES(CLANE_BYTES)) bytes_if (.clk_i(clk_i));
+  amp_bs_if #(.DATA_BYTES(2 * CLANE_BYTES)) bytes_if (.clk_i(clk_i));
   amp_tok_if #(.N_TOK(CLANE_BYTES)) tok_if (.clk_i(clk_i));
   amp_dbgrd_if hash_if (.clk_i(clk_i));
   amp_dbgrd_if chist_if (.clk_i(clk_i));

@@ -77,6 +77,25 @@ async def reset(clk, rst_n, cycles=8):
     await RisingEdge(clk)
 
 
+def beat_sizes(prime_len, span, width):
+    """Byte counts of a segment's beats on the lane's 2W-byte port (match lane page, byte
+    stream): ceil(prime_len / 2W) prime beats of 2W bytes (the last one the rest of the
+    prime), then segment beats of W bytes (the last one the rest); one empty beat when
+    span = 0."""
+    if span == 0:
+        return [0]
+    sizes = []
+    left = prime_len
+    while left > 0:
+        sizes.append(min(2 * width, left))
+        left -= sizes[-1]
+    left = span - prime_len
+    while left > 0:
+        sizes.append(min(width, left))
+        left -= sizes[-1]
+    return sizes
+
+
 def bench_config():
     name = os.environ.get("AMP_CFG", "server")
     return Config.bringup() if name == "bringup" else Config.server()
@@ -244,13 +263,13 @@ class MlaneEnv:
 
     def _beats(self, seg):
         data = seg.lane_bytes()
-        W = self.W
         if not data:
             return [(b"", 1)]
         out = []
-        for i in range(0, len(data), W):
-            chunk = data[i:i + W]
-            out.append((chunk, int(i + W >= len(data))))
+        i = 0
+        for n in beat_sizes(seg.prime_len, len(data), self.W):
+            out.append((data[i:i + n], int(i + n >= len(data))))
+            i += n
         return out
 
     async def _handshake(self, ready):
@@ -280,10 +299,10 @@ class MlaneEnv:
             for chunk, last in self._beats(seg):
                 for _ in range(self._gap(self.timing.in_gap)):
                     d.in_valid_i.value = 0
-                    d.in_data_i.value = self.rng.getrandbits(8 * W)
+                    d.in_data_i.value = self.rng.getrandbits(16 * W)
                     await RisingEdge(clk)
                 # Bytes past nbytes are random: the lane must ignore them.
-                pad = bytes(self.rng.getrandbits(8) for _ in range(W - len(chunk)))
+                pad = bytes(self.rng.getrandbits(8) for _ in range(2 * W - len(chunk)))
                 d.in_data_i.value = int.from_bytes(chunk + pad, "little")
                 d.in_nbytes_i.value = len(chunk)
                 d.in_last_i.value = last

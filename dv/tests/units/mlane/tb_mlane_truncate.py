@@ -32,7 +32,7 @@ import casegen
 from ampmodel import compress
 from ampmodel.codes import Level
 from mlane_base import MlaneBaseTest
-from mlane_env import Segment, Timing, pack_seg_cmd
+from mlane_env import Segment, Timing, beat_sizes, pack_seg_cmd
 
 SPAN_LIMIT = 1 << 32  # the lane page: span must be below 2^32
 LEN_MAX = (1 << 32) - 1
@@ -51,7 +51,9 @@ class TruncatedSegment(Segment):
 
     The command carries the full ``seg_len``; the lane gets ``src[P0 .. P0 + sent - 1]``.
     ``empty_last``: the last data beat is full and a beat with nbytes 0 and last follows it
-    (``sent`` a multiple of W); otherwise the last data beat carries last.
+    (``sent`` at the end of a beat of the stream's format); otherwise the last data beat
+    carries last. The beats are those of the full span (2W-byte prime beats, then W-byte
+    segment beats), cut at ``sent``.
     """
 
     def __init__(self, src, level, sent, seg_start, seg_len, prime_len, empty_last=False,
@@ -75,9 +77,15 @@ class TruncatedSegment(Segment):
 
     def beats(self, width):
         data = self.lane_bytes()
-        out = [(data[i:i + width], 0) for i in range(0, len(data), width)]
+        out = []
+        i = 0
+        for n in beat_sizes(self.prime_len, self.prime_len + self.seg_len, width):
+            if i >= len(data):
+                break
+            out.append((data[i:i + n], 0))
+            i += n
         if self.empty_last:
-            assert data and len(data) % width == 0, self.name
+            assert data and at_beat_end(self.prime_len, len(data), width), self.name
         if self.empty_last or not out:
             out.append((b"", 1))
         else:
@@ -122,6 +130,13 @@ class TruncatedSegment(Segment):
                 f"{', empty last beat' if self.empty_last else ''}")
 
 
+def at_beat_end(prime_len, sent, width):
+    """Whether ``sent`` lane bytes end a beat of the stream's format."""
+    if sent <= prime_len:
+        return sent % (2 * width) == 0 or sent == prime_len
+    return (sent - prime_len) % width == 0
+
+
 def source(kind, seed, n):
     if kind == "zeros":
         return bytes(n)
@@ -160,7 +175,7 @@ class MlaneTruncateTest(MlaneBaseTest):
             span = sent + (self.gap(k) if gap is None else gap)
             seg_len = max(span - prime, 0)
         if empty_last is None:
-            empty_last = sent > 0 and sent % W == 0 and rng.random() < 0.5
+            empty_last = sent > 0 and at_beat_end(prime, sent, W) and rng.random() < 0.5
         name = f"trunc{k}/{kind}/L{level}/P{prime}/D{sent}"
         trunc = TruncatedSegment(src, level, sent, seg_start, seg_len, prime,
                                  empty_last=empty_last, true_pad=rng.random() < 0.75,
@@ -265,12 +280,12 @@ class MlaneTruncateTest(MlaneBaseTest):
             for chunk, last in beats:
                 for _ in range(env._gap(env.timing.in_gap)):
                     d.in_valid_i.value = 0
-                    d.in_data_i.value = env.rng.getrandbits(8 * W)
+                    d.in_data_i.value = env.rng.getrandbits(16 * W)
                     await RisingEdge(clk)
                 if trunc and last:
-                    pad = seg.pad(chunk, W, env.rng)
+                    pad = seg.pad(chunk, 2 * W, env.rng)
                 else:
-                    pad = bytes(env.rng.getrandbits(8) for _ in range(W - len(chunk)))
+                    pad = bytes(env.rng.getrandbits(8) for _ in range(2 * W - len(chunk)))
                 d.in_data_i.value = int.from_bytes(chunk + pad, "little")
                 d.in_nbytes_i.value = len(chunk)
                 d.in_last_i.value = last
