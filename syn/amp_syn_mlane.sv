@@ -1,7 +1,7 @@
 // amp_syn_mlane: flat-port top of one match-search lane (amp_mlane, server parameters) for
 // unit-by-unit synthesis (syn/config.mk with AMP_UNIT=mlane): the synthesis front end cannot
 // take interface ports at the top. The ports are the lane's interface signals (segment command,
-// byte beats, token beats, events, debug reads) on one clock. For timing only, never simulated:
+// byte beats of 2 * CLANE_BYTES, token beats, events, debug reads) on one clock. For timing only, never simulated:
 // every port is registered once (reset included, as the top's reset register per unit does),
 // so that the lane's own paths are timed from and to flops, as they are at the top, and not
 // against the I/O budget. The boundary registers add one cycle each way.
@@ -22,8 +22,8 @@ module amp_syn_mlane
   // Input bytes
   input  logic                               in_valid_i,
   output logic                               in_ready_o,
-  input  logic [          CLANE_BYTES*8-1:0] in_data_i,
-  input  logic [$clog2(CLANE_BYTES + 1)-1:0] in_nbytes_i,
+  input  logic [        2*CLANE_BYTES*8-1:0] in_data_i,
+  input  logic [$clog2(2*CLANE_BYTES+1)-1:0] in_nbytes_i,
   input  logic                               in_last_i,
   // Tokens
   output logic                               tok_valid_o,
@@ -52,7 +52,7 @@ module amp_syn_mlane
   output logic                               chist_rsp_err_o
 );
   amp_seg_if seg_if (.clk_i(clk_i));
-  amp_bs_if #(.DATA_BYTES(CLANE_BYTES)) bytes_if (.clk_i(clk_i));
+  amp_bs_if #(.DATA_BYTES(2 * CLANE_BYTES)) bytes_if (.clk_i(clk_i));
   amp_tok_if #(.N_TOK(CLANE_BYTES)) tok_if (.clk_i(clk_i));
   amp_dbgrd_if hash_if (.clk_i(clk_i));
   amp_dbgrd_if chist_if (.clk_i(clk_i));

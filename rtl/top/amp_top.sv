@@ -547,7 +547,7 @@ module amp_top #(
   // selection, token buffer, encoder
   // -----------------------------------------------------------------------------------------
   amp_seg_if mlane_seg[NUM_CLANES] (.clk_i(core_clk_i));
-  amp_bs_if #(.DATA_BYTES(CLANE_BYTES)) mlane_bytes[NUM_CLANES] (.clk_i(core_clk_i));
+  amp_bs_if #(.DATA_BYTES(2 * CLANE_BYTES)) mlane_bytes[NUM_CLANES] (.clk_i(core_clk_i));
   amp_seg_if tokbuf_seg[NUM_CLANES] (.clk_i(core_clk_i));
   amp_seg_if enc_seg[NUM_CLANES] (.clk_i(core_clk_i));
   amp_cks_if enc_cks[NUM_CLANES] (.clk_i(core_clk_i));
