@@ -452,6 +452,49 @@ for this job: whenever a segment primes the read channel is saturated (four lane
 ask for the channel's full rate), so a faster prime only takes read bandwidth from the other
 lanes, and each prime costs ``p / 31.9`` cycles of the read channel whatever its rate.
 
+**Last blocks.** The design point's 600-cycle last-block delay is the architecture's aim. The
+model's block pipeline (``conveyor.block_pipeline``: per block, search at 8 B/cycle, the lane's
+two token-buffer halves so that block ``i`` fills only after block ``i - 2``'s encode has ended,
+two table credits so that block ``i``'s table request also waits for that, a table of 410 to 820
+cycles by the number of symbols used, an encode of 40 cycles plus 8 tokens per cycle after its
+table and after block ``i - 1``'s encode; no contention for the shared table builder) gives, on
+the model's tokens of the target job (``huff = dynamic``) with the chosen split, the delay from
+each segment's search end (at 8 B/cycle) to its last encode end, search stalls included, and
+the conveyor's figure with these per-segment delays (``rate_rules.py tail``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 40 12
+
+   * - early-close tails (bytes)
+     - delay per segment 0 .. 5 (cycles)
+     - B/cycle
+   * - (49152, 24576, 8192), the Blocks section's rule
+     - 3,255, 2,890, 1,332, 3,551, 1,186, 1,314
+     - 22.43
+   * - none
+     - 1,777, 1,947, 2,884, 1,838, 2,404, 2,917
+     - 23.04
+   * - (61440, 43008, 27648, 13312)
+     - 1,801, 2,163, 2,464, 1,777, 1,479, 1,552
+     - 23.51
+   * - (81920, 61440, 43008, 27648, 13312)
+     - 1,466, 1,636, 1,626, 2,874, 1,479, 1,552
+     - 23.10
+   * - (24576, 12288, 4096)
+     - 1,955, 2,208, 2,649, 1,984, 1,515, 1,527
+     - 23.32
+
+With the Blocks section's tails the search stalls up to 2,250 cycles in a segment: the first
+zone's greedy cut at 16K tokens leaves a short block before the first threshold, and the block
+after it cannot fill its half until the 16K-token block's table and encode are done. A block's
+table and encode fit in the next block's search only when each block is at least about
+``0.55 * B + 5.6`` KB for a previous block of ``B`` KB (0.55 tokens per byte on this data), which
+converges to about 12 KB, so the last block's delay stays above about 1,400 cycles in this
+model; the figure of the conveyor is therefore about 23 to 23.5 B/cycle with the present token
+buffer, table builder and encoder rates, not the 25.62 of the design point. The model lets a
+stalled lane take its next segment at its unstalled search end, so these figures are optimistic.
+
 **The chosen rule at the design point** (``rate_rules.py table``): 20,466 cycles, 25.62 input
 B/cycle. Cycles after the doorbell:
 

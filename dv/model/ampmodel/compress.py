@@ -88,12 +88,15 @@ def tokenize(src: bytes, cfg: Config, level: int = Level.FAST, seg_start: int = 
     """Tokens and drop count of the segment ``[seg_start, seg_end)`` with ``prime_len`` bytes.
 
     ``src`` is the job's source; the lane sees ``src[P0 .. seg_end-1]`` with
-    ``P0 = seg_start - prime_len``. Returns ``(tokens, drops)``.
+    ``P0 = seg_start - prime_len``; ``P0 <= seg_end < seg_start`` is an early end inside the
+    prime (no token). Returns ``(tokens, drops)``.
     """
     src = bytes(src)
     if seg_end is None:
         seg_end = len(src)
-    if not 0 <= prime_len <= seg_start <= seg_end <= len(src):
+    # seg_end below seg_start: an early end inside the prime (the stream ended after
+    # D = seg_end - P0 bytes); the prime windows keep the alignment of prime_len.
+    if not (0 <= prime_len <= seg_start and seg_start - prime_len <= seg_end <= len(src)):
         raise ValueError("segment outside the source")
     p0 = seg_start - prime_len
     nbanks = cfg.hash_banks

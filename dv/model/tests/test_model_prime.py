@@ -126,6 +126,8 @@ def test_prime_windows_match_page(cfg):
             prime = rng.choice((0, 1, w, 2 * w - 1, 2 * w, 2 * w + 3, 1000, win - 5, win))
             start = rng.randint(prime, len(data) - 1)
             end = rng.randint(start, min(len(data), start + 3000))
+            if prime and rng.random() < 0.3:
+                end = rng.randint(start - prime, start)  # early end inside the prime
             level = rng.choice((Level.FAST, Level.DEFAULT))
             got = compress.tokenize(data, cfg, level, start, end, prime)
             want = page_tokenize(data, cfg, level, start, end, prime)

@@ -105,9 +105,11 @@ def _share(demand: List[float], total: float) -> List[float]:
 
 
 def simulate(segs: Segments, tm: Timing, src_len: Optional[int] = None,
-             limit: int = 2_000_000) -> Result:
-    """Cycles from doorbell to record of a job split into ``segs``."""
+             limit: int = 2_000_000, delays: Optional[Sequence[int]] = None) -> Result:
+    """Cycles from doorbell to record of a job split into ``segs``; ``delays`` gives each
+    segment its own last-block delay (for example from ``block_pipeline``)."""
     n = len(segs)
+    dly = list(delays) if delays is not None else [tm.delay] * n
     n_bytes = src_len if src_len is not None else sum(s[1] for s in segs)
     dt = tm.dt
     st = [SegTimes() for _ in range(n)]
@@ -125,7 +127,7 @@ def simulate(segs: Segments, tm: Timing, src_len: Optional[int] = None,
     lane_free_t = [0.0] * tm.lanes
     max_held = [0.0] * tm.lanes
     nxt = 0
-    shift = max(0, round(tm.delay / dt))
+    shift = [max(0, round(d / dt)) for d in dly]
     t = 0
     while t < limit:
         # Issue: segments in order, each to the lowest lane that can take it.
@@ -174,7 +176,7 @@ def simulate(segs: Segments, tm: Timing, src_len: Optional[int] = None,
                     searched[k] = segs[k][1]
                     end = t + (dt - tl) + need
                     st[k].search_end = end
-                    st[k].final = end + (tm.delay if tm.size_delay < 0 else tm.size_delay)
+                    st[k].final = end + (dly[k] if tm.size_delay < 0 else tm.size_delay)
                     ln = st[k].lane
                     lane_search[ln] = -1
                     lane_free_t[ln] = end
@@ -183,10 +185,10 @@ def simulate(segs: Segments, tm: Timing, src_len: Optional[int] = None,
             if st[k].start < 0:
                 continue
             hist[k].append(searched[k])
-            if st[k].search_end >= 0 and t + dt >= st[k].search_end + tm.delay:
+            if st[k].search_end >= 0 and t + dt >= st[k].search_end + dly[k]:
                 produced[k] = total[k]
             else:
-                i = len(hist[k]) - 1 - shift
+                i = len(hist[k]) - 1 - shift[k]
                 produced[k] = tm.ratio * hist[k][i] if i >= 0 else 0.0
         # Offsets: segment k's offset is known once 0 .. k-1 are final.
         known = 0
@@ -210,9 +212,9 @@ def simulate(segs: Segments, tm: Timing, src_len: Optional[int] = None,
             written[k] += a * dt
         for k in range(n):
             if st[k].last_beat < 0 and st[k].search_end >= 0 and \
-                    t + dt >= st[k].search_end + tm.delay and \
+                    t + dt >= st[k].search_end + dly[k] and \
                     written[k] >= total[k] - 1e-6 and st[k].offset_known >= 0:
-                st[k].last_beat = max(t + dt, st[k].search_end + tm.delay)
+                st[k].last_beat = max(t + dt, st[k].search_end + dly[k])
                 st[k].done = st[k].last_beat + tm.wr_tail
         for ln in range(tm.lanes):
             held = sum(produced[k] - written[k] for k in lane_segs[ln])
@@ -226,3 +228,36 @@ def simulate(segs: Segments, tm: Timing, src_len: Optional[int] = None,
     cycles = max(s.done for s in st) + tm.record
     rd = n_bytes + sum(s[2] for s in segs)
     return Result(cycles, n_bytes / cycles, st, max_held, rd)
+
+
+@dataclass(frozen=True)
+class BlockTiming:
+    """The lane's block pipeline at a segment's end: search, two token-buffer halves, two
+    table credits, one table build and one encode per block, in order."""
+
+    search_rate: float = 8.0  # source bytes per cycle
+    encode_rate: float = 8.0  # tokens per cycle
+    encode_fixed: int = 40  # header and end of block, cycles per block
+    table_min: int = 410  # table build of a block with almost no symbols
+    table_full: int = 820  # table build with all 316 literal/length and distance symbols
+
+
+def block_pipeline(blocks: Sequence[Tuple[int, int, int]], bt: BlockTiming = BlockTiming()):
+    """Cycles from a segment's first search cycle for its blocks ``(tokens, source bytes, used
+    symbols)``: ``(search end, last encode end, search stall)``. Block ``i`` fills its half
+    only after block ``i - 2``'s encode has ended (two halves); its table request waits for
+    its last search cycle and for block ``i - 2``'s encode end (two credits); its encode starts
+    after its table and after block ``i - 1``'s encode."""
+    enc_end: List[float] = []
+    t = 0.0
+    stall = 0.0
+    for i, (ntok, nbytes, used) in enumerate(blocks):
+        if i >= 2 and enc_end[i - 2] > t:
+            stall += enc_end[i - 2] - t
+            t = enc_end[i - 2]
+        t += nbytes / bt.search_rate
+        req = max(t, enc_end[i - 2] if i >= 2 else 0.0)
+        table = bt.table_min + (bt.table_full - bt.table_min) * min(used, 316) / 316
+        start = max(req + table, enc_end[i - 1] if i else 0.0)
+        enc_end.append(start + bt.encode_fixed + ntok / bt.encode_rate)
+    return t, enc_end[-1] if enc_end else t, stall

@@ -7,6 +7,8 @@ measurements.
                                                     under every scenario, held amounts
     python3 dv/model/timing/rate_rules.py lengths   the chosen rule over job lengths and primes
     python3 dv/model/timing/rate_rules.py tune N    tunes the weights of N segments (minutes)
+    python3 dv/model/timing/rate_rules.py tail      last-block delay of early-close tail sets
+                                                    on the target job's tokens (a minute)
 
 The chosen rule is ampmodel.segments (its tables); ``ALTERNATIVES`` are the weights tuned for
 the other segment counts at the design point (by ``tune``), kept for the comparison.
@@ -18,6 +20,7 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.join(HERE, ".."))
+sys.path.insert(0, os.path.join(HERE, "..", "..", "tests", "cases"))
 
 import conveyor as cv  # noqa: E402
 from ampmodel import segments as segrule  # noqa: E402
@@ -177,6 +180,8 @@ def main(argv):
         table()
     elif what == "lengths":
         lengths()
+    elif what == "tail":
+        tail_rating()
     elif what == "tune":
         n = int(argv[2])
         w, c = tune(n, DESIGN, start=ALTERNATIVES.get(n))
@@ -184,6 +189,40 @@ def main(argv):
               f"thresholds (A, B) {thresholds(w, 32768)}")
     else:
         raise SystemExit(__doc__)
+
+
+
+def tail_rating(tails=((49152, 24576, 8192), (), (61440, 43008, 27648, 13312),
+                       (81920, 61440, 43008, 27648, 13312), (24576, 12288, 4096),
+                       (32768, 14336))):
+    """Last-block delay (last encode end after the natural search end, search stalls included)
+    and block bits of the target job's segments (chosen split, the model's tokens, huff =
+    dynamic) per tail set, and the conveyor's figure with these per-segment delays."""
+    import casegen
+    from ampmodel import blocks as blk
+    from ampmodel import compress
+    from ampmodel.codes import Huff, Level
+    cfg = Config.server()
+    data = casegen.text_binary(401, N_TARGET)
+    segs = segrule.segment_plan(N_TARGET, 4, P_TARGET, cfg)
+    toks = [compress.tokenize(data, cfg, Level.FAST, s.seg_start, s.seg_end, s.prime_len)[0]
+            for s in segs]
+    for tail in tails:
+        delays, stalls, size = [], [], 0
+        for s, t in zip(segs, toks):
+            bl = []
+            for b in blk.cut_blocks(t, cfg.tokbuf_depth, tail):
+                f_ll, f_d, nbytes = blk.histograms(b)
+                used = sum(1 for f in f_ll + f_d if f)
+                bl.append((len(b), nbytes, used))
+                size += blk.plan_block(f_ll, f_d, nbytes, Huff.DYNAMIC, 0).cost_dynamic
+            end, enc, stall = cv.block_pipeline(bl)
+            delays.append(round(enc - s.seg_len / 8))
+            stalls.append(round(stall))
+        r = cv.simulate([tuple(x) for x in segs], DESIGN.at(dt=1), delays=delays)
+        print(f"TAIL {tail}: last-block delay per segment {delays}, search stall {stalls}, "
+              f"output {size // 8} bytes (block bits only); conveyor {r.cycles:.0f} cycles, "
+              f"{r.rate:.2f} B/cycle", flush=True)
 
 
 if __name__ == "__main__":
