@@ -464,26 +464,37 @@ the conveyor's figure with these per-segment delays (``rate_rules.py tail``):
 
 .. list-table::
    :header-rows: 1
-   :widths: 36 40 12
+   :widths: 34 38 10 12
 
    * - early-close tails (bytes)
      - delay per segment 0 .. 5 (cycles)
      - B/cycle
+     - size at table
    * - (49152, 24576, 8192), the Blocks section's rule
      - 3,255, 2,890, 1,332, 3,551, 1,186, 1,314
      - 22.43
+     - 22.85
    * - none
      - 1,777, 1,947, 2,884, 1,838, 2,404, 2,917
+     - 23.04
      - 23.04
    * - (61440, 43008, 27648, 13312)
      - 1,801, 2,163, 2,464, 1,777, 1,479, 1,552
      - 23.51
+     - 24.22
    * - (81920, 61440, 43008, 27648, 13312)
      - 1,466, 1,636, 1,626, 2,874, 1,479, 1,552
      - 23.10
+     - 23.79
    * - (24576, 12288, 4096)
      - 1,955, 2,208, 2,649, 1,984, 1,515, 1,527
      - 23.32
+     - 23.57
+
+The last column has the segment's size final at its last block's table result (the table
+builder's exact cost gives the block's size) instead of at its last encode end; the output
+still reaches the write channel at the encode. The weights of ``n = 6`` tuned at a uniform
+delay of 1,400 cycles are the rule's own (no better weights found), 24.65 B/cycle.
 
 With the Blocks section's tails the search stalls up to 2,250 cycles in a segment: the first
 zone's greedy cut at 16K tokens leaves a short block before the first threshold, and the block

@@ -105,11 +105,17 @@ def _share(demand: List[float], total: float) -> List[float]:
 
 
 def simulate(segs: Segments, tm: Timing, src_len: Optional[int] = None,
-             limit: int = 2_000_000, delays: Optional[Sequence[int]] = None) -> Result:
+             limit: int = 2_000_000, delays: Optional[Sequence[int]] = None,
+             size_delays: Optional[Sequence[int]] = None) -> Result:
     """Cycles from doorbell to record of a job split into ``segs``; ``delays`` gives each
-    segment its own last-block delay (for example from ``block_pipeline``)."""
+    segment its own last-block delay and ``size_delays`` its own delay to a final size (for
+    example from ``block_pipeline``)."""
     n = len(segs)
     dly = list(delays) if delays is not None else [tm.delay] * n
+    if size_delays is not None:
+        sdly = list(size_delays)
+    else:
+        sdly = [d if tm.size_delay < 0 else tm.size_delay for d in dly]
     n_bytes = src_len if src_len is not None else sum(s[1] for s in segs)
     dt = tm.dt
     st = [SegTimes() for _ in range(n)]
@@ -176,7 +182,7 @@ def simulate(segs: Segments, tm: Timing, src_len: Optional[int] = None,
                     searched[k] = segs[k][1]
                     end = t + (dt - tl) + need
                     st[k].search_end = end
-                    st[k].final = end + (dly[k] if tm.size_delay < 0 else tm.size_delay)
+                    st[k].final = end + sdly[k]
                     ln = st[k].lane
                     lane_search[ln] = -1
                     lane_free_t[ln] = end
@@ -244,11 +250,12 @@ class BlockTiming:
 
 def block_pipeline(blocks: Sequence[Tuple[int, int, int]], bt: BlockTiming = BlockTiming()):
     """Cycles from a segment's first search cycle for its blocks ``(tokens, source bytes, used
-    symbols)``: ``(search end, last encode end, search stall)``. Block ``i`` fills its half
+    symbols)``: ``(search end, last table end, last encode end, search stall)``. Block ``i`` fills its half
     only after block ``i - 2``'s encode has ended (two halves); its table request waits for
     its last search cycle and for block ``i - 2``'s encode end (two credits); its encode starts
     after its table and after block ``i - 1``'s encode."""
     enc_end: List[float] = []
+    table_end = 0.0
     t = 0.0
     stall = 0.0
     for i, (ntok, nbytes, used) in enumerate(blocks):
@@ -258,6 +265,7 @@ def block_pipeline(blocks: Sequence[Tuple[int, int, int]], bt: BlockTiming = Blo
         t += nbytes / bt.search_rate
         req = max(t, enc_end[i - 2] if i >= 2 else 0.0)
         table = bt.table_min + (bt.table_full - bt.table_min) * min(used, 316) / 316
-        start = max(req + table, enc_end[i - 1] if i else 0.0)
+        table_end = req + table
+        start = max(table_end, enc_end[i - 1] if i else 0.0)
         enc_end.append(start + bt.encode_fixed + ntok / bt.encode_rate)
-    return t, enc_end[-1] if enc_end else t, stall
+    return t, table_end, enc_end[-1] if enc_end else t, stall

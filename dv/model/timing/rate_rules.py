@@ -208,7 +208,7 @@ def tail_rating(tails=((49152, 24576, 8192), (), (61440, 43008, 27648, 13312),
     toks = [compress.tokenize(data, cfg, Level.FAST, s.seg_start, s.seg_end, s.prime_len)[0]
             for s in segs]
     for tail in tails:
-        delays, stalls, size = [], [], 0
+        delays, sizes, stalls, size = [], [], [], 0
         for s, t in zip(segs, toks):
             bl = []
             for b in blk.cut_blocks(t, cfg.tokbuf_depth, tail):
@@ -216,13 +216,17 @@ def tail_rating(tails=((49152, 24576, 8192), (), (61440, 43008, 27648, 13312),
                 used = sum(1 for f in f_ll + f_d if f)
                 bl.append((len(b), nbytes, used))
                 size += blk.plan_block(f_ll, f_d, nbytes, Huff.DYNAMIC, 0).cost_dynamic
-            end, enc, stall = cv.block_pipeline(bl)
+            _, table_end, enc, stall = cv.block_pipeline(bl)
             delays.append(round(enc - s.seg_len / 8))
+            sizes.append(round(table_end - s.seg_len / 8))
             stalls.append(round(stall))
-        r = cv.simulate([tuple(x) for x in segs], DESIGN.at(dt=1), delays=delays)
+        segl = [tuple(x) for x in segs]
+        r = cv.simulate(segl, DESIGN.at(dt=1), delays=delays)
+        q = cv.simulate(segl, DESIGN.at(dt=1), delays=delays, size_delays=sizes)
         print(f"TAIL {tail}: last-block delay per segment {delays}, search stall {stalls}, "
               f"output {size // 8} bytes (block bits only); conveyor {r.cycles:.0f} cycles, "
-              f"{r.rate:.2f} B/cycle", flush=True)
+              f"{r.rate:.2f} B/cycle; {q.rate:.2f} B/cycle with the size final at the last "
+              f"table ({sizes})", flush=True)
 
 
 if __name__ == "__main__":
