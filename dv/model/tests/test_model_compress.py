@@ -470,8 +470,10 @@ def test_fibonacci_literals_15_bit_limit():
         counts[3 * i + 1] = c
     toks = _literal_tokens(counts, 1)
     assert len(toks) < cfg.tokbuf_depth
-    blks = _encode_tokens(toks, cfg, Huff.DYNAMIC)
-    assert len(blks) == 1
+    # 8,192 bytes after them put the early close exactly at their end (one block of them).
+    fill = [("M", 258, 1)] * 31 + [("M", 194, 1)]
+    blks = _encode_tokens(toks + fill, cfg, Huff.DYNAMIC)
+    assert len(blks) == 2 and blks[0].tokens == toks
     p = blks[0].plan
     tree = huffman.tree_bl_count(p.f_ll, huffman.sort_symbols(p.f_ll))
     assert len(tree) - 1 == 18 and max(p.len_ll) == 15
@@ -482,8 +484,12 @@ def test_fibonacci_literals_15_bit_limit():
     lits = [("L", b) for b in casegen.incompressible(2, 32768)]
     matches = [("M", 3, DIST_BASE[s]) for s, c in enumerate(fd) for _ in range(c)]
     random.Random(3).shuffle(matches)
-    toks = lits + matches
+    # 49,152 literal bytes after the matches keep them in the first zone of the early close,
+    # and the 32,768 literals before fill two whole blocks: the matches are one block.
+    fill = [("L", b) for b in casegen.incompressible(5, 49152)]
+    toks = lits + matches + fill
     blks = _encode_tokens(toks, cfg, Huff.DYNAMIC)
+    assert [b.tokens for b in blks if sum(b.plan.f_d)] == [matches]
     p = [b for b in blks if sum(b.plan.f_d)][-1].plan
     assert max(p.len_d) == 15
     assert len(huffman.tree_bl_count(p.f_d, huffman.sort_symbols(p.f_d))) - 1 > 15
@@ -546,28 +552,39 @@ def test_degenerate_histograms(cfg, huff):
 
 @pytest.mark.parametrize("cfg", CFGS, ids=lambda c: c.name)
 def test_full_token_blocks(cfg):
-    # Random bytes: every token a literal, so blocks are full TB-token halves.
+    # Random bytes: nearly every token a literal, so blocks are full TB-token halves. The first
+    # 2 TB + 100 bytes lie before the first early-close threshold (TAIL[0] bytes follow them),
+    # so they make two full blocks and one short one; each tail zone is cut on its own (the
+    # few matches of random bytes change block lengths, not the count).
     tb = cfg.tokbuf_depth
-    data = casegen.incompressible(4, 2 * tb + 100)
+    data = casegen.incompressible(4, 2 * tb + 100 + TAIL[0])
+    zones = [TAIL[0] - TAIL[1], TAIL[1] - TAIL[2], TAIL[2]]
+    want_lens = [tb, tb, 100] + [n for z in zones for n in [tb] * (z // tb) + [z % tb] if n]
     for huff in HUFFS:
         d = check_job(data, cfg, Fmt.ZLIB, Level.FAST, huff)
-        assert [len(b.tokens) for b in d.blocks[0]][:2] == [tb, tb] and len(d.blocks[0]) == 3
+        lens = [len(b.tokens) for b in d.blocks[0]]
+        assert lens[:2] == [tb, tb] and len(lens) == len(want_lens) and max(lens) == tb
+        assert sum(lens) == len(d.tokens[0]) and lens[2] <= 100
         want = BT_DYNAMIC if huff == Huff.DYNAMIC else BT_STORED
-        assert [b.btype for b in d.blocks[0]] == [want] * 3
+        assert [b.btype for b in d.blocks[0]] == [want] * len(want_lens)
         # Stored blocks start at pos 0, end byte aligned: every pos is 0.
         if huff == Huff.AUTO:
-            assert [b.plan.pos for b in d.blocks[0]] == [0, 0, 0]
+            assert [b.plan.pos for b in d.blocks[0]] == [0] * len(want_lens)
 
 
 def test_auto_choices():
     cfg = SRV
-    d = check_job(casegen.incompressible(5, 12000), cfg, Fmt.RAW, Level.FAST, Huff.AUTO)
+    # At most 8,192 bytes: one block (no early close).
+    d = check_job(casegen.incompressible(5, 8192), cfg, Fmt.RAW, Level.FAST, Huff.AUTO)
     assert [b.btype for b in d.blocks[0]] == [BT_STORED]
     for data in (b"a", b"hello", b"abcabcabc", b"hello, hello, hello"):
         d = check_job(data, cfg, Fmt.RAW, Level.FAST, Huff.AUTO)
         assert [b.btype for b in d.blocks[0]] == [BT_FIXED], data
-    d = check_job(casegen.text(6, 50000), cfg, Fmt.RAW, Level.FAST, Huff.AUTO)
+    d = check_job(casegen.text(6, 8192), cfg, Fmt.RAW, Level.FAST, Huff.AUTO)
     assert [b.btype for b in d.blocks[0]] == [BT_DYNAMIC]
+    # 50,000 bytes of text: four zones, each of dynamic blocks.
+    d = check_job(casegen.text(6, 50000), cfg, Fmt.RAW, Level.FAST, Huff.AUTO)
+    assert [b.btype for b in d.blocks[0]] == [BT_DYNAMIC] * 4
     # pos follows the chosen types: a fixed block then a stored block in one segment.
     toks = [("L", 0x61)] * 10 + [("L", b) for b in casegen.incompressible(7, cfg.tokbuf_depth)]
     blks = _encode_tokens(toks, cfg, Huff.AUTO)
