@@ -338,7 +338,9 @@ predicts the cycles from doorbell to record of one split job from its segment li
   while it searches; every segment after the first re-reads its prime;
 - segments issued in order, each to the lowest lane whose search side is free and that has
   fewer than two segments not yet done (the next segment's feed and search overlap the
-  previous one's last block, drain and write tail);
+  previous one's last block, drain and write tail); for the chosen split this is the same as
+  the scheduler's assignment of segment ``k`` to lane ``k mod NUM_CLANES`` (option
+  ``fixed_lanes``);
 - output at the job's ratio (55 %) of each searched byte, produced a last-block delay after it
   is searched (table and encode after the last search cycle); the segment's size is final at
   its search end plus that delay;
@@ -358,6 +360,14 @@ bytes, priming at 8 B/cycle, a 2,800-cycle last-block delay, one segment per lan
 ``tb_compress_throughput`` measured on that rule; its search ends (14,324, 16,372, 18,420,
 20,468 cycles after the first segment's start) are within 85 cycles of the measured ones
 (table below).
+
+A second point: the conveyor split on the RTL with priming at 8 B/cycle and the former last
+block (two segments per lane, the feeder queueing the next segment's reads; one run of
+``tb_compress_throughput`` on a build of that state) measured 22,873 cycles (22.92 B/cycle);
+the model with priming 8, a 2,800-cycle delay and ``gap`` 0 gives 22,666 cycles (23.13), 0.9 %
+optimistic, with search ends within 122 cycles of the measured ones (measured 12,193, 13,892,
+15,943, 18,284, 18,979, 19,642; model 12,217, 13,878, 15,885, 18,162, 18,990, 19,611 cycles
+after the doorbell).
 
 **Running it.** ``python3 dv/model/timing/rate_rules.py calib`` prints the calibration,
 ``... table`` the table of rated rules and the chosen rule's timeline and held amounts,
@@ -616,8 +626,8 @@ count and input B/cycle):
      - 8: 26.82
      - 8: 28.16
 
-A job of ``lanes = 2`` uses the rows of ``COUNTS[2]`` (up to four segments); rated on two
-lanes it gives 14.18 B/cycle at 512 KiB with prime 8K (two segments: 13.45).
+A job of ``lanes = 2`` uses the rows of ``COUNTS[2]`` (up to four segments) and runs on at most
+two lanes at once; rated so, it gives 14.18 B/cycle at 512 KiB with prime 8K (two segments: 13.45).
 
 **Bring-up** (model: two 4 B/cycle lanes; 8 reads outstanding of 128-byte bursts, of which the
 two feeders hold five together and one feeder at most four, at about 213 cycles per burst:

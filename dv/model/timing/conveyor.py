@@ -12,7 +12,8 @@ cycles:
   shared max-min fair by the lanes, each asking ``prime_rate`` B/cycle while it primes and
   ``search_rate`` while it searches (every segment after the first re-reads its prime);
 - segments are issued in order, each to the lowest free lane: a lane whose search side is free
-  and that has fewer than ``max_inflight`` segments not yet done;
+  and that has fewer than ``max_inflight`` segments not yet done (with ``fixed_lanes``, segment
+  ``k`` waits for lane ``k mod lanes``);
 - a segment's output is ``ratio`` of its bytes, produced as it is searched and ``delay`` cycles
   later (last block: table and encode after the last search cycle); its size is final at its
   search end plus ``delay`` (or plus ``size_delay``, when the size is known before the last
@@ -51,6 +52,7 @@ class Timing:
     wr_tail: int = 220
     record: int = 9
     max_inflight: int = 2
+    fixed_lanes: bool = False  # segment k on lane k mod lanes (else the lowest free lane)
     dt: int = 4
 
     def at(self, **changes) -> "Timing":
@@ -141,6 +143,8 @@ def simulate(segs: Segments, tm: Timing, src_len: Optional[int] = None,
             for ln in range(tm.lanes):
                 if nxt >= n:
                     break
+                if tm.fixed_lanes and ln != nxt % tm.lanes:
+                    continue
                 if lane_search[ln] < 0 and len(lane_segs[ln]) < tm.max_inflight:
                     k = nxt
                     nxt += 1
