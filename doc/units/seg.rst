@@ -500,6 +500,14 @@ the conveyor's figure with these per-segment delays (``rate_rules.py tail``):
      - 1,955, 2,208, 2,649, 1,984, 1,515, 1,527
      - 23.32
      - 23.57
+   * - every 24,576 from the end, and 8,192
+     - 1,327, 1,391, 1,332, 1,357, 1,186, 1,314
+     - 24.74
+     - 24.78
+   * - every 16,384 from the end
+     - 1,641, 1,753, 1,695, 1,696, 1,644, 1,713
+     - 24.32
+     - 24.32
 
 The last column has the segment's size final at its last block's table result (the table
 builder's exact cost gives the block's size) instead of at its last encode end; the output
@@ -508,12 +516,16 @@ delay of 1,400 cycles are the rule's own (no better weights found), 24.65 B/cycl
 
 With the Blocks section's tails the search stalls up to 2,250 cycles in a segment: the first
 zone's greedy cut at 16K tokens leaves a short block before the first threshold, and the block
-after it cannot fill its half until the 16K-token block's table and encode are done. A block's
+after it cannot fill its half until the 16K-token block's table and encode are done. Zones
+counted back from the segment's end over the whole segment ("every 24,576": thresholds at
+``seg_len - 24576 * k`` for every ``k >= 1``) leave no such short block; the search then stalls
+at most 76 cycles. A block's
 table and encode fit in the next block's search only when each block is at least about
 ``0.55 * B + 5.6`` KB for a previous block of ``B`` KB (0.55 tokens per byte on this data), which
 converges to about 12 KB, so the last block's delay stays above about 1,400 cycles in this
-model; the figure of the conveyor is therefore about 23 to 23.5 B/cycle with the present token
-buffer, table builder and encoder rates, not the 25.62 of the design point. The model lets a
+model; the figure of the conveyor is therefore about 22.4 to 24.8 B/cycle with the present token
+buffer, table builder and encoder rates, by the early-close rule, not the 25.62 of the design
+point. The model lets a
 stalled lane take its next segment at its unstalled search end, so these figures are optimistic.
 
 **The chosen rule at the design point** (``rate_rules.py table``): 20,466 cycles, 25.62 input

@@ -192,9 +192,14 @@ def main(argv):
 
 
 
+# Zones counted back from the segment's end over the whole segment (segments up to 1.5 MiB).
+EVERY_24K = tuple(24576 * k for k in range(64, 0, -1)) + (8192,)
+EVERY_16K = tuple(16384 * k for k in range(96, 0, -1))
+
+
 def tail_rating(tails=((49152, 24576, 8192), (), (61440, 43008, 27648, 13312),
                        (81920, 61440, 43008, 27648, 13312), (24576, 12288, 4096),
-                       (32768, 14336))):
+                       (32768, 14336), EVERY_24K, EVERY_16K)):
     """Last-block delay (last encode end after the natural search end, search stalls included)
     and block bits of the target job's segments (chosen split, the model's tokens, huff =
     dynamic) per tail set, and the conveyor's figure with these per-segment delays."""
@@ -223,7 +228,8 @@ def tail_rating(tails=((49152, 24576, 8192), (), (61440, 43008, 27648, 13312),
         segl = [tuple(x) for x in segs]
         r = cv.simulate(segl, DESIGN.at(dt=1), delays=delays)
         q = cv.simulate(segl, DESIGN.at(dt=1), delays=delays, size_delays=sizes)
-        print(f"TAIL {tail}: last-block delay per segment {delays}, search stall {stalls}, "
+        name = {EVERY_24K: "every 24576 and 8192", EVERY_16K: "every 16384"}.get(tail, tail)
+        print(f"TAIL {name}: last-block delay per segment {delays}, search stall {stalls}, "
               f"output {size // 8} bytes (block bits only); conveyor {r.cycles:.0f} cycles, "
               f"{r.rate:.2f} B/cycle; {q.rate:.2f} B/cycle with the size final at the last "
               f"table ({sizes})", flush=True)
