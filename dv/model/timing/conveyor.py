@@ -254,10 +254,10 @@ class BlockTiming:
 
 def block_pipeline(blocks: Sequence[Tuple[int, int, int]], bt: BlockTiming = BlockTiming()):
     """Cycles from a segment's first search cycle for its blocks ``(tokens, source bytes, used
-    symbols)``: ``(search end, last table end, last encode end, search stall)``. Block ``i`` fills its half
-    only after block ``i - 2``'s encode has ended (two halves); its table request waits for
-    its last search cycle and for block ``i - 2``'s encode end (two credits); its encode starts
-    after its table and after block ``i - 1``'s encode."""
+    symbols)``: ``(search end, last table end, last encode end, search stall)``. Block ``i``
+    fills its half only after block ``i - 2``'s encode has ended (two halves); its table
+    request waits for its last search cycle and for block ``i - 2``'s encode end (two
+    credits); its encode starts after its table and after block ``i - 1``'s encode."""
     enc_end: List[float] = []
     table_end = 0.0
     t = 0.0
