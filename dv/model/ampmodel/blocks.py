@@ -2,8 +2,9 @@
 
 ``cut_blocks``: a block takes tokens in order and closes before a token that would make it hold
 more than ``TB`` tokens or cover more than 65535 source bytes, or that is the first token of
-the segment starting at or past a tail threshold ``seg_len - TAIL[j]`` (early close, for each
-``j`` with ``seg_len > TAIL[j]``). A segment of zero bytes has no block.
+a new early-close zone: a token starting at ``s`` (source bytes of the segment's earlier tokens)
+lies in zone ``(seg_len - s - 1) >> 14``, so the thresholds are ``seg_len - 16384 * k`` for every
+``k >= 1`` with ``16384 * k < seg_len``. A segment of zero bytes has no block.
 
 ``plan_block``: for one block's histograms (``f_ll`` with the end-of-block count, ``f_d``), its
 source byte count, the Huffman mode and the bit position ``pos`` of its header, everything the
@@ -42,15 +43,24 @@ BT_DYNAMIC = 2
 BTYPE_NAMES = {BT_STORED: "stored", BT_FIXED: "fixed", BT_DYNAMIC: "dynamic"}
 
 
-# Early-close tail lengths in source bytes, both configurations ("Blocks", "Early close").
-TAIL = (49152, 24576, 8192)
+# Early-close zone length in source bytes, both configurations ("Blocks", "Early close").
+ZONE_BYTES = 16384
+
+
+def zone_tails(seg_len: int, zone: int = ZONE_BYTES) -> Tuple[int, ...]:
+    """Distances from the segment's end of its early-close thresholds: every multiple of
+    ``zone`` below ``seg_len``."""
+    return tuple(zone * k for k in range(1, (seg_len - 1) // zone + 1)) if seg_len > 0 else ()
 
 
 def cut_blocks(tokens: Sequence[Token], tb: int,
-               tail: Sequence[int] = TAIL) -> List[List[Token]]:
-    """Blocks of a segment's tokens. The tail thresholds split the segment's bytes into zones;
-    a token belongs to the zone of its start and no block holds tokens of two zones."""
+               tail: Optional[Sequence[int]] = None) -> List[List[Token]]:
+    """Blocks of a segment's tokens. The thresholds ``seg_len - tail[j]`` split the segment's
+    bytes into zones; a token belongs to the zone of its start and no block holds tokens of two
+    zones. ``tail`` None is the rule (``zone_tails``); an explicit set is for rating others."""
     seg_len = sum(token_bytes(t) for t in tokens)
+    if tail is None:
+        tail = zone_tails(seg_len)
     thresholds = sorted(seg_len - t for t in tail if seg_len > t)
     blocks: List[List[Token]] = []
     cur: List[Token] = []
