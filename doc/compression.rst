@@ -29,36 +29,63 @@ Segment split
 
 The split is a pure function of the descriptor (``src_len``, ``lanes``, ``prime``) and of the
 configuration (``NUM_CLANES``, ``WIN``); lane availability, timing and other jobs never change
-it. Constants: ``SEG_MIN = 32768`` (shortest segment a job is split for) and
-``STAGGER_SHIFT = 5``.
+it. A large job becomes a *conveyor* of up to ``2 * NUM_CLANES`` long contiguous segments,
+issued in order to whichever lane is free; the lengths make the segments end in stream order,
+spaced so that the output each one holds can drain through the write port before the next one
+ends (segment unit page, *Throughput and the segment conveyor*). Constants, both
+configurations: ``SEG_MIN = 32768`` (no segment is shorter) and ``WGT_SHIFT = 10`` (weights in
+1/1024). Every operation is on unsigned integers; ``>>`` is a right shift.
 
 1. Requested count: ``r = NUM_CLANES`` for ``lanes = 0`` (auto), else the ``lanes`` field
-   (1, 2 or 4). A count above ``NUM_CLANES`` is clamped to ``NUM_CLANES``.
-2. Segment count ``n``: the largest of 4, 2, 1 with ``n <= r`` and either ``n = 1`` or
-   ``N >= n * SEG_MIN``. Jobs shorter than ``2 * SEG_MIN`` therefore always run whole, and a
-   gather job splits like any other.
-3. Prime ``p = min(prime, WIN)`` when ``n > 1``, else 0. (Bring-up: ``WIN = 4096`` clamps the
-   prime to 4 KiB.) Every segment but the first has ``prime_len = p``; segment 0 has none.
-   Because ``seg_start >= SEG_MIN >= WIN`` for ``k >= 1``, ``min(prime, seg_start) = p``.
-4. Lengths (every operation is on integers; ``>>`` is a right shift, ``log2(n)`` is 0, 1 or 2):
+   (1, 2 or 4), clamped to ``NUM_CLANES``. A value of ``r`` without rows of its own below
+   (``r = 3``) uses the rows of ``r = 2``.
+2. Prime: ``p = min(prime, WIN)``. (Bring-up: ``WIN = 4096`` clamps the prime to 4 KiB.)
+3. Segment count ``n``: the ``n`` of the first row ``(A, B, n)`` of ``COUNTS[r]``, in the order
+   listed, with ``N >= A * SEG_MIN + B * p``; when no row holds, ``n = 1``:
 
    .. code-block:: text
 
-      D     = N >> STAGGER_SHIFT                  stagger step in bytes
-      T     = N + (n - 1) * p - D * (n * (n - 1) / 2)
-      W     = T >> log2(n)                         work of segment 0 (prime + own bytes)
-      seg_len[0] = W
-      seg_len[k] = W + k * D - p                   for 1 <= k < n - 1
+      COUNTS[1] = ()
+      COUNTS[2] = ((5, 2, 4), (4, 2, 3), (2, 1, 2))
+      COUNTS[4] = ((15, 8, 8), (13, 8, 6), (11, 7, 5), (5, 2, 4), (4, 2, 3), (2, 1, 2))
+
+   The ``B * p`` term keeps every segment at least ``SEG_MIN`` long for every prime: a
+   segment's own bytes are its work minus ``p``, so a larger prime needs a longer job.
+4. Primes: with ``n = 1`` the job runs whole with no prime. Otherwise every segment but the
+   first has ``prime_len = p``; segment 0 has none. Because ``seg_start >= SEG_MIN >= WIN`` for
+   ``k >= 1``, ``min(prime, seg_start) = p``.
+5. Lengths, with the weight row ``w[n]`` (each row sums to 1024):
+
+   .. code-block:: text
+
+      w[2] = (512, 512)
+      w[3] = (280, 330, 414)
+      w[4] = (205, 236, 271, 312)
+      w[5] = (186, 213, 244, 279, 102)
+      w[6] = (170, 194, 223, 256, 98, 83)
+      w[8] = (158, 141, 175, 197, 100, 93, 87, 73)
+
+      T          = N + (n - 1) * p                     total work (own bytes and primes)
+      work[k]    = (T * w[n][k]) >> WGT_SHIFT           for 0 <= k < n - 1
+      seg_len[0] = work[0]
+      seg_len[k] = work[k] - p                          for 1 <= k < n - 1
       seg_len[n-1] = N - (seg_len[0] + ... + seg_len[n-2])
       seg_start[0] = 0;  seg_start[k] = seg_start[k-1] + seg_len[k-1]
 
-   Segment ``k``'s work (its prime plus its own bytes) is ``W + k * D``: later segments take a
-   little longer, so that each segment's held output can drain while the next one still runs
-   (the segment unit page gives the analysis). With ``n = 1``: ``seg_len[0] = N``. Every
-   ``seg_len`` is positive for ``N >= n * SEG_MIN``.
-5. Segment 0 is the first (it carries the zlib or gzip header), segment ``n - 1`` the last (the
+   With ``n = 1``: ``seg_len[0] = N``. For every ``N`` and ``p`` that select a row, every
+   ``seg_len`` is at least ``SEG_MIN`` (for ``k >= 1``, ``T * w[n][k] >= 1024 * (SEG_MIN + p)``
+   follows from the row's threshold; the last segment gets at least its weight's share
+   because the others are rounded down). ``N < 2^32`` gives ``T < 2^33`` and the weights are
+   below ``2^9``, so the product fits 42 bits; it is the only multiply (by a table constant),
+   and no divide is used.
+6. Segment 0 is the first (it carries the zlib or gzip header), segment ``n - 1`` the last (the
    final block and the trailer). Segments are issued in order ``k = 0 .. n - 1``; any free lane
    takes the next pending segment.
+
+Example (server, ``N = 524288``, ``lanes = 4``, ``prime = 8192``): the row ``(13, 8, 6)`` holds
+(``524288 >= 425984 + 65536``), ``T = 565248``, ``seg_len = (93840, 98896, 114904, 133120,
+45904, 37624)``: four segments that start together and end in order, then two short ones on
+the lanes that free up first.
 
 The hash table of a lane is logically empty at the start of each segment.
 
@@ -72,8 +99,10 @@ token buffer and encoder close the segment as for any other. The job completes w
 Windows
 -------
 
-The lane processes positions in windows of ``W``: window ``w`` holds positions
-``P0 + w*W + i`` for ``i = 0 .. W-1`` that are below ``seg_end``. A position ``p`` is
+The lane processes the prime positions ``[P0, seg_start)`` first, in prime windows of ``2W``
+(section *Priming*), then the segment's own positions in search windows of ``W``: search window
+``w`` holds positions ``seg_start + w*W + i`` for ``i = 0 .. W-1`` that are below ``seg_end``.
+Without a prime (``P0 = seg_start``) there are only search windows. A position ``p`` is
 *hashable* when ``p + 3 <= seg_end``.
 
 Hash
@@ -111,6 +140,49 @@ For each window, in order:
 Only one position per bank reads and writes in a window, so one read-modify-write per bank per
 cycle implements it; the RTL forwards in-flight updates to younger reads of the same bucket so
 that step 2 always sees every earlier window's update.
+
+Priming
+-------
+
+Prime positions enter the hash table and produce no token, so the lane inserts them at ``2W``
+positions per window instead of ``W``. The prime windows are aligned so that the last one ends
+at ``seg_start`` (the first search window then starts a window, as in an unprimed segment)::
+
+    pad = (2W - prime_len mod 2W) mod 2W      positions before P0 in prime window 0
+    G   = P0 - pad                            start of prime window 0
+    NP  = (prime_len + pad) / (2W)            prime windows (0 when prime_len = 0)
+
+Prime window ``j`` (``j = 0 .. NP-1``) holds the positions ``p = G + 2W*j + i``,
+``i = 0 .. 2W-1``, with ``P0 <= p < seg_end`` (in window 0 the offsets ``i < pad`` hold no
+position). The windows are processed in order: prime windows ``0 .. NP-1``, then the search
+windows. For each prime window, with its ``2W`` positions in place of ``W``:
+
+1. **Bank arbitration** as for a search window: per bank the winner is the hashable position of
+   the window with the smallest ``i`` whose ``bank`` is ``b``.
+2. **Dropped positions** as for a search window: a hashable position whose ``idx`` differs from
+   its bank winner's ``idx`` is dropped and counted in ``HASH_BANK_DROP`` (with the drops of the
+   search windows; a prime window can drop up to ``2W - 1`` positions). The other hashable
+   positions of the winner's bucket are not dropped and, as in a search window, not inserted.
+   Prime positions take no candidates, so nothing else of the read is used.
+3. **Update** as for a search window: each winner's bucket becomes slot 0 = {valid, winner's
+   position, its 8 bytes}, slot 1 = the slot 0 that was read (the bucket as it stands after all
+   updates of earlier windows).
+
+The hash of a position and a slot's eight bytes use the bytes that follow the position, up to
+``seg_end`` (bytes at or past ``seg_end`` read as zero): the positions at the end of the last
+prime window hash and store the segment's first bytes. Every byte of ``[P0, seg_end)`` is
+history for match extension (section *Candidates and match length*); priming adds no other
+rule.
+
+Consequences: a segment with ``prime_len = 0`` has no prime window and its tokens and drop count
+are unchanged; the prime costs ``NP`` windows of lane time (``ceil(prime_len / 2W)``, for
+example 512 windows for 8 KiB on the server configuration); the search windows of a segment do
+not depend on ``prime_len`` (only the hash table they find does).
+
+Early end in or after the prime: with ``seg_end`` replaced by ``P0 + D`` as above, the prime
+windows keep their alignment (``pad`` and ``NP`` come from ``prime_len``); a prime window holds
+the positions of ``[P0, P0 + D)`` only, and there are no search windows when
+``D <= prime_len``.
 
 Candidates and match length
 ---------------------------
