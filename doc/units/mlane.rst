@@ -601,5 +601,6 @@ already ends an open match at or before ``rem``.
 Parameter checks and not built
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The top checks the legal values above at elaboration. The debug reads are tested at the top
-level by the debug unit's tests; the unit bench has a smoke test of both ports only.
+The top checks the legal values above at elaboration, and that ``bytes_in`` is
+``2 * CLANE_BYTES`` bytes wide. The debug reads are tested at the top level by the debug unit's
+tests; the unit bench has a smoke test of both ports only.
