@@ -65,9 +65,6 @@ module amp_mlane
   // ---------------------------------------------------------------------------------------------
   initial begin
     if ((W != 4) && (W != 8)) $error("amp_mlane: CLANE_BYTES must be 4 or 8");
-    if ($bits(bytes_in.data) != 16 * W) begin
-      $error("amp_mlane: bytes_in must be 2 * CLANE_BYTES bytes wide");
-    end
     if ((B < 2) || (B > 16) || ((B & (B - 1)) != 0)) begin
       $error("amp_mlane: HASH_BANKS must be a power of two, 2 .. 16");
     end
@@ -77,6 +74,11 @@ module amp_mlane
     if ((WIN < 1024) || (WIN > MAX_DISTANCE) || ((WIN & (WIN - 1)) != 0)) begin
       $error("amp_mlane: CWIN_BYTES must be a power of two, 1024 .. 32768");
     end
+  end
+
+  // The byte port carries prime beats of 2W bytes (elaboration-time check).
+  if (bytes_in.DATA_BYTES != 2 * W) begin : g_bad_port
+    $error("amp_mlane: bytes_in must be 2 * CLANE_BYTES bytes wide");
   end
 
   // Segment control

@@ -382,9 +382,7 @@ module amp_mlane_htab #(
       logic [SB-1:0][7:0] wdat;
       wdat = '0;
       for (int unsigned i = 0; i < NPOS; i++) begin
-        for (int unsigned j = 0; j < SB; j++) begin
-          wdat[j] = wdat[j] | ({8{ra_win_oh_q[b][i]}} & rec_ext[i+j]);
-        end
+        wdat = wdat | ({(SB * 8) {ra_win_oh_q[b][i]}} & rec_ext[i+:SB]);
       end
       nb[b].s0.pos   = ra_rec.gpos[POS_W-1:0] | POS_W'(ra_win_pos_q[b]);
       nb[b].s0.data  = IMPL2 ? SD_W'({wdat[SB-1:3], wdat[1:0]}) : SD_W'(wdat);
