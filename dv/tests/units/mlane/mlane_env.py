@@ -79,21 +79,22 @@ async def reset(clk, rst_n, cycles=8):
 
 def beat_sizes(prime_len, span, width):
     """Byte counts of a segment's beats on the lane's 2W-byte port (match lane page, byte
-    stream): ceil(prime_len / 2W) prime beats of 2W bytes (the last one the rest of the
-    prime), then segment beats of W bytes (the last one the rest); one empty beat when
-    span = 0."""
+    stream), in order: ceil(prime_len / 2W) prime beats of 2W bytes (the last one the rest of
+    the prime), then segment beats of W bytes (the last one the rest); one empty beat when
+    span = 0. A generator: a caller that stops early never walks a long span."""
     if span == 0:
-        return [0]
-    sizes = []
+        yield 0
+        return
     left = prime_len
     while left > 0:
-        sizes.append(min(2 * width, left))
-        left -= sizes[-1]
+        n = min(2 * width, left)
+        yield n
+        left -= n
     left = span - prime_len
     while left > 0:
-        sizes.append(min(width, left))
-        left -= sizes[-1]
-    return sizes
+        n = min(width, left)
+        yield n
+        left -= n
 
 
 def bench_config():
