@@ -29,7 +29,8 @@ Ports
      - lane ``l``'s writer port of the write DMA
    * - ``pc_*[NUM_CLANES]``
      - valid/ready, flat
-     - placement command of the lane's segment: job slot, segment index ``k``, job tag,
+     - placement command of the lane's next segment: job slot, segment index ``k`` (0 to
+       ``2 * NUM_CLANES - 1``), job tag,
        ``seg_start``, ``seg_len``, ``huff``, ``dst_addr``, ``dst_cap``
    * - ``slot_start_i[JOB_SLOTS]``
      - pulse
@@ -102,9 +103,14 @@ Per lane a channel (``amp_seg_place_ch``):
    whose region has room but whose bytes lie above the output bound would wait with its feeder
    on the shared credits; on bring-up (a pool of three) that leaves the earlier segment it waits
    for on its one reserved credit: one 128-byte burst per read latency;
-6. passes the write DMA's status of the stream to the encoder (bytes written, overflow, error,
-   with the provisional writes' and the read-back's errors added), once every provisional
-   write of the segment is durable; ``dat_full`` to the encoder is the OR of: the job's stop,
+6. once the stream's last beat has gone to the write DMA and every provisional write of the
+   segment is durable, moves the segment's provisional and read-back errors into a one-entry
+   status register and takes the lane's next placement command (a lane runs up to two
+   segments: segment unit page, lane control); the write DMA returns a port's statuses in open
+   order, so the next status of the port is this segment's, and the channel passes it to the
+   encoder (bytes written, overflow, error, with the registered errors added) while the next
+   segment runs. A segment that ends while the register still waits for the previous status
+   waits too. ``dat_full`` to the encoder is the OR of: the job's stop,
    and the channel's own overflow test ``base + count > dst_cap``, where ``count`` is the bytes
    the encoder gave so far and ``base`` is the segment's offset once known, else the slot's
    ``next_off`` (a lower bound of it), both registered. When that test is true the job's output
@@ -118,7 +124,9 @@ done (after that status) and hence the job's record follow every data write of e
 provisional ones and moves included.
 
 Deadlock: a channel waits only for segments of a lower index of its own job and for the
-compaction engine. Segment 0 never waits; every segment's stream closes (also after a stop,
+compaction engine; a lane's second segment is taken by its channel only after the first one's
+stream has ended, so it never delays it (segment unit page, lane control, for the argument over
+two segments per lane). Segment 0 never waits; every segment's stream closes (also after a stop,
 since the encoder then drains its tokens and closes), so the offsets of all segments become
 known in turn. A read-back waits only for the durability of its own segment's provisional
 writes (the engine's write port never waits for a channel: a chunk whose lane stops offering is

@@ -37,7 +37,7 @@ Ports
      - segment command to the match-search lane
    * - ``mlane_bytes[NUM_CLANES]``
      - ``amp_bs_if.src``
-     - the lane's prime and segment bytes, ``CLANE_BYTES`` wide
+     - the lane's prime and segment bytes, ``PRIME_BYTES`` wide (feeder, below)
    * - ``tokbuf_seg[NUM_CLANES]``
      - ``amp_seg_if.src``
      - segment command to the token buffer
@@ -67,8 +67,9 @@ Ports
 Parameters: ``NUM_CLANES`` (1 to 4), ``CLANE_BYTES`` (4 or 8), ``DATA_BYTES`` (AXI bytes per
 beat, 16 or 32, a multiple of ``CLANE_BYTES``), ``CWIN_BYTES`` (a power of two from 256 to 32768:
 the prime clamp), ``HOLD_WORDS`` (holding buffer of the output placement, words of
-``DATA_BYTES`` per lane, a power of two). They are checked at elaboration. The placement block
-is instantiated inside the unit (``u_place``), between ``enc_wr`` and ``wr``.
+``DATA_BYTES`` per lane, a power of two), ``PRIME_BYTES`` (``CLANE_BYTES`` or ``2 *
+CLANE_BYTES``: the lane byte port and its prime beats). They are checked at elaboration. The
+placement block is instantiated inside the unit (``u_place``), between ``enc_wr`` and ``wr``.
 
 Structure
 ---------
@@ -94,10 +95,10 @@ Structure
   lanes, answers unsupported jobs, stops jobs, collects the segment results into job results.
 - ``amp_seg_split``: the split rule as a short pipeline (segment count, prime, stagger step,
   length of segment 0) and the per-segment sequence (start, length, bytes after the segment).
-- ``amp_seg_lane`` (one per lane): one segment: commands, feeder start, checksums to the
-  encoder, encoder done, the segment result.
-- ``amp_seg_feeder`` (one per lane): prime and segment reads, width conversion, lane packer,
-  early end on a read error or a stop.
+- ``amp_seg_lane`` (one per lane): up to two segments in two contexts: commands, feeder start,
+  checksums to the encoder, encoder done, the segment results in order.
+- ``amp_seg_feeder`` (one per lane): prime and segment reads of up to two segments, width
+  conversion, lane packer, early end on a read error or a stop.
 - ``amp_seg_cks``, ``amp_seg_cks_fin``: the checksum engine (unchanged from the previous
   release; below).
 - ``amp_seg_comb``: combines the segment checksums of a job slot in any arrival order.
@@ -138,8 +139,12 @@ Segments are then produced one at a time, in order ``k = 0 .. n-1``, each with o
 and ``after[k] = N - seg_start[k] - seg_len[k]`` (the bytes that follow the segment, for the
 checksum combine). No multiply or divide is used.
 
-The next pending segment goes to the idle lane with the lowest index, one segment per cycle at
-most. A job never waits for ``n`` lanes at once: each segment takes the first lane that is idle.
+The next pending segment goes, one segment per cycle at most, to the lowest-indexed lane with no
+segment (``empty_o``), else to the lowest-indexed lane that is free for one more (``idle_o``:
+lane control, below). A job never waits for ``n`` lanes at once. With every lane empty, a job's
+segment ``k`` therefore runs on lane ``k mod NUM_CLANES``, segments ``NUM_CLANES`` and up
+behind the lane's first segment (the lane is free for a second one as soon as its first has
+started).
 After the job's last segment is issued the scheduler takes the next job, so whole small jobs run
 on the lanes that free up while a large job's segments still run. A stopped job's segments that
 were not yet issued are not issued; they count as done with no output.
@@ -205,57 +210,109 @@ segment, the record is written only after every data write of every segment is d
 Lane control (amp_seg_lane)
 ---------------------------
 
-States ``LANE_IDLE``, ``LANE_RUN``, ``LANE_RESULT``. On start the lane loads the segment
-command and its slot index, presents the command on ``mlane_seg``, ``tokbuf_seg``, ``enc_seg``
-and the placement command (each valid until its own ready) and starts the feeder. The checksum
-engine's result for the lane goes to the combine unit (one contribution per segment) and, for a
-segment that is not the job's last, to ``enc_cks`` (the encoder takes exactly one ``enc_cks``
-per segment in every format; only the last segment's trailer uses it). For the job's last
-segment ``enc_cks`` carries the slot's combined CRC-32 and Adler-32 and ``isize = N mod 2^32``,
-and becomes valid only when the combine unit has every segment's contribution; the trailer waits
-for it. ``enc_done`` is taken once per segment. When the commands and the feeder start were
-taken, the feeder has ended the stream, the checksum result arrived, ``enc_cks`` was taken and
-``enc_done`` received, the lane holds the segment result (written bytes, encoder status, read
-error) until the scheduler takes it.
+A lane runs up to two segments at once, in two contexts filled alternately. Each context holds
+the segment command, its job slot, its index ``k`` and the bytes after it, and flags for every
+handshake of the segment:
+
+- front side: the feeder start, the match-search lane's and the token buffer's commands, the
+  feeder's end of stream (with its read error) and the checksum engine's result;
+- back side: the encoder's command, the placement command, ``enc_cks``, the encoder's done and
+  the segment result.
+
+Every handshake has a one-bit pointer to the context it serves next and moves on when it has
+served it, so each unit sees the lane's segments in start order and takes the next command only
+when it is ready for it: the match-search lane when idle, the token buffer when its input is
+closed, the encoder when idle, the placement channel once the previous segment's stream has
+ended (placement page), the feeder whenever one of its two contexts is free. The feeder's end of
+stream and the checksum engine's result come in segment order per lane, so they are credited to
+the context their pointer names.
+
+The lane is *free* (``idle_o``) when a context is free and the other context, if busy, has had
+its feeder start and its match-search and token-buffer commands taken (on an empty lane this
+takes one cycle); ``empty_o`` is high when both contexts are free. The second segment's reads
+therefore go out right after the first one's read commands (feeder, below), its search starts
+when the first one's search ends, and its encode when the encoder has finished the first one.
+A lane takes a third segment only when its oldest segment's result has been taken.
+
+For a segment that is not the job's last, ``enc_cks`` carries its own checksum values (the
+encoder takes exactly one ``enc_cks`` per segment in every format; only the last segment's
+trailer uses it). For the job's last segment ``enc_cks`` carries the slot's combined CRC-32 and
+Adler-32 and ``isize = N mod 2^32``, and becomes valid only when the combine unit has every
+segment's contribution (``comb_slot_o`` selects the slot of the context that waits for
+``enc_cks``). The result of the oldest context (written bytes, encoder status, read error) is
+valid once all of its handshakes are done and is held until the scheduler takes it; the context
+is then free. ``feed_stop_o[c]`` is the stop line of context ``c``'s job slot.
+
+Deadlock. On every lane the older context holds the segment issued earlier, and segments are
+issued in job order and, inside a job, in segment order. The lowest unfinished segment overall
+is therefore the oldest context of its lane: every unit of the lane serves it first (the units
+take commands in order, and its feed, tokens and output are ahead of the younger segment's in
+every queue), and what it waits for outside the lane is a lower segment of its own job (its
+offset, placement page), which is finished, or a shared resource that keeps a reserved share
+for it: read credits (each feeder port keeps its reserved minimum; ``hold_o`` returns only the
+shared ones), the table builder's credit (given only to a lane whose encoder can take the
+table) and the compaction engine (which never waits for a channel). So the lowest unfinished
+segment always progresses, and every segment ends. The younger segment of a lane never blocks
+the older one: its reads are queued behind the older one's in the same read port, its bytes
+behind the older one's last beat, its tokens behind the older one's last block.
 
 Feeder (amp_seg_feeder)
 -----------------------
 
-States ``FEED_IDLE``, ``FEED_PCMD`` (prime command), ``FEED_SCMD`` (segment command),
-``FEED_DATA``, ``FEED_ZERO``, ``FEED_STOP``, ``FEED_DRAIN``.
+Two contexts, filled alternately and freed oldest first at the end of a stream; a start is taken
+whenever a context is free. Each context records the lane's context index (for its stop line)
+and whether its prime and segment read commands have been taken.
 
-- Prime command (``prime_len > 0``): ``cmd_addr`` = source or gather-list address,
-  ``cmd_skip = seg_start - prime_len``, ``cmd_len = prime_len``. Segment command
-  (``seg_len > 0``): ``cmd_skip = seg_start``, ``cmd_len = seg_len``. Both carry the job tag and
-  the gather flag and count; the read DMA walks a gather list itself from the skip. The two
-  commands are issued back to back, so the read DMA streams the segment right after the prime.
-  A job of zero bytes issues no command.
-- The returned beats enter a two-entry beat FIFO. Segment beats also go to the checksum engine
-  in the same cycle (request/grant, as before); prime beats do not, so the checksums cover the
-  segment's own bytes only. A beat is taken from the DMA only when the FIFO holds fewer than two
-  entries (registered condition) and, for a segment beat, the engine grants.
-- Width conversion cuts the FIFO head into ``CLANE_BYTES`` pieces. The lane packer then joins
-  the prime stream and the segment stream into one stream of full ``CLANE_BYTES`` beats: with
-  ``r = prime_len mod CLANE_BYTES`` the prime's last piece leaves ``r`` bytes in a residue
-  register and every later piece is shifted by ``r`` bytes behind it (a ``2 * CLANE_BYTES`` byte
-  window, one beat per cycle); the stream's last beat may take one more cycle when the residue
-  and the last piece together exceed ``CLANE_BYTES``. With ``r = 0`` the pieces pass unshifted.
-- A read error beat (``rsp_err``) on either command ends the stream: the feeder aborts its read
-  port (the other command, if queued, is dropped; outstanding bursts drain in the DMA), the
-  packer flushes its residue and sends the final beat with ``last``, the checksum engine gets an
-  empty last beat if the segment stream had not ended, and the lane reports ``AXI_RD_ERR`` with
-  the beat's response.
-- ``stop`` (the job was stopped) in ``FEED_PCMD``, ``FEED_SCMD`` or ``FEED_DATA``: the same early
-  end without an error.
-- The feeder starts its next segment only when the read port is idle again (``rd.idle``), so no
-  beat of a stopped segment reaches the next one.
-- ``FEED_END`` waits for the final beat to be in the FIFO and for the checksum engine's last
+- Command side (the contexts in order): the prime command (``prime_len > 0``): ``cmd_addr`` =
+  source or gather-list address, ``cmd_skip = seg_start - prime_len``, ``cmd_len = prime_len``;
+  then the segment command (``seg_len > 0``): ``cmd_skip = seg_start``, ``cmd_len = seg_len``.
+  Both carry the job tag and the gather flag and count; the read DMA walks a gather list itself
+  from the skip. The next segment's commands follow the previous segment's as soon as those
+  were taken, without waiting for the port to be idle: the read DMA returns a port's commands in
+  order, so the next segment's beats follow the previous segment's last beat with no read
+  latency between them (they wait in the port's share of the reorder buffer until the data side
+  takes them). A segment of zero bytes issues no command.
+- Data side (the oldest context; states ``DAT_IDLE``, ``DAT_TAKE``, ``DAT_END``,
+  ``DAT_DRAIN``): the returned beats enter a two-entry beat FIFO, each marked as a prime or a
+  segment beat. Segment beats also go to the checksum engine in the same cycle (request/grant);
+  prime beats do not, so the checksums cover the segment's own bytes only. A beat is taken from
+  the DMA only when the FIFO holds fewer than two entries (registered condition) and, for a
+  segment beat, the engine grants. The next segment's beats are taken only after the previous
+  segment's final lane beat has been taken.
+- Width conversion (parameter ``PRIME_BYTES``, the width of the lane byte port): the FIFO head
+  is cut into pieces, prime beats into ``PRIME_BYTES`` pieces and segment beats into
+  ``CLANE_BYTES`` pieces (a mux of the ``DATA_BYTES / CLANE_BYTES`` aligned positions).
+
+  - ``PRIME_BYTES = 2 * CLANE_BYTES`` (a match-search lane that primes at twice its search
+    rate; compression page, "Priming"): the pieces are the lane beats. The prime's beats carry
+    ``2 * CLANE_BYTES`` bytes, its last beat the rest (1 to ``2 * CLANE_BYTES``); the segment's
+    beats carry ``CLANE_BYTES`` bytes in the low half, its last beat the rest; no beat carries
+    prime and segment bytes together, since the two reads are separate commands, each realigned
+    to byte 0. The lane tells the boundary by counting ``prime_len``.
+  - ``PRIME_BYTES = CLANE_BYTES``: the lane packer joins the prime stream and the segment
+    stream into one stream of full ``CLANE_BYTES`` beats: with ``r = prime_len mod
+    CLANE_BYTES`` the prime's last piece leaves ``r`` bytes in a residue register and every later
+    piece is shifted by ``r`` bytes behind it (a ``2 * CLANE_BYTES`` byte window, one beat per
+    cycle); the stream's last beat may take one more cycle when the residue and the last piece
+    together exceed ``CLANE_BYTES``. With ``r = 0`` the pieces pass unshifted.
+
+- A read error beat (``rsp_err``) ends the oldest segment's stream: the feeder aborts its read
+  port, the packer flushes its residue and sends the final beat with ``last``, the checksum
+  engine gets an empty last beat if the segment stream had not ended, and the lane reports
+  ``AXI_RD_ERR`` with the beat's response.
+- The stop of the oldest segment's job while its beats are still due (``DAT_TAKE``): the same
+  early end without an error. A stop of the younger segment's job takes effect when it becomes
+  the oldest.
+- An abort drops every command of the port, the younger segment's too. The oldest segment's
+  reads are then over; the command side takes no command until the port is idle again
+  (``rd.idle``: the read DMA has drained the aborted bursts and delivers no beat of them after
+  the abort cycle), and then issues the younger segment's commands again from the start.
+- ``DAT_END`` waits for the final beat to be in the FIFO and for the checksum engine's last
   beat. The FIFO is first-word fall-through and the packer combinational, so the lane can take
-  the final beat in the cycle after it was pushed, while ``FEED_END`` still waits for the engine's
-  grant; a flag records that the final beat was taken, and ``FEED_END`` then goes straight to
-  ``FEED_IDLE`` instead of ``FEED_DRAIN`` (which waits for a final beat). Without it a feeder
-  whose segment ended on a read error could wait in ``FEED_DRAIN`` for ever and its next segment
-  never started (the hang of ``tb_compress_split_err``).
+  the final beat in the cycle after it was pushed, while ``DAT_END`` still waits for the
+  engine's grant; a flag records that the final beat was taken, and ``DAT_END`` then goes
+  straight to ``DAT_IDLE`` instead of ``DAT_DRAIN`` (which waits for a final beat). Without it a
+  feeder whose segment ended on a read error could wait in ``DAT_DRAIN`` for ever.
 
 Checksum engine (amp_seg_cks)
 -----------------------------
@@ -480,12 +537,20 @@ error or a stop, so no unit is left waiting.
 Assertions
 ----------
 
-Bound checkers (``dv/sva/seg``): ``mlane_bytes`` beats stable until
-ready, ``nbytes`` at most ``CLANE_BYTES`` and equal to it on every beat but the last; read
-commands and segment commands stable until ready; one segment per lane (no start while a lane
-is busy, each segment command, ``enc_cks`` and ``enc_done`` once per segment, ``enc_done`` tag
-equal to the lane's tag); ``done`` stable until ready; at most one checksum grant per cycle and
-never to the lane granted in the previous cycle; the read return ``rsp_nbytes`` at most
-``DATA_BYTES``; segments of a job issued in order (``seg_start`` increasing, the first with
-``first_seg``, the last with ``last_seg``, lengths adding up to ``src_len``); a job slot's
-combine count at most its segment count; no feeder command while its read port is not idle.
+Bound checkers (``dv/sva/seg``), properties the design relies on: ``mlane_bytes`` beats stable
+until ready; ``nbytes`` at most ``PRIME_BYTES``; with ``PRIME_BYTES = CLANE_BYTES`` every beat
+but the last full; with ``PRIME_BYTES = 2 * CLANE_BYTES`` the first ``ceil(prime_len / (2 *
+CLANE_BYTES))`` beats of a segment are prime beats (full but the last) and the others carry at
+most ``CLANE_BYTES`` (full but the stream's last); read commands and segment commands stable
+until ready; per lane at most two segments started and not yet resulted, a start only while
+``idle_o``; per lane and per handshake (match-lane, token-buffer and encoder commands, feeder
+start, placement command, ``enc_cks``, ``enc_done``, feeder end, checksum result) one per
+segment, in start order (the tags of the commands follow the tags of the starts); ``enc_done``
+tag equal to the tag of the oldest segment without one; results in start order; ``done`` stable
+until ready; at most one checksum grant per cycle and never to the lane granted in the previous
+cycle; the read return ``rsp_nbytes`` at most ``DATA_BYTES``; segments of a job issued in order
+(``seg_start`` increasing, the first with ``first_seg``, the last with ``last_seg``, lengths
+adding up to ``src_len``, at most ``2 * NUM_CLANES`` of them); a job slot's combine count at
+most its segment count; a feeder read command only after the previous segment's commands were
+taken and, after an abort, only once ``rd.idle`` has been seen; no beat of a segment before its
+previous segment's final beat.

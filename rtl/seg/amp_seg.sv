@@ -9,18 +9,24 @@
 // ports (wr) and places each segment's output at its offset in the destination. The job result
 // (done) follows the last segment's done. job_abort_i[t] (queue abort of job tag t) stops every
 // segment of the job like an error and gives its done the status ABORTED.
-// Handshakes: valid/ready on every interface; one segment per lane at a time; one done per job.
+// A job runs as a conveyor of up to SEG_MAX = 2 * NUM_CLANES segments; a lane runs up to two
+// segments at once (the next one's feed and search while the previous one's output finishes).
+// PRIME_BYTES: width of the lane byte port and of its prime beats (CLANE_BYTES, or
+// 2 * CLANE_BYTES for a lane that primes at twice its search rate).
+// Handshakes: valid/ready on every interface; one done per job.
 // Latency: first segment command 7 cycles after the job is taken; checksums 14 cycles after the
 // stream's last beat entered the engine, combined 34 cycles later; done 2 cycles after the last
 // of the lanes' results.
 module amp_seg
   import amp_pkg::*;
+  import amp_seg_pkg::*;
 #(
   parameter int unsigned NUM_CLANES  = SRV_NUM_CLANES,
   parameter int unsigned CLANE_BYTES = SRV_CLANE_BYTES,
   parameter int unsigned DATA_BYTES  = SRV_AXI_DATA_W / 8,
   parameter int unsigned CWIN_BYTES  = SRV_CWIN_BYTES,
-  parameter int unsigned HOLD_WORDS  = 256
+  parameter int unsigned HOLD_WORDS  = 256,
+  parameter int unsigned PRIME_BYTES = CLANE_BYTES
 ) (
   input  logic                                clk_i,
   input  logic                                rst_ni,
@@ -31,7 +37,7 @@ module amp_seg
   input  logic           [DCACHE_ENTRIES-1:0] job_abort_i,
   // Source reads, one read DMA requester port per lane (DATA_BYTES wide)
          amp_rd_if.req                        rd         [NUM_CLANES],
-  // Per lane: segment command and bytes to the match-search lane (CLANE_BYTES wide)
+  // Per lane: segment command and bytes to the match-search lane (PRIME_BYTES wide)
          amp_seg_if.src                       mlane_seg  [NUM_CLANES],
          amp_bs_if.src                        mlane_bytes[NUM_CLANES],
   // Per lane: segment command to the token buffer
@@ -55,7 +61,8 @@ module amp_seg
   localparam int unsigned SLOT_W = (JOB_SLOTS > 1) ? $clog2(JOB_SLOTS) : 1;
 
   // Elaboration-time checks.
-  localparam bit NUM_CLANES_OK = (NUM_CLANES >= 1) && (NUM_CLANES <= 4);
+  localparam bit NUM_CLANES_OK = (NUM_CLANES >= 1) && (NUM_CLANES <= SEG_LANES_MAX);
+  localparam bit PRIME_BYTES_OK = (PRIME_BYTES == CLANE_BYTES) || (PRIME_BYTES == 2 * CLANE_BYTES);
   localparam bit CLANE_BYTES_OK = (CLANE_BYTES == 4) || (CLANE_BYTES == 8);
   localparam bit DATA_BYTES_OK = (DATA_BYTES == 16) || (DATA_BYTES == 32);
   localparam bit DATA_BYTES_MULT = (DATA_BYTES % CLANE_BYTES) == 0;
@@ -64,6 +71,9 @@ module amp_seg
 
   if (!NUM_CLANES_OK) begin : g_bad_num_clanes
     $error("amp_seg: NUM_CLANES must be 1 to 4");
+  end
+  if (!PRIME_BYTES_OK) begin : g_bad_prime_bytes
+    $error("amp_seg: PRIME_BYTES must be CLANE_BYTES or 2 * CLANE_BYTES");
   end
   if (!CLANE_BYTES_OK) begin : g_bad_clane_bytes
     $error("amp_seg: CLANE_BYTES must be 4 or 8");
@@ -78,30 +88,35 @@ module amp_seg
   // -------------------------------------------------------------------------------------------
   // Scheduler
   // -------------------------------------------------------------------------------------------
-  logic        [NUM_CLANES-1:0]             lane_idle;
-  logic        [NUM_CLANES-1:0]             lane_start;
-  seg_cmd_t                                 start_cmd;
-  logic        [    SLOT_W-1:0]             start_slot;
-  logic        [     LEN_W-1:0]             start_after;
-  logic        [           1:0]             start_seg;
-  logic        [NUM_CLANES-1:0]             lane_res_valid;
-  logic        [NUM_CLANES-1:0]             lane_res_ready;
-  logic        [NUM_CLANES-1:0][SLOT_W-1:0] lane_slot;
-  logic        [NUM_CLANES-1:0][ TAG_W-1:0] lane_res_tag;
-  job_result_t [NUM_CLANES-1:0]             lane_res;
-  logic        [NUM_CLANES-1:0][ LEN_W-1:0] lane_res_bytes;
-  logic        [NUM_CLANES-1:0][       7:0] lane_res_status;
-  logic        [NUM_CLANES-1:0][       7:0] lane_res_err;
-  logic        [NUM_CLANES-1:0]             lane_rderr;
-  logic        [NUM_CLANES-1:0][       1:0] lane_rderr_resp;
-  logic        [ JOB_SLOTS-1:0]             slot_start;
-  logic        [           2:0]             slot_seg_cnt;
-  logic        [ JOB_SLOTS-1:0]             slot_stop;
-  logic        [ JOB_SLOTS-1:0]             slot_full;
-  logic        [ JOB_SLOTS-1:0]             comb_done;
-  logic        [ JOB_SLOTS-1:0][       2:0] comb_cnt;
-  logic        [ JOB_SLOTS-1:0][      31:0] comb_crc32;
-  logic        [ JOB_SLOTS-1:0][      31:0] comb_adler32;
+  logic        [NUM_CLANES-1:0]                lane_idle;
+  logic        [NUM_CLANES-1:0]                lane_empty;
+  logic        [NUM_CLANES-1:0]                lane_start;
+  seg_cmd_t                                    start_cmd;
+  logic        [    SLOT_W-1:0]                start_slot;
+  logic        [     LEN_W-1:0]                start_after;
+  logic        [ SEG_IDX_W-1:0]                start_seg;
+  logic        [NUM_CLANES-1:0]                lane_res_valid;
+  logic        [NUM_CLANES-1:0]                lane_res_ready;
+  logic        [NUM_CLANES-1:0][   SLOT_W-1:0] lane_res_slot;
+  logic        [NUM_CLANES-1:0][   SLOT_W-1:0] lane_rderr_slot;
+  logic        [NUM_CLANES-1:0][   SLOT_W-1:0] lane_pc_slot;
+  logic        [NUM_CLANES-1:0][   SLOT_W-1:0] lane_cks_slot;
+  logic        [NUM_CLANES-1:0][   SLOT_W-1:0] lane_comb_slot;
+  logic        [NUM_CLANES-1:0][    TAG_W-1:0] lane_res_tag;
+  job_result_t [NUM_CLANES-1:0]                lane_res;
+  logic        [NUM_CLANES-1:0][    LEN_W-1:0] lane_res_bytes;
+  logic        [NUM_CLANES-1:0][          7:0] lane_res_status;
+  logic        [NUM_CLANES-1:0][          7:0] lane_res_err;
+  logic        [NUM_CLANES-1:0]                lane_rderr;
+  logic        [NUM_CLANES-1:0][          1:0] lane_rderr_resp;
+  logic        [ JOB_SLOTS-1:0]                slot_start;
+  logic        [ SEG_CNT_W-1:0]                slot_seg_cnt;
+  logic        [ JOB_SLOTS-1:0]                slot_stop;
+  logic        [ JOB_SLOTS-1:0]                slot_full;
+  logic        [ JOB_SLOTS-1:0]                comb_done;
+  logic        [ JOB_SLOTS-1:0][SEG_CNT_W-1:0] comb_cnt;
+  logic        [ JOB_SLOTS-1:0][         31:0] comb_crc32;
+  logic        [ JOB_SLOTS-1:0][         31:0] comb_adler32;
 
   for (genvar l = 0; l < NUM_CLANES; l++) begin : g_res
     assign lane_res_bytes[l]  = lane_res[l].bytes_produced;
@@ -122,6 +137,7 @@ module amp_seg
     .done             (done),
     .job_abort_i      (job_abort_i),
     .lane_idle_i      (lane_idle),
+    .lane_empty_i     (lane_empty),
     .lane_start_o     (lane_start),
     .start_cmd_o      (start_cmd),
     .start_slot_o     (start_slot),
@@ -129,11 +145,12 @@ module amp_seg
     .start_seg_o      (start_seg),
     .lane_res_valid_i (lane_res_valid),
     .lane_res_ready_o (lane_res_ready),
-    .lane_slot_i      (lane_slot),
+    .lane_res_slot_i  (lane_res_slot),
     .lane_res_bytes_i (lane_res_bytes),
     .lane_res_status_i(lane_res_status),
     .lane_res_err_i   (lane_res_err),
     .lane_rderr_i     (lane_rderr),
+    .lane_rderr_slot_i(lane_rderr_slot),
     .lane_rderr_resp_i(lane_rderr_resp),
     .slot_start_o     (slot_start),
     .slot_seg_cnt_o   (slot_seg_cnt),
@@ -190,7 +207,7 @@ module amp_seg
     for (int unsigned l = 0; l < NUM_CLANES; l++) begin
       if (cks_contrib[l]) begin
         comb_in_valid = 1'b1;
-        comb_in_slot  = lane_slot[l];
+        comb_in_slot  = lane_cks_slot[l];
         comb_in_after = cks_after[l];
       end
     end
@@ -219,7 +236,7 @@ module amp_seg
   // -------------------------------------------------------------------------------------------
   logic [NUM_CLANES-1:0]                 pc_valid;
   logic [NUM_CLANES-1:0]                 pc_ready;
-  logic [NUM_CLANES-1:0][           1:0] pc_seg;
+  logic [NUM_CLANES-1:0][ SEG_IDX_W-1:0] pc_seg;
   logic [NUM_CLANES-1:0][     TAG_W-1:0] pc_tag;
   logic [NUM_CLANES-1:0][     LEN_W-1:0] pc_start;
   logic [NUM_CLANES-1:0][     LEN_W-1:0] pc_len;
@@ -236,7 +253,7 @@ module amp_seg
     .rst_ni      (rst_ni),
     .pc_valid_i  (pc_valid),
     .pc_ready_o  (pc_ready),
-    .pc_slot_i   (lane_slot),
+    .pc_slot_i   (lane_pc_slot),
     .pc_seg_i    (pc_seg),
     .pc_tag_i    (pc_tag),
     .pc_start_i  (pc_start),
@@ -261,7 +278,8 @@ module amp_seg
     seg_cmd_t       feed_cmd;
     logic           feed_valid;
     logic           feed_ready;
-    logic           feed_stop;
+    logic           feed_ctx;
+    logic     [1:0] feed_stop;
     logic           feed_fin;
     logic           feed_err;
     logic     [1:0] feed_resp;
@@ -275,18 +293,19 @@ module amp_seg
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .idle_o        (lane_idle[l]),
+      .empty_o       (lane_empty[l]),
       .start_i       (lane_start[l]),
       .start_cmd_i   (start_cmd),
       .start_slot_i  (start_slot),
       .start_after_i (start_after),
       .start_seg_i   (start_seg),
-      .slot_o        (lane_slot[l]),
-      .stop_i        (slot_stop[lane_slot[l]]),
+      .slot_stop_i   (slot_stop),
       .mlane_seg     (mlane_seg[l]),
       .tokbuf_seg    (tokbuf_seg[l]),
       .enc_seg       (enc_seg[l]),
       .pc_valid_o    (pc_valid[l]),
       .pc_ready_i    (pc_ready[l]),
+      .pc_slot_o     (lane_pc_slot[l]),
       .pc_seg_o      (pc_seg[l]),
       .pc_tag_o      (pc_tag[l]),
       .pc_start_o    (pc_start[l]),
@@ -299,6 +318,7 @@ module amp_seg
       .feed_valid_o  (feed_valid),
       .feed_ready_i  (feed_ready),
       .feed_cmd_o    (feed_cmd),
+      .feed_ctx_o    (feed_ctx),
       .feed_stop_o   (feed_stop),
       .feed_fin_i    (feed_fin),
       .feed_err_i    (feed_err),
@@ -308,27 +328,33 @@ module amp_seg
       .cks_adler32_i (cks_res_adler32),
       .cks_isize_i   (cks_res_isize),
       .cks_contrib_o (cks_contrib[l]),
+      .cks_slot_o    (lane_cks_slot[l]),
       .cks_after_o   (cks_after[l]),
-      .comb_done_i   (comb_done[lane_slot[l]]),
-      .comb_crc32_i  (comb_crc32[lane_slot[l]]),
-      .comb_adler32_i(comb_adler32[lane_slot[l]]),
+      .comb_slot_o   (lane_comb_slot[l]),
+      .comb_done_i   (comb_done[lane_comb_slot[l]]),
+      .comb_crc32_i  (comb_crc32[lane_comb_slot[l]]),
+      .comb_adler32_i(comb_adler32[lane_comb_slot[l]]),
       .rderr_o       (lane_rderr[l]),
       .rderr_resp_o  (lane_rderr_resp[l]),
+      .rderr_slot_o  (lane_rderr_slot[l]),
       .res_valid_o   (lane_res_valid[l]),
       .res_ready_i   (lane_res_ready[l]),
+      .res_slot_o    (lane_res_slot[l]),
       .res_tag_o     (lane_res_tag[l]),
       .res_result_o  (lane_res[l])
     );
 
     amp_seg_feeder #(
       .CLANE_BYTES(CLANE_BYTES),
-      .DATA_BYTES (DATA_BYTES)
+      .DATA_BYTES (DATA_BYTES),
+      .PRIME_BYTES(PRIME_BYTES)
     ) u_feeder (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_valid_i(feed_valid),
       .start_ready_o(feed_ready),
       .start_cmd_i  (feed_cmd),
+      .start_ctx_i  (feed_ctx),
       .stop_i       (feed_stop),
       .rd           (rd[l]),
       .bytes_o      (mlane_bytes[l]),

@@ -2,10 +2,10 @@
 // at most (job slot, segment CRC-32 and Adler-32, bytes after the segment in the job) and adds
 // it to the slot's accumulators in any arrival order:
 //   crc = XOR of Z_after(crc_k);  A = 1 + sum (a_k - 1);  B = sum (b_k + after * (a_k - 1))
-// (mod 65521). Z_after is applied by one stage per bit of after (a constant matrix of the
-// 2^j-byte zero advance, XOR trees, a 2:1 mux); the Adler-32 terms by folding, one 16 x 16
-// product and conditional subtractions, no modulo operator. A slot is cleared by slot_start_i
-// with its segment count; done_o[s] is high once it holds that many contributions, cnt_o[s]
+// (mod 65521). Z_after is applied by one stage per bit of after (a constant matrix of the 2^j-byte
+// zero advance, XOR trees, a 2:1 mux); the Adler-32 terms by folding, one 16 x 16 product and
+// conditional subtractions, no modulo operator. A slot is cleared by slot_start_i with its segment
+// count (up to SEG_MAX_ALL); done_o[s] is high once it holds that many contributions, cnt_o[s]
 // counts them.
 // Latency: contribution to accumulator 34 cycles; never stalls.
 module amp_seg_comb
@@ -15,22 +15,22 @@ module amp_seg_comb
   parameter  int unsigned JOB_SLOTS = 4,
   localparam int unsigned SLOT_W    = (JOB_SLOTS > 1) ? $clog2(JOB_SLOTS) : 1
 ) (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
   // Slot start: clear the accumulators, expect seg_cnt_i contributions
-  input  logic [JOB_SLOTS-1:0]       slot_start_i,
-  input  logic [          2:0]       seg_cnt_i,
+  input  logic [JOB_SLOTS-1:0]                slot_start_i,
+  input  logic [SEG_CNT_W-1:0]                seg_cnt_i,
   // Contribution of one segment
-  input  logic                       in_valid_i,
-  input  logic [   SLOT_W-1:0]       in_slot_i,
-  input  logic [         31:0]       in_crc32_i,
-  input  logic [         31:0]       in_adler32_i,
-  input  logic [    LEN_W-1:0]       in_after_i,
+  input  logic                                in_valid_i,
+  input  logic [   SLOT_W-1:0]                in_slot_i,
+  input  logic [         31:0]                in_crc32_i,
+  input  logic [         31:0]                in_adler32_i,
+  input  logic [    LEN_W-1:0]                in_after_i,
   // Combined values per slot
-  output logic [JOB_SLOTS-1:0]       done_o,
-  output logic [JOB_SLOTS-1:0][ 2:0] cnt_o,         // contributions accumulated
-  output logic [JOB_SLOTS-1:0][31:0] crc32_o,
-  output logic [JOB_SLOTS-1:0][31:0] adler32_o
+  output logic [JOB_SLOTS-1:0]                done_o,
+  output logic [JOB_SLOTS-1:0][SEG_CNT_W-1:0] cnt_o,         // contributions accumulated
+  output logic [JOB_SLOTS-1:0][         31:0] crc32_o,
+  output logic [JOB_SLOTS-1:0][         31:0] adler32_o
 );
   localparam int unsigned STAGES = CRC_POW_N;  // one stage per bit of after
   localparam crc_mat_t [CRC_POW_N-1:0] ZPOW = crc_zero_pows();
@@ -183,15 +183,15 @@ module amp_seg_comb
   // -------------------------------------------------------------------------------------------
   // Accumulators per slot (result stage STAGES)
   // -------------------------------------------------------------------------------------------
-  logic [JOB_SLOTS-1:0][31:0] acc_crc_q;
-  logic [JOB_SLOTS-1:0][15:0] acc_a_q;
-  logic [JOB_SLOTS-1:0][15:0] acc_b_q;
-  logic [JOB_SLOTS-1:0][ 2:0] cnt_q;
-  logic [JOB_SLOTS-1:0][ 2:0] need_q;
-  logic                       add_valid;
-  logic [   SLOT_W-1:0]       add_slot;
-  logic [         15:0]       add_c;
-  logic [         15:0]       add_x;
+  logic [JOB_SLOTS-1:0][         31:0] acc_crc_q;
+  logic [JOB_SLOTS-1:0][         15:0] acc_a_q;
+  logic [JOB_SLOTS-1:0][         15:0] acc_b_q;
+  logic [JOB_SLOTS-1:0][SEG_CNT_W-1:0] cnt_q;
+  logic [JOB_SLOTS-1:0][SEG_CNT_W-1:0] need_q;
+  logic                                add_valid;
+  logic [   SLOT_W-1:0]                add_slot;
+  logic [         15:0]                add_c;
+  logic [         15:0]                add_x;
 
   assign add_valid = v_q[STAGES];
   assign add_slot  = slot_q[STAGES];
@@ -208,7 +208,7 @@ module amp_seg_comb
           cnt_q[s]  <= '0;
           need_q[s] <= seg_cnt_i;
         end else if (add_valid && add_slot == SLOT_W'(s)) begin
-          cnt_q[s] <= cnt_q[s] + 3'd1;
+          cnt_q[s] <= cnt_q[s] + 1'b1;
         end
       end
     end

@@ -1,37 +1,46 @@
-// amp_seg_feeder: source feeder of one compression lane. On start it waits until its read port
-// is idle, then issues the prime read (cmd_skip = seg_start - prime_len, prime_len bytes; none
-// without a prime) and the segment read (cmd_skip = seg_start, seg_len bytes) back to back; a
-// zero-length segment issues none. Returned beats enter a two-entry beat FIFO; segment beats are
-// also handed to the checksum engine in the same cycle (request/grant), prime beats are not. The
-// FIFO head is cut into CLANE_BYTES pieces and the lane packer (amp_seg_pack) joins the prime and
-// the segment into one stream of full lane beats, the last partial. A read error beat, or stop_i
-// (the job was stopped), ends the stream early: the read port is aborted (queued commands are
-// dropped, outstanding bursts drain in the read DMA), a final empty beat follows what was fed,
-// and the checksum engine gets an empty last beat if the segment's beats had not ended.
-// fin_err_o / fin_resp_o report a read error with fin_o.
-// Handshakes: start valid/ready (ready while idle); rd command valid/ready; rd return taken when
-// the FIFO holds fewer than two beats and, for a segment beat, the checksum engine grants; lane
-// beats valid/ready.
-// Latency: a returned beat reaches the lane the cycle after it is taken; one lane beat per cycle
-// (one more cycle at a stream end whose residue and last piece exceed a beat). fin_o pulses in
-// the cycle the final lane beat is taken.
+// amp_seg_feeder: source feeder of one compression lane, up to two segments at once. A segment
+// is taken on start into one of two contexts (with the lane's context index for its stop line).
+// The command side issues, in segment order, each segment's prime read (cmd_skip = seg_start -
+// prime_len, prime_len bytes; none without a prime) and segment read (cmd_skip = seg_start,
+// seg_len bytes), the next segment's right after the previous one's were taken (the read DMA
+// returns a port's commands in order, so its beats follow without a read-latency gap); a
+// zero-length segment issues none. The data side takes the returned beats of the oldest segment
+// into a two-entry beat FIFO; segment beats also go to the checksum engine in the same cycle
+// (request/grant), prime beats do not. The FIFO head is cut into pieces: prime beats into
+// PRIME_BYTES pieces, segment beats into CLANE_BYTES pieces. With PRIME_BYTES = CLANE_BYTES the
+// lane packer (amp_seg_pack) joins prime and segment into one stream of full lane beats, the
+// last partial; with PRIME_BYTES = 2 * CLANE_BYTES the pieces are the lane beats (the prime's
+// last beat and the segment's last beat carry the rest; no beat mixes the two). A read error
+// beat, or the stop of the oldest segment's job while its beats are still due, ends its stream
+// early: the read port is aborted (every queued command is dropped, outstanding bursts drain in
+// the read DMA), a final empty beat follows what was fed, the checksum engine gets an empty last
+// beat if the segment's beats had not ended, and the next segment's commands are issued again
+// once the port is idle. fin_err_o / fin_resp_o report a read error with fin_o.
+// Handshakes: start valid/ready (ready while a context is free); rd command valid/ready; rd
+// return taken when the FIFO holds fewer than two beats and, for a segment beat, the checksum
+// engine grants; lane beats valid/ready. Latency: a returned beat reaches the lane the cycle
+// after it is taken. fin_o pulses in the cycle the oldest segment's final lane beat is taken.
 module amp_seg_feeder
   import amp_pkg::*;
 #(
   parameter  int unsigned CLANE_BYTES = 8,
   parameter  int unsigned DATA_BYTES  = 32,
-  localparam int unsigned CNT_W       = $clog2(DATA_BYTES + 1)
+  parameter  int unsigned PRIME_BYTES = CLANE_BYTES,
+  localparam int unsigned CNT_W       = $clog2(DATA_BYTES + 1),
+  localparam int unsigned OCNT_W      = $clog2(PRIME_BYTES + 1),
+  localparam int unsigned CTX_N       = 2
 ) (
   input  logic                            clk_i,
   input  logic                            rst_ni,
-  // Start of a segment (valid/ready) and stop of its job
+  // Start of a segment (valid/ready) with the lane's context index, stop per lane context
   input  logic                            start_valid_i,
   output logic                            start_ready_o,
   input  seg_cmd_t                        start_cmd_i,
-  input  logic                            stop_i,
+  input  logic                            start_ctx_i,
+  input  logic         [       CTX_N-1:0] stop_i,
   // Read DMA requester port
          amp_rd_if.req                    rd,
-  // Byte stream to the match-search lane
+  // Byte stream to the match-search lane (PRIME_BYTES wide)
          amp_bs_if.src                    bytes_o,
   // Beat copy to the checksum engine (request/grant)
   output logic                            cks_req_o,
@@ -39,58 +48,89 @@ module amp_seg_feeder
   output logic         [DATA_BYTES*8-1:0] cks_data_o,
   output logic         [       CNT_W-1:0] cks_nbytes_o,
   output logic                            cks_last_o,
-  // End of the stream (one-cycle pulse) and read error
+  // End of the oldest segment's stream (one-cycle pulse) and read error
   output logic                            fin_o,
   output logic                            fin_err_o,
   output logic         [             1:0] fin_resp_o
 );
+  localparam int unsigned LCLANE = $clog2(CLANE_BYTES);  // log2 of the lane beat in bytes
   localparam int unsigned SUB_BEATS = DATA_BYTES / CLANE_BYTES;
   localparam int unsigned SUB_W = (SUB_BEATS > 1) ? $clog2(SUB_BEATS) : 1;
-  localparam int unsigned LCNT_W = $clog2(CLANE_BYTES + 1);
-  localparam int unsigned LCLANE = $clog2(CLANE_BYTES);  // log2 of the lane beat in bytes
-  localparam int unsigned LCLANE_BITS = LCLANE + 3;  // log2 of the lane beat in bits
+  localparam int unsigned PAD_BYTES = DATA_BYTES + PRIME_BYTES;
+  localparam int unsigned PAD_IDX_W = $clog2(PAD_BYTES * 8);
   localparam int unsigned FIFO_DEPTH = 2;
   localparam int unsigned FIFO_LEVEL_W = $clog2(FIFO_DEPTH + 1);
-  // FIFO entry: data, byte count, last beat of its read command, end of the lane stream
-  localparam int unsigned ENTRY_W = DATA_BYTES * 8 + CNT_W + 2;
+  // FIFO entry: data, byte count, prime beat, last beat of its read command, end of the stream
+  localparam int unsigned ENTRY_W = DATA_BYTES * 8 + CNT_W + 3;
+  localparam bit WIDE_PRIME = (PRIME_BYTES != CLANE_BYTES);
 
-  typedef enum logic [2:0] {
-    FEED_IDLE  = 3'd0,  // no segment
-    FEED_WAIT  = 3'd1,  // waiting for the read port to be idle
-    FEED_PCMD  = 3'd2,  // prime read command presented
-    FEED_SCMD  = 3'd3,  // segment read command presented (prime beats may arrive)
-    FEED_DATA  = 3'd4,  // taking returned beats until the stream's end
-    FEED_END   = 3'd5,  // early end or zero length: final empty beat, checksum last beat
-    FEED_DRAIN = 3'd6   // final beat in the FIFO; waiting for the lane to take it
-  } feed_state_e;
+  if (PRIME_BYTES != CLANE_BYTES && PRIME_BYTES != 2 * CLANE_BYTES) begin : g_bad_prime_bytes
+    $error("amp_seg_feeder: PRIME_BYTES must be CLANE_BYTES or 2 * CLANE_BYTES");
+  end
+  if ((DATA_BYTES % PRIME_BYTES) != 0) begin : g_bad_data_bytes
+    $error("amp_seg_feeder: DATA_BYTES must be a multiple of PRIME_BYTES");
+  end
 
-  feed_state_e                    state_q;
-  feed_state_e                    state_d;
-  seg_cmd_t                       cmd_q;
+  typedef enum logic [1:0] {
+    DAT_IDLE  = 2'd0,  // no segment on the data side
+    DAT_TAKE  = 2'd1,  // taking the oldest segment's returned beats until its stream's end
+    DAT_END   = 2'd2,  // early end or zero length: final empty beat, checksum last beat
+    DAT_DRAIN = 2'd3   // final beat in the FIFO; waiting for the lane to take it
+  } dat_state_e;
+
+  // Contexts
+  logic       [        CTX_N-1:0] ctx_valid_q;
+  seg_cmd_t   [        CTX_N-1:0] cmd_q;
+  logic       [        CTX_N-1:0] lctx_q;  // the lane's context index (stop line)
+  logic       [        CTX_N-1:0] pdone_q;  // prime read taken (or none)
+  logic       [        CTX_N-1:0] sdone_q;  // segment read taken (or none)
+  logic       [        CTX_N-1:0] cfin_q;  // command side is over for the context
+  logic                           alloc;
+  logic                           start;
+  // Command side
+  logic                           cp_q;  // context whose commands go out next
+  logic                           cblock_q;  // an abort is draining: wait for rd.idle
+  logic                           cmd_prime;  // the presented command is a prime read
+  logic                           cmd_fire;
+  logic                           cadv;  // the context's commands are all taken
+  // Data side
+  dat_state_e                     state_q;
+  dat_state_e                     state_d;
+  logic                           dp_q;  // oldest context: its beats are returned
+  seg_cmd_t                       dcmd;
+  logic                           dstart;
   logic                           err_q;
-  logic        [             1:0] resp_q;
+  logic       [              1:0] resp_q;
   logic                           in_seg_q;  // returned beats belong to the segment read
   logic                           cks_end_q;  // the checksum engine has had its last beat
   logic                           fin_pushed_q;  // the stream's final beat is in the FIFO
   logic                           fin_taken_q;  // the lane has taken the stream's final beat
+  logic                           abort;
   // Beat FIFO
   logic                           push;
   logic                           push_ready;
-  logic        [     ENTRY_W-1:0] push_entry;
+  logic       [      ENTRY_W-1:0] push_entry;
   logic                           pop;
   logic                           head_valid;
-  logic        [     ENTRY_W-1:0] head_entry;
-  logic        [FIFO_LEVEL_W-1:0] level;
+  logic       [      ENTRY_W-1:0] head_entry;
+  logic       [ FIFO_LEVEL_W-1:0] level;
   logic                           has_space;
-  logic        [DATA_BYTES*8-1:0] head_data;
-  logic        [       CNT_W-1:0] head_nbytes;
+  logic       [ DATA_BYTES*8-1:0] head_data;
+  logic       [        CNT_W-1:0] head_nbytes;
+  logic                           head_prime;
   logic                           head_cmd_last;
   logic                           head_final;
   // Width conversion
-  logic        [       SUB_W-1:0] sub_q;
-  logic        [       CNT_W-1:0] sub_offset;
-  logic        [       CNT_W-1:0] sub_remaining;
+  logic       [        SUB_W-1:0] sub_q;  // piece start in CLANE_BYTES units
+  logic       [        CNT_W-1:0] sub_offset;
+  logic       [        CNT_W-1:0] sub_remaining;
+  logic       [        CNT_W-1:0] piece_bytes;
+  logic       [        SUB_W-1:0] sub_step;
   logic                           sub_end;
+  logic       [  PAD_BYTES*8-1:0] head_pad;
+  logic       [    PAD_IDX_W-1:0] piece_bit;
+  logic       [PRIME_BYTES*8-1:0] piece_data;
+  logic       [       OCNT_W-1:0] piece_nbytes;
   logic                           piece_ready;
   logic                           piece_fire;
   // Returned beats
@@ -98,88 +138,155 @@ module amp_seg_feeder
   logic                           take;
   logic                           rsp_err_beat;
   logic                           rsp_seg_last;
-  logic                           early_end;  // stop while reading
-  logic                           end_push;  // FEED_END pushes the final empty beat
-  logic                           end_cks;  // FEED_END gives the engine its empty last beat
+  logic                           early_end;  // stop while the segment's beats are due
+  logic                           end_push;  // DAT_END pushes the final empty beat
+  logic                           end_cks;  // DAT_END gives the engine its empty last beat
   logic                           beat_cks;  // a returned beat goes to the engine
   logic                           unused_push_ready;
 
   assign unused_push_ready = push_ready;
   // Command fields the feeder does not use (format, level, flags, job length, destination).
   logic unused_cmd;
-  assign unused_cmd = ^{cmd_q.fmt, cmd_q.level, cmd_q.huff, cmd_q.first_seg, cmd_q.last_seg,
-                        cmd_q.job_len, cmd_q.dst_addr, cmd_q.dst_cap, cmd_q.src_addr[ADDR_W-1:AXI_ADDR_W]};
+  assign unused_cmd = ^{dcmd.fmt, dcmd.level, dcmd.huff, dcmd.first_seg, dcmd.last_seg,
+                        dcmd.job_len, dcmd.dst_addr, dcmd.dst_cap, dcmd.src_addr,
+                        dcmd.gather, dcmd.gather_cnt, dcmd.tag, dcmd.seg_start,
+                        cmd_q[cp_q].fmt, cmd_q[cp_q].level, cmd_q[cp_q].huff,
+                        cmd_q[cp_q].first_seg, cmd_q[cp_q].last_seg, cmd_q[cp_q].job_len,
+                        cmd_q[cp_q].dst_addr, cmd_q[cp_q].dst_cap,
+                        cmd_q[cp_q].src_addr[ADDR_W-1:AXI_ADDR_W]};
 
   // -------------------------------------------------------------------------------------------
-  // Control
+  // Contexts: filled alternately, freed oldest first at the end of the stream
   // -------------------------------------------------------------------------------------------
-  assign start_ready_o = (state_q == FEED_IDLE);
-  assign early_end = stop_i & ((state_q == FEED_PCMD) | (state_q == FEED_SCMD) |
-      (state_q == FEED_DATA));
+  assign alloc = ctx_valid_q[dp_q] ? ~dp_q : dp_q;
+  assign start_ready_o = ~ctx_valid_q[alloc];
+  assign start = start_valid_i & start_ready_o;
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      cmd_q[alloc]  <= start_cmd_i;
+      lctx_q[alloc] <= start_ctx_i;
+    end
+  end
+
+  // -------------------------------------------------------------------------------------------
+  // Command side: prime read, then segment read, context by context. After an abort the port
+  // takes no command until it is idle; the oldest segment's reads are then over, and the next
+  // segment's (dropped by the abort) are issued again.
+  // -------------------------------------------------------------------------------------------
+  assign cmd_prime = ~pdone_q[cp_q];
+  assign rd.cmd_valid = ctx_valid_q[cp_q] & ~(pdone_q[cp_q] & sdone_q[cp_q]) & ~cblock_q & ~abort;
+  assign cmd_fire = rd.cmd_valid & rd.cmd_ready;
+  assign cadv = ctx_valid_q[cp_q] & pdone_q[cp_q] & sdone_q[cp_q] & ~cfin_q[cp_q];
+  assign rd.cmd_addr = cmd_q[cp_q].src_addr[AXI_ADDR_W-1:0];
+  assign rd.cmd_len = cmd_prime ? cmd_q[cp_q].prime_len : cmd_q[cp_q].seg_len;
+  assign rd.cmd_skip = cmd_prime ? cmd_q[cp_q].seg_start - cmd_q[cp_q].prime_len
+                                 : cmd_q[cp_q].seg_start;
+  assign rd.cmd_tag = cmd_q[cp_q].tag;
+  assign rd.cmd_gather = cmd_q[cp_q].gather;
+  assign rd.cmd_gather_cnt = cmd_q[cp_q].gather_cnt;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ctx_valid_q <= '0;
+      pdone_q     <= '0;
+      sdone_q     <= '0;
+      cfin_q      <= '0;
+      cp_q        <= 1'b0;
+      cblock_q    <= 1'b0;
+    end else begin
+      if (abort) begin
+        cblock_q <= 1'b1;
+      end else if (rd.idle) begin
+        cblock_q <= 1'b0;
+      end
+      if (abort) begin
+        // The oldest segment's reads are over; the other context's reads start again.
+        cp_q <= ~dp_q;
+      end else if (cadv) begin
+        cp_q <= ~cp_q;
+      end
+      for (int unsigned c = 0; c < CTX_N; c++) begin
+        if (start && alloc == 1'(c)) begin
+          ctx_valid_q[c] <= 1'b1;
+          pdone_q[c]     <= (start_cmd_i.prime_len == '0) | (start_cmd_i.seg_len == '0);
+          sdone_q[c]     <= (start_cmd_i.seg_len == '0);
+          cfin_q[c]      <= 1'b0;
+        end else begin
+          if (fin_o && dp_q == 1'(c)) begin
+            ctx_valid_q[c] <= 1'b0;
+          end
+          if (abort && dp_q == 1'(c)) begin
+            pdone_q[c] <= 1'b1;
+            sdone_q[c] <= 1'b1;
+            cfin_q[c]  <= 1'b1;
+          end else if (abort) begin
+            pdone_q[c] <= (cmd_q[c].prime_len == '0) | (cmd_q[c].seg_len == '0);
+            sdone_q[c] <= (cmd_q[c].seg_len == '0);
+            cfin_q[c]  <= 1'b0;
+          end else begin
+            if (cmd_fire && cp_q == 1'(c)) begin
+              if (cmd_prime) begin
+                pdone_q[c] <= 1'b1;
+              end else begin
+                sdone_q[c] <= 1'b1;
+              end
+            end
+            if (cadv && cp_q == 1'(c)) begin
+              cfin_q[c] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------------------------
+  // Data side (the oldest context)
+  // -------------------------------------------------------------------------------------------
+  assign dcmd = cmd_q[dp_q];
+  assign dstart = (state_q == DAT_IDLE) & ctx_valid_q[dp_q];
+  assign early_end = stop_i[lctx_q[dp_q]] & (state_q == DAT_TAKE);
+  assign abort = early_end | (take & rsp_err_beat);
+  assign rd.abort = abort;
 
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      FEED_IDLE: begin
-        if (start_valid_i) begin
-          state_d = FEED_WAIT;
+      DAT_IDLE: begin
+        if (ctx_valid_q[dp_q]) begin
+          state_d = (dcmd.seg_len == '0) ? DAT_END : DAT_TAKE;
         end
       end
-      FEED_WAIT: begin
-        if (rd.idle) begin
-          if (cmd_q.prime_len != '0) begin
-            state_d = FEED_PCMD;
-          end else if (cmd_q.seg_len != '0) begin
-            state_d = FEED_SCMD;
-          end else begin
-            state_d = FEED_END;
-          end
-        end
-      end
-      FEED_PCMD: begin
+      DAT_TAKE: begin
         if (early_end) begin
-          state_d = FEED_END;
-        end else if (rd.cmd_ready) begin
-          state_d = (cmd_q.seg_len != '0) ? FEED_SCMD : FEED_DATA;
-        end
-      end
-      FEED_SCMD: begin
-        if (early_end) begin
-          state_d = FEED_END;
-        end else if (take && rsp_err_beat) begin
-          state_d = FEED_END;
-        end else if (rd.cmd_ready) begin
-          state_d = FEED_DATA;
-        end
-      end
-      FEED_DATA: begin
-        if (early_end) begin
-          state_d = FEED_END;
+          state_d = DAT_END;
         end else if (take && (rsp_err_beat || rsp_seg_last)) begin
-          state_d = rsp_err_beat ? FEED_END : FEED_DRAIN;
+          state_d = rsp_err_beat ? DAT_END : DAT_DRAIN;
         end
       end
       // The final beat passes the fall-through FIFO and the packer in one cycle, so the lane
       // may take it while the checksum engine's last beat still waits here.
-      FEED_END: begin
+      DAT_END: begin
         if ((fin_pushed_q || end_push) && (cks_end_q || end_cks)) begin
-          state_d = (fin_taken_q || fin_o) ? FEED_IDLE : FEED_DRAIN;
+          state_d = (fin_taken_q || fin_o) ? DAT_IDLE : DAT_DRAIN;
         end
       end
-      FEED_DRAIN: begin
+      DAT_DRAIN: begin
         if (fin_o) begin
-          state_d = FEED_IDLE;
+          state_d = DAT_IDLE;
         end
       end
       default: begin
-        state_d = FEED_IDLE;
+        state_d = DAT_IDLE;
       end
     endcase
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      state_q      <= FEED_IDLE;
+      state_q      <= DAT_IDLE;
+      dp_q         <= 1'b0;
       err_q        <= 1'b0;
       resp_q       <= AXI_RESP_OKAY;
       in_seg_q     <= 1'b0;
@@ -188,10 +295,11 @@ module amp_seg_feeder
       fin_taken_q  <= 1'b0;
     end else begin
       state_q <= state_d;
-      if (start_valid_i && start_ready_o) begin
+      dp_q    <= dp_q ^ fin_o;
+      if (dstart) begin
         err_q        <= 1'b0;
         resp_q       <= AXI_RESP_OKAY;
-        in_seg_q     <= (start_cmd_i.prime_len == '0);
+        in_seg_q     <= (dcmd.prime_len == '0);
         cks_end_q    <= 1'b0;
         fin_pushed_q <= 1'b0;
         fin_taken_q  <= 1'b0;
@@ -217,29 +325,12 @@ module amp_seg_feeder
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (start_valid_i && start_ready_o) begin
-      cmd_q <= start_cmd_i;
-    end
-  end
-
-  // Read commands: prime, then segment; the command fields are registered.
-  assign rd.cmd_valid = ((state_q == FEED_PCMD) | (state_q == FEED_SCMD)) & ~early_end;
-  assign rd.cmd_addr = cmd_q.src_addr[AXI_ADDR_W-1:0];
-  assign rd.cmd_len = (state_q == FEED_PCMD) ? cmd_q.prime_len : cmd_q.seg_len;
-  assign rd.cmd_skip = (state_q == FEED_PCMD) ? cmd_q.seg_start - cmd_q.prime_len : cmd_q.seg_start;
-  assign rd.cmd_tag = cmd_q.tag;
-  assign rd.cmd_gather = cmd_q.gather;
-  assign rd.cmd_gather_cnt = cmd_q.gather_cnt;
-  // Abort on a stop while reading, and with a read error beat (the other command may be queued).
-  assign rd.abort = early_end | (take & rsp_err_beat);
-
   // -------------------------------------------------------------------------------------------
   // Returned beats into the FIFO and the checksum engine
   // -------------------------------------------------------------------------------------------
   // The FIFO level is registered, so the DMA's ready does not depend on the lane's ready.
   assign has_space = (level < FIFO_LEVEL_W'(FIFO_DEPTH));
-  assign taking = ((state_q == FEED_SCMD) | (state_q == FEED_DATA)) & ~early_end & has_space;
+  assign taking = (state_q == DAT_TAKE) & ~early_end & has_space;
   assign rsp_err_beat = rd.rsp_err;
   assign rsp_seg_last = rd.rsp_last & in_seg_q;
   // Segment beats (and an error beat, which ends the engine's stream) go to the engine.
@@ -247,16 +338,16 @@ module amp_seg_feeder
   assign take = taking & rd.rsp_valid & (~beat_cks | cks_gnt_i);
   assign rd.rsp_ready = taking & (~beat_cks | cks_gnt_i);
 
-  // FEED_END: one empty final beat for the lane, and one empty last beat for the engine when
+  // DAT_END: one empty final beat for the lane, and one empty last beat for the engine when
   // its stream had not ended.
-  assign end_push = (state_q == FEED_END) & ~fin_pushed_q & has_space;
-  assign end_cks = (state_q == FEED_END) & ~cks_end_q & cks_gnt_i;
+  assign end_push = (state_q == DAT_END) & ~fin_pushed_q & has_space;
+  assign end_cks = (state_q == DAT_END) & ~cks_end_q & cks_gnt_i;
 
   always_comb begin
     cks_req_o    = 1'b0;
     cks_nbytes_o = '0;
     cks_last_o   = 1'b1;
-    if (state_q == FEED_END) begin
+    if (state_q == DAT_END) begin
       cks_req_o = ~cks_end_q;
     end else if (taking && rd.rsp_valid && beat_cks) begin
       cks_req_o    = 1'b1;
@@ -269,9 +360,9 @@ module amp_seg_feeder
   assign push = (take | end_push);
   always_comb begin
     if (end_push || (take && rsp_err_beat)) begin
-      push_entry = {rd.rsp_data, CNT_W'(0), 1'b1, 1'b1};
+      push_entry = {rd.rsp_data, CNT_W'(0), 1'b0, 1'b1, 1'b1};
     end else begin
-      push_entry = {rd.rsp_data, rd.rsp_nbytes, rd.rsp_last, rsp_seg_last};
+      push_entry = {rd.rsp_data, rd.rsp_nbytes, ~in_seg_q, rd.rsp_last, rsp_seg_last};
     end
   end
 
@@ -290,37 +381,54 @@ module amp_seg_feeder
     .level_o     (level)
   );
 
-  assign {head_data, head_nbytes, head_cmd_last, head_final} = head_entry;
+  assign {head_data, head_nbytes, head_prime, head_cmd_last, head_final} = head_entry;
 
   // -------------------------------------------------------------------------------------------
-  // Width conversion: the FIFO head in CLANE_BYTES pieces, then the lane packer
+  // Width conversion: the FIFO head in pieces (PRIME_BYTES for a wide prime beat, else
+  // CLANE_BYTES), a mux of SUB_BEATS aligned positions
   // -------------------------------------------------------------------------------------------
+  assign piece_bytes = (WIDE_PRIME && head_prime) ? CNT_W'(PRIME_BYTES) : CNT_W'(CLANE_BYTES);
+  assign sub_step = (WIDE_PRIME && head_prime) ? SUB_W'(PRIME_BYTES / CLANE_BYTES) : SUB_W'(1);
   assign sub_offset = CNT_W'(sub_q) << LCLANE;
   assign sub_remaining = head_nbytes - sub_offset;
-  // The last piece of a beat: the last slot, or, on a command's last beat, the piece that
+  // The last piece of a beat: the last position, or, on a command's last beat, the piece that
   // reaches nbytes.
-  assign sub_end = head_cmd_last ? (sub_remaining <= CNT_W'(CLANE_BYTES))
-                                 : (sub_q == SUB_W'(SUB_BEATS - 1));
+  assign sub_end = head_cmd_last ? (sub_remaining <= piece_bytes)
+                                 : (sub_offset + piece_bytes == CNT_W'(DATA_BYTES));
+  assign head_pad = {(PRIME_BYTES * 8)'(0), head_data};
+  assign piece_bit = PAD_IDX_W'(sub_q) << (LCLANE + 3);
+  assign piece_data = head_pad[piece_bit+:PRIME_BYTES*8];
+  assign piece_nbytes = (sub_remaining >= piece_bytes) ? OCNT_W'(piece_bytes)
+                                                       : OCNT_W'(sub_remaining);
   assign piece_fire = head_valid & piece_ready;
   assign pop = piece_fire & sub_end;
 
-  amp_seg_pack #(
-    .W(CLANE_BYTES)
-  ) u_pack (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .in_valid_i(head_valid),
-    .in_ready_o(piece_ready),
-    .in_data_i(head_data[{sub_q, LCLANE_BITS'(0)}+:CLANE_BYTES*8]),
-    .in_nbytes_i ((sub_remaining >= CNT_W'(CLANE_BYTES)) ? LCNT_W'(CLANE_BYTES)
-                                                         : LCNT_W'(sub_remaining)),
-    .in_final_i(head_final & sub_end),
-    .out_valid_o(bytes_o.valid),
-    .out_ready_i(bytes_o.ready),
-    .out_data_o(bytes_o.data),
-    .out_nbytes_o(bytes_o.nbytes),
-    .out_last_o(bytes_o.last)
-  );
+  if (!WIDE_PRIME) begin : g_pack
+    amp_seg_pack #(
+      .W(CLANE_BYTES)
+    ) u_pack (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .in_valid_i  (head_valid),
+      .in_ready_o  (piece_ready),
+      .in_data_i   (piece_data),
+      .in_nbytes_i (piece_nbytes),
+      .in_final_i  (head_final & sub_end),
+      .out_valid_o (bytes_o.valid),
+      .out_ready_i (bytes_o.ready),
+      .out_data_o  (bytes_o.data),
+      .out_nbytes_o(bytes_o.nbytes),
+      .out_last_o  (bytes_o.last)
+    );
+  end else begin : g_direct
+    // The prime and the segment are separate read commands, each realigned to byte 0, so every
+    // piece is one lane beat; a segment beat carries its bytes in the low CLANE_BYTES.
+    assign piece_ready    = bytes_o.ready;
+    assign bytes_o.valid  = head_valid;
+    assign bytes_o.data   = piece_data;
+    assign bytes_o.nbytes = piece_nbytes;
+    assign bytes_o.last   = head_final & sub_end;
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -328,7 +436,7 @@ module amp_seg_feeder
     end else if (pop) begin
       sub_q <= '0;
     end else if (piece_fire) begin
-      sub_q <= sub_q + 1'b1;
+      sub_q <= sub_q + sub_step;
     end
   end
 

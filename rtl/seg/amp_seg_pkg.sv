@@ -3,8 +3,15 @@
 // 2^j bytes, j up to 5 for the engine and up to 31 for the combine, by repeated squaring), the
 // matrix-vector product as balanced XOR trees, and the Adler-32 folding and reduction (no
 // modulo operator).
+// Also the segment index and count widths of the conveyor (up to SEG_MAX = 2 * NUM_CLANES
+// segments per job, NUM_CLANES at most SEG_LANES_MAX).
 // No logic of its own; no latency.
 package amp_seg_pkg;
+
+  localparam int unsigned SEG_LANES_MAX = 4;  // largest NUM_CLANES
+  localparam int unsigned SEG_MAX_ALL = 2 * SEG_LANES_MAX;  // segments of a job, at most
+  localparam int unsigned SEG_IDX_W = $clog2(SEG_MAX_ALL);  // segment index 0 .. 7
+  localparam int unsigned SEG_CNT_W = $clog2(SEG_MAX_ALL + 1);  // segment count 0 .. 8
 
   localparam int unsigned CKS_LG_MAX = 5;  // log2 of the largest beat (32 bytes)
   localparam int unsigned ADLER_A_W = 17;  // folded Adler sums, below 2^17
@@ -90,8 +97,6 @@ package amp_seg_pkg;
     hi = ADLER_A_W'(x[20:16]);
     return ADLER_A_W'(x[15:0]) + (hi << 4) - hi;
   endfunction
-
-
 
   // x = hi * 2^16 + lo is congruent to lo + 15 * hi; below 2^17 for x below 2^24.
   function automatic logic [ADLER_A_W-1:0] adler_fold(input logic [ADLER_X_W-1:0] x);

@@ -13,6 +13,7 @@
 // previous segment's size is final.
 module amp_seg_place
   import amp_pkg::*;
+  import amp_seg_pkg::*;
 #(
   parameter  int unsigned NUM_CLANES = 4,
   parameter  int unsigned DATA_BYTES = 32,
@@ -26,7 +27,7 @@ module amp_seg_place
   input  logic         [NUM_CLANES-1:0]                 pc_valid_i,
   output logic         [NUM_CLANES-1:0]                 pc_ready_o,
   input  logic         [NUM_CLANES-1:0][    SLOT_W-1:0] pc_slot_i,
-  input  logic         [NUM_CLANES-1:0][           1:0] pc_seg_i,
+  input  logic         [NUM_CLANES-1:0][ SEG_IDX_W-1:0] pc_seg_i,
   input  logic         [NUM_CLANES-1:0][     TAG_W-1:0] pc_tag_i,
   input  logic         [NUM_CLANES-1:0][     LEN_W-1:0] pc_start_i,
   input  logic         [NUM_CLANES-1:0][     LEN_W-1:0] pc_len_i,
@@ -50,14 +51,14 @@ module amp_seg_place
 
   logic [  NUM_CLANES-1:0]                   ch_active;
   logic [  NUM_CLANES-1:0][      SLOT_W-1:0] ch_slot;
-  logic [  NUM_CLANES-1:0][             1:0] ch_seg;
+  logic [  NUM_CLANES-1:0][   SEG_IDX_W-1:0] ch_seg;
   logic [  NUM_CLANES-1:0]                   ch_size_valid;
   logic [  NUM_CLANES-1:0][       LEN_W-1:0] ch_size;
   logic [  NUM_CLANES-1:0]                   ch_off_valid;
   logic [  NUM_CLANES-1:0][       LEN_W-1:0] ch_base;
   logic [  NUM_CLANES-1:0]                   ch_stop;
   logic [  NUM_CLANES-1:0]                   ch_over;
-  logic [   JOB_SLOTS-1:0][             2:0] next_seg_q;
+  logic [   JOB_SLOTS-1:0][   SEG_CNT_W-1:0] next_seg_q;
   logic [   JOB_SLOTS-1:0][       LEN_W-1:0] next_off_q;
   logic [  NUM_CLANES-1:0]                   ch_is_next;  // the channel places its slot's next_seg
   // Lower bound of each job's output size: the sum of its channels' byte counts
@@ -93,7 +94,7 @@ module amp_seg_place
   // Channels
   // -------------------------------------------------------------------------------------------
   for (genvar l = 0; l < NUM_CLANES; l++) begin : g_ch
-    assign ch_is_next[l] = ch_active[l] & (3'(ch_seg[l]) == next_seg_q[ch_slot[l]]);
+    assign ch_is_next[l] = ch_active[l] & (SEG_CNT_W'(ch_seg[l]) == next_seg_q[ch_slot[l]]);
     assign ch_off_valid[l] = ch_is_next[l];
     assign ch_base[l] = next_off_q[ch_slot[l]];
     assign ch_stop[l] = slot_stop_i[ch_slot[l]];
@@ -243,7 +244,7 @@ module amp_seg_place
       end else if (slot_start_i[s]) begin
         next_seg_q[s] <= '0;
       end else if (adv) begin
-        next_seg_q[s] <= next_seg_q[s] + 3'd1;
+        next_seg_q[s] <= next_seg_q[s] + 1'b1;
       end
     end
 

@@ -3,22 +3,23 @@
 // encoder's open (its address and capacity are not used), and passes every encoder beat through
 // a holding FIFO of HOLD_WORDS beats (amp_rdma_fifo on amp_ram_1r1w). Its provisional region
 // (amp_seg_place_rule) gives base and room. While the offset is unknown and the FIFO is nearly
-// full, its oldest beats go to the compaction engine (pv_*) for the provisional region at
-// dst + base, up to room bytes and below out_lb_i (a lower bound of the job's output size, so
-// that final bytes overwrite them all); past that the encoder waits. When the offset is known
-// the stream opens at dst + offset with capacity dst_cap - offset (0 past it); the provisional
-// bytes are read back (rb_*, after they are durable) into it first, then the FIFO drains.
+// full, its oldest beats go to the compaction engine (pv_*) at dst + base, up to room bytes and
+// below out_lb_i (a lower bound of the job's output size); past that the encoder waits. Once the
+// offset is known the stream opens at dst + offset, capacity dst_cap - offset (0 past it); the
+// provisional bytes are read back (rb_*, once durable) into it first, then the FIFO drains.
 // size_valid_o: the encoder's last beat has entered and the read-back is over. dat_full: the
 // job's stop or the registered test base + bytes > dst_cap (base_i bounds the offset until it
-// is known); over_o reports that test. The stream's status (and every provisional chunk's)
-// goes to the encoder; the channel is idle again once it is taken. hold_o: the segment waits
-// on a nearly full FIFO and no provisional beat may leave (no room, or the output bound not
-// reached): its feeder stays on its reserved credits.
+// is known); over_o reports that test. When the last beat has gone to the write DMA and every
+// provisional chunk is durable, the segment's errors wait in a status register for the stream's
+// status (statuses come in open order) and the channel takes the lane's next command. hold_o:
+// the segment waits on a nearly full FIFO and no provisional beat may leave (no room, or the
+// output bound not reached): its feeder stays on its reserved credits.
 // Handshakes: valid/ready; pv beats held until taken. Latency: an encoder beat reaches the
 // write DMA two cycles after it is taken once the stream is open; open three cycles after the
 // offset is known.
 module amp_seg_place_ch
   import amp_pkg::*;
+  import amp_seg_pkg::*;
 #(
   parameter  int unsigned DATA_BYTES = 32,
   parameter  int unsigned HOLD_WORDS = 256,
@@ -32,7 +33,7 @@ module amp_seg_place_ch
   input logic pc_valid_i,
   output logic pc_ready_o,
   input logic [SLOT_W-1:0] pc_slot_i,
-  input logic [1:0] pc_seg_i,
+  input logic [SEG_IDX_W-1:0] pc_seg_i,
   input logic [TAG_W-1:0] pc_tag_i,
   input logic [LEN_W-1:0] pc_start_i,
   input logic [LEN_W-1:0] pc_len_i,
@@ -42,7 +43,7 @@ module amp_seg_place_ch
   // Segment state for the slot bookkeeping
   output logic active_o,  // a segment is placed by this channel
   output logic [SLOT_W-1:0] slot_o,
-  output logic [1:0] seg_o,
+  output logic [SEG_IDX_W-1:0] seg_o,
   output logic size_valid_o,  // size final and read-back over
   output logic [LEN_W-1:0] size_o,  // bytes the encoder gave
   input logic off_valid_i,  // the segment's offset is known
@@ -90,15 +91,14 @@ module amp_seg_place_ch
   localparam logic [LEN_W-1:0] LB_MARGIN = LEN_W'(4 * DATA_BYTES);
 
   typedef enum logic [1:0] {
-    CH_IDLE = 2'd0,  // no segment
+    CH_IDLE = 2'd0,  // no segment (an earlier one may still wait for its status)
     CH_OPEN = 2'd1,  // placement command taken, waiting for the encoder's open
-    CH_RUN  = 2'd2,  // encoder beats through the FIFO; stream opened once the offset is known
-    CH_STS  = 2'd3   // every beat delivered; the stream's status to the encoder
+    CH_RUN  = 2'd2   // encoder beats through the FIFO; stream opened once the offset is known
   } ch_state_e;
 
   ch_state_e                  state_q;
   logic      [    SLOT_W-1:0] slot_q;
-  logic      [           1:0] seg_q;
+  logic      [ SEG_IDX_W-1:0] seg_q;
   logic      [     TAG_W-1:0] tag_q;
   logic      [AXI_ADDR_W-1:0] dst_q;
   logic      [     LEN_W-1:0] cap_q;
@@ -150,6 +150,12 @@ module amp_seg_place_ch
   logic                       dma_fire;
   logic                       pc_fire;
   logic                       unused_enc_open;
+  // Status wait: a segment whose last beat was sent, with its provisional and read-back errors
+  logic                       seg_end;
+  logic                       sts_fire;
+  logic                       sw_valid_q;
+  logic                       sw_err_q;
+  logic      [           1:0] sw_resp_q;
 
   if (HOLD_WORDS < 8 || (HOLD_WORDS & (HOLD_WORDS - 1)) != 0) begin : g_bad_hold
     $error("amp_seg_place_ch: HOLD_WORDS must be a power of two, at least 8");
@@ -195,12 +201,7 @@ module amp_seg_place_ch
           end
         end
         CH_RUN: begin
-          if (sent_last_q) begin
-            state_q <= CH_STS;
-          end
-        end
-        CH_STS: begin
-          if (enc.sts_valid && enc.sts_ready) begin
+          if (seg_end) begin
             state_q <= CH_IDLE;
           end
         end
@@ -414,14 +415,38 @@ module amp_seg_place_ch
   assign dma.dat_last = ~rb_phase & f_head_data[0];
   assign f_pop = (dma_fire & ~rb_phase) | pv_fire;
 
+  // Segment end: every beat went to the write DMA and every provisional chunk is durable; the
+  // segment's errors move to the status register, which must be free (or freed in this cycle).
+  // The compaction engine clears the lane's chunk error with the next command, after this.
+  assign seg_end = (state_q == CH_RUN) & sent_last_q & pv_durable_i & (~sw_valid_q | sts_fire);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      sw_valid_q <= 1'b0;
+    end else if (seg_end) begin
+      sw_valid_q <= 1'b1;
+    end else if (sts_fire) begin
+      sw_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (seg_end) begin
+      sw_err_q  <= pv_err_i | rb_err_q;
+      sw_resp_q <= pv_err_i ? pv_resp_i : rb_resp_q;
+    end
+  end
+
   // Status of the segment to the encoder: the stream's, with the provisional chunks' and the
-  // read-back's errors; it waits until every provisional chunk is durable.
-  assign enc.sts_valid = dma.sts_valid & (state_q == CH_STS) & pv_durable_i;
-  assign dma.sts_ready = enc.sts_ready & (state_q == CH_STS) & pv_durable_i;
+  // read-back's errors. The write DMA returns the port's statuses in open order, and at most one
+  // segment waits in the status register, so the status belongs to it.
+  assign enc.sts_valid = dma.sts_valid & sw_valid_q;
+  assign dma.sts_ready = enc.sts_ready & sw_valid_q;
+  assign sts_fire = enc.sts_valid & enc.sts_ready;
   assign enc.sts_bytes = dma.sts_bytes;
   assign enc.sts_overflow = dma.sts_overflow;
-  assign enc.sts_err = dma.sts_err | pv_err_i | rb_err_q;
-  assign enc.sts_resp = dma.sts_err ? dma.sts_resp : (pv_err_i ? pv_resp_i : rb_resp_q);
+  assign enc.sts_err = dma.sts_err | sw_err_q;
+  assign enc.sts_resp = dma.sts_err ? dma.sts_resp : sw_resp_q;
 
   logic unused_dma_full;
   assign unused_dma_full = dma.dat_full;

@@ -14,20 +14,21 @@
 // until the next load_i. Latency: 6 cycles.
 module amp_seg_place_rule
   import amp_pkg::*;
+  import amp_seg_pkg::*;
 (
-  input  logic             clk_i,
-  input  logic             rst_ni,
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
   // Segment
-  input  logic             load_i,
-  input  logic [      1:0] seg_i,
-  input  logic [LEN_W-1:0] start_i,
-  input  logic [LEN_W-1:0] len_i,
-  input  logic [      1:0] huff_i,
-  input  logic [LEN_W-1:0] cap_i,
+  input  logic                 load_i,
+  input  logic [SEG_IDX_W-1:0] seg_i,
+  input  logic [    LEN_W-1:0] start_i,
+  input  logic [    LEN_W-1:0] len_i,
+  input  logic [          1:0] huff_i,
+  input  logic [    LEN_W-1:0] cap_i,
   // Region
-  output logic             done_o,
-  output logic [LEN_W-1:0] base_o,
-  output logic [LEN_W-1:0] room_o
+  output logic                 done_o,
+  output logic [    LEN_W-1:0] base_o,
+  output logic [    LEN_W-1:0] room_o
 );
   localparam int unsigned BW = LEN_W + 3;  // bounds up to about 2.2 * 2^LEN_W
   localparam int unsigned STEPS = 6;
@@ -36,23 +37,23 @@ module amp_seg_place_rule
   localparam logic [BW-1:0] C_DYN = BW'(512);  // per segment: dynamic
   localparam logic [BW-1:0] ALIGN_M1 = BW'(31);
 
-  logic [STEP_W-1:0] step_q;
-  logic [       1:0] seg_q;
-  logic [       1:0] huff_q;
-  logic [ LEN_W-1:0] cap_q;
-  logic [    BW-1:0] s_q;  // S
-  logic [    BW-1:0] e_q;  // S + L
-  logic [    BW-1:0] ls_q;  // lin(S), built in two adds
-  logic [    BW-1:0] le_q;  // lin(S + L)
-  logic [    BW-1:0] kc;  // k * C
-  logic [    BW-1:0] k1c;  // (k + 1) * C
-  logic [    BW-1:0] bs_q;  // lin(S) + k * C, then rounded up
-  logic [    BW-1:0] be_q;  // lin(S + L) + (k + 1) * C, then the limit
-  logic [    BW-1:0] room_q;
-  logic [    BW-1:0] a_s;
-  logic [    BW-1:0] a_e;
-  logic [    BW-1:0] t_s;
-  logic [    BW-1:0] t_e;
+  logic [   STEP_W-1:0] step_q;
+  logic [SEG_IDX_W-1:0] seg_q;
+  logic [          1:0] huff_q;
+  logic [    LEN_W-1:0] cap_q;
+  logic [       BW-1:0] s_q;  // S
+  logic [       BW-1:0] e_q;  // S + L
+  logic [       BW-1:0] ls_q;  // lin(S), built in two adds
+  logic [       BW-1:0] le_q;  // lin(S + L)
+  logic [       BW-1:0] kc;  // k * C
+  logic [       BW-1:0] k1c;  // (k + 1) * C
+  logic [       BW-1:0] bs_q;  // lin(S) + k * C, then rounded up
+  logic [       BW-1:0] be_q;  // lin(S + L) + (k + 1) * C, then the limit
+  logic [       BW-1:0] room_q;
+  logic [       BW-1:0] a_s;
+  logic [       BW-1:0] a_e;
+  logic [       BW-1:0] t_s;
+  logic [       BW-1:0] t_e;
 
   // First add of lin(): the scaled term and the larger shift.
   always_comb begin
@@ -78,7 +79,7 @@ module amp_seg_place_rule
     endcase
   end
 
-  // k * C and (k + 1) * C as shifts of the 2-bit index.
+  // k * C and (k + 1) * C as shifts of the index.
   assign kc  = (huff_q == HUFF_DYNAMIC) ? (BW'(seg_q) << 9) : (BW'(seg_q) << 6);
   assign k1c = kc + ((huff_q == HUFF_DYNAMIC) ? C_DYN : C_SMALL);
 
@@ -118,7 +119,7 @@ module amp_seg_place_rule
         be_q <= (be_q > BW'(cap_q)) ? BW'(cap_q) : be_q;
       end
       STEP_W'(5): begin
-        room_q <= (be_q > bs_q && seg_q != 2'd0) ? be_q - bs_q : '0;
+        room_q <= (be_q > bs_q && seg_q != '0) ? be_q - bs_q : '0;
       end
       default: begin
       end

@@ -1,118 +1,124 @@
-// amp_seg_sched: job scheduler of the segment unit. Takes compress jobs in dispatch order into
-// job slots (JOB_SLOTS = NUM_CLANES), splits each (amp_seg_split) and issues its segments in
-// order, one per cycle at most, each to the idle lane with the lowest index (start pulse with
-// the segment command on a shared bus). Collects the lanes' segment results and stop events per
-// slot (abort of the job's tag, read error, write error, overflow from the placement block): a
-// stop is raised to the lanes and the placement block and cancels the job's segments not yet
-// issued. A job's result (status by priority abort, read error, write error, overflow; byte
-// counts; combined checksum) is formed when all its issued segments are done; results of the
-// slots go round robin into the done register, which holds tag and result until done.ready.
-// job.ready is high when the job can be taken.
+// amp_seg_sched: job scheduler of the segment unit. Takes compress jobs in dispatch order into job
+// slots (JOB_SLOTS = NUM_CLANES), splits each (amp_seg_split) and issues its segments in order, one
+// per cycle at most, each to a lane that is free for it (start pulse with the segment command on a
+// shared bus): the lowest-indexed lane with no segment, else the lowest-indexed lane whose other
+// segment has started its front side (a lane runs up to two segments). Collects the lanes' segment
+// results and stop events per slot (abort of the job's tag, read error, write error, overflow from
+// the placement block): a stop is raised to the lanes and the placement block and cancels the job's
+// segments not yet issued. A job's result (status by priority abort, read error, write error,
+// overflow; byte counts; combined checksum) is formed when all its issued segments are done;
+// results of the slots go round robin into the done register, which holds tag and result until
+// done.ready. job.ready is high when the job can be taken.
 // Latency: segment 0 six cycles after the job is taken, each next one four cycles after the
 // previous issue; a result reaches done one cycle after it is complete.
 module amp_seg_sched
   import amp_pkg::*;
+  import amp_seg_pkg::*;
 #(
   parameter  int unsigned NUM_CLANES = 4,
   parameter  int unsigned CWIN_BYTES = 32768,
   localparam int unsigned JOB_SLOTS  = NUM_CLANES,
   localparam int unsigned SLOT_W     = (JOB_SLOTS > 1) ? $clog2(JOB_SLOTS) : 1
 ) (
-  input  logic                                            clk_i,
-  input  logic                                            rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
   // Jobs from the queue manager
-         amp_job_if.dst                                   job,
+  amp_job_if.dst job,
   // Results to the queue manager
-         amp_done_if.src                                  done,
+  amp_done_if.src done,
   // Abort from the queue manager: bit t high while job tag t is being aborted
-  input  logic           [DCACHE_ENTRIES-1:0]             job_abort_i,
+  input logic [DCACHE_ENTRIES-1:0] job_abort_i,
   // Segment start
-  input  logic           [    NUM_CLANES-1:0]             lane_idle_i,
-  output logic           [    NUM_CLANES-1:0]             lane_start_o,
-  output seg_cmd_t                                        start_cmd_o,
-  output logic           [        SLOT_W-1:0]             start_slot_o,
-  output logic           [         LEN_W-1:0]             start_after_o,
-  output logic           [               1:0]             start_seg_o,
+  input logic [NUM_CLANES-1:0] lane_idle_i,  // free for a segment
+  input logic [NUM_CLANES-1:0] lane_empty_i,  // no segment at all
+  output logic [NUM_CLANES-1:0] lane_start_o,
+  output seg_cmd_t start_cmd_o,
+  output logic [SLOT_W-1:0] start_slot_o,
+  output logic [LEN_W-1:0] start_after_o,
+  output logic [SEG_IDX_W-1:0] start_seg_o,
   // Segment results (valid/ready) and read errors (pulse) of the lanes
-  input  logic           [    NUM_CLANES-1:0]             lane_res_valid_i,
-  output logic           [    NUM_CLANES-1:0]             lane_res_ready_o,
-  input  logic           [    NUM_CLANES-1:0][SLOT_W-1:0] lane_slot_i,
-  input  logic           [    NUM_CLANES-1:0][ LEN_W-1:0] lane_res_bytes_i,
-  input  logic           [    NUM_CLANES-1:0][       7:0] lane_res_status_i,
-  input  logic           [    NUM_CLANES-1:0][       7:0] lane_res_err_i,
-  input  logic           [    NUM_CLANES-1:0]             lane_rderr_i,
-  input  logic           [    NUM_CLANES-1:0][       1:0] lane_rderr_resp_i,
+  input logic [NUM_CLANES-1:0] lane_res_valid_i,
+  output logic [NUM_CLANES-1:0] lane_res_ready_o,
+  input logic [NUM_CLANES-1:0][SLOT_W-1:0] lane_res_slot_i,
+  input logic [NUM_CLANES-1:0][LEN_W-1:0] lane_res_bytes_i,
+  input logic [NUM_CLANES-1:0][7:0] lane_res_status_i,
+  input logic [NUM_CLANES-1:0][7:0] lane_res_err_i,
+  input logic [NUM_CLANES-1:0] lane_rderr_i,
+  input logic [NUM_CLANES-1:0][SLOT_W-1:0] lane_rderr_slot_i,
+  input logic [NUM_CLANES-1:0][1:0] lane_rderr_resp_i,
   // Job slots: start (segment count to the combine unit), stop, overflow, combined checksums
-  output logic           [     JOB_SLOTS-1:0]             slot_start_o,
-  output logic           [               2:0]             slot_seg_cnt_o,
-  output logic           [     JOB_SLOTS-1:0]             slot_stop_o,
-  input  logic           [     JOB_SLOTS-1:0]             slot_full_i,
-  input  logic           [     JOB_SLOTS-1:0][       2:0] comb_cnt_i,
-  input  logic           [     JOB_SLOTS-1:0][      31:0] comb_crc32_i,
-  input  logic           [     JOB_SLOTS-1:0][      31:0] comb_adler32_i
+  output logic [JOB_SLOTS-1:0] slot_start_o,
+  output logic [SEG_CNT_W-1:0] slot_seg_cnt_o,
+  output logic [JOB_SLOTS-1:0] slot_stop_o,
+  input logic [JOB_SLOTS-1:0] slot_full_i,
+  input logic [JOB_SLOTS-1:0][SEG_CNT_W-1:0] comb_cnt_i,
+  input logic [JOB_SLOTS-1:0][31:0] comb_crc32_i,
+  input logic [JOB_SLOTS-1:0][31:0] comb_adler32_i
 );
   localparam int unsigned LANE_W = (NUM_CLANES > 1) ? $clog2(NUM_CLANES) : 1;
 
   // Job slots
-  logic        [ JOB_SLOTS-1:0]            slot_valid_q;
-  logic        [ JOB_SLOTS-1:0]            slot_split_q;  // first segment issued: n is known
-  logic        [ JOB_SLOTS-1:0][TAG_W-1:0] slot_tag_q;
-  logic        [ JOB_SLOTS-1:0][      1:0] slot_fmt_q;
-  logic        [ JOB_SLOTS-1:0][LEN_W-1:0] slot_len_q;
-  logic        [ JOB_SLOTS-1:0][LEN_W-1:0] slot_cap_q;
-  logic        [ JOB_SLOTS-1:0][      2:0] slot_n_q;
-  logic        [ JOB_SLOTS-1:0][      2:0] slot_issued_q;
-  logic        [ JOB_SLOTS-1:0][      2:0] slot_done_q;
-  logic        [ JOB_SLOTS-1:0]            slot_rderr_q;
-  logic        [ JOB_SLOTS-1:0][      1:0] slot_rdresp_q;
-  logic        [ JOB_SLOTS-1:0]            slot_wrerr_q;
-  logic        [ JOB_SLOTS-1:0][      7:0] slot_wrcode_q;
-  logic        [ JOB_SLOTS-1:0]            slot_ovf_q;
-  logic        [ JOB_SLOTS-1:0]            slot_abort_q;
-  logic        [ JOB_SLOTS-1:0][LEN_W-1:0] slot_bytes_q;
-  logic        [ JOB_SLOTS-1:0]            slot_stop;
-  logic        [ JOB_SLOTS-1:0]            slot_complete;
-  logic        [ JOB_SLOTS-1:0]            slot_free;
-  logic        [ JOB_SLOTS-1:0]            slot_first_free;
-  logic        [    SLOT_W-1:0]            slot_first_idx;
+  logic        [ JOB_SLOTS-1:0]                slot_valid_q;
+  logic        [ JOB_SLOTS-1:0]                slot_split_q;  // first segment issued: n is known
+  logic        [ JOB_SLOTS-1:0][    TAG_W-1:0] slot_tag_q;
+  logic        [ JOB_SLOTS-1:0][          1:0] slot_fmt_q;
+  logic        [ JOB_SLOTS-1:0][    LEN_W-1:0] slot_len_q;
+  logic        [ JOB_SLOTS-1:0][    LEN_W-1:0] slot_cap_q;
+  logic        [ JOB_SLOTS-1:0][SEG_CNT_W-1:0] slot_n_q;
+  logic        [ JOB_SLOTS-1:0][SEG_CNT_W-1:0] slot_issued_q;
+  logic        [ JOB_SLOTS-1:0][SEG_CNT_W-1:0] slot_done_q;
+  logic        [ JOB_SLOTS-1:0]                slot_rderr_q;
+  logic        [ JOB_SLOTS-1:0][          1:0] slot_rdresp_q;
+  logic        [ JOB_SLOTS-1:0]                slot_wrerr_q;
+  logic        [ JOB_SLOTS-1:0][          7:0] slot_wrcode_q;
+  logic        [ JOB_SLOTS-1:0]                slot_ovf_q;
+  logic        [ JOB_SLOTS-1:0]                slot_abort_q;
+  logic        [ JOB_SLOTS-1:0][    LEN_W-1:0] slot_bytes_q;
+  logic        [ JOB_SLOTS-1:0]                slot_stop;
+  logic        [ JOB_SLOTS-1:0]                slot_complete;
+  logic        [ JOB_SLOTS-1:0]                slot_free;
+  logic        [ JOB_SLOTS-1:0]                slot_first_free;
+  logic        [    SLOT_W-1:0]                slot_first_idx;
   // Current job (being split and issued)
-  logic        [    SLOT_W-1:0]            cur_slot_q;
-  desc_t                                   cur_desc_q;
-  logic        [     TAG_W-1:0]            cur_tag_q;
+  logic        [    SLOT_W-1:0]                cur_slot_q;
+  desc_t                                       cur_desc_q;
+  logic        [     TAG_W-1:0]                cur_tag_q;
   // Split
-  logic                                    split_busy;
-  logic        [           2:0]            split_cnt;
-  logic                                    seg_valid;
-  logic                                    seg_next;
-  logic                                    seg_cancel;
-  logic        [     LEN_W-1:0]            seg_start;
-  logic        [     LEN_W-1:0]            seg_len;
-  logic        [     LEN_W-1:0]            seg_prime;
-  logic        [     LEN_W-1:0]            seg_after;
-  logic        [           1:0]            seg_idx;
-  logic                                    seg_first;
-  logic                                    seg_last;
+  logic                                        split_busy;
+  logic        [ SEG_CNT_W-1:0]                split_cnt;
+  logic                                        seg_valid;
+  logic                                        seg_next;
+  logic                                        seg_cancel;
+  logic        [     LEN_W-1:0]                seg_start;
+  logic        [     LEN_W-1:0]                seg_len;
+  logic        [     LEN_W-1:0]                seg_prime;
+  logic        [     LEN_W-1:0]                seg_after;
+  logic        [ SEG_IDX_W-1:0]                seg_idx;
+  logic                                        seg_first;
+  logic                                        seg_last;
   // Job intake
-  logic                                    take_job;
-  logic        [NUM_CLANES-1:0]            first_idle;
+  logic                                        take_job;
+  logic        [NUM_CLANES-1:0]                first_idle;
+  logic        [NUM_CLANES-1:0]                free_empty;
+  logic        [NUM_CLANES-1:0]                pick_set;
   // Lane results
-  logic        [NUM_CLANES-1:0]            res_gnt;
-  logic        [    LANE_W-1:0]            res_idx;
-  logic                                    res_valid;
-  logic        [    SLOT_W-1:0]            res_slot;
+  logic        [NUM_CLANES-1:0]                res_gnt;
+  logic        [    LANE_W-1:0]                res_idx;
+  logic                                        res_valid;
+  logic        [    SLOT_W-1:0]                res_slot;
   // Result selection
-  logic        [ JOB_SLOTS-1:0]            src_req;
-  logic        [ JOB_SLOTS-1:0]            src_gnt;
-  logic        [    SLOT_W-1:0]            src_idx;
-  logic                                    src_valid;
-  logic                                    load_done;
-  logic                                    done_valid_q;
-  logic        [     TAG_W-1:0]            done_tag_q;
-  job_result_t                             done_result_q;
-  logic        [     TAG_W-1:0]            sel_tag;
-  job_result_t                             sel_result;
-  job_result_t [ JOB_SLOTS-1:0]            slot_result;
-  logic        [     QID_W-1:0]            unused_qid;
+  logic        [ JOB_SLOTS-1:0]                src_req;
+  logic        [ JOB_SLOTS-1:0]                src_gnt;
+  logic        [    SLOT_W-1:0]                src_idx;
+  logic                                        src_valid;
+  logic                                        load_done;
+  logic                                        done_valid_q;
+  logic        [     TAG_W-1:0]                done_tag_q;
+  job_result_t                                 done_result_q;
+  logic        [     TAG_W-1:0]                sel_tag;
+  job_result_t                                 sel_result;
+  job_result_t [ JOB_SLOTS-1:0]                slot_result;
+  logic        [     QID_W-1:0]                unused_qid;
 
   assign unused_qid = job.qid;
   // Descriptor fields that do not enter the segment command (job id, completion and context
@@ -177,7 +183,12 @@ module amp_seg_sched
     .seg_last_o (seg_last)
   );
 
-  assign first_idle = lane_idle_i & (~lane_idle_i + 1'b1);
+  // A lane with no segment first, so that a job's first segments spread over the lanes; else a
+  // lane that already runs one segment (the new one starts its feed once that one's reads are
+  // issued and its search once that one's search is over).
+  assign free_empty = lane_idle_i & lane_empty_i;
+  assign pick_set = (free_empty != '0) ? free_empty : lane_idle_i;
+  assign first_idle = pick_set & (~pick_set + 1'b1);
   // A stopped job issues no more segments; the rest of its split is dropped.
   assign seg_cancel = seg_valid & slot_stop[cur_slot_q];
   assign seg_next = seg_valid & ~slot_stop[cur_slot_q] & (lane_idle_i != '0);
@@ -232,7 +243,7 @@ module amp_seg_sched
   );
 
   assign lane_res_ready_o = res_gnt;
-  assign res_slot = lane_slot_i[res_idx];
+  assign res_slot = lane_res_slot_i[res_idx];
 
   // -------------------------------------------------------------------------------------------
   // Slot state
@@ -251,7 +262,7 @@ module amp_seg_sched
       rderr_evt  = 1'b0;
       rderr_resp = AXI_RESP_SLVERR;
       for (int unsigned l = 0; l < NUM_CLANES; l++) begin
-        if (lane_rderr_i[l] && lane_slot_i[l] == SLOT_W'(s) && !rderr_evt) begin
+        if (lane_rderr_i[l] && lane_rderr_slot_i[l] == SLOT_W'(s) && !rderr_evt) begin
           rderr_evt  = 1'b1;
           rderr_resp = lane_rderr_resp_i[l];
         end
@@ -289,7 +300,7 @@ module amp_seg_sched
           slot_valid_q[s] <= 1'b0;
         end
         if (issue_here) begin
-          slot_issued_q[s] <= slot_issued_q[s] + 3'd1;
+          slot_issued_q[s] <= slot_issued_q[s] + 1'b1;
           if (seg_first) begin
             slot_split_q[s] <= 1'b1;
             slot_n_q[s]     <= split_cnt;
@@ -308,7 +319,7 @@ module amp_seg_sched
           slot_abort_q[s] <= 1'b1;
         end
         if (res_here) begin
-          slot_done_q[s] <= slot_done_q[s] + 3'd1;
+          slot_done_q[s] <= slot_done_q[s] + 1'b1;
         end
         if (rderr_evt || (res_here && lane_res_status_i[res_idx] == ST_AXI_RD_ERR)) begin
           slot_rderr_q[s] <= 1'b1;

@@ -7,30 +7,31 @@
 // Latency: segment 0 five cycles after load_i; each next segment three cycles after seg_next_i.
 module amp_seg_split
   import amp_pkg::*;
+  import amp_seg_pkg::*;
 #(
   parameter int unsigned NUM_CLANES = 4,
   parameter int unsigned CWIN_BYTES = 32768
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
   // Job
-  input  logic             load_i,
-  input  logic [LEN_W-1:0] src_len_i,
-  input  logic [      2:0] lanes_i,
-  input  logic [     31:0] prime_i,
-  output logic             busy_o,       // a job is being split or has segments left
-  output logic [      2:0] seg_cnt_o,    // n, valid from the cycle segment 0 is offered
+  input  logic                 load_i,
+  input  logic [    LEN_W-1:0] src_len_i,
+  input  logic [          2:0] lanes_i,
+  input  logic [         31:0] prime_i,
+  output logic                 busy_o,       // a job is being split or has segments left
+  output logic [SEG_CNT_W-1:0] seg_cnt_o,    // n, valid from the cycle segment 0 is offered
   // Segments
-  output logic             seg_valid_o,
-  input  logic             seg_next_i,
-  input  logic             cancel_i,
-  output logic [LEN_W-1:0] seg_start_o,
-  output logic [LEN_W-1:0] seg_len_o,
-  output logic [LEN_W-1:0] seg_prime_o,
-  output logic [LEN_W-1:0] seg_after_o,
-  output logic [      1:0] seg_idx_o,
-  output logic             seg_first_o,
-  output logic             seg_last_o
+  output logic                 seg_valid_o,
+  input  logic                 seg_next_i,
+  input  logic                 cancel_i,
+  output logic [    LEN_W-1:0] seg_start_o,
+  output logic [    LEN_W-1:0] seg_len_o,
+  output logic [    LEN_W-1:0] seg_prime_o,
+  output logic [    LEN_W-1:0] seg_after_o,
+  output logic [SEG_IDX_W-1:0] seg_idx_o,
+  output logic                 seg_first_o,
+  output logic                 seg_last_o
 );
   typedef enum logic [3:0] {
     SP_IDLE  = 4'd0,  // no job
@@ -181,13 +182,13 @@ module amp_seg_split
   end
 
   assign busy_o      = (state_q != SP_IDLE);
-  assign seg_cnt_o   = n_q;
+  assign seg_cnt_o   = SEG_CNT_W'(n_q);
   assign seg_valid_o = (state_q == SP_OFFER);
   assign seg_start_o = start_q;
   assign seg_len_o   = len_q;
   assign seg_prime_o = (k_q == 2'd0) ? '0 : p_q;
   assign seg_after_o = after_q;
-  assign seg_idx_o   = k_q;
+  assign seg_idx_o   = SEG_IDX_W'(k_q);
   assign seg_first_o = (k_q == 2'd0);
   assign seg_last_o  = last_k;
 endmodule : amp_seg_split
