@@ -130,14 +130,28 @@ Split and issue
 
 ``amp_seg_split`` computes, from ``src_len``, ``lanes``, ``prime``, ``NUM_CLANES`` and
 ``CWIN_BYTES``, exactly the rule of the compression page: ``r`` (clamped to ``NUM_CLANES``),
-``n``, ``p``, ``D = N >> STAGGER_SHIFT``, ``T``, ``W``. Pipeline: cycle 1 ``n``, ``p`` and ``D``
-(comparisons of ``N`` with ``2 * SEG_MIN`` and ``4 * SEG_MIN``); cycle 2 ``(n - 1) * p`` and
-``D * n(n-1)/2`` (shifts and one add: ``n(n-1)/2`` is 0, 1 or 6); cycle 3 ``T``; cycle 4 ``W``.
-Segments are then produced one at a time, in order ``k = 0 .. n-1``, each with one add:
-``seg_start[k+1] = seg_start[k] + seg_len[k]``, ``seg_len[1] = W + D - p``,
-``seg_len[k+1] = seg_len[k] + D`` for ``1 <= k < n - 2``, ``seg_len[n-1] = N - seg_start[n-1]``,
-and ``after[k] = N - seg_start[k] - seg_len[k]`` (the bytes that follow the segment, for the
-checksum combine). No multiply or divide is used.
+``p``, ``n`` (up to ``SEG_MAX = 2 * NUM_CLANES``), ``T`` and each segment's length. The count
+rows ``(A, B, n)`` and the weights ``w[n][k]`` are constant tables of ``amp_seg_pkg``
+(``SEG_ROW4_*``, ``SEG_ROW2_*``, ``SEG_WGT``, ``WGT_SHIFT = 10``); elaboration checks that every
+row that can be selected has at most ``2 * r`` segments and weights that sum to 1024.
+Pipeline, one register stage per step:
+
+1. ``r`` and ``p = min(prime, CWIN_BYTES)``;
+2. the thresholds ``A * SEG_MIN + B * p`` of every count row (constant ``A`` and ``B``: a
+   shift-add of ``p``);
+3. ``n``: the first row of ``r``'s table whose threshold ``N`` reaches (comparisons in
+   parallel, a priority select), else 1; ``p`` is kept only when ``n > 1``;
+4. ``(n - 1) * p`` (a 4-bit by 16-bit product);
+5. ``T = N + (n - 1) * p`` (33 bits); ``k = 0``, ``seg_start = 0``.
+
+Then per segment ``k``, five steps: the two halves of ``T * w[n][k]`` (``T[15:0] * w`` and
+``T[32:16] * w``, each a product of at most 17 by 10 bits; ``w`` is a mux of constants); their
+sum, shifted right by ``WGT_SHIFT``, is ``work_k``, and ``N - seg_start`` in parallel; the length
+(``work_0`` for ``k = 0``, ``work_k - p`` for ``0 < k < n - 1``, ``N - seg_start`` for the
+last); ``after_k = N - seg_start - seg_len`` (the bytes that follow the segment, for the
+checksum combine); the offer. ``seg_start`` advances by the length when the segment is taken.
+Segment 0 is offered ten cycles after the job is taken, each next one five cycles after the
+previous one was taken. No divide or modulo is used.
 
 The next pending segment goes, one segment per cycle at most, to the lowest-indexed lane with no
 segment (``empty_o``), else to the lowest-indexed lane that is free for one more (``idle_o``:

@@ -14,7 +14,7 @@
 // PRIME_BYTES: width of the lane byte port and of its prime beats (CLANE_BYTES, or
 // 2 * CLANE_BYTES for a lane that primes at twice its search rate).
 // Handshakes: valid/ready on every interface; one done per job.
-// Latency: first segment command 7 cycles after the job is taken; checksums 14 cycles after the
+// Latency: first segment command 11 cycles after the job is taken; checksums 14 cycles after the
 // stream's last beat entered the engine, combined 34 cycles later; done 2 cycles after the last
 // of the lanes' results.
 module amp_seg

@@ -13,6 +13,58 @@ package amp_seg_pkg;
   localparam int unsigned SEG_IDX_W = $clog2(SEG_MAX_ALL);  // segment index 0 .. 7
   localparam int unsigned SEG_CNT_W = $clog2(SEG_MAX_ALL + 1);  // segment count 0 .. 8
 
+  // Segment split (compression page, "Segment split"). Count rows (A, B, n), tried in order: the
+  // first row with N >= A * SEG_MIN + B * p gives n, none gives 1. Requested count r = 4 uses
+  // the rows of 4, r = 2 and 3 the rows of 2, r = 1 is always whole. Both configurations.
+  localparam int unsigned SEG_ROWS4 = 6;
+  localparam int unsigned SEG_ROWS2 = 3;
+  localparam int unsigned SEG_ROW4_A[SEG_ROWS4] = '{15, 13, 11, 5, 4, 2};
+  localparam int unsigned SEG_ROW4_B[SEG_ROWS4] = '{8, 8, 7, 2, 2, 1};
+  localparam int unsigned SEG_ROW4_N[SEG_ROWS4] = '{8, 6, 5, 4, 3, 2};
+  localparam int unsigned SEG_ROW2_A[SEG_ROWS2] = '{5, 4, 2};
+  localparam int unsigned SEG_ROW2_B[SEG_ROWS2] = '{2, 2, 1};
+  localparam int unsigned SEG_ROW2_N[SEG_ROWS2] = '{4, 3, 2};
+  // Work weights w[n][k] in 1/2^WGT_SHIFT of T = N + (n - 1) * p; a row sums to 2^WGT_SHIFT
+  // (the last segment takes the rest). Rows 0, 1 and 7 are never selected.
+  localparam int unsigned WGT_SHIFT = 10;
+  localparam int unsigned WGT_W = 10;
+  localparam int unsigned SEG_WGT[SEG_MAX_ALL+1][SEG_MAX_ALL] = '{
+      '{0, 0, 0, 0, 0, 0, 0, 0},
+      '{1024, 0, 0, 0, 0, 0, 0, 0},
+      '{512, 512, 0, 0, 0, 0, 0, 0},
+      '{280, 330, 414, 0, 0, 0, 0, 0},
+      '{205, 236, 271, 312, 0, 0, 0, 0},
+      '{186, 213, 244, 279, 102, 0, 0, 0},
+      '{170, 194, 223, 256, 98, 83, 0, 0},
+      '{0, 0, 0, 0, 0, 0, 0, 0},
+      '{158, 141, 175, 197, 100, 93, 87, 73}
+  };
+
+  // Weight of segment k of n (a mux of constants).
+  function automatic logic [WGT_W-1:0] seg_weight(input logic [SEG_CNT_W-1:0] n,
+                                                  input logic [SEG_IDX_W-1:0] k);
+    logic [WGT_W-1:0] w;
+    w = '0;
+    for (int unsigned i = 0; i <= SEG_MAX_ALL; i++) begin
+      for (int unsigned j = 0; j < SEG_MAX_ALL; j++) begin
+        if (n == SEG_CNT_W'(i) && k == SEG_IDX_W'(j)) begin
+          w = WGT_W'(SEG_WGT[i][j]);
+        end
+      end
+    end
+    return w;
+  endfunction
+
+  // Sum of the weights of each row (elaboration checks).
+  function automatic int unsigned seg_weight_sum(input logic [SEG_CNT_W-1:0] n);
+    int unsigned sum;
+    sum = 0;
+    for (int unsigned j = 0; j < SEG_MAX_ALL; j++) begin
+      sum += SEG_WGT[n][j];
+    end
+    return sum;
+  endfunction
+
   localparam int unsigned CKS_LG_MAX = 5;  // log2 of the largest beat (32 bytes)
   localparam int unsigned ADLER_A_W = 17;  // folded Adler sums, below 2^17
   localparam int unsigned ADLER_X_W = 24;  // unfolded Adler sums, below 2^24

@@ -9,7 +9,7 @@
 // overflow; byte counts; combined checksum) is formed when all its issued segments are done;
 // results of the slots go round robin into the done register, which holds tag and result until
 // done.ready. job.ready is high when the job can be taken.
-// Latency: segment 0 six cycles after the job is taken, each next one four cycles after the
+// Latency: segment 0 ten cycles after the job is taken, each next one five cycles after the
 // previous issue; a result reaches done one cycle after it is complete.
 module amp_seg_sched
   import amp_pkg::*;
