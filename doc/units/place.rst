@@ -140,11 +140,15 @@ encoder cannot take it (table-builder and encoder pages), or a waiting lane coul
 builder.
 
 Sizing. The holding buffer of segment ``k`` must hold what the segment writes before segment
-``k - 1`` ends. For the requirements' 512 KiB target job (segment unit page, *Throughput and the
-stagger*) that is about 87 KB with fixed Huffman (segment 3) and less with dynamic coding, so
-128 KiB per lane on server gives the job without a wait and without any read-back. On bring-up
-(16 KiB per lane) a job of 160 KiB or more, split two ways, makes the holding buffer fill; its
-later segment then writes provisionally as far as its room goes (below), and waits after that.
+``k - 1``'s size is final. For the requirements' 512 KiB target job on the conveyor (six
+segments, lane ``l`` running segments ``l`` and ``l + 4``), the project's conveyor timing model
+(reference model, timing part) gives as the largest amount held per lane 21.6, 47.1, 54.4 and
+63.2 KB for lanes 0 to 3 at the job's 55 % output ratio, and 39.3, 85.6, 98.9 and 114.9 KB on
+incompressible data. ``HOLD_WORDS`` therefore stays at ``4 * CWIN_BYTES / DATA_BYTES``: 4096
+words of 32 bytes, 128 KiB per lane on server, before and after the conveyor (16 KiB per lane
+on bring-up, unchanged). On bring-up a large job split two or more ways makes the holding
+buffer fill; its later segments then write provisionally as far as their room goes (below),
+and wait after that.
 
 Provisional region
 ------------------
@@ -178,20 +182,22 @@ C`` bytes, by Huffman mode:
        stored form: 8 bits per byte plus 42 bits (3 header bits, 7 pad bits, LEN and NLEN)
    * - dynamic
      - ``2L + (L >> 3)``
-     - 512
+     - 1280
      - codes are at most 15 bits and a match costs at most 15 + 5 + 15 + 13 = 48 bits for 3 or
        more bytes, so at most 15 bits per byte; a block header is at most 3 + 14 + 19 x 3 bits
        plus 316 code lengths of at most 7 bits each (symbols 16 to 18 cost at most 14 bits for
        3 or more lengths), with the end-of-block code at most 2,301 bits = 288 bytes
 
 A block holds ``DEPTH`` tokens (at least 4,096, so at least 4,096 source bytes) or more than
-65,277 bytes, except the segment's last block (token-buffer page), so a segment has at most
-``(L >> 12) + 1`` blocks. The per-block cost is then below the ``lin`` terms above (fixed:
-``1.25 * ((L >> 12) + 1)`` bytes of block codes is at most ``(L >> 11) + 2``; auto: ``5.25`` bytes
-per block, at most ``(L >> 9)`` plus a constant; dynamic: 288 bytes per block, at most
-``(L >> 3)`` plus 288). ``C`` covers the constant parts: the last block, the byte-aligned empty
-stored block at the segment's end (at most 5 bytes), the final block, the zlib or gzip header
-and trailer (at most 18 bytes) and the rounding to whole bytes. Prime bytes produce no output,
+65,277 bytes, except the last block of each of the up to four zones into which the early block
+close cuts a segment (compression page, "Early close"; zone lengths add up to ``L``), so a
+segment has at most ``(L >> 12) + 4`` blocks. The per-block cost is then below the ``lin`` terms
+above (fixed: ``1.25 * ((L >> 12) + 4)`` bytes of block codes is at most ``(L >> 11) + 5``;
+auto: ``5.25`` bytes per block, at most ``(L >> 9)`` plus 21; dynamic: 288 bytes per block, at
+most ``(L >> 3)`` plus 4 x 288). ``C`` covers the constant parts: those blocks, the
+byte-aligned empty stored block at the segment's end (at most 5 bytes), the final block, the
+zlib or gzip header and trailer (at most 18 bytes) and the rounding to whole bytes (dynamic:
+4 x 288 + 27 = 1,179 bytes, below 1,280). Prime bytes produce no output,
 and an early stop only shortens it. Since ``(a >> s) + (b >> s) <= (a + b) >> s``, segments
 ``0 .. k-1`` (which together cover ``S_k = seg_start_k`` bytes) write at most ``lin(S_k) + k *
 C`` bytes.

@@ -4,7 +4,7 @@
 // 32) and the bytes the segment may write there (room, 0 when none):
 //   lin(x)  = x + (x >> 3) + (x >> 11)   fixed     C = 64
 //             x + (x >> 9)               auto      C = 64
-//             2x + (x >> 3)              dynamic   C = 512
+//             2x + (x >> 3)              dynamic   C = 1280
 //   base    = round up to 32 of lin(S) + k * C
 //   room    = min(lin(S + L) + (k + 1) * C, dst_cap) - base, or 0 when that is not positive
 // lin(x) + k * C bounds the output of any k segments that together cover x source bytes, so
@@ -34,7 +34,7 @@ module amp_seg_place_rule
   localparam int unsigned STEPS = 6;
   localparam int unsigned STEP_W = $clog2(STEPS + 1);
   localparam logic [BW-1:0] C_SMALL = BW'(64);  // per segment: fixed and auto
-  localparam logic [BW-1:0] C_DYN = BW'(512);  // per segment: dynamic
+  localparam logic [BW-1:0] C_DYN = BW'(1280);  // per segment: dynamic (1024 + 256)
   localparam logic [BW-1:0] ALIGN_M1 = BW'(31);
 
   logic [   STEP_W-1:0] step_q;
@@ -80,7 +80,7 @@ module amp_seg_place_rule
   end
 
   // k * C and (k + 1) * C as shifts of the index.
-  assign kc  = (huff_q == HUFF_DYNAMIC) ? (BW'(seg_q) << 9) : (BW'(seg_q) << 6);
+  assign kc = (huff_q == HUFF_DYNAMIC) ? (BW'(seg_q) << 10) + (BW'(seg_q) << 8) : (BW'(seg_q) << 6);
   assign k1c = kc + ((huff_q == HUFF_DYNAMIC) ? C_DYN : C_SMALL);
 
   always_ff @(posedge clk_i) begin
