@@ -5,7 +5,9 @@
 // the top's reset register per unit does), so that the unit's own paths are timed from and to
 // flops, as they are at the top, and not against the I/O budget. Each interface's inputs and
 // outputs are one flat vector each (per lane for the lane ports), in the order of the
-// interface's modport. The boundary registers add one cycle each way; one clock.
+// interface's modport. The boundary registers add one cycle each way; one clock. PRIME_BYTES
+// (default 2 * CLANE_BYTES: the match lane that primes at twice its search rate) sets the
+// width of the lane byte port.
 module amp_syn_seg
   import amp_pkg::*;
 #(
@@ -13,13 +15,14 @@ module amp_syn_seg
   parameter int unsigned CLANE_BYTES = SRV_CLANE_BYTES,
   parameter int unsigned DATA_BYTES = SRV_AXI_DATA_W / 8,
   parameter int unsigned CWIN_BYTES = SRV_CWIN_BYTES,
+  parameter int unsigned PRIME_BYTES = 2 * CLANE_BYTES,
   localparam int unsigned HOLD_WORDS = 4 * CWIN_BYTES / DATA_BYTES,
   localparam int unsigned CNT_W = $clog2(DATA_BYTES + 1),
-  localparam int unsigned BCNT_W = $clog2(CLANE_BYTES + 1),
+  localparam int unsigned BCNT_W = $clog2(PRIME_BYTES + 1),
   localparam int unsigned JOB_IN_W = 1 + TAG_W + QID_W + $bits(desc_t),
   localparam int unsigned DONE_W = 1 + TAG_W + $bits(job_result_t),
   localparam int unsigned SEG_OUT_W = 1 + $bits(seg_cmd_t),
-  localparam int unsigned BYTES_OUT_W = 1 + CLANE_BYTES * 8 + BCNT_W + 1,
+  localparam int unsigned BYTES_OUT_W = 1 + PRIME_BYTES * 8 + BCNT_W + 1,
   localparam int unsigned CKS_OUT_W = 1 + TAG_W + 32 + 32 + 32,
   localparam int unsigned RD_IN_W = 1 + 1 + DATA_BYTES * 8 + CNT_W + 1 + 1 + 2 + 1,
   localparam int unsigned RD_OUT_W = 1 + AXI_ADDR_W + LEN_W + TAG_W + 1 + 16 + LEN_W + 1 + 1,
@@ -74,7 +77,7 @@ module amp_syn_seg
   amp_done_if done_if (.clk_i(clk_i));
   amp_rd_if #(.DATA_BYTES(DATA_BYTES)) rd_if[NUM_CLANES] (.clk_i(clk_i));
   amp_seg_if mlane_seg_if[NUM_CLANES] (.clk_i(clk_i));
-  amp_bs_if #(.DATA_BYTES(CLANE_BYTES)) mlane_bytes_if[NUM_CLANES] (.clk_i(clk_i));
+  amp_bs_if #(.DATA_BYTES(PRIME_BYTES)) mlane_bytes_if[NUM_CLANES] (.clk_i(clk_i));
   amp_seg_if tokbuf_seg_if[NUM_CLANES] (.clk_i(clk_i));
   amp_seg_if enc_seg_if[NUM_CLANES] (.clk_i(clk_i));
   amp_cks_if enc_cks_if[NUM_CLANES] (.clk_i(clk_i));
@@ -234,7 +237,8 @@ module amp_syn_seg
     .CLANE_BYTES(CLANE_BYTES),
     .DATA_BYTES (DATA_BYTES),
     .CWIN_BYTES (CWIN_BYTES),
-    .HOLD_WORDS (HOLD_WORDS)
+    .HOLD_WORDS (HOLD_WORDS),
+    .PRIME_BYTES(PRIME_BYTES)
   ) u_seg (
     .clk_i      (clk_i),
     .rst_ni     (rst_q),

@@ -75,9 +75,14 @@ Per lane a channel (``amp_seg_place_ch``):
 1. takes the placement command, then the encoder's open (its address and capacity are not
    used);
 2. passes every beat of the encoder through its holding buffer: a FIFO of ``HOLD_WORDS`` beats
-   (data, byte count, last) on ``amp_ram_1r1w`` (one write and one read per cycle, registered
-   output). Beats are stored as the encoder gives them (any byte count; the write DMA packs
-   them). In the six cycles after the command, ``amp_seg_place_rule`` computes the segment's
+   (data, byte count, last; ``amp_seg_hold``) on ``HOLD_WORDS / 512`` groups of
+   ``amp_ram_1r1w`` (one group below 1024 words; one write and one read per cycle, registered
+   output, the head in the RAM output register). Words go to the groups in turn, each group
+   from its address 0 up, and every group has its own write and read address registers,
+   advanced only by its own accesses: an address register drives one group's macros (20
+   register-file macros on server) instead of all 160 of a lane, the net on which the unit's
+   raw synthesis view failed. Beats are stored as the encoder gives them (any byte count; the
+   write DMA packs them). In the six cycles after the command, ``amp_seg_place_rule`` computes the segment's
    provisional region (below): its offset ``base_k`` from ``dst`` and its ``room_k`` in bytes;
 3. while the offset is not known, the FIFO holds ``HOLD_WORDS - 2`` beats or more, the job is
    not stopped, the room has two beats left and ``base_k + pv_bytes`` lies four beats below

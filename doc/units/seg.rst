@@ -103,8 +103,9 @@ Structure
   release; below).
 - ``amp_seg_comb``: combines the segment checksums of a job slot in any arrival order.
 - ``amp_seg_pack``: the lane packer of a feeder.
-- ``amp_seg_place``, ``amp_seg_place_ch``, ``amp_seg_place_rule``, ``amp_seg_comp``: output
-  placement with its provisional regions and compaction engine (its own page).
+- ``amp_seg_place``, ``amp_seg_place_ch``, ``amp_seg_place_rule``, ``amp_seg_hold``,
+  ``amp_seg_comp``: output placement with its holding buffers, provisional regions and
+  compaction engine (its own page).
 - ``amp_seg_pkg``: CRC-32 constants and constant functions (zero-advance matrices, matrix
   product as XOR trees), Adler-32 folding and reduction.
 

@@ -1,19 +1,19 @@
-// amp_seg_place_ch: output placement channel of one compression lane. Takes the segment's
-// placement command (slot, index k, tag, start, length, Huffman mode, dst, dst_cap), then the
-// encoder's open (its address and capacity are not used), and passes every encoder beat through
-// a holding FIFO of HOLD_WORDS beats (amp_rdma_fifo on amp_ram_1r1w). Its provisional region
+// amp_seg_place_ch: output placement channel of one compression lane. Takes the segment's placement
+// command (slot, index k, tag, start, length, Huffman mode, dst, dst_cap), then the encoder's open
+// (its address and capacity are not used), and passes every encoder beat through a holding FIFO of
+// HOLD_WORDS beats (amp_seg_hold, RAM groups with their own addresses). Its provisional region
 // (amp_seg_place_rule) gives base and room. While the offset is unknown and the FIFO is nearly
 // full, its oldest beats go to the compaction engine (pv_*) at dst + base, up to room bytes and
 // below out_lb_i (a lower bound of the job's output size); past that the encoder waits. Once the
 // offset is known the stream opens at dst + offset, capacity dst_cap - offset (0 past it); the
 // provisional bytes are read back (rb_*, once durable) into it first, then the FIFO drains.
-// size_valid_o: the encoder's last beat has entered and the read-back is over. dat_full: the
-// job's stop or the registered test base + bytes > dst_cap (base_i bounds the offset until it
-// is known); over_o reports that test. When the last beat has gone to the write DMA and every
-// provisional chunk is durable, the segment's errors wait in a status register for the stream's
-// status (statuses come in open order) and the channel takes the lane's next command. hold_o:
-// the segment waits on a nearly full FIFO and no provisional beat may leave (no room, or the
-// output bound not reached): its feeder stays on its reserved credits.
+// size_valid_o: the encoder's last beat has entered and the read-back is over. dat_full: the job's
+// stop or the registered test base + bytes > dst_cap (base_i bounds the offset until it is known);
+// over_o reports that test. When the last beat has gone to the write DMA and every provisional
+// chunk is durable, the segment's errors wait in a status register for the stream's status
+// (statuses come in open order) and the channel takes the lane's next command. hold_o: the segment
+// waits on a nearly full FIFO and no provisional beat may leave (no room, or the output bound not
+// reached): its feeder stays on its reserved credits.
 // Handshakes: valid/ready; pv beats held until taken. Latency: an encoder beat reaches the
 // write DMA two cycles after it is taken once the stream is open; open three cycles after the
 // offset is known.
@@ -82,6 +82,9 @@ module amp_seg_place_ch
 );
   localparam int unsigned ENTRY_W = DATA_BYTES * 8 + CNT_W + 1;
   localparam int unsigned FCOUNT_W = $clog2(HOLD_WORDS + 2);
+  // RAM groups of the holding buffer: 512 words each from 4096 words (20 register-file macros
+  // per group address on server), one group below 1024 words.
+  localparam int unsigned HOLD_GROUPS = (HOLD_WORDS >= 1024) ? HOLD_WORDS / 512 : 1;
   // Provisional beats leave while the FIFO holds this many or more; the feeder is held from
   // three quarters full when no provisional room is left.
   localparam int unsigned PV_LEVEL = HOLD_WORDS - 2;
@@ -387,13 +390,13 @@ module amp_seg_place_ch
   assign f_push        = enc_fire;
   assign f_push_data   = {enc.dat_data, enc.dat_nbytes, enc.dat_last};
 
-  amp_rdma_fifo #(
-    .WIDTH(ENTRY_W),
-    .DEPTH(HOLD_WORDS)
+  amp_seg_hold #(
+    .WIDTH (ENTRY_W),
+    .DEPTH (HOLD_WORDS),
+    .GROUPS(HOLD_GROUPS)
   ) u_hold (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .flush_i     (1'b0),
     .push_valid_i(f_push),
     .push_ready_o(f_push_ready),
     .push_data_i (f_push_data),

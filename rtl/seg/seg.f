@@ -8,6 +8,7 @@ rtl/seg/amp_seg_lane.sv
 rtl/seg/amp_seg_split.sv
 rtl/seg/amp_seg_sched.sv
 rtl/seg/amp_seg_place_rule.sv
+rtl/seg/amp_seg_hold.sv
 rtl/seg/amp_seg_comp.sv
 rtl/seg/amp_seg_place_ch.sv
 rtl/seg/amp_seg_place.sv
