@@ -9,7 +9,7 @@ of order. A segment whose offset is not known yet keeps its output in its lane's
 buffer and, once that is full, writes the overflow into a provisional region of the
 destination, from which the compaction engine reads it back into the segment's final stream.
 Its RTL is in ``rtl/seg`` (``amp_seg_place``, ``amp_seg_place_ch``, ``amp_seg_place_rule``,
-``amp_seg_comp``); its checkers belong in ``dv/sva/seg``.
+``amp_seg_hold``, ``amp_seg_comp``); its checkers belong in ``dv/sva/seg``.
 
 Ports
 -----

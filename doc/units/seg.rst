@@ -182,10 +182,13 @@ its stream on a read error (``AXI_RD_ERR`` with the response); an encoder of the
 - raises the slot's stop line to the placement block, which holds ``dat_full`` high to every
   encoder of the job, so the encoders stop producing output and drain their tokens (encoder
   page, early stop);
-- raises ``stop`` to the feeders of the job's running segments: each aborts its read port (the
-  read DMA drops its commands, drains the outstanding bursts and frees their IDs only after
-  their last beats) and ends the lane's byte stream early (compression page, "Early end of a
-  segment"), so the lane and the token buffer finish at once;
+- raises ``stop`` to the feeders of the job's running segments: a feeder whose oldest segment
+  belongs to the job and still has beats due aborts its read port (the read DMA drops its
+  commands, the next segment's too, drains the outstanding bursts and frees their IDs only
+  after their last beats) and ends the lane's byte stream early (compression page, "Early end
+  of a segment"), so the lane and the token buffer finish at once; a stopped segment that is
+  the younger one of its lane ends the same way when it becomes the oldest (its reads, already
+  queued, are dropped then);
 - cancels the job's segments not yet issued. A job aborted before its first segment was issued
   has none: the cancel of its first segment starts the slot (clears its combine count and
   placement state) and marks its split as known with zero segments, so its result is formed at
