@@ -332,6 +332,13 @@ and whether its prime and segment read commands have been taken.
   straight to ``DAT_IDLE`` instead of ``DAT_DRAIN`` (which waits for a final beat). Without it a
   feeder whose segment ended on a read error could wait in ``DAT_DRAIN`` for ever.
 
+Measured (``tb_compress_throughput`` and ``tb_compress_throughput_fixed``, server, one run each,
+on this unit with the match lane priming at ``CLANE_BYTES`` per cycle and the token buffer
+without the early close): the target job runs as six segments, lane ``l`` taking segments ``l``
+and ``l + 4``; the second segment's first lane input follows the first segment's last input by
+21 cycles on lanes 0 and 1 (no read latency between them). Doorbell to record: 22,873 cycles
+(22.92 input B/cycle) with ``huff = dynamic`` and 21,004 cycles (24.96) with ``huff = fixed``.
+
 Checksum engine (amp_seg_cks)
 -----------------------------
 
