@@ -9,7 +9,7 @@ of order. A segment whose offset is not known yet keeps its output in its lane's
 buffer and, once that is full, writes the overflow into a provisional region of the
 destination, from which the compaction engine reads it back into the segment's final stream.
 Its RTL is in ``rtl/seg`` (``amp_seg_place``, ``amp_seg_place_ch``, ``amp_seg_place_rule``,
-``amp_seg_comp``); its checkers belong in ``dv/sva/seg``.
+``amp_seg_hold``, ``amp_seg_comp``); its checkers belong in ``dv/sva/seg``.
 
 Ports
 -----
@@ -29,7 +29,8 @@ Ports
      - lane ``l``'s writer port of the write DMA
    * - ``pc_*[NUM_CLANES]``
      - valid/ready, flat
-     - placement command of the lane's segment: job slot, segment index ``k``, job tag,
+     - placement command of the lane's next segment: job slot, segment index ``k`` (0 to
+       ``2 * NUM_CLANES - 1``), job tag,
        ``seg_start``, ``seg_len``, ``huff``, ``dst_addr``, ``dst_cap``
    * - ``slot_start_i[JOB_SLOTS]``
      - pulse
@@ -74,9 +75,14 @@ Per lane a channel (``amp_seg_place_ch``):
 1. takes the placement command, then the encoder's open (its address and capacity are not
    used);
 2. passes every beat of the encoder through its holding buffer: a FIFO of ``HOLD_WORDS`` beats
-   (data, byte count, last) on ``amp_ram_1r1w`` (one write and one read per cycle, registered
-   output). Beats are stored as the encoder gives them (any byte count; the write DMA packs
-   them). In the six cycles after the command, ``amp_seg_place_rule`` computes the segment's
+   (data, byte count, last; ``amp_seg_hold``) on ``HOLD_WORDS / 512`` groups of
+   ``amp_ram_1r1w`` (one group below 1024 words; one write and one read per cycle, registered
+   output, the head in the RAM output register). Words go to the groups in turn, each group
+   from its address 0 up, and every group has its own write and read address registers,
+   advanced only by its own accesses: an address register drives one group's macros (20
+   register-file macros on server) instead of all 160 of a lane, the net on which the unit's
+   raw synthesis view failed. Beats are stored as the encoder gives them (any byte count; the
+   write DMA packs them). In the six cycles after the command, ``amp_seg_place_rule`` computes the segment's
    provisional region (below): its offset ``base_k`` from ``dst`` and its ``room_k`` in bytes;
 3. while the offset is not known, the FIFO holds ``HOLD_WORDS - 2`` beats or more, the job is
    not stopped, the room has two beats left and ``base_k + pv_bytes`` lies four beats below
@@ -102,9 +108,14 @@ Per lane a channel (``amp_seg_place_ch``):
    whose region has room but whose bytes lie above the output bound would wait with its feeder
    on the shared credits; on bring-up (a pool of three) that leaves the earlier segment it waits
    for on its one reserved credit: one 128-byte burst per read latency;
-6. passes the write DMA's status of the stream to the encoder (bytes written, overflow, error,
-   with the provisional writes' and the read-back's errors added), once every provisional
-   write of the segment is durable; ``dat_full`` to the encoder is the OR of: the job's stop,
+6. once the stream's last beat has gone to the write DMA and every provisional write of the
+   segment is durable, moves the segment's provisional and read-back errors into a one-entry
+   status register and takes the lane's next placement command (a lane runs up to two
+   segments: segment unit page, lane control); the write DMA returns a port's statuses in open
+   order, so the next status of the port is this segment's, and the channel passes it to the
+   encoder (bytes written, overflow, error, with the registered errors added) while the next
+   segment runs. A segment that ends while the register still waits for the previous status
+   waits too. ``dat_full`` to the encoder is the OR of: the job's stop,
    and the channel's own overflow test ``base + count > dst_cap``, where ``count`` is the bytes
    the encoder gave so far and ``base`` is the segment's offset once known, else the slot's
    ``next_off`` (a lower bound of it), both registered. When that test is true the job's output
@@ -118,7 +129,9 @@ done (after that status) and hence the job's record follow every data write of e
 provisional ones and moves included.
 
 Deadlock: a channel waits only for segments of a lower index of its own job and for the
-compaction engine. Segment 0 never waits; every segment's stream closes (also after a stop,
+compaction engine; a lane's second segment is taken by its channel only after the first one's
+stream has ended, so it never delays it (segment unit page, lane control, for the argument over
+two segments per lane). Segment 0 never waits; every segment's stream closes (also after a stop,
 since the encoder then drains its tokens and closes), so the offsets of all segments become
 known in turn. A read-back waits only for the durability of its own segment's provisional
 writes (the engine's write port never waits for a channel: a chunk whose lane stops offering is
@@ -132,11 +145,15 @@ encoder cannot take it (table-builder and encoder pages), or a waiting lane coul
 builder.
 
 Sizing. The holding buffer of segment ``k`` must hold what the segment writes before segment
-``k - 1`` ends. For the requirements' 512 KiB target job (segment unit page, *Throughput and the
-stagger*) that is about 87 KB with fixed Huffman (segment 3) and less with dynamic coding, so
-128 KiB per lane on server gives the job without a wait and without any read-back. On bring-up
-(16 KiB per lane) a job of 160 KiB or more, split two ways, makes the holding buffer fill; its
-later segment then writes provisionally as far as its room goes (below), and waits after that.
+``k - 1``'s size is final. For the requirements' 512 KiB target job on the conveyor (six
+segments, lane ``l`` running segments ``l`` and ``l + 4``), the project's conveyor timing model
+(reference model, timing part) gives as the largest amount held per lane 21.6, 47.1, 54.4 and
+63.2 KB for lanes 0 to 3 at the job's 55 % output ratio, and 39.3, 85.6, 98.9 and 114.9 KB on
+incompressible data. ``HOLD_WORDS`` therefore stays at ``4 * CWIN_BYTES / DATA_BYTES``: 4096
+words of 32 bytes, 128 KiB per lane on server, before and after the conveyor (16 KiB per lane
+on bring-up, unchanged). On bring-up a large job split two or more ways makes the holding
+buffer fill; its later segments then write provisionally as far as their room goes (below),
+and wait after that.
 
 Provisional region
 ------------------
@@ -170,20 +187,22 @@ C`` bytes, by Huffman mode:
        stored form: 8 bits per byte plus 42 bits (3 header bits, 7 pad bits, LEN and NLEN)
    * - dynamic
      - ``2L + (L >> 3)``
-     - 512
+     - 1280
      - codes are at most 15 bits and a match costs at most 15 + 5 + 15 + 13 = 48 bits for 3 or
        more bytes, so at most 15 bits per byte; a block header is at most 3 + 14 + 19 x 3 bits
        plus 316 code lengths of at most 7 bits each (symbols 16 to 18 cost at most 14 bits for
        3 or more lengths), with the end-of-block code at most 2,301 bits = 288 bytes
 
 A block holds ``DEPTH`` tokens (at least 4,096, so at least 4,096 source bytes) or more than
-65,277 bytes, except the segment's last block (token-buffer page), so a segment has at most
-``(L >> 12) + 1`` blocks. The per-block cost is then below the ``lin`` terms above (fixed:
-``1.25 * ((L >> 12) + 1)`` bytes of block codes is at most ``(L >> 11) + 2``; auto: ``5.25`` bytes
-per block, at most ``(L >> 9)`` plus a constant; dynamic: 288 bytes per block, at most
-``(L >> 3)`` plus 288). ``C`` covers the constant parts: the last block, the byte-aligned empty
-stored block at the segment's end (at most 5 bytes), the final block, the zlib or gzip header
-and trailer (at most 18 bytes) and the rounding to whole bytes. Prime bytes produce no output,
+65,277 bytes, except the last block of each of the up to four zones into which the early block
+close cuts a segment (compression page, "Early close"; zone lengths add up to ``L``), so a
+segment has at most ``(L >> 12) + 4`` blocks. The per-block cost is then below the ``lin`` terms
+above (fixed: ``1.25 * ((L >> 12) + 4)`` bytes of block codes is at most ``(L >> 11) + 5``;
+auto: ``5.25`` bytes per block, at most ``(L >> 9)`` plus 21; dynamic: 288 bytes per block, at
+most ``(L >> 3)`` plus 4 x 288). ``C`` covers the constant parts: those blocks, the
+byte-aligned empty stored block at the segment's end (at most 5 bytes), the final block, the
+zlib or gzip header and trailer (at most 18 bytes) and the rounding to whole bytes (dynamic:
+4 x 288 + 27 = 1,179 bytes, below 1,280). Prime bytes produce no output,
 and an early stop only shortens it. Since ``(a >> s) + (b >> s) <= (a + b) >> s``, segments
 ``0 .. k-1`` (which together cover ``S_k = seg_start_k`` bytes) write at most ``lin(S_k) + k *
 C`` bytes.
