@@ -3,12 +3,14 @@
 // this file after the seg unit and the checkers.
 bind amp_seg_feeder amp_seg_feeder_chk #(
   .CLANE_BYTES(CLANE_BYTES),
-  .DATA_BYTES (DATA_BYTES)
+  .DATA_BYTES (DATA_BYTES),
+  .PRIME_BYTES($bits(bytes_o.data) / 8)
 ) u_seg_feeder_chk (
   .clk_i         (clk_i),
   .rst_ni        (rst_ni),
   .start_valid_i (start_valid_i),
   .start_ready_o (start_ready_o),
+  .start_cmd_i   (start_cmd_i),
   .cmd_valid     (rd.cmd_valid),
   .cmd_ready     (rd.cmd_ready),
   .cmd_addr      (rd.cmd_addr),
@@ -19,6 +21,7 @@ bind amp_seg_feeder amp_seg_feeder_chk #(
   .cmd_skip      (rd.cmd_skip),
   .rsp_valid     (rd.rsp_valid),
   .rsp_nbytes    (rd.rsp_nbytes),
+  .rd_abort      (rd.abort),
   .rd_idle       (rd.idle),
   .bytes_valid   (bytes_o.valid),
   .bytes_ready   (bytes_o.ready),
@@ -27,11 +30,15 @@ bind amp_seg_feeder amp_seg_feeder_chk #(
   .bytes_last    (bytes_o.last)
 );
 
-bind amp_seg_lane amp_seg_lane_chk u_seg_lane_chk (
+bind amp_seg_lane amp_seg_lane_chk #(
+  .IDX_W($bits(start_seg_i))
+) u_seg_lane_chk (
   .clk_i       (clk_i),
   .rst_ni      (rst_ni),
   .idle_o      (idle_o),
   .start_i     (start_i),
+  .start_cmd_i (start_cmd_i),
+  .start_seg_i (start_seg_i),
   .mlane_valid (mlane_seg.valid),
   .mlane_ready (mlane_seg.ready),
   .mlane_cmd   (mlane_seg.cmd),
@@ -48,6 +55,7 @@ bind amp_seg_lane amp_seg_lane_chk u_seg_lane_chk (
   .pc_cap_o    (pc_cap_o),
   .feed_valid_o(feed_valid_o),
   .feed_ready_i(feed_ready_i),
+  .feed_cmd_o  (feed_cmd_o),
   .cks_valid   (enc_cks.valid),
   .cks_ready   (enc_cks.ready),
   .cks_tag     (enc_cks.tag),
@@ -82,7 +90,8 @@ bind amp_seg_sched amp_seg_sched_chk #(
 
 bind amp_seg_sched amp_seg_issue_chk #(
   .NUM_CLANES(NUM_CLANES),
-  .CWIN_BYTES(CWIN_BYTES)
+  .CWIN_BYTES(CWIN_BYTES),
+  .IDX_W     ($bits(start_seg_o))
 ) u_seg_issue_chk (
   .clk_i       (clk_i),
   .rst_ni      (rst_ni),
@@ -104,7 +113,8 @@ bind amp_seg_cks amp_seg_cks_chk #(
 );
 
 bind amp_seg_comb amp_seg_comb_chk #(
-  .JOB_SLOTS(JOB_SLOTS)
+  .JOB_SLOTS(JOB_SLOTS),
+  .CNT_W    ($bits(seg_cnt_i))
 ) u_seg_comb_chk (
   .clk_i       (clk_i),
   .rst_ni      (rst_ni),
@@ -114,4 +124,15 @@ bind amp_seg_comb amp_seg_comb_chk #(
   .in_slot_i   (in_slot_i),
   .done_o      (done_o),
   .cnt_o       (cnt_o)
+);
+
+bind amp_seg amp_seg_next_chk #(
+  .JOB_SLOTS(NUM_CLANES),
+  .CNT_W    ($bits(slot_seg_cnt))
+) u_seg_next_chk (
+  .clk_i       (clk_i),
+  .rst_ni      (rst_ni),
+  .slot_start_i(slot_start),
+  .seg_cnt_i   (slot_seg_cnt),
+  .next_seg_i  (u_place.next_seg_q)
 );

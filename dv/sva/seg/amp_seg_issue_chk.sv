@@ -4,13 +4,16 @@
 // prime; every later one starts where the previous one ended, with the same job length and a
 // prime that is the same for all of them and at most the window; a segment has last_seg exactly
 // when it ends at the job length (so the lengths add up to src_len); a segment is empty only in
-// a job of zero bytes; last_seg is the last issue of the slot. Covers: a fourth segment, a job
-// split over two lanes.
+// a job of zero bytes; last_seg is the last issue of the slot; a segment index is below the
+// conveyor's SEG_MAX = 2 * NUM_CLANES. Covers: the last possible segment index, a fourth
+// segment, a job split over two lanes.
 module amp_seg_issue_chk
   import amp_pkg::*;
 #(
   parameter  int unsigned NUM_CLANES = 4,
   parameter  int unsigned CWIN_BYTES = 32768,
+  parameter  int unsigned IDX_W      = 3,
+  localparam int unsigned SEG_MAX    = 2 * NUM_CLANES,
   localparam int unsigned JOB_SLOTS  = NUM_CLANES,
   localparam int unsigned SLOT_W     = (JOB_SLOTS > 1) ? $clog2(JOB_SLOTS) : 1
 ) (
@@ -20,11 +23,11 @@ module amp_seg_issue_chk
   input logic     [NUM_CLANES-1:0] lane_start_o,
   input seg_cmd_t                  start_cmd_o,
   input logic     [    SLOT_W-1:0] start_slot_o,
-  input logic     [           1:0] start_seg_o,
+  input logic     [     IDX_W-1:0] start_seg_o,
   input logic     [ JOB_SLOTS-1:0] slot_start_o
 );
   logic [LEN_W-1:0] next_start_q[JOB_SLOTS];
-  logic [2:0] next_idx_q[JOB_SLOTS];
+  logic [IDX_W:0] next_idx_q[JOB_SLOTS];
   logic [LEN_W-1:0] prime_q[JOB_SLOTS];
   logic [LEN_W-1:0] job_len_q[JOB_SLOTS];
   logic open_q[JOB_SLOTS];  // segment 0 issued, last not yet
@@ -55,7 +58,7 @@ module amp_seg_issue_chk
   always_ff @(posedge clk_i) begin
     if (issue) begin
       next_start_q[start_slot_o] <= c.seg_start + c.seg_len;
-      next_idx_q[start_slot_o]   <= 3'(start_seg_o) + 3'd1;
+      next_idx_q[start_slot_o]   <= (IDX_W + 1)'(start_seg_o) + 1'b1;
       prime_q[start_slot_o]      <= c.prime_len;
       job_len_q[start_slot_o]    <= c.job_len;
     end
@@ -67,16 +70,16 @@ module amp_seg_issue_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) (lane_start_o & ~lane_idle_i) == '0);
   a_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue && start_seg_o == 2'd0 |->
+      issue && start_seg_o == '0 |->
       c.first_seg && c.seg_start == '0 && c.prime_len == '0 && !slot_open);
   a_next_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue && start_seg_o != 2'd0 |->
-      !c.first_seg && slot_open && 3'(start_seg_o) == next_idx_q[start_slot_o] &&
+      issue && start_seg_o != '0 |->
+      !c.first_seg && slot_open && (IDX_W + 1)'(start_seg_o) == next_idx_q[start_slot_o] &&
       c.seg_start == next_start_q[start_slot_o] && c.job_len == job_len_q[start_slot_o]);
   a_prime_same :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue && start_seg_o > 2'd1 |-> c.prime_len == prime_q[start_slot_o]);
+      issue && 32'(start_seg_o) > 1 |-> c.prime_len == prime_q[start_slot_o]);
   a_prime_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue |-> 32'(c.prime_len) <= CWIN_BYTES && c.prime_len <= c.seg_start);
@@ -84,13 +87,17 @@ module amp_seg_issue_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue |-> c.last_seg == (seg_end == (LEN_W + 1)'(c.job_len)) &&
       seg_end <= (LEN_W + 1)'(c.job_len));
+  a_seg_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> 32'(start_seg_o) < SEG_MAX);
   a_nonempty :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue && c.job_len != '0 |-> c.seg_len != '0);
 
+  c_seg_max :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) issue && 32'(start_seg_o) == SEG_MAX - 1);
   c_fourth :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) issue && start_seg_o == 2'd3);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) issue && 32'(start_seg_o) == 3);
   c_split :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      issue && start_seg_o == 2'd1 && c.last_seg);
+      issue && 32'(start_seg_o) == 1 && c.last_seg);
 endmodule : amp_seg_issue_chk

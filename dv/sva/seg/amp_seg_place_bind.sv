@@ -1,7 +1,8 @@
 // amp_seg_place_bind: binds the output placement checkers by module name (the slot bookkeeping
 // and every lane's channel). Bind directives only, at compilation-unit scope.
 bind amp_seg_place amp_seg_place_chk #(
-  .NUM_CLANES(NUM_CLANES)
+  .NUM_CLANES(NUM_CLANES),
+  .CNT_W     ($bits(next_seg_q[0]))
 ) u_seg_place_chk (
   .clk_i        (clk_i),
   .rst_ni       (rst_ni),
@@ -10,6 +11,8 @@ bind amp_seg_place amp_seg_place_chk #(
   .ch_size_valid(ch_size_valid),
   .ch_slot      (ch_slot),
   .ch_size      (ch_size),
+  .ch_off_valid (ch_off_valid),
+  .ch_base      (ch_base),
   .next_seg_q   (next_seg_q),
   .next_off_q   (next_off_q)
 );
@@ -27,12 +30,15 @@ bind amp_seg_place_ch amp_seg_place_ch_chk #(
   .off_valid_i   (off_valid_i),
   .off_i         (off_i),
   .over_o        (over_o),
+  .size_valid_o  (size_valid_o),
+  .size_o        (size_o),
   .f_push_ready  (f_push_ready),
   .enc_open_valid(enc.open_valid),
   .enc_open_ready(enc.open_ready),
   .enc_dat_valid (enc.dat_valid),
   .enc_dat_ready (enc.dat_ready),
   .enc_dat_last  (enc.dat_last),
+  .enc_dat_nbytes(enc.dat_nbytes),
   .enc_dat_full  (enc.dat_full),
   .enc_sts_valid (enc.sts_valid),
   .enc_sts_ready (enc.sts_ready),

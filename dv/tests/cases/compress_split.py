@@ -12,8 +12,9 @@ SEG_MIN = 32768
 STAGGER_SHIFT = 5
 
 
-def segment_count(cfg, n_bytes: int, lanes: int) -> int:
-    """Segment count ``n``: the largest of 4, 2, 1 within the clamped request and the length."""
+def segment_count(cfg, n_bytes: int, lanes: int, prime: int = 0) -> int:
+    """Segment count ``n``: the largest of 4, 2, 1 within the clamped request and the length
+    (``prime`` does not enter it)."""
     r = cfg.num_clanes if lanes == 0 else min(lanes, cfg.num_clanes)
     for n in (4, 2, 1):
         if n <= r and (n == 1 or n_bytes >= n * SEG_MIN):
@@ -38,3 +39,38 @@ def split(cfg, n_bytes: int, lanes: int, prime: int) -> List[Tuple[int, int, int
         out.append((start, ln, p if k else 0))
         start += ln
     return out
+
+
+def count_steps(cfg, lanes: int, prime: int = 0, n_max_len: int = 64 * SEG_MIN):
+    """Every job length at which the segment count changes, up to ``n_max_len``: a list of
+    ``(N, n_below, n_at)``, where jobs of ``N - 1`` bytes get ``n_below`` segments and jobs of
+    ``N`` bytes ``n_at``. Found by bisection over ``segment_count`` (so it holds for any rule of
+    the page's form, where the count is a step function of the length)."""
+    steps = []
+    lo = 1
+    n_lo = segment_count(cfg, lo, lanes, prime)
+    grain = SEG_MIN // 16
+    probe = lo
+    while probe < n_max_len:
+        nxt = probe + grain
+        n_nxt = segment_count(cfg, nxt, lanes, prime)
+        if n_nxt != n_lo:
+            a, b = probe, nxt  # count n_lo at a, another at b
+            while b - a > 1:
+                mid = (a + b) // 2
+                if segment_count(cfg, mid, lanes, prime) == n_lo:
+                    a = mid
+                else:
+                    b = mid
+            steps.append((b, n_lo, segment_count(cfg, b, lanes, prime)))
+            n_lo = segment_count(cfg, b, lanes, prime)
+            probe = b
+            continue
+        probe = nxt
+    return steps
+
+
+def seg_max(cfg) -> int:
+    """The largest segment count of any job in the configuration (up to ``64 * SEG_MIN``
+    bytes)."""
+    return max(segment_count(cfg, 64 * SEG_MIN, lanes, 0) for lanes in (0, 1, 2, 4))

@@ -1,8 +1,9 @@
 """Every compression lane asks the shared Huffman table builder for a table at the same time,
 by construction.
 
-Construction. NUM_CLANES whole jobs (lanes=1) of the same bytes, one per lane, posted on their
-own queues and started by doorbells in consecutive register writes. Each job's length is chosen
+Construction. NUM_CLANES whole jobs (lanes=1) of the same bytes, one per lane, posted on one
+queue with one doorbell, so that the queue manager fetches them in one burst and dispatches
+them in consecutive cycles. Each job's length is chosen
 with the reference model so that the job has exactly two blocks: block 0 closes when it holds
 the token-buffer half's ``TB`` tokens (or its 65535 source bytes), and block 1, the segment's
 last, covers at most ``TAIL_CYCLES * CLANE_BYTES`` source bytes and closes at the segment's end.
@@ -15,15 +16,16 @@ of block 0. The first block-0 request taken keeps the front end busy for ``F`` c
 lane's block-1 request is presented within those cycles (``TAIL_CYCLES`` is well below ``F``),
 and so is every other lane's block-0 request as long as the lanes' block-0 requests are less
 than ``F - TAIL_CYCLES`` cycles apart. The lanes search the same bytes at the same rate from
-starts a few descriptor fetches apart, so they are; the test measures that spread (the first
+starts a few cycles apart, so they are; the test measures that spread (the first
 ``req_valid`` of each lane) and reports a construction failure, not a pass, if it is too wide.
 Then, in the last cycle of that front-end run, every lane's ``req_valid`` is high.
 
 Two rounds: huff=dynamic on the text-and-binary mix (zlib), and huff=auto on the mixed kinds
 (gzip); both give blocks of over 300 used symbols, so ``F`` is over 300 cycles. A monitor
 samples the request valid of every lane's builder port (``htb_lane[l].req_valid`` at the top
-level, the amp_htb_if array that connects each token buffer to the builder) every core cycle. Asserted: the largest number of lanes requesting in one cycle reaches NUM_CLANES in each
-round (the arbiter served all of them at once), each output equals the model's byte for byte and
+level, the amp_htb_if array that connects each token buffer to the builder) every core cycle.
+Asserted: the largest number of lanes requesting in one cycle reaches NUM_CLANES in each round
+(the arbiter served all of them at once), each output equals the model's byte for byte and
 inflates with Python's zlib, and its records match the model.
 """
 
@@ -133,22 +135,19 @@ class TbCompressHtbContend(AmpBaseTest):
         jobs = JobFactory(self)
         mon = ReqMonitor(self.env.dut, cfg.num_clanes)
         await d.enable()
-        queues = [await d.setup_queue(q, 2, msi=bool(q % 2)) for q in range(cfg.num_clanes)]
+        qs = await d.setup_queue(1, 3, msi=True)
         problems = []
         for rnd, (huff, kind, fmt) in enumerate(((Huff.DYNAMIC, "text_binary", Fmt.ZLIB),
                                                  (Huff.AUTO, "mixed", Fmt.GZIP))):
             data, front, tok0, last = two_block_source(cfg, kind, 411 + rnd, fmt, huff)
-            cases = []
-            for k, qs in enumerate(queues):
-                c = jobs.compress(qs, data, fmt, Level.FAST, huff=huff, lanes=1,
-                                  src_offset=k, name=f"{huff.name}/lane{k}")
-                c.entry = (await d.post(qs, [c.desc], doorbell=False))[0]
-                cases.append(c)
+            cases = [jobs.compress(qs, data, fmt, Level.FAST, huff=huff, lanes=1, src_offset=k,
+                                   name=f"{huff.name}/job{k}") for k in range(cfg.num_clanes)]
+            for c, e in zip(cases, await d.post(qs, [c.desc for c in cases], doorbell=False)):
+                c.entry = e
             mon.reset()
-            for qs in queues:
-                await d.doorbell(qs)
+            await d.doorbell(qs)
             t0 = now_ps()
-            await d.wait_idle(queues, timeout_cycles=400_000)
+            await d.wait_idle([qs], timeout_cycles=400_000)
             jobs.check_all(cases)
             for c in cases:
                 assert c.entry.record.status == Status.OK, f"{c.name}: {c.entry.record.status}"
