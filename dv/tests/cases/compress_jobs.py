@@ -109,7 +109,8 @@ class JobFactory:
                                 fields.get("prime", 0))
             cap = pred.bytes_produced + 1024
         case = JobCase(name or f"compress{len(data)}", data, cap=cap, gather=gather)
-        split = segment_count(self.t.cfg, len(data), fields.get("lanes", 0)) > 1
+        split = segment_count(self.t.cfg, len(data), fields.get("lanes", 0),
+                              fields.get("prime", 0)) > 1
         if gather is None:
             case.src = self._source(data, src_align, src_offset, access)
             extra = {}
