@@ -3,34 +3,64 @@ it, written here for the tests that place data at segment boundaries or predict 
 
 ``split(cfg, n_bytes, lanes, prime)`` returns the segments ``(seg_start, seg_len, prime_len)``.
 It is a second reading of the specification, independent of the reference model's: a test that
-uses it also checks that the model's segment count agrees.
+uses it also checks that the model's segments agree. The page's count and weight tables are
+typed here from the page.
+
+The rule: ``r`` = the requested count (``NUM_CLANES`` for lanes = 0, clamped to
+``NUM_CLANES``; a count without rows of its own uses the next smaller one),
+``p = min(prime, CWIN_BYTES)``; ``n`` = the count of the first row ``(A, B, n)`` of the
+table for ``r`` with ``N >= A * SEG_MIN + B * p``, else 1; every segment but
+the first is primed with ``p``; ``T = N + (n - 1) * p``, ``work_k = (T * w[n][k]) >> 10`` for
+``k < n - 1``; ``seg_len_0 = work_0``, ``seg_len_k = work_k - p``, the last segment the rest.
 """
 
 from typing import List, Tuple
 
 SEG_MIN = 32768
-STAGGER_SHIFT = 5
+WGT_SHIFT = 10
+
+# The page's tables (the same for both configurations): the count rows of each requested
+# count (r = 3 uses those of r = 2) and the weights of each segment count, in 1/1024 of T.
+COUNTS = {
+    1: (),
+    2: ((5, 2, 4), (4, 2, 3), (2, 1, 2)),
+    4: ((15, 8, 8), (13, 8, 6), (11, 7, 5), (5, 2, 4), (4, 2, 3), (2, 1, 2)),
+}
+WEIGHTS = {
+    2: (512, 512),
+    3: (280, 330, 414),
+    4: (205, 236, 271, 312),
+    5: (186, 213, 244, 279, 102),
+    6: (170, 194, 223, 256, 98, 83),
+    8: (158, 141, 175, 197, 100, 93, 87, 73),
+}
+
+
+def _requested(cfg, lanes: int) -> int:
+    r = cfg.num_clanes if lanes == 0 else min(lanes, cfg.num_clanes)
+    while r not in COUNTS:
+        r -= 1
+    return r
 
 
 def segment_count(cfg, n_bytes: int, lanes: int, prime: int = 0) -> int:
-    """Segment count ``n``: the largest of 4, 2, 1 within the clamped request and the length
-    (``prime`` does not enter it)."""
-    r = cfg.num_clanes if lanes == 0 else min(lanes, cfg.num_clanes)
-    for n in (4, 2, 1):
-        if n <= r and (n == 1 or n_bytes >= n * SEG_MIN):
+    """Segment count ``n`` of a job of ``n_bytes`` with the ``lanes`` and ``prime`` fields."""
+    p = min(prime, cfg.cwin_bytes)
+    for a, b, n in COUNTS[_requested(cfg, lanes)]:
+        if n_bytes >= a * SEG_MIN + b * p:
             return n
     return 1
 
 
 def split(cfg, n_bytes: int, lanes: int, prime: int) -> List[Tuple[int, int, int]]:
-    n = segment_count(cfg, n_bytes, lanes)
+    n = segment_count(cfg, n_bytes, lanes, prime)
     if n == 1:
         return [(0, n_bytes, 0)]
     p = min(prime, cfg.cwin_bytes)
-    d = n_bytes >> STAGGER_SHIFT
-    t = n_bytes + (n - 1) * p - d * (n * (n - 1) // 2)
-    w = t >> (n.bit_length() - 1)
-    lens = [w] + [w + k * d - p for k in range(1, n - 1)]
+    w = WEIGHTS[n]
+    assert len(w) == n and sum(w) == 1 << WGT_SHIFT, f"weights of {n} segments: {w}"
+    t = n_bytes + (n - 1) * p
+    lens = [((t * w[k]) >> WGT_SHIFT) - (p if k else 0) for k in range(n - 1)]
     lens.append(n_bytes - sum(lens))
     out = []
     start = 0
