@@ -3,10 +3,10 @@ by construction.
 
 Construction. NUM_CLANES whole jobs (lanes=1) of the same bytes, one per lane, posted on one
 queue with one doorbell, so that the queue manager fetches them in one burst and dispatches
-them in consecutive cycles. Each job's length is chosen
-with the reference model so that the job has exactly two blocks: block 0 closes when it holds
-the token-buffer half's ``TB`` tokens (or its 65535 source bytes), and block 1, the segment's
-last, covers at most ``TAIL_CYCLES * CLANE_BYTES`` source bytes and closes at the segment's end.
+them in consecutive cycles. Each job's length is chosen with the reference model so that its
+first two blocks are: block 0, closed when it holds the token-buffer half's ``TB`` tokens (or its
+65535 source bytes), and block 1 of at most ``TAIL_CYCLES * CLANE_BYTES`` source bytes, closed at
+the segment's end or at the start of a tail zone where the token buffer closes blocks early.
 So each lane presents its second request at most about ``TAIL_CYCLES`` lane cycles after its
 first. The table builder takes a request only while its front end is idle, and its front end
 spends at least ``8 + sum over the 40 histogram reads of max(1, ceil(k / 4)) + (m_ll - 1) +
@@ -49,6 +49,9 @@ TAIL_CYCLES = 24  # lane cycles of source in the last block, at most
 HIST_READS = 40  # histogram reads of eight counters (table builder page, "Timing")
 HIST_RD_N = 8
 FRONT_FIXED = 8 + 3  # the front end's fixed cycles besides the reads and the merges
+# Widths of the tail zones the token buffer closes blocks at (compression algorithm page,
+# "Blocks": 8192, 24576 and 49152 bytes before the segment's end), and none.
+ZONES = (0, 8192, 24576, 49152)
 
 
 def front_end_cycles(f_ll, f_d) -> int:
@@ -68,25 +71,30 @@ def block_hist(block):
 
 
 def two_block_source(cfg, kind: str, seed: int, fmt, huff):
-    """Bytes of ``kind`` cut so that the model codes them as two blocks, the second of at most
-    ``TAIL_CYCLES * CLANE_BYTES`` source bytes; returns (bytes, front-end bound of block 0)."""
+    """Bytes of ``kind`` cut so that the model's first two blocks are a full block (``TB``
+    tokens or 65535 source bytes) and one of at most ``TAIL_CYCLES * CLANE_BYTES`` source bytes;
+    returns (bytes, front-end bound of block 0, tokens of block 0, bytes of block 1). Block 1
+    closes at the end of the segment or, where the token buffer closes blocks early before the
+    segment's end (compression algorithm page, "Blocks"), at the start of the next tail zone, so
+    the job is cut at block 0's end plus a short tail plus each zone width in turn."""
     tail_max = TAIL_CYCLES * cfg.clane_bytes
-    # Block 0 covers at most 65535 source bytes, so the probe holds it and any tail.
-    probe = casegen.KINDS[kind](seed, 65536 + 4 * cfg.tokbuf_depth)
-    first = model_result(cfg, probe, fmt, Level.FAST, huff)
-    b0 = block_hist(first.detail.blocks[0][0])[2]
-    for tail in (tail_max // 2, tail_max // 4, tail_max):
-        data = probe[:b0 + tail]
-        res = model_result(cfg, data, fmt, Level.FAST, huff)
-        blocks = res.detail.blocks[0]
-        if len(blocks) != 2:
-            continue
-        last = block_hist(blocks[1])[2]
-        if 0 < last <= tail_max:
-            f_ll, f_d, _ = block_hist(blocks[0])
-            return data, front_end_cycles(f_ll, f_d), len(blocks[0].tokens), last
-    raise AssertionError(f"test construction: no cut of {kind} (seed {seed}) gives two blocks "
-                         f"with a last block of at most {tail_max} source bytes")
+    # Block 0 covers at most 65535 source bytes, so the probe holds it, any tail and any zone.
+    probe = casegen.KINDS[kind](seed, 65536 + 4 * cfg.tokbuf_depth + max(ZONES))
+    first = model_result(cfg, probe[:65536 + 4 * cfg.tokbuf_depth], fmt, Level.FAST, huff)
+    blk0 = first.detail.blocks[0][0]
+    b0 = block_hist(blk0)[2]
+    for zone in ZONES:
+        for tail in (tail_max // 2, tail_max // 4, tail_max):
+            data = probe[:b0 + tail + zone]
+            blocks = model_result(cfg, data, fmt, Level.FAST, huff).detail.blocks[0]
+            if len(blocks) < 2 or len(blocks[0].tokens) != len(blk0.tokens):
+                continue
+            last = block_hist(blocks[1])[2]
+            if 0 < last <= tail_max:
+                f_ll, f_d, _ = block_hist(blocks[0])
+                return data, front_end_cycles(f_ll, f_d), len(blocks[0].tokens), last
+    raise AssertionError(f"test construction: no cut of {kind} (seed {seed}) gives a full block "
+                         f"followed by one of at most {tail_max} source bytes")
 
 
 class ReqMonitor:
