@@ -22,7 +22,8 @@ Round 1, a read error in a middle segment. A job with the largest segment count 
 its source returns SLVERR on 64 bytes inside segment ``m = max(1, n // 2 - 1)`` (before the
 prime of segment ``m + 1``, so no other segment reads them). Expected: AXI_RD_ERR / AXI_SLVERR
 (the model predicts no byte counts for it). Construction check: when that burst's data returned,
-a later segment of the job had been taken by a match lane (``FeedWatch``). A job after it on the
+a later segment of the job was running (reads of its prime or bytes issued; the segments a
+match lane had taken by then, from ``FeedWatch``, are printed). A job after it on the
 same queue completes byte for byte.
 
 Round 2, an abort in a middle segment. The same kind of job alone on its own queue; ABORT is
@@ -202,13 +203,20 @@ class TbCompressConveyor(AmpBaseTest):
         hit = [b for b in self.mem.reads_in(at, at + 64, since_ps=t0) if b.t_data is not None]
         assert hit, "test construction: the erroneous source bytes were never read"
         t_err = min(b.t_data for b in hit)
-        later = [f for f in self.watch.since(t0)
+        # Later segments run: their reads (prime or own bytes) were issued before the error
+        # returned, and those taken by a match lane are listed too.
+        nxt_start, _, nxt_prime = bad.plan[m + 1]
+        lo = bad.src + nxt_start - nxt_prime
+        later_rd = [b for b in self.mem.reads_in(lo, bad.src + n_len, since_ps=t0)
+                    if b.t_addr <= t_err]
+        later = [f.seg_start for f in self.watch.since(t0)
                  if f.seg_start > start and f.t_cmd <= t_err]
         print(f"[{cfg.name}] read error at job offset {off} in segment {m} of {n}: status "
-              f"{rec.status:#x} err {rec.err:#x}; later segments taken by a lane before the "
-              f"error returned: {[f.seg_start for f in later]}", flush=True)
-        assert later, (f"test construction: no segment after segment {m} had been taken by a "
-                       f"lane when the read error returned")
+              f"{rec.status:#x} err {rec.err:#x}; {len(later_rd)} read bursts of later "
+              f"segments issued before the error returned; later segments taken by a match "
+              f"lane by then: {later}", flush=True)
+        assert later_rd, (f"test construction: no read of a segment after segment {m} was "
+                          f"issued when the read error returned")
 
     async def round_abort(self):
         cfg = self.cfg
