@@ -19,8 +19,9 @@ Python's zlib, nothing written past it (guard bytes); among the jobs the model's
 include 2, 4 (where the configuration reaches it) and the configuration's largest count.
 
 Round 1, a read error in a middle segment. A job with the largest segment count ``n``, prime 4K;
-its source returns SLVERR on 64 bytes inside segment ``m = max(1, n // 2 - 1)`` (before the
-prime of segment ``m + 1``, so no other segment reads them). Expected: AXI_RD_ERR / AXI_SLVERR
+its source returns SLVERR on 64 bytes in the middle of segment ``m`` (before the prime of
+segment ``m + 1``, so no other segment reads them), ``m = NUM_CLANES``: the first segment a lane
+takes after its first one, while the lanes after it take the segments after ``m``. Expected: AXI_RD_ERR / AXI_SLVERR
 (the model predicts no byte counts for it). Construction check: when that burst's data returned,
 a later segment of the job was running (reads of its prime or bytes issued; the segments a
 match lane had taken by then, from ``FeedWatch``, are printed). A job after it on the
@@ -66,7 +67,12 @@ ERR_PRIME = 4096
 CAP_PRIME = 4096
 
 
-def middle(n: int) -> int:
+def middle(cfg, n: int) -> int:
+    """The middle segment the error and the abort hit: the first of the second round of lanes
+    (segment NUM_CLANES, which a lane takes after its first segment) when a later one follows,
+    so that the segments after it are running on the other lanes; else n // 2 - 1 (at least 1)."""
+    if n >= cfg.num_clanes + 2:
+        return cfg.num_clanes
     return max(1, n // 2 - 1)
 
 
@@ -181,7 +187,7 @@ class TbCompressConveyor(AmpBaseTest):
         bad = self.job(qs, n_len, 0, ERR_PRIME, 0, "read error", huff=Huff.FIXED,
                        fmt=Fmt.ZLIB)
         n = len(bad.plan)
-        m = middle(n)
+        m = middle(cfg, n)
         assert m < n - 1, f"test construction: {n} segments leave no segment after {m}"
         start, length, _ = bad.plan[m]
         off = start + min(length // 2, length - ERR_PRIME - 1024)
@@ -226,7 +232,7 @@ class TbCompressConveyor(AmpBaseTest):
         n_len = max_count_len(cfg, self.rng, ERR_PRIME)
         job = self.job(qa, n_len, 0, ERR_PRIME, 2, "abort", huff=Huff.DYNAMIC)
         n = len(job.plan)
-        m = middle(n)
+        m = middle(cfg, n)
         assert m < n - 1, f"test construction: {n} segments leave no segment after {m}"
         start_m = job.plan[m][0]
         t0 = now_ps()
