@@ -574,7 +574,8 @@ module amp_top #(
     .CLANE_BYTES(CLANE_BYTES),
     .DATA_BYTES (DATA_BYTES),
     .CWIN_BYTES (CWIN_BYTES),
-    .HOLD_WORDS (HOLD_WORDS)
+    .HOLD_WORDS (HOLD_WORDS),
+    .PRIME_BYTES(2 * CLANE_BYTES)
   ) u_seg (
     .clk_i      (core_clk_i),
     .rst_ni     (seg_rst_n),

@@ -10,7 +10,7 @@ module amp_mlane_asm_chk #(
   localparam int unsigned KMAX   = 32,
   localparam int unsigned HWORDS = WIN / W + KMAX,
   localparam int unsigned HWI_W  = $clog2(HWORDS),
-  localparam int unsigned CNT_W  = $clog2(W + 1),
+  localparam int unsigned CNT_W  = $clog2(2 * W + 1),
   localparam int unsigned FLT_W  = $clog2(KMAX + 1)
 ) (
   input logic             clk_i,

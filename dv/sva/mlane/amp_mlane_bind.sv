@@ -31,9 +31,10 @@ bind amp_mlane amp_mlane_sel_chk #(
   .clk_i      (clk_i),
   .rst_ni     (rst_ni),
   .start_i    (u_asm.start_i),
-  .accept     (u_asm.take_slot),
+  .words      ({u_asm.add_pair, u_asm.add_one}),
   .last_seen_q(u_asm.last_seen_q),
   .adv        (u_sel.adv),
+  .rec_words  (u_sel.rec.prime_all ? 2'd2 : 2'd1),
   .new_rd     (u_sel.new_rd),
   .cont_rd    (u_sel.cont_rd),
   .ex_d       (u_sel.ex.d),
@@ -66,7 +67,7 @@ bind amp_mlane_asm amp_mlane_asm_chk #(
 );
 
 bind amp_mlane_hash amp_mlane_hash_chk #(
-  .W(W),
+  .W(2 * W),
   .B(B)
 ) u_amp_mlane_hash_chk (
   .clk_i        (clk_i),

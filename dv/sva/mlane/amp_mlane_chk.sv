@@ -6,29 +6,30 @@
 module amp_mlane_chk
   import amp_pkg::*;
 #(
-  parameter  int unsigned W     = 8,
-  parameter  int unsigned WIN   = 32768,
-  localparam int unsigned CNT_W = $clog2(W + 1)
+  parameter  int unsigned W      = 8,
+  parameter  int unsigned WIN    = 32768,
+  localparam int unsigned CNT_W  = $clog2(W + 1),
+  localparam int unsigned BCNT_W = $clog2(2 * W + 1)
 ) (
-  input logic                 clk_i,
-  input logic                 rst_ni,
+  input logic                  clk_i,
+  input logic                  rst_ni,
   // Segment command
-  input logic                 seg_valid,
-  input logic                 seg_ready,
-  input seg_cmd_t             seg_cmd,
+  input logic                  seg_valid,
+  input logic                  seg_ready,
+  input seg_cmd_t              seg_cmd,
   // Byte stream
-  input logic                 bs_valid,
-  input logic                 bs_ready,
-  input logic     [  W*8-1:0] bs_data,
-  input logic     [CNT_W-1:0] bs_nbytes,
-  input logic                 bs_last,
+  input logic                  bs_valid,
+  input logic                  bs_ready,
+  input logic     [ 2*W*8-1:0] bs_data,
+  input logic     [BCNT_W-1:0] bs_nbytes,
+  input logic                  bs_last,
   // Token stream
-  input logic                 tok_valid,
-  input logic                 tok_ready,
-  input token_t   [    W-1:0] tok_tok,
-  input logic     [CNT_W-1:0] tok_count,
-  input logic                 tok_eob,
-  input logic                 tok_last
+  input logic                  tok_valid,
+  input logic                  tok_ready,
+  input token_t   [     W-1:0] tok_tok,
+  input logic     [ CNT_W-1:0] tok_count,
+  input logic                  tok_eob,
+  input logic                  tok_last
 );
   a_seg_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -46,9 +47,26 @@ module amp_mlane_chk
       bs_last
   ));
 
+  // Full count of the next beat: 2W (or the rest of the prime) while prime bytes are due, W
+  // after them.
+  logic [31:0] pleft_q;
+  logic [31:0] full;
+
+  assign full = (pleft_q == '0) ? 32'(W) : ((pleft_q < 32'(2 * W)) ? pleft_q : 32'(2 * W));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pleft_q <= '0;
+    end else if (seg_valid && seg_ready) begin
+      pleft_q <= seg_cmd.prime_len;
+    end else if (bs_valid && bs_ready) begin
+      pleft_q <= (pleft_q > 32'(bs_nbytes)) ? pleft_q - 32'(bs_nbytes) : '0;
+    end
+  end
+
   a_bs_nbytes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    bs_valid |-> (bs_nbytes <= CNT_W'(W)) && (bs_last || (bs_nbytes == CNT_W'(W))));
+    bs_valid |-> (32'(bs_nbytes) <= full) && (bs_last || (32'(bs_nbytes) == full)));
 
   a_tok_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

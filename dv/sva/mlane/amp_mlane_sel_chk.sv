@@ -20,10 +20,11 @@ module amp_mlane_sel_chk #(
   input logic             rst_ni,
   // Assembler
   input logic             start_i,      // segment start
-  input logic             accept,       // a beat takes a history word (not an empty last beat)
+  input logic [      1:0] words,        // history words taken in this cycle (0, 1 or 2)
   input logic             last_seen_q,  // the segment's last beat is in
   // Selector
   input logic             adv,          // a window is consumed
+  input logic [      1:0] rec_words,    // history words of the consumed window (2: prime)
   input logic             new_rd,
   input logic             cont_rd,
   input logic [     15:0] ex_d,         // distance of the chain's open match
@@ -61,8 +62,8 @@ module amp_mlane_sel_chk #(
       written_q <= '0;
       y_q       <= '0;
     end else begin
-      if (accept) written_q <= written_q + 32'd1;
-      if (adv) y_q <= rec_last ? '0 : y_q + 32'd1;
+      written_q <= written_q + 32'(words);
+      if (adv) y_q <= rec_last ? '0 : y_q + 32'(rec_words);
     end
   end
 

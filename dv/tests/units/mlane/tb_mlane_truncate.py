@@ -112,10 +112,11 @@ class TruncatedSegment(Segment):
                 self.src, cfg, self.level, self.seg_start, end, self.prime_len)
         else:
             # The stream ends inside the prime: no token; the prime positions below P0 + D
-            # still go through the hash table, and those dropped are counted. The model's
-            # segment [P0 + D, P0 + D) with a prime of D bytes is exactly that.
+            # still go through the hash table, on the prime-window grid of the command's
+            # prime_len (compression page, "Priming"), and those dropped are counted. The
+            # model's segment of the command with its end at P0 + D is exactly that.
             self.expected, self.exp_drops = compress.tokenize(
-                self.src, cfg, self.level, end, end, self.sent)
+                self.src, cfg, self.level, self.seg_start, end, self.prime_len)
 
     def cmd(self):
         return pack_seg_cmd(tag=self.tag, level=self.level, huff=0, first_seg=1, last_seg=1,
