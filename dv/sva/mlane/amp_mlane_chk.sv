@@ -1,5 +1,7 @@
 // amp_mlane_chk: bound checker of amp_mlane's ports (passive, no outputs).
 // Checks: the seg, bytes_in and tok handshakes hold valid with a stable payload until ready;
+// a taken byte beat carries 2W bytes (or the prime's rest) while prime bytes are due, then W
+// (fewer only on the last beat);
 // a token beat has 1 .. W tokens (0 only on the last beat) and eob low; every emitted match has
 // a distance of 1 .. CWIN_BYTES (its length 3 .. 258 is the token encoding's range, and the
 // selector checker checks the length before it is encoded). Reset disables every property.
@@ -64,9 +66,11 @@ module amp_mlane_chk
     end
   end
 
+  // Checked on the taken beat: the next segment's first beat may be offered before the lane
+  // takes that segment's command, and its size is defined by that command.
   a_bs_nbytes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    bs_valid |-> (32'(bs_nbytes) <= full) && (bs_last || (32'(bs_nbytes) == full)));
+    bs_valid && bs_ready |-> (32'(bs_nbytes) <= full) && (bs_last || (32'(bs_nbytes) == full)));
 
   a_tok_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
