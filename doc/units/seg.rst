@@ -562,7 +562,7 @@ the conveyor's figure with these per-segment delays (``rate_rules.py tail``):
      - delay per segment 0 .. 5 (cycles)
      - B/cycle
      - size at table
-   * - (49152, 24576, 8192), the Blocks section's rule
+   * - (49152, 24576, 8192)
      - 3,255, 2,890, 1,332, 3,551, 1,186, 1,314
      - 22.43
      - 22.85
@@ -591,12 +591,14 @@ the conveyor's figure with these per-segment delays (``rate_rules.py tail``):
      - 24.32
      - 24.32
 
-The last column has the segment's size final at its last block's table result (the table
+The block cut of this release (compression page, "Blocks") has no early close: the figure it
+gets is the "none" row. The zones counted back from the segment's end are the rated next step
+(known issues). The last column has the segment's size final at its last block's table result (the table
 builder's exact cost gives the block's size) instead of at its last encode end; the output
 still reaches the write channel at the encode. The weights of ``n = 6`` tuned at a uniform
 delay of 1,400 cycles are the rule's own (no better weights found), 24.65 B/cycle.
 
-With the Blocks section's tails the search stalls up to 2,250 cycles in a segment: the first
+With the tails (49152, 24576, 8192) the search stalls up to 2,250 cycles in a segment: the first
 zone's greedy cut at 16K tokens leaves a short block before the first threshold, and the block
 after it cannot fill its half until the 16K-token block's table and encode are done. Zones
 counted back from the segment's end over the whole segment ("every 24,576": thresholds at

@@ -1,10 +1,8 @@
 """Blocks of a segment (compression algorithm page, "Blocks" to "Block bit costs").
 
 ``cut_blocks``: a block takes tokens in order and closes before a token that would make it hold
-more than ``TB`` tokens or cover more than 65535 source bytes, or that is the first token of
-a new early-close zone: a token starting at ``s`` (source bytes of the segment's earlier tokens)
-lies in zone ``(seg_len - s - 1) >> 14``, so the thresholds are ``seg_len - 16384 * k`` for every
-``k >= 1`` with ``16384 * k < seg_len``. A segment of zero bytes has no block.
+more than ``TB`` tokens or cover more than 65535 source bytes. A segment of zero bytes has no
+block. (An optional set of early-close thresholds serves the timing model's ratings only.)
 
 ``plan_block``: for one block's histograms (``f_ll`` with the end-of-block count, ``f_d``), its
 source byte count, the Huffman mode and the bit position ``pos`` of its header, everything the
@@ -43,24 +41,24 @@ BT_DYNAMIC = 2
 BTYPE_NAMES = {BT_STORED: "stored", BT_FIXED: "fixed", BT_DYNAMIC: "dynamic"}
 
 
-# Early-close zone length in source bytes, both configurations ("Blocks", "Early close").
+# Early-close zones of blocks are not part of the rule: a block closes only at TB tokens or
+# 65535 source bytes. ``tail`` lets the timing model rate candidate rules (dv/model/timing):
+# a set of distances from the segment's end, each of whose thresholds starts a new block.
 ZONE_BYTES = 16384
 
 
 def zone_tails(seg_len: int, zone: int = ZONE_BYTES) -> Tuple[int, ...]:
-    """Distances from the segment's end of its early-close thresholds: every multiple of
-    ``zone`` below ``seg_len``."""
+    """Candidate rule for rating: distances from the segment's end of thresholds at every
+    multiple of ``zone`` below ``seg_len``."""
     return tuple(zone * k for k in range(1, (seg_len - 1) // zone + 1)) if seg_len > 0 else ()
 
 
 def cut_blocks(tokens: Sequence[Token], tb: int,
-               tail: Optional[Sequence[int]] = None) -> List[List[Token]]:
-    """Blocks of a segment's tokens. The thresholds ``seg_len - tail[j]`` split the segment's
-    bytes into zones; a token belongs to the zone of its start and no block holds tokens of two
-    zones. ``tail`` None is the rule (``zone_tails``); an explicit set is for rating others."""
+               tail: Sequence[int] = ()) -> List[List[Token]]:
+    """Blocks of a segment's tokens (greedy cut). A candidate set ``tail`` of distances from
+    the segment's end (rating only) adds thresholds ``seg_len - tail[j]``: a token belongs to
+    the zone of its start and no block holds tokens of two zones."""
     seg_len = sum(token_bytes(t) for t in tokens)
-    if tail is None:
-        tail = zone_tails(seg_len)
     thresholds = sorted(seg_len - t for t in tail if seg_len > t)
     blocks: List[List[Token]] = []
     cur: List[Token] = []

@@ -12,7 +12,7 @@ import casegen
 import pytest
 
 from ampmodel import bitstream, blocks, compress, framing, huffman
-from ampmodel.blocks import BT_DYNAMIC, BT_FIXED, BT_STORED, ZONE_BYTES, cut_blocks
+from ampmodel.blocks import BT_DYNAMIC, BT_FIXED, BT_STORED, cut_blocks
 from ampmodel.codes import Err, Fmt, Huff, Level, Status
 from ampmodel.config import Config
 from ampmodel.descriptor import Descriptor
@@ -160,70 +160,16 @@ def test_token_word_roundtrip():
 
 
 def test_block_cut():
-    # 77,410 bytes: thresholds 77410 - 16384 k = 61026, 44642, 28258, 11874; the matches start
-    # at 10 + 258 j, so matches 46, 110, 173 and 237 (tokens 56, 120, 183, 247) open the zones;
-    # 16 tokens per block.
     toks = [("L", 1)] * 10 + [("M", 258, 1)] * 300
     blocks = cut_blocks(toks, 16)
-    assert [len(b) for b in blocks] == ([16, 16, 16, 8] + [16] * 4 + [16, 16, 16, 15] + [16] * 4
-                                        + [16, 16, 16, 15])
-    # 154,800 bytes: nine thresholds 154800 - 16384 k open at matches 29, 92, 156, 219, 283,
-    # 346, 410, 473, 537; no zone reaches the 65535-byte cut (64 * 258 bytes at most).
+    assert [len(b) for b in blocks] == [16] * 19 + [6]
     toks = [("M", 258, 1)] * 600
     blocks = cut_blocks(toks, 16384)
-    assert [len(b) for b in blocks] == [29, 63, 64, 63, 64, 63, 64, 63, 64, 63]
-    # 65,536 bytes of literals: zones at 16384, 32768, 49152.
+    # 65535 // 258 = 254 matches per block (254 * 258 = 65532).
+    assert [len(b) for b in blocks] == [254, 254, 92]
     toks = [("L", 0)] * 65535 + [("L", 1)]
-    assert [len(b) for b in cut_blocks(toks, 1 << 20)] == [16384] * 4
-    # Greedy only: no zone closes a segment of at most 16384 bytes; 16385 bytes close after
-    # the first token (threshold 1).
-    assert [len(b) for b in cut_blocks([("L", 0)] * 8192, 1000)] == [1000] * 8 + [192]
-    assert [len(b) for b in cut_blocks([("L", 0)] * 16384, 1 << 20)] == [16384]
-    assert [len(b) for b in cut_blocks([("L", 0)] * 16385, 1 << 20)] == [1, 16384]
-    # A match crossing a threshold stays in the zone of its start: 16,641 bytes, the threshold
-    # 257 lies inside the first match, so the block after it starts at the next token.
-    toks = [("M", 258, 1)] + [("L", 0)] * 16383
-    assert [len(b) for b in cut_blocks(toks, 1 << 20)] == [1, 16383]
+    assert [len(b) for b in cut_blocks(toks, 1 << 20)] == [65535, 1]
     assert cut_blocks([], 16) == []
-
-
-def page_cut(tokens, tb):
-    """The page's own wording of the early close: for each k >= 1 with 16384 k < seg_len, the
-    token with the smallest start >= seg_len - 16384 k starts a new block; conditions 1 and 2
-    count from the last close."""
-    seg_len = sum(compress.token_bytes(t) for t in tokens)
-    opens = set()
-    for k in range(1, seg_len // ZONE_BYTES + 1):
-        t_len = ZONE_BYTES * k
-        if seg_len > t_len:
-            start = 0
-            for i, t in enumerate(tokens):
-                if start >= seg_len - t_len:
-                    opens.add(i)
-                    break
-                start += compress.token_bytes(t)
-    out, cur, covered = [], [], 0
-    for i, t in enumerate(tokens):
-        n = compress.token_bytes(t)
-        if cur and (len(cur) == tb or covered + n > 65535 or i in opens):
-            out.append(cur)
-            cur, covered = [], 0
-        cur.append(t)
-        covered += n
-    return out + ([cur] if cur else [])
-
-
-def test_block_cut_page_wording():
-    rng = random.Random(77)
-    for _ in range(60):
-        toks = []
-        for _ in range(rng.randint(0, 3000)):
-            if rng.random() < 0.5:
-                toks.append(("L", rng.randrange(256)))
-            else:
-                toks.append(("M", rng.choice((3, 4, 17, 130, 258)), 1))
-        tb = rng.choice((16, 100, 4096, 16384))
-        assert cut_blocks(toks, tb) == page_cut(toks, tb)
 
 
 @pytest.mark.parametrize("cfg", CFGS)
@@ -233,8 +179,7 @@ def test_many_blocks_inflate(cfg):
     stream, toks, _ = compress_bytes(data, cfg, Fmt.RAW)
     ntok = len(toks[0])
     assert ntok > 2 * cfg.tokbuf_depth
-    assert cut_blocks(toks[0], cfg.tokbuf_depth) == page_cut(toks[0], cfg.tokbuf_depth)
-    assert len(cut_blocks(toks[0], cfg.tokbuf_depth)) >= -(-ntok // cfg.tokbuf_depth)
+    assert len(cut_blocks(toks[0], cfg.tokbuf_depth)) == -(-ntok // cfg.tokbuf_depth)
     assert zlib.decompress(stream, -15) == data
 
 
@@ -474,29 +419,21 @@ def test_fibonacci_literals_15_bit_limit():
         counts[3 * i + 1] = c
     toks = _literal_tokens(counts, 1)
     assert len(toks) < cfg.tokbuf_depth
-    # 16,384 bytes after them put an early-close threshold exactly at their end (one block).
-    fill = [("M", 258, 1)] * 63 + [("M", 130, 1)]
-    blks = _encode_tokens(toks + fill, cfg, Huff.DYNAMIC)
-    assert len(blks) == 2 and blks[0].tokens == toks
+    blks = _encode_tokens(toks, cfg, Huff.DYNAMIC)
+    assert len(blks) == 1
     p = blks[0].plan
     tree = huffman.tree_bl_count(p.f_ll, huffman.sort_symbols(p.f_ll))
     assert len(tree) - 1 == 18 and max(p.len_ll) == 15
-    # Distance codes too: Fibonacci counts over 17 distance symbols (a tree of depth 16), 4,180
-    # matches of 3 bytes (12,540 bytes) after 32,768 literal bytes of history. Two whole zones
-    # of literals after them put a threshold at their end (45,308) and the one before it at
-    # 28,924, so the matches share one block with the 3,844 literals before them only.
+    # Distance codes too: Fibonacci counts over 19 distance symbols.
     fd = [1, 1]
-    while len(fd) < 17:
+    while len(fd) < 19:
         fd.append(fd[-1] + fd[-2])
     lits = [("L", b) for b in casegen.incompressible(2, 32768)]
     matches = [("M", 3, DIST_BASE[s]) for s, c in enumerate(fd) for _ in range(c)]
     random.Random(3).shuffle(matches)
-    fill = [("L", b) for b in casegen.incompressible(5, 2 * ZONE_BYTES)]
-    toks = lits + matches + fill
+    toks = lits + matches
     blks = _encode_tokens(toks, cfg, Huff.DYNAMIC)
-    with_d = [b for b in blks if sum(b.plan.f_d)]
-    assert len(with_d) == 1 and with_d[0].tokens == lits[-3844:] + matches
-    p = with_d[0].plan
+    p = [b for b in blks if sum(b.plan.f_d)][-1].plan
     assert max(p.len_d) == 15
     assert len(huffman.tree_bl_count(p.f_d, huffman.sort_symbols(p.f_d))) - 1 > 15
 
@@ -558,46 +495,28 @@ def test_degenerate_histograms(cfg, huff):
 
 @pytest.mark.parametrize("cfg", CFGS, ids=lambda c: c.name)
 def test_full_token_blocks(cfg):
-    # Random bytes: nearly every token a literal, so blocks are full TB-token halves. The
-    # segment is 2 TB + 100 bytes before two whole zones of ZONE_BYTES: its thresholds are
-    # L - ZONE_BYTES k; each zone is cut greedily on its own, so the block count is the sum over
-    # the zones of ceil(tokens / TB) (the few matches of random bytes change lengths only).
+    # Random bytes: every token a literal, so blocks are full TB-token halves.
     tb = cfg.tokbuf_depth
-    n = 2 * tb + 100 + 2 * ZONE_BYTES
-    data = casegen.incompressible(4, n)
-    thr = sorted(n - ZONE_BYTES * k for k in range(1, n // ZONE_BYTES + 1) if n > ZONE_BYTES * k)
+    data = casegen.incompressible(4, 2 * tb + 100)
     for huff in HUFFS:
         d = check_job(data, cfg, Fmt.ZLIB, Level.FAST, huff)
-        lens = [len(b.tokens) for b in d.blocks[0]]
-        starts, pos = [], 0
-        for t in d.tokens[0]:
-            starts.append(pos)
-            pos += compress.token_bytes(t)
-        bounds = [0] + thr + [n]
-        per_zone = [sum(1 for s in starts if lo <= s < hi) for lo, hi in zip(bounds, bounds[1:])]
-        want = sum(-(-z // tb) for z in per_zone if z)
-        assert len(lens) == want and sum(lens) == len(d.tokens[0])
-        assert max(lens) == max(min(tb, z) for z in per_zone)
-        btype = BT_DYNAMIC if huff == Huff.DYNAMIC else BT_STORED
-        assert [b.btype for b in d.blocks[0]] == [btype] * want
+        assert [len(b.tokens) for b in d.blocks[0]][:2] == [tb, tb] and len(d.blocks[0]) == 3
+        want = BT_DYNAMIC if huff == Huff.DYNAMIC else BT_STORED
+        assert [b.btype for b in d.blocks[0]] == [want] * 3
         # Stored blocks start at pos 0, end byte aligned: every pos is 0.
         if huff == Huff.AUTO:
-            assert [b.plan.pos for b in d.blocks[0]] == [0] * want
+            assert [b.plan.pos for b in d.blocks[0]] == [0, 0, 0]
 
 
 def test_auto_choices():
     cfg = SRV
-    # At most 16,384 bytes: one block (no early close).
-    d = check_job(casegen.incompressible(5, 16384), cfg, Fmt.RAW, Level.FAST, Huff.AUTO)
+    d = check_job(casegen.incompressible(5, 12000), cfg, Fmt.RAW, Level.FAST, Huff.AUTO)
     assert [b.btype for b in d.blocks[0]] == [BT_STORED]
     for data in (b"a", b"hello", b"abcabcabc", b"hello, hello, hello"):
         d = check_job(data, cfg, Fmt.RAW, Level.FAST, Huff.AUTO)
         assert [b.btype for b in d.blocks[0]] == [BT_FIXED], data
-    d = check_job(casegen.text(6, 8192), cfg, Fmt.RAW, Level.FAST, Huff.AUTO)
-    assert [b.btype for b in d.blocks[0]] == [BT_DYNAMIC]
-    # 50,000 bytes of text: four zones (thresholds 33616, 17232, 848), each of dynamic blocks.
     d = check_job(casegen.text(6, 50000), cfg, Fmt.RAW, Level.FAST, Huff.AUTO)
-    assert [b.btype for b in d.blocks[0]] == [BT_DYNAMIC] * 4
+    assert [b.btype for b in d.blocks[0]] == [BT_DYNAMIC]
     # pos follows the chosen types: a fixed block then a stored block in one segment.
     toks = [("L", 0x61)] * 10 + [("L", b) for b in casegen.incompressible(7, cfg.tokbuf_depth)]
     blks = _encode_tokens(toks, cfg, Huff.AUTO)

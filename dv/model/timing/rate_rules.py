@@ -194,7 +194,7 @@ def main(argv):
 
 # Zones counted back from the segment's end over the whole segment (segments up to 1.5 MiB).
 EVERY_24K = tuple(24576 * k for k in range(64, 0, -1)) + (8192,)
-EVERY_16K = tuple(16384 * k for k in range(96, 0, -1))  # the rule (blocks.zone_tails)
+EVERY_16K = tuple(16384 * k for k in range(96, 0, -1))
 
 
 def tail_rating(tails=((49152, 24576, 8192), (), (61440, 43008, 27648, 13312),
