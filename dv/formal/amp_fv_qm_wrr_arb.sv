@@ -25,12 +25,13 @@ module amp_fv_qm_wrr_arb #(
   input logic [NUM_QUEUES-1:0][WEIGHT_W-1:0] weight_i,
   input logic                                use_i,
   input logic [    QIDX_W-1:0]               use_q_i,
-  input logic [    CRED_W-1:0]               use_n_i
+  input logic [    CRED_W-1:0]               use_n_i,
+  input logic [    QIDX_W-1:0]               rd_q_i
 );
   logic                  gnt_valid;
   logic [    QIDX_W-1:0] gnt_q;
   logic [NUM_QUEUES-1:0] gnt_onehot;
-  logic [    CRED_W-1:0] gnt_credit;
+  logic [    CRED_W-1:0] rd_credit;
 
   amp_qm_wrr_arb #(
     .NUM_QUEUES(NUM_QUEUES)
@@ -44,7 +45,8 @@ module amp_fv_qm_wrr_arb #(
     .gnt_valid_o (gnt_valid),
     .gnt_q_o     (gnt_q),
     .gnt_onehot_o(gnt_onehot),
-    .gnt_credit_o(gnt_credit),
+    .rd_q_i      (rd_q_i),
+    .rd_credit_o (rd_credit),
     .use_i       (use_i),
     .use_q_i     (use_q_i),
     .use_n_i     (use_n_i)
@@ -149,6 +151,23 @@ module amp_fv_qm_wrr_arb #(
     end
   end
 
+  // The last grant: its queue, its credit, and whether a use of that queue fell in its cycle
+  // (the arbiter's rd_credit_o then gives that credit in the next cycle).
+  logic              prev_valid_q;
+  logic [QIDX_W-1:0] prev_q_q;
+  logic [CRED_W-1:0] prev_credit_q;
+  logic              prev_use_q;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      prev_valid_q <= 1'b0;
+    end else begin
+      prev_valid_q <= ref_valid;
+    end
+    prev_q_q      <= ref_gnt;
+    prev_credit_q <= ref_gnt_credit;
+    prev_use_q    <= use_i && use_q_i == ref_gnt;
+  end
+
   always_comb begin
     if (rst_ni && !f_init_q) begin
       f_state_credit : assert (credit_eq == '1);
@@ -157,12 +176,15 @@ module amp_fv_qm_wrr_arb #(
       assert (mask_eq == '1 && 32'(ref_ptr_q[0]) < NUM_QUEUES && 32'(ref_ptr_q[1]) < NUM_QUEUES);
       f_ref_grant :
       assert (gnt_valid == ref_valid && (!ref_valid || (gnt_q == ref_gnt &&
-                            gnt_onehot == (NUM_QUEUES'(1) << ref_gnt) &&
-                            gnt_credit == ref_gnt_credit)));
+                            gnt_onehot == (NUM_QUEUES'(1) << ref_gnt))));
+      f_rd_credit : assert (rd_credit == ref_credit_q[rd_q_i]);
+      f_rd_grant_credit :
+      assert (!(prev_valid_q && rd_q_i == prev_q_q && !prev_use_q) ||
+              (rd_credit == prev_credit_q && rd_credit != '0));
       f_onehot : assert ((gnt_onehot & (gnt_onehot - 1'b1)) == '0);
       f_grant_requester : assert ((gnt_onehot & ~req_i) == '0);
       f_grant_class : assert (!gnt_valid || ref_cls_q[gnt_q] == ref_win);
-      f_grant_credit : assert (!gnt_valid || gnt_credit != '0);
+      f_grant_credit : assert (!ref_valid || ref_gnt_credit != '0);
       f_credit_max : assert (credit_max);
     end
   end

@@ -2,8 +2,9 @@
 // passive. The SVA twins of the formal proof dv/formal/qm_wrr_arb.sby: a reference of the
 // register map's rule ("Queue QoS", detailed on the queue manager page, "Fetch arbitration"),
 // with per queue a credit (0 .. 16) and the class taken at its last reload and per class a
-// round-robin pointer; the grant, its index and its credit equal the reference's; the grant is
-// one-hot or zero, only of a requester of the winning class, with credit; credits at most 16;
+// round-robin pointer; the grant and its index equal the reference's, the credit read port
+// gives the reference's credit (the granted queue's own in the cycle after its grant); the grant
+// is one-hot or zero, only of a requester of the winning class, with credit; credits at most 16;
 // the arbiter's credits, classes and masks equal the reference's.
 module amp_qm_wrr_arb_chk #(
   parameter  int unsigned NUM_QUEUES = 64,
@@ -21,7 +22,8 @@ module amp_qm_wrr_arb_chk #(
   input logic                                gnt_valid_o,
   input logic [    QIDX_W-1:0]               gnt_q_o,
   input logic [NUM_QUEUES-1:0]               gnt_onehot_o,
-  input logic [    CRED_W-1:0]               gnt_credit_o,
+  input logic [    QIDX_W-1:0]               rd_q_i,
+  input logic [    CRED_W-1:0]               rd_credit_o,
   input logic                                use_i,
   input logic [    QIDX_W-1:0]               use_q_i,
   input logic [    CRED_W-1:0]               use_n_i,
@@ -122,7 +124,18 @@ module amp_qm_wrr_arb_chk #(
   a_ref_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     gnt_valid_o == ref_valid && (!ref_valid || (gnt_q_o == ref_gnt &&
-      gnt_onehot_o == (NUM_QUEUES'(1) << ref_gnt) && gnt_credit_o == ref_gnt_credit)));
+      gnt_onehot_o == (NUM_QUEUES'(1) << ref_gnt))));
+  a_rd_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_credit_o == ref_credit_q[rd_q_i]);
+  // In the cycle after a grant the granted queue reads the credit it was granted with, unless a
+  // use of that queue fell in the grant cycle.
+  a_rd_grant_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ref_valid && !(use_i && use_q_i == ref_gnt) ##1 rd_q_i == $past(
+      ref_gnt
+  ) |-> rd_credit_o == $past(
+      ref_gnt_credit
+  ) && rd_credit_o != '0);
   a_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(gnt_onehot_o));
   a_grant_requester :
@@ -131,7 +144,7 @@ module amp_qm_wrr_arb_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     gnt_valid_o |-> ref_cls_q[gnt_q_o] == ref_win);
   a_grant_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) gnt_valid_o |-> gnt_credit_o != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ref_valid |-> ref_gnt_credit != '0);
   a_credit_max :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_max);
 endmodule : amp_qm_wrr_arb_chk
