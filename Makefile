@@ -4,8 +4,8 @@
 #               clock-gate cell's (the only latch driving a net named en_latch), no
 #               combinational loop, no undriven or multiply driven net
 #   make test   self-checking model, unit and top-level tests (pytest over cocotb/Verilator)
-#   make ci     lint, elab and test
-#   make formal SymbiYosys proofs of dv/formal, one line per proof (not in ci)
+#   make ci     lint, elab, test and formal
+#   make formal SymbiYosys proofs of dv/formal, one line per proof
 #   make synth  ASAP7 synthesis and slow-corner timing of the server configuration (not in ci)
 
 SHELL := /bin/bash
@@ -27,7 +27,7 @@ export TMPDIR ?= /tmp
 
 all: ci
 
-ci: lint elab test
+ci: lint elab test formal
 
 lint: lint-verilator lint-slang lint-format
 

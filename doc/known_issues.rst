@@ -10,50 +10,61 @@ release has none of the first three kinds.
 Features not built
 ------------------
 
-None that this page knows of among the requirements' features; the sign-off checks below are
-not built.
+- The short last block of a segment (architecture, "Multi-lane output placement and the segment
+  conveyor"): the token buffer closes a block only at ``TB`` tokens or 65,535 source bytes. An
+  early close at three tail thresholds was built on a side branch and measured (about 1,320 to
+  1,450 cycles from a segment's last search cycle to its size being final on server, against
+  1,950 to 2,850 without it and the architecture's 600), but the conveyor's timing model
+  (``dv/model/timing``, ``rate_rules.py tail``; segment unit page, "Throughput and the segment
+  conveyor") rates that rule below no early close (22.43 against 23.04 B/cycle: it stalls the
+  search behind the token buffer's two halves) and zones of 16 KiB counted back from each
+  segment's end at 24.32; that rule is not built, so none is in this tree. The 600-cycle aim is
+  not reachable with two token-buffer halves and the builder's 410 to 830 cycles per table
+  (model and probe); a segment's size taken from its last block's table cost rates at 24.22.
+- Next release (requirements, "Next release"): Zstandard frame decompression, LZ4 in both
+  directions, the high-ratio level with eight-deep chains and two-position lazy matching,
+  software-supplied Huffman tables and preset dictionaries, and compress-and-verify are not
+  built.
 
 Targets not met or not measured
 -------------------------------
 
 - 27 input bytes per cycle on 512 KiB, level fast, huff dynamic, prime 8K, lanes 4, 200-cycle
-  memory: 21.24 B/cycle (``tb_compress_throughput``, server, ``make test``). Two attempts. A
-  probe of the job (segment unit page, "Throughput and the stagger") shows each lane searching at
-  about 8 B/cycle and the write channel saturated from the end of segment 0 on (227,806 bytes
-  in 7,120 cycles, 32.0 B/cycle): the output of segments 1 to 3 can go to its final place only
-  once segment 0's size is final, 1,950 to 2,850 cycles after its search ends (its last
-  block's table, then that block's encode). A timing model calibrated on the run rates
-  ``STAGGER_SHIFT`` 4 to 7 at 19.6 to 21.2 B/cycle (5, the rule, is the best), and 23.7 B/cycle
-  for the best split even with no last-block delay, so 27 is out of reach of this placement at
-  this job's 55 % output ratio. Changes the page rates: a short last block per segment in the
-  token buffer (about 23.0, changes the output), each segment's final size reported from its
-  last block's table cost before the encode (about 22.1, output unchanged).
-- 500 MHz on ASAP7 (``make synth``): no whole-design figure for the present tree. The whole
-  run was ended by the out-of-memory killer three times (the last after 52 min of Yosys at
-  12.9 GB, with other builds sharing the machine's 23 GB); it needs a machine to itself. Unit
-  by unit (synthesis page, "Unit runs"; ``AMP_UNIT=<unit>`` of ``make synth``'s script), setup
-  at the slow corner before placement: the encoder -218.5 ps (19 end points, the output
-  accumulator's ready back through the packer into the distance code table reads), the queue
-  manager +63.5 ps without buffer trees but -175.3 ps (13 end points) with the pre-placement
-  buffer trees (the descriptor cache's credit count through the fetch start condition and the
-  64-queue weighted round robin to the fetch credit; the dispatch arbiter -34.5 ps), after this
-  release's registered fetch eligibility (-53.8 ps and -223.7 ps before it), the
-  inflate lane -112.0 ps (57, from its window head register through the decoder's step logic;
-  -1,132.6 ps before this release's loop pipeline), the segment unit -3,290.2 ps without buffer
-  trees (each holding buffer's read address drives 160 macros) and +622.7 ps with them; the
-  register unit, read DMA, match lane, token buffer, write DMA and debug unit meet 2,000 ps.
-  The table builder has no figure: its run was ended by the out-of-memory killer after 21 min
-  (an earlier one was stopped after 47 min in the mapping of its sorter). Two attempts at
-  the whole design, the inflate lane and the queue manager; one at the encoder (a registered
-  ready between its packer and accumulator meets timing, +403.8 ps, in a build of its own, but
-  moves the point where ``tb_compress_table_credit_hold`` finds the encoder stopped, whose
-  tuning must follow; not in this tree).
+  memory: 22.92 B/cycle (``tb_compress_throughput``, server, ``make test``; 21.24 before the
+  segment conveyor). Third attempt, the first with the conveyor: the job runs as six segments
+  of the split rule (compression page, "Segment split"), two per lane, each lane's second
+  segment starting 21 cycles after its first one's last input (feeder read-ahead); the last
+  search input is 3,231 cycles before the record, mostly the last blocks' tables and encodes.
+  The conveyor's timing model, calibrated on two runs of the test within 1 % (segment unit
+  page, "Throughput and the segment conveyor"), rates the best split of this form at 25.62
+  B/cycle with a 600-cycle last block and at 24.65 with 1,400 cycles; every later segment
+  re-reads its prime (552 KiB of reads at 31.9 B/cycle is 17,720 cycles of the 19,418 that
+  27 B/cycle allows) and four lanes at 8 B/cycle equal the read rate, so lanes that end early
+  leave the read channel idle. Priming at 16 B/cycle (this release's match lane) changes
+  nothing in the model for this job, since the read channel is saturated whenever a segment
+  primes. Next levers: the early close by 16 KiB zones (model 24.32) and a segment's size from
+  its last block's table cost (with it, 24.22 to 24.78).
+- 500 MHz on ASAP7 (``make synth``): no whole-design figure. The whole run of this session was
+  stopped by its memory guard after 57 minutes at 7.2 GB of Yosys, when the machine's free
+  memory fell under 2 GB with the other builds of the session; earlier runs were ended by the
+  out-of-memory killer (the last after 52 min at 12.9 GB). Unit by unit (synthesis page, "Unit
+  runs"; ``AMP_UNIT=<unit>`` of ``make synth``'s script), setup at the slow corner before
+  placement, raw / buffered: the encoder +436.2 / +523.8 ps and the queue manager +248.5 /
+  +81.0 ps (this release's merged-beat skid buffer, and the registered fetch start condition
+  and arbiter stage registers); the register unit, read DMA, match lane, token buffer, write
+  DMA and debug unit meet 2,000 ps in their last runs. Not timed since their changes: the
+  segment unit (conveyor, holding buffer in eight address groups of 20 macros each, against one
+  address net to 160 macros that failed the raw view at -3,290.2 ps), the match lane (2W
+  priming: the 16-offset bank arbitration and the 16:1 stored-byte select) and the inflate lane
+  (its bit-count register, two-part late shift, registered trailer start and 16-byte history
+  rows; -112.0 ps on 57 end points before them). The table builder has no figure (its runs were
+  ended for memory or time). Two attempts at the whole design, the inflate lane and the queue
+  manager; one at the encoder.
 - Table builder under ``huff = auto``: a block that ends dynamic takes 922 cycles from request
-  to the end of its result (``tb_htb_rate`` on bring-up, its one auto request; 1,198 before
-  this release's four-symbol cost scan; 932 to 943 on both configurations in a modified copy of
-  the test, not committed, in which every auto block ends dynamic) against the architecture's
-  budget of about 900; ``huff = dynamic`` (818 / 852 cycles worst, server / bring-up) is within
-  it, and the requirements' 4 KiB dynamic target (``huff = dynamic``) is met.
+  to the end of its result (``tb_htb_rate`` on bring-up, its one auto request; 932 to 943 on both
+  configurations in a modified copy of the test, not committed, in which every auto block ends
+  dynamic) against the architecture's budget of about 900; ``huff = dynamic`` (818 / 852 cycles
+  worst, server / bring-up) is within it, and the requirements' 4 KiB dynamic target is met.
 
 Failing tests
 -------------
@@ -61,23 +72,26 @@ Failing tests
 Each is a row of ``dv/known_failures.csv``; it runs in ``make test`` and reports as an expected
 failure.
 
-- ``tb_compress_throughput`` (server): 21.24 B/cycle against 27 (above).
-- ``tb_compress_htb_contend`` (bring-up): at most 1 of the 2 lanes requests a table at once.
-  With the two-request table credit (table builder page) results never wait, and the builder
-  (about 426 cycles per table) is faster than a bring-up lane closes its 4K-token blocks (at
-  least 1,024 cycles), so both lanes request at once only when their requests appear in the
-  same cycle; the test's jobs start a few register writes apart. The test passed on bring-up
-  before the table credit; on server it passes again (4 of 4 lanes at once in its auto round).
-  The outputs match the model.
+- ``tb_compress_throughput`` (server): 22.92 B/cycle against 27 (above).
+- ``tb_compress_table_credit_hold`` (server, bring-up): its construction check fails ("did not
+  stop in the page's narrow state"). Its stop point was tuned on the buffering between the token
+  port and the writer port, which this release changed twice: the encoder's merged-beat skid
+  buffer holds two more merged beats (encoder page, "Pipeline"), and under the conveyor split a
+  ``lanes = 2`` job below 128 KiB plus two primes has two segments, so no segment's output
+  passes the 128 KiB holding buffer on server. The construction must be rebuilt from those
+  pages (on server a four-segment job of about 720 KiB spread over four lanes). The credit it
+  guards is also proved (``make formal``, ``tokbuf_credit`` and ``enc_credit``), and with the
+  credit removed in a copy of the RTL the test's cycle watchdog fired on bring-up (the job never
+  got its record), before this release's changes.
 
 Sign-off checks not run
 -----------------------
 
-The requirements add coverage (90 % lines and branches and the test plan's cover points),
-formal (SymbiYosys proofs of small control blocks) and mutants (30 one-line faults) once every
-unit runs at the top level, and ``make pnr`` for a release. None of them is built or run. The
-cover points of the test plan are descriptions; no coverage data is collected. ``make synth``
-exists and was run as the synthesis page records; it is not part of CI.
+``make formal`` (SymbiYosys, ``dv/formal``; test plan, "Formal proofs") runs twelve proofs of
+small control blocks, each property with a concurrent twin in the bound checkers, in CI. Coverage (90 % of lines and branches and the test plan's cover points) and mutants (30
+one-line faults) are not built; the cover points of the test plan are descriptions and no
+coverage data is collected. ``make pnr`` is not built. ``make synth`` exists and was run unit by
+unit as the synthesis page records; it is not part of CI.
 
 Weaknesses
 ----------
@@ -89,17 +103,31 @@ Weaknesses
   room is left the lane waits, as before. A read error during a read-back is reported as an
   AXI write error; bytes held in a holding buffer when a job is stopped are still written.
 - The table credit (two requests per lane, table builder page) removes a deadlock found by
-  reasoning. ``tb_compress_table_credit_hold`` builds the page's circular state (every lane's
-  token buffer and encoder stalled by held write data, a lane with a block's last token beat
-  out, the next block closed and no free table half) and requires it, but it has not been shown
-  to hang on a design without the credit (on the tree before the credit the encoder stopped
-  elsewhere, as that tree's placement wrote provisional bytes). Its stop point is tuned on the
-  design's buffering (32 B and 16 B past the holding buffer): a change there makes its
-  construction check fail and the tuning must be redone. Three credit properties of the page
-  are not bound (halves plus pending requests, type-queue level plus pending requests, the
-  token-port hold after an end-of-block beat); the token-buffer and encoder checkers cover the
-  counts at the ports, and the encoder-side check allows the half's release in the cycle of the
-  releasing token beat, one cycle later than the page.
+  reasoning. ``tb_compress_table_credit_hold`` no longer reaches its construction (failing
+  tests, above). Its three credit properties of the page (halves plus pending requests,
+  type-queue level plus pending requests, the token-port hold after an end-of-block beat) are
+  bound (``amp_tokbuf_credit_chk``) and, with the encoder side, proved on small parameters.
+- Formal (``make formal``): the encoder's token-port hold and the queue manager's completion
+  ring order are not proved (SVA only); the encoder-credit proof assumes the hold and the
+  builder's result order; the clock-crossing proof takes ideal synchronizers and one joint
+  reset; every proof uses small parameters (the server sizes are checked by the SVA twins in
+  simulation only); six harness invariants have no SVA twin; the new SVA twins have not been
+  shown to fail in simulation; the token buffer's request-gate fault is caught only with a base
+  case of 16 (its proof runs at depth 4).
+- Segment conveyor: four job slots while the lanes hold up to eight segments; lane ``l`` always
+  runs segments ``l`` and ``l + NUM_CLANES`` of a job (the order the split makes them end in),
+  even when another lane is idle by then; a stop of a lane's second segment takes effect when it
+  becomes the lane's oldest; stops with two segments queued on a lane are exercised only by the
+  top-level tests. The descriptor's ``lanes`` field selects the split's count row (up to ``2 r``
+  segments for ``lanes = r``), not a lane limit: a ``lanes = 2`` job of four segments may run on
+  four lanes at once when they are free.
+- Priming at 2W positions per cycle inserts at most one position per bank per prime window:
+  about 38 % of the prime positions of text are dropped and counted (12,510 of 32,768 in
+  ``tb_mlane_prime_rate``, server); the output size effect was below 0.1 % in a model estimate
+  on 64 KiB segments (a script, not a test).
+- The conveyor's timing model (``dv/model/timing``) has no holding-buffer cap, provisional writes
+  or compaction, no table-builder contention between lanes and no block-sized output steps; its
+  bring-up figures are optimistic.
 - Table builder: the rank RAM has a four-bank copy for the cost scan and the frequency RAM a
   second reader; the 316-cell sort and tree array is the unit's largest logic; not synthesized.
 - Token buffer: the histograms are flops (9,480 bits per lane), not RAM: every bin can change
@@ -113,15 +141,20 @@ Weaknesses
   and ``amp_ilane.sv`` (841 lines) are past 600 lines in total;
   codes longer than 10 bits (literal/length) or 6 bits (distance) leave the one-step loop and
   cost 3 cycles each.
+- Inflate lane: the history debug read (IHIST) of the partial row in the assembly register is
+  not exercised by a test (``tb_dbg_reads`` ends on a row boundary), and copies at distances 48
+  to 63 (bytes from both the rows and the recent-output register) have no cover point.
 - Debug unit: read latencies of 65,536 cycles or more wrap; after a block step HALTED is held
   low for a fixed 4 cycles while the lanes' ``stopped`` falls; job trace write statuses are not
   checked; no unit bench; not synthesized (about 9,700 flops and 35,072 RAM bits on server,
   counted from the RTL).
-- Queue QoS: the dispatch pick over the 64-bit queue vector is one pipeline stage (prefix ORs,
-  proved equal to the earlier form by Yosys ``equiv_induct`` for 64, 4 and 1 queues): +173.6 ps
-  without buffer trees, -34.5 ps with them (queue manager unit run). A queue that becomes
-  eligible for fetch is granted one cycle later than before the registered eligibility, and one
-  queue fetches at most every fourth cycle.
+- Queue QoS: the dispatch pick over the 64-bit queue vector is one pipeline stage (prefix ORs),
+  with the stage registers one-hot; in the unit run the dispatch arbiter is not among the 2,000
+  worst end points (above +459.6 ps buffered). A queue that becomes eligible for fetch is granted
+  one cycle later than before the registered eligibility, one queue fetches at most every fourth
+  cycle, and a cache credit freed in a cycle reaches the fetch arbiter one cycle later (the
+  registered start condition). The queue manager's least margin is +81.0 ps buffered, from the
+  completion engine to the head pointers (48 levels).
   Dispatch shares are printed by ``tb_queue_qos_wrr`` but not checked: the weight-0 queue holds
   about 2 of the 16 cache entries, so no window keeps every queue's dispatch backlogged; the
   weighted round robin at dispatch is not verified by a test (fetch shares are).
@@ -139,10 +172,14 @@ Weaknesses
 - Bring-up: split jobs run mostly one segment after another: a later segment waits once its
   16 KiB holding buffer fills, since its provisional bytes stay above the job's output bound.
 - Storage (synthesis page, "Storage"): the token buffers use their register-file macros to
-  38 %, the inflate history to one eighth, the write DMA port buffers (4,608 bits, just over the
-  flop limit) to 11 % of 5 macros each, the descriptor cache to one eighth. The segment unit's
-  holding-buffer read address drives 160 macros: its wire delay is known only after placement.
-  The read DMA's buffered margin is +204 ps over 43 logic levels (shared credit counter).
+  38 % (a packed organisation of 96 macros per lane was built on a side branch and synthesized,
+  -1,250.5 ps raw from one read address to 96 macros, +476.6 ps buffered; never simulated, not
+  in this tree), the write DMA port buffers (4,608 bits, just over the flop limit) to 11 % of 5
+  macros each, the descriptor cache to one eighth. The inflate history is now two RAMs of
+  1,024 x 128 bits per lane: 32 macros by the wrapper's rule instead of 256, not confirmed by a
+  synthesis run. The segment unit's holding buffer is eight groups of 512 words per lane, each
+  with its own address registers (20 macros per address net), not synthesized. The read DMA's
+  buffered margin is +204 ps over 43 logic levels (shared credit counter).
 - The unit synthesis tops (``syn/amp_syn_<unit>.sv``) are linted by ``syn/lint_tops.sh``
   (slang, Verilator ``-Wall``, Verible), which ``make lint`` does not call.
 - The simulation builds make public only the ports and nets of ``amp_top`` and its interface

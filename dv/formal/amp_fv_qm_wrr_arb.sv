@@ -60,6 +60,8 @@ module amp_fv_qm_wrr_arb #(
     if (f_init_q) begin
       assume (!rst_ni);
     end
+    // The credit read port names a queue of the arbiter (the queue manager reads a granted one).
+    assume (32'(rd_q_i) < NUM_QUEUES);
   end
 
   // Reference

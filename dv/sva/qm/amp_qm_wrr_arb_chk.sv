@@ -126,7 +126,8 @@ module amp_qm_wrr_arb_chk #(
     gnt_valid_o == ref_valid && (!ref_valid || (gnt_q_o == ref_gnt &&
       gnt_onehot_o == (NUM_QUEUES'(1) << ref_gnt))));
   a_rd_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_credit_o == ref_credit_q[rd_q_i]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    32'(rd_q_i) < NUM_QUEUES |-> rd_credit_o == ref_credit_q[rd_q_i]);
   // In the cycle after a grant the granted queue reads the credit it was granted with, unless a
   // use of that queue fell in the grant cycle.
   a_rd_grant_credit :
