@@ -7,10 +7,11 @@ dst + dst_cap, the record says OUTPUT_OVERFLOW / OUTPUT_FULL with bytes_produced
 intent is that an overflowing job costs the engine about the time it takes to produce dst_cap
 bytes, not the time of the whole job. Figures and bound:
 
-- the full job cannot complete in fewer than N / (n * CLANE_BYTES) cycles (n lanes of
-  CLANE_BYTES bytes per cycle each: 16,384 cycles on server, 65,536 on bring-up), a lower bound
-  of the full job's doorbell-to-record time taken from the specification instead of a second
-  512 KiB run;
+- the full job cannot complete in fewer than N / (m * CLANE_BYTES) cycles, where the split
+  rule cuts it into n segments (6 on server, 4 on bring-up, with prime 8K) and m = min(n,
+  NUM_CLANES) lanes search its N bytes at CLANE_BYTES bytes per cycle each (16,384 cycles on
+  server, 65,536 on bring-up; the primes only add work), a lower bound of the full job's
+  doorbell-to-record time taken from the specification instead of a second 512 KiB run;
 - the overflow is certain at the latest when one segment alone has produced dst_cap bytes: at a
   lane's rate and a compression ratio of about 0.4 on this mix that is about 1,300 cycles after
   the segments start (server), plus the drain of the reads in flight (at most the read DMA's
@@ -42,6 +43,8 @@ from compress_split import segment_count  # noqa: E402
 
 JOB_BYTES = 512 * 1024
 CAP = 4096
+PRIME = 8192
+LANES = 4
 FRACTION = 0.25
 
 
@@ -57,8 +60,8 @@ class TbCompressEarlyStop(AmpBaseTest):
         await d.enable()
         qs = await d.setup_queue(0, 2, msi=False)
         data = casegen.text_binary(371, JOB_BYTES)
-        big = jobs.compress(qs, data, Fmt.GZIP, Level.FAST, huff=Huff.FIXED, lanes=4,
-                            prime=8192, cap=CAP, name="early stop 512 KiB")
+        big = jobs.compress(qs, data, Fmt.GZIP, Level.FAST, huff=Huff.FIXED, lanes=LANES,
+                            prime=PRIME, cap=CAP, name="early stop 512 KiB")
         after = jobs.compress(qs, casegen.text(5, 6000), Fmt.ZLIB, Level.DEFAULT, lanes=1,
                               name="after")
         await jobs.post(qs, [big])
@@ -72,13 +75,15 @@ class TbCompressEarlyStop(AmpBaseTest):
             await Timer(64 * self.clocks.core_period_ps, unit="ps")
         assert e.record is not None, "no record of the overflowing job"
         cycles = self.clocks.core_cycles(e.t_record_ps - self.reg.accept_ps(e.doorbell))
-        n = segment_count(cfg, JOB_BYTES, 4)
-        bound = JOB_BYTES / (n * cfg.clane_bytes)
+        n = segment_count(cfg, JOB_BYTES, LANES, PRIME)
+        lanes = min(n, cfg.num_clanes)
+        bound = JOB_BYTES / (lanes * cfg.clane_bytes)
         src_reads = self.mem.reads_in(big.src, big.src + JOB_BYTES)
         read_bytes = sum(min(b.end, big.src + JOB_BYTES) - max(b.start, big.src)
                          for b in src_reads)
-        line = (f"512 KiB over a {CAP}-byte capacity, {n} lanes: doorbell to record {cycles:.0f} "
-                f"cycles = {cycles / bound:.1%} of the full job's lower bound {bound:.0f}; "
+        line = (f"512 KiB over a {CAP}-byte capacity, {n} segments on {lanes} lanes: doorbell "
+                f"to record {cycles:.0f} cycles = {cycles / bound:.1%} of the full job's lower "
+                f"bound {bound:.0f}; "
                 f"source bytes read {read_bytes} of {JOB_BYTES}")
         self.log.info("%s", line)
         print(f"[{cfg.name}] {line}", flush=True)

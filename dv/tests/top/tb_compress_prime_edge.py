@@ -4,7 +4,10 @@ its 4 KiB window, to which the prime of 32K clamps).
 
 The split rule of the compression algorithm page gives the first position ``seg_start`` of the
 last segment of a job of ``N`` bytes with lanes 2 (and lanes 4: two lanes on bring-up) and prime
-32K; the test builds the input so that the 258 bytes at ``seg_start`` repeat the 258 bytes at
+32K. The lengths, 100,000 bytes with lanes 2 and 140,000 with lanes 4, are above the rule's
+two-segment threshold (``N >= 2 * SEG_MIN + p``: 98,304 bytes with the server's prime of 32K,
+69,632 with bring-up's 4K), so that both jobs split on both configurations. The test builds the
+input so that the 258 bytes at ``seg_start`` repeat the 258 bytes at
 ``seg_start - WIN``, the first byte of that segment's prime, with zeros between
 (casegen.edge_match). It asserts that the model's tokens of that segment start with that match,
 ``match(258, WIN)``, then compares the design's output with the model's byte for byte (scoreboard
@@ -44,7 +47,7 @@ class TbCompressPrimeEdge(AmpBaseTest):
         await d.enable()
         qs = await d.setup_queue(0, 3, msi=True)
         cases = []
-        for i, (lanes, n, huff, fmt) in enumerate(((2, 80_000, Huff.FIXED, Fmt.RAW),
+        for i, (lanes, n, huff, fmt) in enumerate(((2, 100_000, Huff.FIXED, Fmt.RAW),
                                                     (4, 140_000, Huff.DYNAMIC, Fmt.ZLIB))):
             plan = split(cfg, n, lanes, PRIME)
             k = len(plan) - 1
