@@ -1,8 +1,9 @@
 """Job sets and expected event counts of the debug-unit tests (dv/tests/top/tb_dbg_*.py).
 
-``JobSet`` posts, on an idle block, one compress job split over every compression lane (the
-split rule's minimum length per segment, prime 1K, huff fixed; or, with ``split`` False, a
-4,000-byte one-lane job, which runs on lane 0), one zlib decompress job (Python zlib level 6),
+``JobSet`` posts, on an idle block, one compress job split into one segment per compression
+lane (``split_len``: 1,000 bytes past the split rule's threshold for ``NUM_CLANES`` segments,
+prime 1K, huff fixed; segment ``k`` runs on lane ``k``; or, with ``split`` False, a 4,000-byte
+one-lane job, which runs on lane 0), one zlib decompress job (Python zlib level 6),
 two invalid descriptors (status INVALID_DESC) and one NOP; after their records, a 3,000-byte
 huff=dynamic level-default job on lane 0 of the idle block (the table builder runs). It then
 gives what each performance event of the register map
@@ -14,17 +15,46 @@ AR and AW handshakes and read latencies from the host memory's burst log.
 import zlib
 
 import casegen
+import compress_split
 from ampenv import regs
 from ampmodel.codes import Fmt, Huff, Level, Status
 from ampmodel.debugview import RD_LAT_BIN_LO, compress_lane_counts, rd_lat_bin
 from compress_jobs import JobFactory
 
-SEG_MIN = 32768  # the split rule's minimum segment length (compression page)
 PRIME = 1024
+SPLIT_EXTRA = 1000  # bytes past the threshold of the split job's segment count
 INFLATE_PLAIN = 4000
 SMALL_BYTES = 4000  # one-lane compress of the rounds without per-lane events past lane 0
 DYN_BYTES = 3000  # one-lane huff=dynamic compress (table builder and lazy matches)
 LAT_SLACK = 2  # cycles of uncertainty on a read latency taken from the memory's log
+
+
+def split_len(cfg, count: int, lanes: int, prime: int, extra: int) -> int:
+    """A job length ``extra`` bytes past the threshold ``A * SEG_MIN + B * p`` of the count row
+    that gives ``count`` segments (compression page, "Segment split"; the page's tables as
+    dv/tests/cases/compress_split.py types them), checked to give exactly ``count``."""
+    r = compress_split._requested(cfg, lanes)
+    p = min(prime, cfg.cwin_bytes)
+    rows = [(a, b) for a, b, n in compress_split.COUNTS[r] if n == count]
+    if not rows:
+        raise ValueError(f"no count row of r = {r} gives {count} segments")
+    a, b = rows[0]
+    n_bytes = a * compress_split.SEG_MIN + b * p + extra
+    got = compress_split.segment_count(cfg, n_bytes, lanes, prime)
+    if got != count:
+        raise ValueError(f"{n_bytes} bytes (lanes {lanes}, prime {prime}) give {got} segments, "
+                         f"not {count}")
+    return n_bytes
+
+
+def check_segments(cfg, case, count: int) -> None:
+    """The model's split of ``case`` has ``count`` segments and equals the page's rule as
+    compress_split types it (a construction check: the test means that many segments)."""
+    d = case.desc
+    segs = [tuple(s) for s in case.entry.expected.detail.segments]
+    rule = compress_split.split(cfg, len(case.data), d.lanes, d.prime)
+    assert segs == [tuple(s) for s in rule], f"{case.name}: model split {segs}, rule {rule}"
+    assert len(segs) == count, f"{case.name}: {len(segs)} segments, the test needs {count}"
 
 
 class JobSet:
@@ -35,8 +65,9 @@ class JobSet:
         self.cfg = test.cfg
         self.qs = qs
         self.jobs = JobFactory(test)
+        self.split = split
         if split:
-            n = self.cfg.num_clanes * SEG_MIN + 1000
+            n = split_len(self.cfg, self.cfg.num_clanes, 0, PRIME, SPLIT_EXTRA)
             data = casegen.text_binary(seed, n)
             self.compress = self.jobs.compress(qs, data, Fmt.ZLIB, Level.FAST,
                                                huff=Huff.FIXED, lanes=0, prime=PRIME,
@@ -72,6 +103,8 @@ class JobSet:
         await d.wait_idle([self.qs], timeout_cycles=timeout_cycles)
         self.cases.append(self.dynamic)
         self.jobs.check_all(self.cases)
+        if self.split:
+            check_segments(self.cfg, self.compress, self.cfg.num_clanes)
         for c in self.cases[:2] + [self.dynamic]:
             assert c.entry.record.status == Status.OK, f"{c.name}: {c.entry.record.status!r}"
         for c in self.invalid:

@@ -2,8 +2,9 @@
 
 A ring of four records (JTRACE_SIZE = 2) takes the trace of eleven jobs on two queues, so it
 wraps twice: NOPs, one-lane compress jobs (fixed and dynamic), a compress job split over two
-lanes (the split rule's minimum of 32 KiB per segment, prime 1K), zlib decompress jobs and an
-invalid descriptor. Every job trace record written to host memory is caught as it is written
+lanes (lanes 2, prime 1K, 500 bytes past the split rule's threshold for two segments; the
+model's split is checked to have two), zlib decompress jobs and an invalid descriptor.
+Every job trace record written to host memory is caught as it is written
 (ampenv.dvd_dbg.AmpJtraceMonitor) and checked field by field:
 
 - the k-th record written sits at ring index k mod 4, and there is exactly one per completion
@@ -46,6 +47,7 @@ from ampenv import AmpBaseTest, regs  # noqa: E402
 from ampenv.dvd_dbg import AmpDbgAgent, AmpJtraceMonitor  # noqa: E402
 from ampmodel.codes import Fmt, Huff, Level, Opcode, Status  # noqa: E402
 from compress_jobs import JobFactory  # noqa: E402
+from dbg_jobs import check_segments, split_len  # noqa: E402
 
 R = regs
 LOG2 = 2
@@ -73,7 +75,7 @@ class TbDbgJtrace(AmpBaseTest):
         qa = await d.setup_queue(0, 4, msi=True)
         qb = await d.setup_queue(cfg.num_queues - 1, 4, msi=False)
         plain = casegen.text(5, 2500)
-        split_n = 2 * 32768 + 500
+        split_n = split_len(cfg, 2, 2, 1024, 500)
         ca = [
             jobs.compress(qa, casegen.text_binary(6, 3000), Fmt.ZLIB, Level.FAST,
                           huff=Huff.DYNAMIC, lanes=1, name="dyn3000"),
@@ -97,6 +99,7 @@ class TbDbgJtrace(AmpBaseTest):
         eb += await d.post(qb, [d.nop(qb), d.nop(qb)])
         await d.wait_idle([qa, qb], timeout_cycles=2_000_000)
         jobs.check_all(ca + cb)
+        check_segments(cfg, ca[3], 2)
         entries = ea + eb
         n_jobs = len(entries)
         # The trace record follows the completion record: allow the last one to land.

@@ -1,8 +1,9 @@
 """Debug reads of the lanes' RAMs while halted at a job boundary (register map, DBG_RD_* and
 "Halt, step and debug reads"; expected data from ampmodel.debugview).
 
-A huff=dynamic compress job split over every compression lane (32 KiB and a little more per
-segment, prime 1K, so each lane ends with its own segment) and a zlib decompress job of 34,000
+A huff=dynamic compress job split into one segment per compression lane (2,000 bytes past the
+split rule's threshold for NUM_CLANES segments, prime 1K; with every lane empty segment k runs
+on lane k, so each lane ends with its own segment) and a zlib decompress job of 34,000
 bytes of runs (more than the 32 KiB history) run on an idle block with the job trace on (its
 records give the inflate lane). With MODE RUN a debug read answers RD_ERR. Then DBG_HALT = JOB,
 HALTED, and per compression lane l (segment l):
@@ -35,6 +36,7 @@ from ampenv.dvd_dbg import AmpDbgAgent, AmpJtraceMonitor  # noqa: E402
 from ampmodel import debugview as dv  # noqa: E402
 from ampmodel.codes import Fmt, Huff, Level, Opcode  # noqa: E402
 from compress_jobs import JobFactory  # noqa: E402
+from dbg_jobs import check_segments, split_len  # noqa: E402
 
 R = regs
 # Samples per lane: a debug read costs five or six register accesses across the clock crossing,
@@ -68,17 +70,18 @@ class TbDbgReads(AmpBaseTest):
         mon = AmpJtraceMonitor(self.mem, base, 3)
         await d.enable()
         qs = await d.setup_queue(3 % cfg.num_queues, 3, msi=True)
-        n = cfg.num_clanes * 32768 + 2000
+        prime = 1024
+        n = split_len(cfg, cfg.num_clanes, 0, prime, 2000)
         src = casegen.text_binary(61, n)
         c = jobs.compress(qs, src, Fmt.ZLIB, Level.DEFAULT, huff=Huff.DYNAMIC, lanes=0,
-                          prime=1024, cap=2 * n, name=f"split{n}")
+                          prime=prime, cap=2 * n, name=f"split{n}")
         plain = casegen.runs(62, 34_000)  # past 32 KiB; long matches inflate fast
         ci = jobs.decompress(qs, zlib.compress(plain, 6), Fmt.ZLIB, plain=plain, name="inf40k")
         await jobs.post(qs, [c, ci])
         await d.wait_idle([qs], timeout_cycles=2_000_000)
         jobs.check_all([c, ci])
         detail = c.entry.expected.detail
-        assert len(detail.segments) == cfg.num_clanes, detail.segments
+        check_segments(cfg, c, cfg.num_clanes)
 
         # Not halted: RD_ERR, no data
         err, _ = await dbg.dbg_read(R.DRT_HIST, 0, 0)
