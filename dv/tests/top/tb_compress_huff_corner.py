@@ -58,7 +58,9 @@ class TbCompressHuffCorner(AmpBaseTest):
                           huff=Huff.DYNAMIC, lanes=1, name="no match"),
             jobs.compress(qs, b"\x5a", Fmt.RAW, Level.FAST, huff=Huff.DYNAMIC, lanes=1,
                           name="single literal"),
-            jobs.compress(qs, b"\x41" * 70000, Fmt.ZLIB, Level.FAST, huff=Huff.DYNAMIC,
+            # 80,000 bytes: two segments on both configurations (the split's two-segment row
+            # needs 2 * SEG_MIN + p bytes: 73,728 on server, 69,632 on bring-up).
+            jobs.compress(qs, b"\x41" * 80000, Fmt.ZLIB, Level.FAST, huff=Huff.DYNAMIC,
                           lanes=2, prime=8192, name="one-byte run, split"),
         ]
         await jobs.post(qs, cases)

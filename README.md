@@ -42,7 +42,7 @@ testbench over Verilator and a Python reference model. The specification is in `
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, Python 3.11.
 `.ci/run` installs the Python packages (`dv/requirements.txt`) and runs the test command:
 
-    make lint elab test
+    make lint elab test formal
 
 - `make lint`: Verilator `-Wall` and slang on both configurations (waivers in `lint/*.vlt`,
   each with its reason), Verible format check of every SystemVerilog file.
@@ -54,6 +54,11 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, Python 3.11.
   fixed seeds, with the bound assertion checkers of `dv/sva` compiled in. Tests in the
   known-issues list (`doc/known_issues.rst`, `dv/known_failures.csv`) run and report as
   expected failures.
+- `make formal`: SymbiYosys proofs (`dv/formal`) of small control blocks: the common FIFO, skid
+  buffer, round-robin arbiter and clock-crossing handshake, the read DMA's ID free list and credit
+  rule, the write DMA's stream slots, the queue QoS arbiter and the table credit of the token
+  buffer and the encoder, each property also a concurrent assertion in the bound checkers (test
+  plan, "Formal proofs"). A proof that is not proved (failed, undecided, timed out) fails it.
 - `make synth` (not part of CI): the OpenROAD flow's synthesis of the server configuration on
   ASAP7 and its slow-corner timing, with cells and RAM bits per unit (`doc/synthesis.rst`).
 
@@ -75,9 +80,11 @@ A full `.ci/run` took 15.5 minutes on an 8-core machine (`make test` 11 minutes)
 - Write DMA: writer ports packed to any destination alignment, 4 KiB splits, capacity cut with
   overflow flag, per-stream durable status with the B response, record and MSI ports served
   ahead of data.
-- Compression: jobs split into up to four long contiguous segments by a fixed rule of length,
-  `lanes` and `prime` (small jobs whole), any free lane taking the next segment; dictionary
-  priming with up to 32 KiB of preceding bytes (the window on bring-up); CRC-32 and Adler-32 at
+- Compression: large jobs split into a conveyor of up to 2 x NUM_CLANES long contiguous
+  segments by a fixed rule of length, `lanes` and `prime` (small jobs whole), each lane running
+  up to two segments at once (the next one's reads and search start behind the previous one's,
+  while its last block is encoded and placed); dictionary priming with up to 32 KiB of preceding
+  bytes (the window on bring-up) at twice the search rate; CRC-32 and Adler-32 at
   32 B per cycle, combined over segments; match lanes with a 16-bank double-bank hash table,
   bank-indexed steering and counted drops, a two-deep chain, in-flight forwarding, a history
   RAM for extension to length 258 and distance 32768, greedy (fast) and one-position lazy
