@@ -154,10 +154,14 @@ table builder               frequencies 2 x 120 x 120,       28,800      4 (32,7
 event trace (``dbg``)       512 x 64                         32,768      4 (32,768)
 ==========================  ===============================  ==========  ===================
 
-Whole design: 4 x 781 + 2 x 275 + 110 = 3,784 macros. The register-file macro is 128 x 64,
+Whole design, by the wrapper rule: 4 x 781 + 2 x 51 + 110 = 3,336 macros (3,784 with the
+inflate history's former 16 byte-wide banks, 256 macros per lane at an eighth of their bits).
+The segment unit's holding buffer is now eight groups of 512 x 263 per lane with their own
+address registers (segment unit page), 160 macros per lane as before by the same rule; neither
+count is confirmed by a synthesis run of this tree. The register-file macro is 128 x 64,
 so narrow or shallow arrays fill a fraction of their macros: the token buffer's 24-bit banks
-use 38 % of theirs (1.31 Mbit of macro capacity unused per lane), the inflate history's 8-bit
-banks an eighth (1.84 Mbit per lane), the write DMA's 16-entry port buffers 11 % (4,608 bits,
+use 38 % of theirs (1.31 Mbit of macro capacity unused per lane), the write DMA's 16-entry port
+buffers 11 % (4,608 bits,
 just over the 4,096-bit limit, in five macros each), the descriptor cache's 16 rows an eighth.
 The match lane's page gives the hash table's layout and why each field
 has its width (275-bit buckets; before the cut 322 bits, 2.64 Mbit per lane). The holding

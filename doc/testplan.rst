@@ -263,6 +263,18 @@ Compression (rows of the requirements' verification plan)
      - jobs below the split minimum; lanes above NUM_CLANES clamped; prime clamped to the
        window (bring-up)
      - exists
+   * - Segment conveyor: jobs at every segment-count threshold of the split rule (1 to 8
+       segments on server, 1 to 4 on bring-up), two segments per lane, an AXI read error and an
+       abort in a middle segment while later segments run, a capacity ending the job in its
+       third segment; model and zlib on every output
+     - ``tb_compress_conveyor``
+     - each threshold's count from the split rule typed apart from the model (asserted); later
+       segments running at the error (asserted)
+     - exists
+   * - Priming at 2W bytes per cycle: cycles per KiB of prime, tokens and drops after a prime
+     - unit ``tb_mlane_prime_rate``, ``tb_mlane_prime``
+     - 2W prime bytes per cycle over the middle of the prime (printed); drops against the model
+     - exists
    * - Holding buffer full: the lane waits; compaction through a provisional region
      - ``tb_compress_compaction``
      - compaction reads of the destination (asserted; the engine is not built, known issue)

@@ -117,15 +117,16 @@ clock; fixed seeds), or by `make synth`.
 
 | figure | server | bring-up | target | measured by |
 |---|---|---|---|---|
-| 4 KiB compress, lanes=1, huff=fixed, 100-cycle memory, doorbell to record | 942-944 cycles | 1458-1622 cycles | 1,200 (server) | `tb_compress_latency` |
-| 4 KiB compress, lanes=1, huff=dynamic, 100-cycle memory, doorbell to record | 1706-2214 cycles | 2577-3377 cycles | 2,400 (server) | `tb_compress_latency_dyn` |
-| 512 KiB mix, fast, prime 8K, lanes 4, 200-cycle memory, doorbell to record, huff=dynamic | 21.24 B/cycle | 2.41 B/cycle | 27 (server) | `tb_compress_throughput` |
-| the same with huff=fixed | 22.81 B/cycle | 2.44 B/cycle | - | `tb_compress_throughput_fixed` |
-| output size, 512 KiB mix, dynamic, lanes 4 prime 32K against lanes 1 | -0.01 % | -0.30 % | within 3 % | `tb_compress_size` |
-| compression ratio on the 512 KiB mix (dynamic / fixed; zlib level 1 and 6) | 1.809 / 1.577; 1.949 and 2.121 | - | information | `tb_compress_throughput`, `_fixed` |
-| one lane on 512 KiB, huff=fixed, fast, doorbell to record | 7.908 B/cycle (200-cycle memory) | 3.985 B/cycle (100-cycle memory) | lane 8 / 4 | `tb_compress_rate` |
+| 4 KiB compress, lanes=1, huff=fixed, 100-cycle memory, doorbell to record | 947-949 cycles | 1463-1627 cycles | 1,200 (server) | `tb_compress_latency` |
+| 4 KiB compress, lanes=1, huff=dynamic, 100-cycle memory, doorbell to record | 1711-2219 cycles | 2582-3382 cycles | 2,400 (server) | `tb_compress_latency_dyn` |
+| 512 KiB mix, fast, prime 8K, lanes 4, 200-cycle memory, doorbell to record, huff=dynamic (6 segments server, 4 bring-up) | 22.92 B/cycle | 2.57 B/cycle | 27 (server) | `tb_compress_throughput` |
+| the same with huff=fixed | 24.96 B/cycle | 2.53 B/cycle | - | `tb_compress_throughput_fixed` |
+| output size, 512 KiB mix, dynamic, lanes 4 prime 32K against lanes 1 | +0.02 % | +0.10 % | within 3 % | `tb_compress_size` |
+| compression ratio on the 512 KiB mix (dynamic / fixed; zlib level 1 and 6) | 1.808 / 1.577; 1.949 and 2.121 | - | information | `tb_compress_throughput`, `_fixed` |
+| one lane on 512 KiB, huff=fixed, fast, doorbell to record | 7.909 B/cycle (200-cycle memory) | 3.986 B/cycle (100-cycle memory) | lane 8 / 4 | `tb_compress_rate` |
 | aggregate read rate, every compress lane streaming, 200-cycle memory | 31.89 B/cycle | 2.99 B/cycle | 95 % of 32 (server) | `tb_rd_throughput` |
 | match lane alone, sustained | 8.000 B/cycle | 4.000 B/cycle | 8 / 4 | unit `tb_mlane_throughput` |
+| match lane priming (prime bytes per cycle, middle half of the prime) | 16.000 B/cycle (64.0 cycles per KiB) | 8.000 B/cycle (128.0-128.1 cycles per KiB) | twice the search rate | unit `tb_mlane_prime_rate` |
 | table builder, full alphabets, huff=dynamic: latency / sustained | 818 cycles / 426 cycles per table | 852 / 427 | about 900 / 512 | unit `tb_htb_rate` |
 | table builder, huff=auto block that ends dynamic: request to end of result | - | 922 cycles | about 900 | unit `tb_htb_rate` |
 | inflate, zlib level-6 mix, both lanes busy, 200-cycle memory | 3.21 B/cycle per lane | - | 3 | `tb_inflate_throughput` |
@@ -133,14 +134,14 @@ clock; fixed seeds), or by `make synth`.
 | read DMA, one requester, 200-cycle latency | 32.00 B/cycle | - | 95 % of 32 | unit `tb_rdma_throughput` |
 | NOP, doorbell to record, 100-cycle memory | 143 cycles | 149 cycles | - | `tb_nop_latency` |
 | jobs per 1,000 cycles on one queue, 200-cycle write responses: NOP / 4 KiB compress | 37.83 / 4.00 | 10.12 / 0.95 | - | `tb_cmpl_pipelined` |
-| throughput loss with every counter and both traces on: 512 KiB compress / inflate | 0.00 % / 0.06 % | - / 0.22 % | under 1 % | `tb_dbg_overhead` |
-| slow-corner worst slack before placement, unit by unit (core clock): csr, rdma, mlane, tokbuf, wdma, dbg, qm (qm: -175.3 ps with pre-placement buffer trees) | +1,102.0, +384.0, +728.4, +470.1, +925.4, +585.2, +63.5 ps | - | >= 0 at 500 MHz | `AMP_UNIT=<unit> make synth` |
-| the same, failing units: enc, ilane, seg (seg: +622.7 ps with pre-placement buffer trees) | -218.5, -112.0, -3,290.2 ps | - | >= 0 | `AMP_UNIT=<unit> make synth` |
+| throughput loss with every counter and both traces on: 512 KiB compress / inflate | -0.11 % / 0.08 % | - / 0.22 % | under 1 % | `tb_dbg_overhead` |
+| slow-corner worst slack before placement, unit by unit (core clock), raw view: csr, rdma, tokbuf, wdma, dbg, enc, qm (enc +523.8 ps and qm +81.0 ps with pre-placement buffer trees) | +1,102.0, +384.0, +470.1, +925.4, +585.2, +436.2, +248.5 ps | - | >= 0 at 500 MHz | `AMP_UNIT=<unit> make synth` |
+| the same, units changed since their last run (not timed in this tree): mlane (2W priming), seg (conveyor, grouped holding buffer), ilane (consumption path, history rows); htb never finished | last runs: mlane +728.4 ps; seg -3,290.2 ps raw, +622.7 ps buffered; ilane -112.0 ps | - | >= 0 | `AMP_UNIT=<unit> make synth` |
 | register clock, register unit alone | +2,878.0 ps | - | >= 0 at 200 MHz | `AMP_UNIT=csr make synth` |
 
 Cells and RAM bits per unit are on the synthesis page (`doc/synthesis.rst`); the table builder
-has no figure, and the whole design of this tree has not been synthesized (its runs ran out of
-memory on a machine shared with other builds; it needs more than 12.9 GB). The 500 MHz clock
+has no figure, and the whole design has not been synthesized (its runs ran out of memory, or
+were stopped by a memory guard, on a machine shared with other builds). The 500 MHz clock
 and the 27 B/cycle compression target are missed: `doc/known_issues.rst` gives the figures and
 causes.
 
