@@ -194,9 +194,10 @@ C`` bytes, by Huffman mode:
        3 or more lengths), with the end-of-block code at most 2,301 bits = 288 bytes
 
 A block holds ``DEPTH`` tokens (at least 4,096, so at least 4,096 source bytes) or more than
-65,277 bytes, except the last block of each of the up to four zones into which the early block
-close cuts a segment (compression page, "Early close"; zone lengths add up to ``L``), so a
-segment has at most ``(L >> 12) + 4`` blocks. The per-block cost is then below the ``lin`` terms
+65,277 bytes, except the segment's last block, so a segment has at most ``(L >> 12) + 1``
+blocks; the constants below allow ``(L >> 12) + 4`` (room for an early block close at up to
+three thresholds, which the compression page does not have in this release: the bound is then
+looser, still a bound). The per-block cost is then below the ``lin`` terms
 above (fixed: ``1.25 * ((L >> 12) + 4)`` bytes of block codes is at most ``(L >> 11) + 5``;
 auto: ``5.25`` bytes per block, at most ``(L >> 9)`` plus 21; dynamic: 288 bytes per block, at
 most ``(L >> 3)`` plus 4 x 288). ``C`` covers the constant parts: those blocks, the
