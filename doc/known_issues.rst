@@ -188,14 +188,15 @@ Weaknesses
   there.
 - Bring-up: with 8 reads outstanding and nine read ports the descriptor fetch has no reserved
   read credit (the compaction read port takes it) and waits for the pool when it is busy.
-- ``.ci/run`` took 15 min 30 s on an 8-core machine (``make test`` 10 min 49 s; 82.3 CPU minutes
-  of user time for the whole run), measured once on a clean clone; an earlier run of the same
-  day took 23 min 23 s while two unit syntheses shared the machine. Lint and elab run first and
-  one after the other (about 5 minutes with the package install); on a 2-core machine the run is
-  estimated at 45 to 60 minutes, not measured. The longest tests set the wall time:
-  ``tb_compress_large`` (268 s server, 215 s bring-up), ``tb_compress_size`` and
-  ``tb_compress_random`` (server, about 200 s), the bring-up 512 KiB throughput tests (about 175
-  s each); the first tests' times include the wait for the simulator builds.
+- ``.ci/run`` took 31 min on an 8-core machine (``make test`` 21 min 30 s, 478 passed and 3
+  expected failures; 169 CPU minutes of user time for the whole run), measured once on a clean
+  clone, past the requirements' aim of half an hour; lint and elab run first and one after the
+  other (about 9 minutes with the package install); on a 2-core machine the run is estimated at
+  about 90 minutes, not measured. The longest tests set the wall time: ``tb_compress_large``
+  (528 s server, 446 s bring-up), ``tb_compress_size`` and ``tb_compress_random`` (server, about
+  380 s), the bring-up 512 KiB throughput tests (about 370 s each), ``tb_compress_conveyor``
+  (258 s server, 165 s bring-up); the first tests' times include the wait for the simulator
+  builds.
 - Read gather lists with many short entries run below the read DMA's full rate: the walker is
   bound by the list latency, about four entries per read latency.
 - The bring-up configuration's bandwidth is bounded by its 8 reads and 4 writes outstanding.

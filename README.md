@@ -62,7 +62,9 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, Python 3.11.
 - `make synth` (not part of CI): the OpenROAD flow's synthesis of the server configuration on
   ASAP7 and its slow-corner timing, with cells and RAM bits per unit (`doc/synthesis.rst`).
 
-A full `.ci/run` took 15.5 minutes on an 8-core machine (`make test` 11 minutes).
+A full `.ci/run` took 31 minutes on an 8-core machine (`make test` 21.5 minutes, 478 passed and
+3 expected failures; `make formal` under a minute; 169 CPU minutes of user time), measured once on
+a clean clone.
 
 ## Features in this release
 
