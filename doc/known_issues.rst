@@ -44,9 +44,9 @@ Targets not met or not measured
   nothing in the model for this job, since the read channel is saturated whenever a segment
   primes. Next levers: the early close by 16 KiB zones (model 24.32) and a segment's size from
   its last block's table cost (with it, 24.22 to 24.78).
-- 500 MHz on ASAP7 (``make synth``): no whole-design figure. The whole run of this session was
-  stopped by its memory guard after 57 minutes at 7.2 GB of Yosys, when the machine's free
-  memory fell under 2 GB with the other builds of the session; earlier runs were ended by the
+- 500 MHz on ASAP7 (``make synth``): no whole-design figure. The last whole run was stopped by
+  its memory guard after 57 minutes at 7.2 GB of Yosys, when the machine's free memory fell
+  under 2 GB with other builds running beside it; earlier runs were ended by the
   out-of-memory killer (the last after 52 min at 12.9 GB). Unit by unit (synthesis page, "Unit
   runs"; ``AMP_UNIT=<unit>`` of ``make synth``'s script), setup at the slow corner before
   placement, raw / buffered: the encoder +436.2 / +523.8 ps and the queue manager +248.5 /
