@@ -44,15 +44,6 @@ BTYPE_NAMES = {BT_STORED: "stored", BT_FIXED: "fixed", BT_DYNAMIC: "dynamic"}
 # Early-close zones of blocks are not part of the rule: a block closes only at TB tokens or
 # 65535 source bytes. ``tail`` lets the timing model rate candidate rules (dv/model/timing):
 # a set of distances from the segment's end, each of whose thresholds starts a new block.
-ZONE_BYTES = 16384
-
-
-def zone_tails(seg_len: int, zone: int = ZONE_BYTES) -> Tuple[int, ...]:
-    """Candidate rule for rating: distances from the segment's end of thresholds at every
-    multiple of ``zone`` below ``seg_len``."""
-    return tuple(zone * k for k in range(1, (seg_len - 1) // zone + 1)) if seg_len > 0 else ()
-
-
 def cut_blocks(tokens: Sequence[Token], tb: int,
                tail: Sequence[int] = ()) -> List[List[Token]]:
     """Blocks of a segment's tokens (greedy cut). A candidate set ``tail`` of distances from
