@@ -88,7 +88,8 @@ package amp_pkg;
 
   typedef enum logic [1:0] {
     LVL_FAST    = 2'd0,  // greedy selection
-    LVL_DEFAULT = 2'd1   // one-position lazy evaluation
+    LVL_DEFAULT = 2'd1,  // one-position lazy evaluation
+    LVL_BEST    = 2'd2   // eight-deep hash chains, two-position lazy evaluation
   } level_e;
 
   typedef enum logic [1:0] {
