@@ -152,12 +152,13 @@ BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno
 # at its level. cocotb's runner would make every signal of the design public (--public-flat-rw),
 # which keeps Verilator from optimizing them away and makes the model slower to build and run.
 PUBLIC_VLT = TB_DIR / "amp_top_public.vlt"
-BUILD_JOBS = os.cpu_count() or 1
+# Make jobs of a model build: one per CPU, or AMP_BUILD_JOBS where builds share the machine.
+BUILD_JOBS = int(os.environ.get("AMP_BUILD_JOBS", "0")) or os.cpu_count() or 1
 
 
 class SimBuild(Verilator):
     """cocotb's Verilator runner building without --public-flat-rw (PUBLIC_VLT names the public
-    signals instead) and compiling with one make job per CPU."""
+    signals instead) and compiling with BUILD_JOBS make jobs."""
 
     def _build_command(self):
         verilate, make = super()._build_command()

@@ -23,12 +23,13 @@ UNITS_DIR = Path(__file__).resolve().parents[1]
 REPO = Path(__file__).resolve().parents[4]
 COMMON_DIR = UNITS_DIR / "common"
 PUBLIC_VLT = COMMON_DIR / "unit_public.vlt"
-BUILD_JOBS = os.cpu_count() or 1
+# Make jobs of a model build: one per CPU, or AMP_BUILD_JOBS where builds share the machine.
+BUILD_JOBS = int(os.environ.get("AMP_BUILD_JOBS", "0")) or os.cpu_count() or 1
 
 
 class SimBuild(Verilator):
     """cocotb's Verilator runner building without --public-flat-rw (PUBLIC_VLT names the public
-    signals instead) and compiling with one make job per CPU."""
+    signals instead) and compiling with BUILD_JOBS make jobs."""
 
     def _build_command(self):
         verilate, make = super()._build_command()
