@@ -411,7 +411,8 @@ package amp_pkg;
     EVK_WR_BURSTS      = 5'd18,
     EVK_JOBS_DONE      = 5'd19,
     EVK_ERRORS         = 5'd20,
-    EVK_HTB_TABLES     = 5'd21
+    EVK_HTB_TABLES     = 5'd21,
+    EVK_CHAIN_DEPTH    = 5'd22   // level best: chain candidates compared, per lane
   } evt_kind_e;
 
   // Debug read targets (DBG_RD_SEL.TARGET)
