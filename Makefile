@@ -7,6 +7,8 @@
 #   make ci     lint, elab, test and formal
 #   make formal SymbiYosys proofs of dv/formal, one line per proof
 #   make synth  ASAP7 synthesis and slow-corner timing of the server configuration (not in ci)
+#   make soak   the random top-level soak on SOAK_SEEDS with SOAK_ROUNDS rounds each, both
+#               configurations (not in ci; make test runs its one short seed)
 
 SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
@@ -23,7 +25,7 @@ PYTEST_JOBS ?= $(shell nproc)
 
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format elab test clean synth formal
+.PHONY: all ci lint lint-verilator lint-slang lint-format elab test clean synth formal soak
 
 all: ci
 
@@ -76,6 +78,17 @@ elab:
 # no worker is handed a batch of long tests at the start.
 test:
 	python3 -m pytest -n $(PYTEST_JOBS) --dist load --maxschedchunk 1 -q -rfE --durations=40 dv
+
+# Each seed is one pytest run of tb_soak on both configurations; a failing seed fails the target
+# after all seeds have run, and the failing seeds are listed.
+SOAK_SEEDS  ?= 1 2 3 4 5 6 7 8
+SOAK_ROUNDS ?= 12
+soak:
+	@failed=""; for s in $(SOAK_SEEDS); do \
+	  AMP_SOAK_SEED=$$s AMP_SOAK_ROUNDS=$(SOAK_ROUNDS) python3 -m pytest -n 2 -q -rfE \
+	    -p no:cacheprovider dv/tests/top/test_top.py -k tb_soak || failed="$$failed $$s"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "soak failed on seeds:$$failed"; exit 1; fi
 
 synth:
 	syn/run_synth.sh $(BUILD)/synth
