@@ -81,6 +81,7 @@ class Level(IntEnum):
 
     FAST = 0
     DEFAULT = 1
+    BEST = 2
 
 
 class Huff(IntEnum):

@@ -11,7 +11,8 @@ takes the winner in slot 0 and the old slot 0 in slot 1. Prime positions take no
 and produce no token. Matches come from the usable candidate
 with the larger compare length over the first eight bytes (``L8``; slot 0 on a tie), extended to
 at most 258 bytes when ``L8 = 8``. Selection is greedy (level fast) or one-position lazy on
-``L8`` (level default).
+``L8`` (level default). Level best (eight-slot chains, two-position lazy selection) is in
+``compress_best``; ``tokenize`` hands such segments to it.
 
 A token is ``('L', byte)`` or ``('M', length, distance)``.
 """
@@ -19,6 +20,7 @@ A token is ``('L', byte)`` or ``('M', length, distance)``.
 from dataclasses import dataclass, field
 from typing import List, Optional, Sequence, Tuple
 
+from . import compress_best
 from .codes import MAX_MATCH, MIN_MATCH, Level
 from .config import Config
 
@@ -80,20 +82,32 @@ class SegmentTrace:
     served: List[int] = field(default_factory=list)
     dropped: List[int] = field(default_factory=list)
     winners: List[int] = field(default_factory=list)
+    chain_depth: int = 0  # level best: usable chain slots of the served search positions
 
 
 def tokenize(src: bytes, cfg: Config, level: int = Level.FAST, seg_start: int = 0,
              seg_end: Optional[int] = None, prime_len: int = 0,
-             trace: Optional[SegmentTrace] = None) -> Tuple[List[Token], int]:
+             trace: Optional[SegmentTrace] = None,
+             best: Optional["compress_best.BestLengths"] = None) -> Tuple[List[Token], int]:
     """Tokens and drop count of the segment ``[seg_start, seg_end)`` with ``prime_len`` bytes.
 
     ``src`` is the job's source; the lane sees ``src[P0 .. seg_end-1]`` with
     ``P0 = seg_start - prime_len``; ``P0 <= seg_end < seg_start`` is an early end inside the
-    prime (no token). Returns ``(tokens, drops)``.
+    prime (no token). Returns ``(tokens, drops)``. ``level`` 3, which descriptor validation
+    rejects, selects one-position lazy evaluation as the lane does. At level best ``best``
+    gives ``BEST_NICE`` and ``BEST_GOOD`` (their reset values when None) and ``trace`` also
+    takes the chain depth.
     """
     src = bytes(src)
     if seg_end is None:
         seg_end = len(src)
+    if level == Level.BEST:
+        toks, drops, depth = compress_best.tokenize_best(
+            src, cfg, seg_start, seg_end, prime_len,
+            best if best is not None else compress_best.BestLengths(), trace)
+        if trace is not None:
+            trace.chain_depth = depth
+        return toks, drops
     # seg_end below seg_start: an early end inside the prime (the stream ended after
     # D = seg_end - P0 bytes); the prime windows keep the alignment of prime_len.
     if not (0 <= prime_len <= seg_start and seg_start - prime_len <= seg_end <= len(src)):
@@ -165,7 +179,7 @@ def tokenize(src: bytes, cfg: Config, level: int = Level.FAST, seg_start: int = 
 
     tokens: List[Token] = []
     q = seg_start
-    lazy = level == Level.DEFAULT
+    lazy = level != Level.FAST
     while q < seg_end:
         m = best.get(q)
         if m is None:

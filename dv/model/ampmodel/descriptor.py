@@ -13,7 +13,7 @@ gives the code:
    (COMPRESS and DECOMPRESS alike, as the descriptor validation list of the formats page gives
    it without an opcode condition), else BAD_ADDRESS.
 4. format: ``fmt <= 2`` (raw, zlib, gzip), else BAD_FORMAT.
-5. level (COMPRESS only): ``level <= 1``, else BAD_LEVEL.
+5. level (COMPRESS only): ``level <= 2`` (fast, default, best), else BAD_LEVEL.
 6. huff (COMPRESS only): ``huff <= 2``, else BAD_HUFF.
 7. lanes (COMPRESS only): 0, 1, 2 or 4, else BAD_LANES.
 8. prime (COMPRESS only): ``prime <= 32768``, else BAD_PRIME.
@@ -123,7 +123,7 @@ class Descriptor:
         if self.fmt > Fmt.GZIP:
             return invalid, Err.BAD_FORMAT
         if self.opcode == Opcode.COMPRESS:
-            if self.level > Level.DEFAULT:
+            if self.level > Level.BEST:
                 return invalid, Err.BAD_LEVEL
             if self.huff > Huff.AUTO:
                 return invalid, Err.BAD_HUFF

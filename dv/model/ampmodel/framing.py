@@ -114,17 +114,22 @@ def combine(fmt: int, values, lengths) -> int:
     return acc
 
 
+# zlib FLEVEL and gzip XFL of each level (compression algorithm page, "Framing").
+FLEVEL = {Level.FAST: 1, Level.DEFAULT: 2, Level.BEST: 3}
+XFL = {Level.FAST: 4, Level.DEFAULT: 0, Level.BEST: 2}
+
+
 def zlib_header(cfg: Config, level: int) -> bytes:
     cinfo = cfg.cwin_log2 - 8
     cmf = (cinfo << 4) | 8
-    flevel = 1 if level == Level.FAST else 2
+    flevel = FLEVEL[level]
     flg = flevel << 6  # FDICT = 0
     flg |= (31 - (cmf * 256 + flg) % 31) % 31
     return bytes([cmf, flg])
 
 
 def gzip_header(level: int) -> bytes:
-    xfl = 4 if level == Level.FAST else 0
+    xfl = XFL[level]
     return bytes([0x1F, 0x8B, 0x08, 0x00, 0, 0, 0, 0, xfl, 0xFF])
 
 

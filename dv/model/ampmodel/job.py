@@ -13,6 +13,7 @@ from . import bitstream, blocks, compress, framing
 from . import segments as segsplit
 from .codes import Err, Fmt, Huff, Level, Opcode, Status
 from .completion import is_aborted
+from .compress_best import BestLengths
 from .config import Config
 from .descriptor import Descriptor
 from .gather import unpack_gather_list
@@ -107,20 +108,25 @@ class CompressDetail:
     seg_streams: List[bytes]  # each segment's bits (no zlib/gzip header or trailer)
     seg_checksums: List[int]  # per-segment checksum of the job's format
     checksum: int  # combined in segment order
+    chain_depths: List[int] = field(default_factory=list)  # level best: CHAIN_DEPTH per segment
 
 
 def compress_detail(src: bytes, cfg: Config, fmt: int = Fmt.RAW, level: int = Level.FAST,
                     huff: int = Huff.FIXED,
-                    segments: Optional[Sequence[Tuple[int, int, int]]] = None) -> CompressDetail:
-    """The compressed stream of ``src`` and its per-segment detail."""
+                    segments: Optional[Sequence[Tuple[int, int, int]]] = None,
+                    best: Optional[BestLengths] = None) -> CompressDetail:
+    """The compressed stream of ``src`` and its per-segment detail; ``best``: the BEST_NICE
+    and BEST_GOOD lengths of a level-best job (reset values when None)."""
     src = bytes(src)
     if segments is None:
         segments = segment_plan(len(src))
     segments = [tuple(s) for s in segments]
     stream = bytearray(framing.header(fmt, cfg, level))
-    toks, drops, blks, seg_streams, cks = [], [], [], [], []
+    toks, drops, blks, seg_streams, cks, depths = [], [], [], [], [], []
     for k, (start, length, prime) in enumerate(segments):
-        t, d = compress.tokenize(src, cfg, level, start, start + length, prime)
+        tr = compress.SegmentTrace()
+        t, d = compress.tokenize(src, cfg, level, start, start + length, prime, tr, best)
+        depths.append(tr.chain_depth)
         own = src[start:start + length]
         b = blocks.plan_segment(t, cfg.tokbuf_depth, huff)
         seg = bitstream.encode_segment(t, cfg, last=k == len(segments) - 1, huff=huff,
@@ -135,23 +141,25 @@ def compress_detail(src: bytes, cfg: Config, fmt: int = Fmt.RAW, level: int = Le
     if combined != framing.checksum(fmt, src):
         raise AssertionError("combined checksum differs from the checksum of the source")
     stream += framing.trailer(fmt, src)
-    return CompressDetail(bytes(stream), segments, toks, drops, blks, seg_streams, cks, combined)
+    return CompressDetail(bytes(stream), segments, toks, drops, blks, seg_streams, cks, combined,
+                          depths)
 
 
 def compress_bytes(src: bytes, cfg: Config, fmt: int = Fmt.RAW, level: int = Level.FAST,
                    segments: Optional[Sequence[Tuple[int, int, int]]] = None,
-                   huff: int = Huff.FIXED):
+                   huff: int = Huff.FIXED, best: Optional[BestLengths] = None):
     """(stream, tokens per segment, drops per segment) of a compress of ``src``."""
-    d = compress_detail(src, cfg, fmt, level, huff, segments)
+    d = compress_detail(src, cfg, fmt, level, huff, segments, best)
     return d.stream, d.tokens, d.drops
 
 
 def expected_result(desc: Descriptor, read_mem: ReadMem, cfg: Config,
-                    streams=None) -> JobResult:
+                    streams=None, best: Optional[BestLengths] = None) -> JobResult:
     """Predicted completion of ``desc`` with host memory ``read_mem(addr, n) -> bytes``.
 
     ``streams`` (``decompress.ContextStore``) carries the context records of stateful
-    decompress streams from one prediction to the next.
+    decompress streams from one prediction to the next. ``best``: the BEST_NICE and BEST_GOOD
+    register values a level-best job runs with (their reset values when None).
     """
     status, err = desc.validate(cfg)
     if status != Status.OK:
@@ -161,7 +169,7 @@ def expected_result(desc: Descriptor, read_mem: ReadMem, cfg: Config,
     if desc.opcode == Opcode.COMPRESS:
         src = read_source(desc, read_mem)
         segs = segment_plan(len(src), cfg, desc.lanes, desc.prime)
-        d = compress_detail(src, cfg, desc.fmt, desc.level, desc.huff, segs)
+        d = compress_detail(src, cfg, desc.fmt, desc.level, desc.huff, segs, best)
         stream = d.stream
         res = JobResult(Status.OK, Err.NONE, 0, len(src), len(stream), d.checksum, stream,
                         d.tokens, d.drops, d)

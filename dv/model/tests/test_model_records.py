@@ -165,7 +165,6 @@ def test_validate_single_faults(cfg):
         (c.copy(dst_addr=1 << 63), Err.BAD_ADDRESS),
         (c.copy(cmpl_addr=0xFFFF << 48), Err.BAD_ADDRESS),
         (c.copy(fmt=3), Err.BAD_FORMAT),
-        (c.copy(level=2), Err.BAD_LEVEL),
         (c.copy(level=3), Err.BAD_LEVEL),
         (c.copy(huff=3), Err.BAD_HUFF),
         (c.copy(lanes=3), Err.BAD_LANES),
@@ -179,7 +178,7 @@ def test_validate_single_faults(cfg):
         assert d.validate(cfg) == (INV, err), (d, err)
     # Legal edge values.
     for d in (c.copy(prime=32768), c.copy(lanes=0), c.copy(lanes=4), c.copy(lanes=2),
-              c.copy(huff=2), c.copy(level=1), c.copy(fmt=2),
+              c.copy(huff=2), c.copy(level=1), c.copy(level=2), c.copy(fmt=2),
               c.copy(src_addr=(1 << 48) - 1), c.copy(flag_gather=1, gather_cnt=0, src_len=0),
               c.copy(flag_gather=1, gather_cnt=1), c.copy(ctx_addr=(1 << 48) - 1),
               c.copy(ctx_addr=1 << 48),  # ctx_addr is a decompress field
@@ -209,7 +208,7 @@ def test_validate_order():
     # Every later fault is masked by an earlier one.
     faults = [("opcode", 9, Err.BAD_OPCODE), ("rsvd", 1, Err.RSVD_NONZERO),
               ("src_addr", 1 << 50, Err.BAD_ADDRESS), ("fmt", 3, Err.BAD_FORMAT),
-              ("level", 2, Err.BAD_LEVEL), ("huff", 3, Err.BAD_HUFF), ("lanes", 3, Err.BAD_LANES),
+              ("level", 3, Err.BAD_LEVEL), ("huff", 3, Err.BAD_HUFF), ("lanes", 3, Err.BAD_LANES),
               ("prime", 40000, Err.BAD_PRIME), ("flag_gather", 1, Err.BAD_GATHER)]
     for k in range(len(faults)):
         d = c.copy(**{name: v for name, v, _ in faults[k:]})
