@@ -215,6 +215,111 @@ The decision at ``q`` depends only on the matches of ``q`` and ``q + 1``, so the
 evaluate every start offset of a window in parallel and carry only the cursor and the open
 (still extending) match between cycles.
 
+Level best
+----------
+
+``level = best`` replaces the two-slot buckets of the sections *Hash table*, *Candidates and
+match length* and *Selection* with eight-slot hash chains and two-position lazy evaluation. Every
+other rule of this page (segments, windows, hashability, priming order, blocks, bit stream,
+framing) holds unchanged; the rules below hold for the segments of a job with ``level = best``
+and for those only. Two registers take part (register map, ``BEST_NICE`` and ``BEST_GOOD``):
+the lane reads ``NICE = BEST_NICE.NICE_LEN`` and ``GOOD = BEST_GOOD.GOOD_LEN`` when it takes
+the segment, and the segment uses those values throughout. Software writes them only while no
+compress job at level best runs; otherwise which value a segment takes is not defined.
+
+Chain hash
+~~~~~~~~~~
+
+The table has ``H / 4`` *chains* (1024 server, 128 bring-up) of eight slots. With ``HB_W =
+HASH_W - 2`` (10 server, 7 bring-up) and ``h12`` as in *Hash*, a hashable position ``p`` has::
+
+    hb    = (h12 ^ (h12 >> HB_W)) & (H/4 - 1)
+    bank  = hb & (B - 1)
+    cidx  = hb >> BANK_W
+
+Its chain is ``(bank, cidx)``.
+
+Chain table
+~~~~~~~~~~~
+
+Each chain holds slots ``0 .. 7`` (slot 0 the newest); a slot holds a valid bit and a position
+``c``. The table is empty (every slot invalid) at the start of each segment. For each window
+(prime and search alike), in order:
+
+1. **Bank arbitration.** For every bank ``b``, the winner is the hashable position of the
+   window with the smallest offset ``i`` whose ``bank`` (of ``hb``) is ``b``.
+2. **Read.** Each winner's chain ``(b, cidx(winner))`` is read as it stands after all updates
+   of earlier windows. A hashable position whose ``bank`` is ``b`` and whose ``cidx`` equals
+   the winner's is *served*: its candidates are the eight slots read. Any other hashable
+   position is *dropped* (no candidates) and counted in ``HASH_BANK_DROP``, as at the other
+   levels; a prime window can drop up to ``2W - 1`` positions.
+3. **Update.** Each winner's chain becomes: slot ``j + 1`` = old slot ``j`` for ``j = 0 ..
+   6`` (old slot 7 is discarded), slot 0 = {valid, winner's position}. Positions that are
+   not winners are not inserted. A prime window's winners are inserted the same way (a primed
+   position is a candidate like any other).
+
+Candidates
+~~~~~~~~~~
+
+For a served position ``p`` of a search window, the slots are taken in the order 0 .. 7
+(newest first). Slot ``j`` with position ``c`` is *usable* when it is valid and
+``1 <= p - c <= WIN``. Because positions decrease along a chain, the usable slots are always
+slots ``0 .. u - 1`` for some ``u`` in ``0 .. 8``. With ``R = seg_end - p`` and
+``SB = 2W`` (16 server, 8 bring-up), the *compare length* of a usable slot is
+
+    ``LB`` = the number of leading ``j`` in ``0 .. min(SB, R) - 1`` with ``S[c + j] == S[p + j]``
+
+(counting stops at the first mismatch; the bytes are the segment's own and its prime's; every
+``c + j`` used is below ``p + j``, so no byte at or past ``seg_end`` is read).
+
+The candidate of ``p`` is found by a scan of the usable slots in slot order, with
+``NICE' = max(NICE, 3)``::
+
+    best = none
+    for j = 0 .. u - 1:
+        if best is none or LB(j) > LB(best): best = j
+        if LB(best) >= NICE': stop
+
+So the longest compare length wins, the newest slot wins a tie, and the scan stops at the
+first slot whose compare length reaches ``NICE'`` (with ``NICE >= SB`` it never stops early:
+``LB <= SB``). The position *has a match* when a candidate exists and ``LB(best) >= 3``; write
+``LB(p)``, ``d(p) = p - c`` and ``L(p)``, the length of the longest common prefix of ``S[p ..]``
+and ``S[c ..]`` at most ``min(258, R)`` (the prefix may overlap ``p``). ``L(p) = LB(p)`` when
+``LB(p) < min(SB, R)``.
+
+Selection at level best (two-position lazy)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``GOOD' = max(GOOD, 3)``, the cursor ``q = seg_start``, and while ``q < seg_end``:
+
+- If ``q`` has no match: emit ``literal(S[q])``, advance by 1.
+- If ``q`` has a match, ``LB(q) < GOOD'``, and (``q + 1`` has a match with ``LB(q+1) > LB(q)``
+  or ``q + 2`` has a match with ``LB(q+2) > LB(q)``): emit ``literal(S[q])`` and advance by 1;
+  the test is made again at the new cursor (so a match at ``q + 2`` that is still the best one
+  there is taken after two literals, and ``q + 1`` may take its own match first).
+- Otherwise emit ``match(L(q), d(q))`` and advance by ``L(q)``.
+
+"Has a match" at ``q + 1`` or ``q + 2`` implies that the position is hashable, so below
+``seg_end``; positions past the segment have no match. Ties do not defer: only a strictly
+larger compare length at ``q + 1`` or ``q + 2`` does, each compared with ``LB(q)`` (not with
+each other). With ``GOOD >= SB`` the lazy test is never skipped. The decision at ``q`` depends
+only on the matches of ``q``, ``q + 1`` and ``q + 2``.
+
+Consequences and interactions:
+
+- The window, the invalidation (empty at the segment start, usable within ``WIN``) and the
+  early end (``seg_end = P0 + D``) are those of the other levels; ``R`` and hashability use the
+  same ``seg_end``.
+- Priming inserts into the chains in the prime windows' order (section *Priming*, with the
+  chain table in place of the hash table): a primed position is a candidate of the segment's
+  own positions like any other, and a match may reach back into the prime up to ``WIN``.
+- The chain count event ``CHAIN_DEPTH`` of the lane counts, per search window, the usable
+  slots (``u``) summed over its served positions (all of them are compared, whatever
+  ``NICE``); prime windows and the other levels count 0.
+- The reset values ``NICE = GOOD = 258`` (zlib's level-9 ``nice_length`` and
+  ``max_lazy``, provisional) make the scan and the lazy test complete; values from 3 to
+  ``SB`` change the output.
+
 Blocks
 ------
 
@@ -368,12 +473,12 @@ Framing
 - **raw:** the segment streams only.
 - **zlib** (RFC 1950): before segment 0, ``CMF = (CINFO << 4) | 8`` with
   ``CINFO = log2(WIN) - 8`` (7 server, 4 bring-up), and ``FLG = (FLEVEL << 6) | FCHECK`` with
-  ``FLEVEL`` 1 for fast and 2 for default, ``FDICT = 0`` and ``FCHECK`` making
+  ``FLEVEL`` 1 for fast, 2 for default and 3 for best, ``FDICT = 0`` and ``FCHECK`` making
   ``CMF * 256 + FLG`` a multiple of 31. After the last segment, the Adler-32 of ``S``, most
   significant byte first.
 - **gzip** (RFC 1952): before segment 0, the ten bytes
   ``1F 8B 08 00 00 00 00 00 XFL FF`` (no optional fields, MTIME 0, OS 255) with ``XFL`` 4 for
-  fast and 0 for default. After the last segment, the CRC-32 of ``S`` and ``N mod 2^32``, each
+  fast, 0 for default and 2 for best. After the last segment, the CRC-32 of ``S`` and ``N mod 2^32``, each
   least significant byte first.
 
 Completion of a compress job

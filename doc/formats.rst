@@ -69,7 +69,8 @@ Control word (bytes 0..3):
      - 0 raw Deflate, 1 zlib, 2 gzip
    * - 7:6
      - ``level``
-     - 0 fast (greedy), 1 default (one-position lazy)
+     - 0 fast (greedy), 1 default (one-position lazy), 2 best (eight-slot hash chains,
+       two-position lazy)
    * - 9:8
      - ``huff``
      - 0 fixed, 1 dynamic, 2 auto
@@ -111,7 +112,7 @@ access:
 3. Bits 63:48 of ``src_addr``, ``dst_addr`` and ``cmpl_addr`` (and of ``ctx_addr`` for
    DECOMPRESS, the only opcode that uses it) are zero, else ``BAD_ADDRESS``.
 4. ``fmt`` is at most 2, else ``BAD_FORMAT``.
-5. COMPRESS: ``level`` at most 1, else ``BAD_LEVEL``.
+5. COMPRESS: ``level`` at most 2, else ``BAD_LEVEL``.
 6. COMPRESS: ``huff`` at most 2, else ``BAD_HUFF``.
 7. COMPRESS: ``lanes`` is 0, 1, 2 or 4, else ``BAD_LANES``.
 8. COMPRESS: ``prime`` at most 32768, else ``BAD_PRIME``.

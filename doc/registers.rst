@@ -112,8 +112,21 @@ Base address 0x0000. "config" resets are the values of the instance's parameters
      - RO
      - \-
      - [31:0] high 32 bits of the counter as captured by the last CYCLE_LO read (0 after reset)
+   * - 0x0038
+     - BEST_NICE
+     - RW
+     - 0x00000102
+     - [8:0] NICE_LEN: level best's nice length: the chain scan of a position stops at the
+       first candidate whose compare length reaches max(NICE_LEN, 3) (compression algorithm
+       page, *Level best*); [31:9] read 0
+   * - 0x003C
+     - BEST_GOOD
+     - RW
+     - 0x00000102
+     - [8:0] GOOD_LEN: level best's good-enough length: a match whose compare length is at
+       least max(GOOD_LEN, 3) is taken without the lazy test; [31:9] read 0
 
-Words 0x0038 and 0x003C and every address from 0x0040 to 0x0FFF and from 0x3000 to 0xFFFF are
+Every address from 0x0040 to 0x0FFF and from 0x3000 to 0xFFFF is
 unmapped (DECERR). The debug and performance block occupies 0x2000 to 0x2FFF (below).
 
 - ``IRQ_STATUS`` bits are set by a one-cycle event from their source and cleared by writing 1;
@@ -122,6 +135,12 @@ unmapped (DECERR). The debug and performance block occupies 0x2000 to 0x2FFF (be
 - ``irq_o = OR(IRQ_STATUS & IRQ_ENABLE)``, driven from a flop, one ``core_clk`` cycle after the
   status or enable change. It is a level.
 - ``QERR_LO`` / ``QERR_HI`` bits of queues ``q >= NUM_QUEUES`` read 0.
+- ``BEST_NICE`` and ``BEST_GOOD`` reset to 258, zlib's level-9 ``nice_length`` and
+  ``max_lazy`` (provisional values, to be chosen from measurement on the mix). The compare
+  length of level best is at most 16 (8 on bring-up), so every value from 16 (8) up has the
+  effect of the reset value: a complete scan and the lazy test at every match. A lane reads
+  both when it takes a segment; software changes them only while no compress job at level best
+  runs.
 - The cycle counter starts at 0 when ``core_clk``'s reset is released and counts every
   ``core_clk`` cycle; it is also the time base of the completion record's cycle stamps.
   Reading ``CYCLE_LO`` then ``CYCLE_HI`` gives one consistent 64-bit value.
@@ -612,8 +631,13 @@ or above the configuration's lane count never counts); the amounts are per cycle
    * - 21
      - HTB_TABLES
      - tables delivered by the Huffman table builder (instance ignored)
+   * - 22
+     - CHAIN_DEPTH
+     - level best: chain candidates compared by lane *instance*: the usable chain slots of
+       the served positions of its search windows (compression algorithm page, *Level best*);
+       0 at the other levels
 
-Kinds 22 to 31 never count.
+Kinds 23 to 31 never count.
 
 Event trace
 ~~~~~~~~~~~

@@ -4,7 +4,7 @@ Match-search lane and selector (``amp_mlane``)
 The match-search lane turns the bytes of one segment into the segment's literal and match
 tokens, exactly as the compression algorithm page defines them (hash, bank winner, read, serve
 and drop, bucket update, candidate validity, compare length, extension, greedy and one-position
-lazy selection). It takes ``W = CLANE_BYTES`` bytes per cycle and gives up to ``W`` tokens per
+lazy selection, and at level best the eight-slot chains and two-position lazy selection). It takes ``W = CLANE_BYTES`` bytes per cycle and gives up to ``W`` tokens per
 cycle, and it primes (inserts the prime positions, no lookup) at ``2W`` bytes per cycle.
 Stalls, bubbles and backpressure never change a token.
 
@@ -46,6 +46,10 @@ signal              dir     width / type        function
                                                 cycle
 ``evt_match_o``     out     8                   match tokens in the ``tok`` beat taken this
                                                 cycle
+``evt_chain_o``     out     8                   level best: usable chain slots of the served
+                                                positions of a search window (``CHAIN_DEPTH``)
+``best_nice_i``     in      9                   ``BEST_NICE.NICE_LEN``, taken with the command
+``best_good_i``     in      9                   ``BEST_GOOD.GOOD_LEN``, taken with the command
 ``dbg_hash``        --      ``amp_dbgrd_if      debug reads of the hash table (register map
                             .unit``             target HASH)
 ``dbg_chist``       --      ``amp_dbgrd_if      debug reads of the history RAM (register map
@@ -64,8 +68,11 @@ Segment command
 - Lane positions are counted from ``P0 = seg_start - prime_len``; the lane sees at most
   ``span = prime_len + seg_len`` bytes (fewer after an early end of the byte stream). It uses
   ``prime_len`` and ``seg_len`` only: tokens carry distances, never positions.
-- ``level = LVL_FAST`` selects greedy selection; any other value selects one-position lazy
-  evaluation (the queue manager passes only ``LVL_FAST`` and ``LVL_DEFAULT``).
+- ``level = LVL_FAST`` selects greedy selection, ``LVL_DEFAULT`` one-position lazy
+  evaluation, ``LVL_BEST`` the chains and two-position lazy evaluation of the compression
+  algorithm page's *Level best* (the queue manager never passes the value 3; the lane treats
+  it as ``LVL_DEFAULT``). ``best_nice_i`` and ``best_good_i`` are registered with the command
+  and used for that segment only (at level best; the other levels ignore them).
 
 Byte stream
 ~~~~~~~~~~~
@@ -114,6 +121,10 @@ Events
   0 .. ``2W`` for a prime window), else 0 (registered).
 - ``evt_lit_o`` / ``evt_match_o``: the number of literals / matches of the ``tok`` beat that is
   taken (``valid && ready``) in this cycle, else 0.
+- ``evt_chain_o``: at level best, in the cycle after each pass of a search window is loaded into ``C2``,
+  the number of usable slots the pass compared (0 .. ``2W``; the four passes of a window sum
+  to the algorithm page's ``CHAIN_DEPTH`` count of the window), else 0 (registered). Always 0
+  at the other levels and in prime windows.
 
 Debug reads
 ~~~~~~~~~~~
@@ -157,13 +168,19 @@ Timing
 - Throughput: one window per cycle while ``bytes_in`` has data and ``tok`` is ready, on any
   data (the selector never waits; see *Stored bytes and the selector loop*): ``W`` bytes per
   cycle in search windows, ``2W`` bytes per cycle in prime windows (``NP`` cycles for the
-  prime, 64 cycles per KiB on the server configuration, 128 on bring-up).
+  prime, 64 cycles per KiB on the server configuration, 128 on bring-up). At level best one
+  window every four cycles (*Level best: chain passes*), on any data: ``W / 4`` bytes per
+  cycle in search windows (2 server, 1 bring-up), ``W / 2`` in prime windows (4 server,
+  2 bring-up).
 - Latency: search window ``y`` needs the next ``LAW = 2`` words (beats of ``W``) or the
   segment's last beat; a prime window needs the next ``2W`` bytes (the next prime beat, or the
   first two segment beats after the last prime beat). Without stalls, when the later of those
   beats is taken in cycle ``c``, the token beat of search window ``y`` can be taken in cycle
   ``c + 18`` (or one cycle after the previous window's beat, whichever is later). The change
-  from the last prime window to the first search window costs one cycle.
+  from the last prime window to the first search window costs one cycle. At level best the
+  token beat of window ``y`` can be taken in cycle ``c + 24`` at the earliest (three more
+  passes, and ``PR`` waits for the last pass of window ``y + 1``); derived from the stage
+  table, not measured.
 - After the last token beat of a segment the lane is idle in the next cycle. ``bytes_in.ready``
   can rise in the third cycle after the one in which the command is taken.
 
@@ -298,31 +315,37 @@ winner's bucket.
 Hash table RAMs
 ~~~~~~~~~~~~~~~
 
-A bucket is two slots. A slot holds a position ``c`` (the lane position modulo ``2^POS_W``,
-``POS_W = log2(WIN) + 2``: 17 bits server, 14 bring-up) and the ``SB = 2W`` bytes that start
-there (zero past ``seg_end``) less byte 2; slot 1 also has a valid bit, slot 0 is valid
-whenever the bucket is live (see *Invalidation*). Byte 2 is not stored: a served position and
-every candidate of its bucket have the same bucket index ``h``, and for ``HASH_W >= 8`` the
-hash fixes byte 2 once bytes 0 and 1 are equal (``h12[11:8]`` depends on bytes 0 and 1 only,
-so ``h`` and bytes 0 and 1 give ``h12[7:0]`` and with it byte 2). The compare counts byte 2
-as equal: when byte 0 or 1 differs the count has stopped before it. The lane keeps the
+A bucket is two slots. A slot holds a valid bit, a position ``c`` (the lane position modulo
+``2^POS_W``, ``POS_W = log2(WIN) + 2``: 17 bits server, 14 bring-up) and the ``SB = 2W`` bytes
+that start there (zero past ``seg_end``), less byte 2 where it is implied. At level fast and
+default slot 0 is written valid (it is valid whenever the bucket is live, see *Invalidation*);
+at level best the second to fourth buckets of a chain take their slot 0 from the previous
+bucket's slot 1, valid or not (*Level best: chain passes*). Byte 2 is not stored when
+``HASH_W >= 10`` (server): a served position and every candidate of its bucket have the same
+bucket index ``h`` (at level best the same chain hash ``hb`` of ``HASH_W - 2 >= 8`` bits), and
+a hash of at least 8 bits fixes byte 2 once bytes 0 and 1 are equal (``h12[11:8]`` depends on
+bytes 0 and 1 only, so the hash and bytes 0 and 1 give ``h12[7:0]`` and with it byte 2). The
+compare then counts byte 2 as equal: when byte 0 or 1 differs the count has stopped before it.
+Bring-up (``HASH_W = 9``, chain hash 7 bits) stores byte 2. The lane keeps the
 architecture's two-slot bucket with ``2W`` bytes instead of eight so that the selector loop is
 free of RAM data (see *Stored bytes and the selector loop*).
 
 ==============================  ====================  ====================
 per lane                        server                bring-up
 ==============================  ====================  ====================
-slot 0: position + bytes        17 + 120 = 137 bits   14 + 56 = 70 bits
-slot 1: valid, position, bytes  1 + 17 + 120 = 138    1 + 14 + 56 = 71
-bucket                          275 bits              141 bits
-RAMs (``amp_ram_1p``)           32 x 256 x 275        8 x 128 x 141
-hash table RAM bits             2,252,800 (2.25 Mb)   144,384 (0.14 Mb)
+slot 0: valid, position, bytes  1 + 17 + 120 = 138    1 + 14 + 64 = 79 bits
+slot 1: valid, position, bytes  1 + 17 + 120 = 138    1 + 14 + 64 = 79
+bucket                          276 bits              158 bits
+RAMs (``amp_ram_1p``)           32 x 256 x 276        8 x 128 x 158
+hash table RAM bits             2,260,992 (2.26 Mb)   161,792 (0.16 Mb)
 flops per bucket                3 (newest, live,      3
                                 epoch parity)
 flops                           12,288                1,536
 ==============================  ====================  ====================
 
-Before this layout a slot held a valid bit, a 32-bit global position and all ``2W`` bytes
+The slot 0 valid bit (8,192 bits server, 1,024 bring-up) and bring-up's byte 2 (16,384 bits)
+came with level best; the table is otherwise shared by all levels (*Level best: chain
+passes*). Before this layout a slot held a valid bit, a 32-bit global position and all ``2W`` bytes
 (322-bit buckets server, 194 bring-up: 2.64 Mbit and 0.20 Mbit per lane, with 4,096 and 512
 newest-copy flops and a clearing pass of ``H/B`` cycles). The cut is 385,024 bits per lane
 server (15 %) and 54,272 bring-up (27 %), for 8,192 and 1,024 more flops and no clearing
@@ -597,6 +620,104 @@ offset of the selector's end priority and in its end condition (a registered rec
 end condition does not wait for anything. For a stream of ``span`` bytes none of it changes a
 value: the exact count equals the ``span`` count, and in the last window the length limit
 already ends an open match at or before ``rem``.
+
+Level best: chain passes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Level best (compression algorithm page, *Level best*) compares every served position against
+up to eight candidates of its chain and rates at ``W / 4`` bytes per cycle (the requirement:
+at least 2 per lane on server, 1 on bring-up). The lane runs each window through the front in
+four *passes* and keeps the chains in the hash table RAMs above.
+
+Structure, options weighed:
+
+- A per-position previous-occurrence table (``WIN`` entries of a position, 480 Kbit per lane
+  server) links each position to the previous one of its hash. Reaching the eighth candidate
+  walks the table (a loop that searches a RAM, eight dependent reads), and every candidate needs
+  its compare bytes from the history: 16 random 8-byte history reads per cycle at 2 B/cycle,
+  against the one read port the selector already uses. Rejected.
+- Eight-slot buckets at the same ``H`` buckets: four times the table, 9 Mbit per lane server
+  (6.8 Mbit more) for one level. Rejected.
+- Chosen: *chains in the existing table*. A chain is four buckets of one bank (eight slots,
+  each with its position and ``SB`` stored bytes, so every compare is against stored history
+  without a history read); there are ``H / 4`` chains (1024 server, 128 bring-up). The four
+  buckets are four independent addresses known from the hash alone, read one per pass: no
+  walk. Storage per lane is the table above (2,260,992 RAM bits and 12,288 flops server,
+  161,792 and 1,536 bring-up), shared with fast and default; no RAM and no read port is added
+  (the history RAM keeps its one read port). Level best gives up bucket count (``H / 4``
+  chains) for depth; fast and default keep all ``H`` buckets.
+
+Mapping: chain ``(bank, cidx)`` has *part* ``k`` (``k = 0 .. 3``) at bucket index
+``idx = k * NBKT / 4 + cidx`` of bank ``bank`` (``NBKT / 4 >= 1`` since ``H >= 4B``); chain
+slots ``2k`` and ``2k + 1`` are part ``k``'s slot 0 and slot 1. A debug read of bucket ``h``
+(*Debug reads*) therefore shows part ``k = h div (H / 4)`` of chain ``hb = h mod (H / 4)``.
+
+Passes. The assembler presents each record (prime or search) in four consecutive enabled
+cycles with a pass number ``k = 0 .. 3`` and removes it after pass 3; fast and default
+present it once (``k = 0``). Every pass is a record of its own in ``ASM`` .. ``C2`` (one shift
+register, bubbles kept), so pass ``k + 1`` is always one stage behind pass ``k`` of the same
+window. ``HS`` computes the chain hash ``hb`` and the index ``{k, cidx}``; the four passes of a
+window have the same hashability, banks, winners, served and dropped positions, and only pass 0
+counts its drops on ``evt_drop_o``.
+
+RAM schedule. Pass ``k`` reads part ``k`` (``AR``) and writes it two enabled cycles later
+(``RD``); the next window's pass ``k`` reads part ``k`` four enabled cycles after the first
+read, when the write is in the RAM. The index compares of *Forwarding* include ``k`` and never
+hit at level best (the records one and two stages ahead are other parts). Pass ``k``'s write
+meets pass ``k + 2``'s read of the same bank in one cycle: the two-copy rule above serves it
+unchanged.
+
+Update (the chain's shift by one slot). In ``RA`` the new bucket of part 0 is {slot 0 = the
+winner, valid; slot 1 = old part 0's slot 0, valid when part 0 was live and its slot 0 valid},
+as at the other levels. The new bucket of part ``k >= 1`` is {slot 0 = old part ``k - 1``'s
+slot 1, valid when that part was live and its slot 1 valid; slot 1 = old part ``k``'s slot 0,
+valid when part ``k`` was live and its slot 0 valid}. Old part ``k - 1`` is the previous pass's
+bucket, in the ``RD`` register of the same bank while pass ``k`` is in ``RA`` (the winners are
+the same). All four parts of a chain are written in the same window, so their ``live`` and
+epoch bits agree; each part is invalidated as above.
+
+Usable slots (``C1``). Chain slot ``2k`` is usable when the part is live, the slot is
+valid, ``1 <= d <= WIN`` and, for ``k >= 1``, chain slot ``2k - 1`` is usable and its distance
+is smaller than ``d`` (the usable bit and the 16-bit distance of the ``C1`` register of pass
+``k - 1``, one stage ahead); chain slot ``2k + 1`` as slot 1 at the other levels: slot ``2k``
+usable, the slot valid, the gap at most ``WIN`` and ``1 <= d <= WIN``. Why this is exact: two
+neighbouring slots of a chain were neighbours when the newer one was inserted, and the older
+was then slot 0 of a live part 0, so their real gap ``G`` is below ``3 * WIN + 6W``. With the
+newer one usable (real distance ``D <= WIN``), the older one's real distance ``D + G`` is below
+``4 * WIN + 6W``: below ``4 * WIN = 2^POS_W`` the modular ``d`` is exact; from ``4 * WIN`` on
+``d = D + G - 4 * WIN`` is not larger than ``D`` (as ``G < 4 * WIN``), so the test fails, as it
+must. So the chained test gives exactly the algorithm page's usable prefix.
+
+Compare and merge (``C2``). The decision length is ``lc = LS`` (``LB`` of the algorithm page,
+at most ``SB``) at level best and ``L8`` at the other levels. Per pass, the pass's candidate is
+slot 1 when it is usable and its ``lc`` is larger than slot 0's and slot 0's is below
+``NICE'``, else slot 0. At level best it is merged with the ``C2`` register, which holds the
+previous pass of the same window: the previous candidate stays unless the pass's candidate has
+a match and the previous has none, or has a larger ``lc`` while the previous one's ``lc`` is
+below ``NICE'``. After pass 3 the ``C2`` register holds the window's candidate, its ``lc``,
+``LS`` and distance; ``C2`` offers only pass 3 to ``PR`` (``fe_en = !C2.valid || C2 is not the
+last pass || PR takes C2``). The merge is a 5-bit compare and a multiplexer behind the
+per-pass pick. ``NICE'`` and ``GOOD'`` are the registers clamped to 3 .. 31 once per segment
+(``lc <= 16``), 31 at fast and default.
+
+Selection (``PR``, ``T0``). ``T0``'s take of position ``x``: greedy at fast; at default
+"no larger ``lc`` at ``x + 1``"; at best ``lc(x) >= GOOD'`` or no larger ``lc`` at ``x + 1``
+or ``x + 2``. Positions ``x + 1`` and ``x + 2`` past the window are positions 0 and 1 of the
+next window's record in ``C2`` (its last pass), which ``PR`` waits for as before. The chains,
+open matches, selector loop, history reads and token output are those of the other levels; the
+selector sees one record every four cycles.
+
+Chain event: in the cycle after a pass of a search window is loaded into ``C2``,
+``evt_chain_o`` gives the count of its usable slots (0 .. ``2W``), a popcount of the ``C1``
+usable bits.
+
+Properties for the bound checker (``dv/sva/mlane``): at fast and default every front record
+has pass 0; at best the assembler presents pass ``k + 1`` of a record in the enabled cycle
+after pass ``k`` (``k < 3``) with the same record, and pass 0 only after pass 3 or a bubble;
+at best every ``C2`` record offered to ``PR`` is a pass 3; at best a write of part ``k >= 1``
+of a bank is preceded, in the previous enabled cycle, by a write of part ``k - 1`` of the same
+bank; ``evt_chain_o <= 2W`` and 0 outside level best; the one-copy-per-access and
+different-copies properties of *Hash table RAMs* at every level.
 
 Parameter checks and not built
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
