@@ -86,6 +86,13 @@ int amp_queue_abort_done(const struct amp_queue *q) {
   return (q->dev->rd32(q->dev->ctx, AMP_QREG(q->qid, AMP_Q_CTRL)) & AMP_QCTRL_ABORT) == 0;
 }
 
+/* Level best's chain stop (nice) and lazy skip (good-enough) lengths; every lane reads them
+ * when it takes a segment, so they are written only while no compress job at level best runs. */
+void amp_best_lengths(struct amp_dev *dev, unsigned nice, unsigned good) {
+  dev->wr32(dev->ctx, AMP_REG_BEST_NICE, (uint32_t)nice & AMP_BEST_LEN_MASK);
+  dev->wr32(dev->ctx, AMP_REG_BEST_GOOD, (uint32_t)good & AMP_BEST_LEN_MASK);
+}
+
 void amp_perf_select(struct amp_dev *dev, unsigned n, uint32_t event) {
   dev->wr32(dev->ctx, AMP_DREG_PERF_SEL(n), event);
 }

@@ -37,6 +37,9 @@ int amp_queue_drained(const struct amp_queue *q);
 void amp_queue_abort(struct amp_queue *q);
 int amp_queue_abort_done(const struct amp_queue *q);
 
+/* Level best: nice and good-enough lengths (3 .. 258; set while no level-best job runs) */
+void amp_best_lengths(struct amp_dev *dev, unsigned nice, unsigned good);
+
 /* Performance counters */
 void amp_perf_select(struct amp_dev *dev, unsigned n, uint32_t event);
 void amp_perf_snapshot(struct amp_dev *dev);

@@ -20,6 +20,9 @@
 #define AMP_REG_QERR_HI     0x002Cu
 #define AMP_REG_CYCLE_LO    0x0030u
 #define AMP_REG_CYCLE_HI    0x0034u
+#define AMP_REG_BEST_NICE   0x0038u /* [8:0] NICE_LEN, reset 258 */
+#define AMP_REG_BEST_GOOD   0x003Cu /* [8:0] GOOD_LEN, reset 258 */
+#define AMP_BEST_LEN_MASK   0x1FFu
 
 #define AMP_ID_VALUE        0x414D5043u
 #define AMP_CONTROL_ENABLE  (1u << 0)
@@ -142,6 +145,7 @@
 #define AMP_EVK_JOBS_DONE        19u
 #define AMP_EVK_ERRORS           20u
 #define AMP_EVK_HTB_TABLES       21u
+#define AMP_EVK_CHAIN_DEPTH      22u
 
 /* Event trace entry (64 bits) */
 #define AMP_TEV_CYCLE(e)         ((uint32_t)((e) >> 32))
@@ -167,6 +171,7 @@
 #define AMP_FMT_GZIP        2u
 #define AMP_LEVEL_FAST      0u
 #define AMP_LEVEL_DEFAULT   1u
+#define AMP_LEVEL_BEST      2u
 #define AMP_HUFF_FIXED      0u
 #define AMP_HUFF_DYNAMIC    1u
 #define AMP_HUFF_AUTO       2u

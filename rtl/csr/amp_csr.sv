@@ -65,6 +65,8 @@ module amp_csr
   input logic idle_i,  // STATUS.IDLE
   // Control to the units (core_clk)
   output logic enable_o,  // CONTROL.ENABLE
+  output logic [8:0] best_nice_o,  // BEST_NICE.NICE_LEN (level best)
+  output logic [8:0] best_good_o,  // BEST_GOOD.GOOD_LEN (level best)
   output logic [63:0] cycle_o,  // core cycle counter, for time stamps
   output logic irq_o  // wired interrupt (level, from a flop)
 );
@@ -291,6 +293,8 @@ module amp_csr
     .qerr_i     (qerr_i),
     .idle_i     (idle_i),
     .enable_o   (enable_o),
+    .best_nice_o(best_nice_o),
+    .best_good_o(best_good_o),
     .cycle_o    (cycle_o),
     .irq_o      (irq_o)
   );

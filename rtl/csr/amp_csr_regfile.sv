@@ -10,7 +10,8 @@
 // is completed and its response discarded; a forwarded request is always completed on
 // amp_csr_if before the next request is taken.
 // Also holds the 64-bit cycle counter (cycle_o), the interrupt status and enable (irq_o from a
-// flop) and CONTROL.ENABLE (enable_o).
+// flop), CONTROL.ENABLE (enable_o) and level best's lengths BEST_NICE and BEST_GOOD (read by
+// each match lane with its segment command).
 module amp_csr_regfile
   import amp_pkg::*;
 #(
@@ -44,6 +45,8 @@ module amp_csr_regfile
   input  logic                            idle_i,
   // Control outputs
   output logic                            enable_o,
+  output logic           [           8:0] best_nice_o,  // BEST_NICE.NICE_LEN
+  output logic           [           8:0] best_good_o,  // BEST_GOOD.GOOD_LEN
   output logic           [   CYCLE_W-1:0] cycle_o,
   output logic                            irq_o
 );
@@ -69,7 +72,10 @@ module amp_csr_regfile
   localparam logic [3:0] W_QERR_HI = 4'd11;
   localparam logic [3:0] W_CYCLE_LO = 4'd12;
   localparam logic [3:0] W_CYCLE_HI = 4'd13;
-  localparam logic [3:0] W_GLOBAL_LAST = W_CYCLE_HI;
+  localparam logic [3:0] W_BEST_NICE = 4'd14;
+  localparam logic [3:0] W_BEST_GOOD = 4'd15;
+  // Reset of BEST_NICE and BEST_GOOD: 258, zlib's level-9 nice_length and max_lazy.
+  localparam logic [8:0] BEST_LEN_RESET = 9'd258;
   // Queue block: word index (addr[5:2]) of QHEAD and of the last mapped register (MSI_DATA).
   localparam logic [3:0] QW_HEAD = 4'(QREG_HEAD >> 2);
   localparam logic [3:0] QW_LAST = 4'(QREG_MSI_DATA >> 2);
@@ -120,6 +126,8 @@ module amp_csr_regfile
   logic      [     IRQ_W-1:0] irq_status_d;
   logic      [     IRQ_W-1:0] irq_clear;
   logic      [     IRQ_W-1:0] irq_enable_q;
+  logic      [           8:0] best_nice_q;
+  logic      [           8:0] best_good_q;
   logic                       irq_q;
   logic      [          31:0] cycle_lo_q;
   logic      [          31:0] cycle_hi_q;
@@ -137,7 +145,8 @@ module amp_csr_regfile
   assign word = req_addr_i[5:2];
 
   always_comb begin
-    global_hit = (req_addr_i[15:6] == '0) & (word <= W_GLOBAL_LAST);
+    // The global block fills its 16 words (0x0000 .. 0x003C): every word is mapped.
+    global_hit = (req_addr_i[15:6] == '0);
     queue_hit  = (req_addr_i[15:12] == QBLOCK_PAGE) & (32'(req_addr_i[11:6]) < NUM_QUEUES);
     queue_hit  = queue_hit & (word <= QW_LAST);
   end
@@ -185,7 +194,7 @@ module amp_csr_regfile
 
   always_comb begin
     unique case (word)
-      W_CONTROL, W_SCRATCH, W_IRQ_STATUS, W_IRQ_ENABLE: global_ro = 1'b0;
+      W_CONTROL, W_SCRATCH, W_IRQ_STATUS, W_IRQ_ENABLE, W_BEST_NICE, W_BEST_GOOD: global_ro = 1'b0;
       default: global_ro = 1'b1;
     endcase
   end
@@ -341,6 +350,8 @@ module amp_csr_regfile
       W_QERR_HI:    global_rdata = qerr_masked[63:32];
       W_CYCLE_LO:   global_rdata = cycle_lo_q;
       W_CYCLE_HI:   global_rdata = cycle_hi_snap_q;
+      W_BEST_NICE:  global_rdata = 32'(best_nice_q);
+      W_BEST_GOOD:  global_rdata = 32'(best_good_q);
       default:      global_rdata = '0;
     endcase
   end
@@ -355,6 +366,8 @@ module amp_csr_regfile
       scratch_q       <= '0;
       irq_status_q    <= '0;
       irq_enable_q    <= '0;
+      best_nice_q     <= BEST_LEN_RESET;
+      best_good_q     <= BEST_LEN_RESET;
       irq_q           <= 1'b0;
       cycle_hi_snap_q <= '0;
     end else begin
@@ -366,6 +379,12 @@ module amp_csr_regfile
       end
       if (local_wr && (word == W_IRQ_ENABLE)) begin
         irq_enable_q <= req_wdata_i[IRQ_W-1:0];
+      end
+      if (local_wr && (word == W_BEST_NICE)) begin
+        best_nice_q <= req_wdata_i[8:0];
+      end
+      if (local_wr && (word == W_BEST_GOOD)) begin
+        best_good_q <= req_wdata_i[8:0];
       end
       if (local_rd && (word == W_CYCLE_LO)) begin
         cycle_hi_snap_q <= cycle_hi_q;
@@ -392,6 +411,8 @@ module amp_csr_regfile
   end
 
   assign enable_o = enable_q;
+  assign best_nice_o = best_nice_q;
+  assign best_good_o = best_good_q;
   assign cycle_o  = {cycle_hi_q, cycle_lo_q};
   assign irq_o    = irq_q;
 endmodule : amp_csr_regfile

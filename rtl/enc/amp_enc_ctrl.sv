@@ -152,12 +152,14 @@ module amp_enc_ctrl
 
   localparam logic [7:0] ZLIB_FLG_FAST = zlib_flg(1);
   localparam logic [7:0] ZLIB_FLG_DEFAULT = zlib_flg(2);
+  localparam logic [7:0] ZLIB_FLG_BEST = zlib_flg(3);
   // gzip header (RFC 1952): ID1 1F, ID2 8B, CM 08 (deflate), FLG 00; MTIME 0; XFL; OS FF.
   localparam logic [31:0] GZIP_ID_CM_FLG = 32'h0008_8B1F;
   localparam logic [31:0] GZIP_MTIME = 32'h0;
   localparam logic [7:0] GZIP_OS_UNKNOWN = 8'hFF;
   localparam logic [7:0] GZIP_XFL_FAST = 8'd4;
   localparam logic [7:0] GZIP_XFL_DEFAULT = 8'd0;
+  localparam logic [7:0] GZIP_XFL_BEST = 8'd2;
   // Segment end: BFINAL, BTYPE (and EOB for the final block), from the least significant bit.
   localparam logic [CTL_W-1:0] END_LAST_BITS = CTL_W'(3);  // BFINAL 1, BTYPE 01, EOB
   localparam logic [CBITS_W-1:0] END_LAST_LEN = CBITS_W'(10);
@@ -211,6 +213,9 @@ module amp_enc_ctrl
   logic                          fmt_zlib;
   logic                          fmt_gzip;
   logic                          level_fast;
+  logic                          level_best;
+  logic       [             7:0] zlib_flg_lvl;
+  logic       [             7:0] gzip_xfl_lvl;
   logic                          tok_hdr;
   logic                          tok_eob;
   logic                          at_bnd;
@@ -226,6 +231,9 @@ module amp_enc_ctrl
   assign fmt_zlib = (fmt_q == FMT_ZLIB);
   assign fmt_gzip = (fmt_q == FMT_GZIP);
   assign level_fast = (level_q == LVL_FAST);
+  assign level_best = (level_q == LVL_BEST);
+  assign zlib_flg_lvl = level_fast ? ZLIB_FLG_FAST : level_best ? ZLIB_FLG_BEST : ZLIB_FLG_DEFAULT;
+  assign gzip_xfl_lvl = level_fast ? GZIP_XFL_FAST : level_best ? GZIP_XFL_BEST : GZIP_XFL_DEFAULT;
   assign seg_fixed = (huff_q == HUFF_FIXED);
   assign blk_fixed = seg_fixed || (blk_type_q == BT_FIXED);
   assign blk_dyn = !seg_fixed && (blk_type_q == BT_DYNAMIC);
@@ -534,16 +542,11 @@ module amp_enc_ctrl
       ENC_HDR: begin
         issue = 1'b1;
         if (fmt_zlib) begin
-          beat_data = CTL_W'({level_fast ? ZLIB_FLG_FAST : ZLIB_FLG_DEFAULT, ZLIB_CMF});
+          beat_data = CTL_W'({zlib_flg_lvl, ZLIB_CMF});
           beat_bits = ZLIB_HDR_LEN;
         end else begin
           // First byte in the least significant bits.
-          beat_data = CTL_W'({
-            GZIP_OS_UNKNOWN,
-            level_fast ? GZIP_XFL_FAST : GZIP_XFL_DEFAULT,
-            GZIP_MTIME,
-            GZIP_ID_CM_FLG
-          });
+          beat_data = CTL_W'({GZIP_OS_UNKNOWN, gzip_xfl_lvl, GZIP_MTIME, GZIP_ID_CM_FLG});
           beat_bits = GZIP_HDR_LEN;
         end
       end

@@ -4,7 +4,9 @@
 // at W = CLANE_BYTES per beat and cycle; hash of every position, banked two-copy hash
 // table (one read and one write per bank and cycle), two-slot buckets with forwarding, compare
 // on the 2W bytes stored with each candidate, match extension through the history RAM, greedy
-// or one-position lazy selection. One window per cycle on any data; up to W tokens per beat.
+// or one-position lazy selection; at level best eight-slot hash chains (four passes per window
+// through the hash table, one chain part each) and two-position lazy selection. One window per
+// cycle on any data (one per four cycles at level best); up to W tokens per beat.
 // Pipeline (unstalled): the tokens of window y can be taken 18 cycles after the beat that
 // completes its look-ahead. Handshakes: valid/ready on seg, bytes_in and tok; a stage stalls
 // only its upstream; skid buffers around the selector. The unit page gives the stage timing.
@@ -29,6 +31,10 @@ module amp_mlane
   output logic             [7:0] evt_drop_o,   // hashable positions dropped by bank conflicts
   output logic             [7:0] evt_lit_o,    // literal tokens in the beat taken this cycle
   output logic             [7:0] evt_match_o,  // match tokens in the beat taken this cycle
+  output logic             [7:0] evt_chain_o,  // level best: chain candidates compared
+  // Level best lengths (BEST_NICE, BEST_GOOD registers), taken with each segment command
+  input  logic             [8:0] best_nice_i,
+  input  logic             [8:0] best_good_i,
   // Debug reads (debug and performance unit): hash table and history
          amp_dbgrd_if.unit       dbg_hash,
          amp_dbgrd_if.unit       dbg_chist
@@ -53,8 +59,8 @@ module amp_mlane
   localparam int unsigned HASH_W = $clog2(H);
   localparam int unsigned IDX_W = HASH_W - BANK_W;
   localparam int unsigned POS_W = $clog2(WIN) + 2;  // slot position width
-  localparam int unsigned SD_W = 8 * ((HASH_W >= 8) ? SB - 1 : SB);  // stored bytes per slot
-  localparam int unsigned BKT_W = (1 + POS_W + SD_W) + (POS_W + SD_W);
+  localparam int unsigned SD_W = 8 * ((HASH_W >= 10) ? SB - 1 : SB);  // stored bytes per slot
+  localparam int unsigned BKT_W = 2 * (1 + POS_W + SD_W);
   localparam int unsigned EX_W = W + 1 + (LW + 1) + 16 + 1 + 9 + 4 + 9 + 2 + 2 * ROW_W + LW;
   localparam int unsigned SREC_W = RB * 8 + 3 + LW + W + W * TOKEN_W + (W - 1) * W + W * EX_W;
   localparam int unsigned GRP_W = 2 + TOKEN_W + W + W * TOKEN_W;
@@ -88,6 +94,9 @@ module amp_mlane
   logic [    PW-1:0]             pad;
   logic [      31:0]             nprime;
   logic                          lazy;
+  logic                          best;
+  logic [       4:0]             nice;
+  logic [       4:0]             good;
   logic                          seg_done;
   // Assembler and history writes
   logic                          fe_en;
@@ -100,6 +109,7 @@ module amp_mlane
   logic [ REC_W-1:0]             asm_rec;
   logic [   W*8-1:0]             asm_xb;
   logic [    PW-1:0]             asm_lead;
+  logic [       1:0]             asm_pass;
   // AR stage
   logic                          ar_valid;
   logic [ REC_W-1:0]             ar_rec;
@@ -111,17 +121,19 @@ module amp_mlane
   logic [     B-1:0][  NPOS-1:0] ar_win_oh;
   logic [     B-1:0][    PW-1:0] ar_win_pos;
   logic [     B-1:0][ IDX_W-1:0] ar_win_idx;
+  logic [       1:0]             ar_pass;
   // RD stage
   logic                          rd_valid;
   logic [ REC_W-1:0]             rd_rec;
   logic [     W-1:0][BANK_W-1:0] rd_bank;
   logic [     W-1:0]             rd_served;
   logic [     B-1:0][   BKT_W:0] rd_bucket;
+  logic [       1:0]             rd_pass;
   // C2 stage
   logic                          c2_valid;
   logic [ REC_W-1:0]             c2_rec;
   logic [     W-1:0]             c2_hm;
-  logic [     W-1:0][       3:0] c2_l8;
+  logic [     W-1:0][       4:0] c2_lc;
   logic [     W-1:0][       4:0] c2_ls;
   logic [     W-1:0][      15:0] c2_dist;
   // Selector
@@ -161,6 +173,11 @@ module amp_mlane
     .pad_o      (pad),
     .nprime_o   (nprime),
     .lazy_o     (lazy),
+    .best_o     (best),
+    .best_nice_i(best_nice_i),
+    .best_good_i(best_good_i),
+    .nice_o     (nice),
+    .good_o     (good),
     .seg_done_i (seg_done)
   );
 
@@ -176,6 +193,7 @@ module amp_mlane
     .pad_i      (pad),
     .nprime_i   (nprime),
     .consume_i  (consume),
+    .best_i     (best),
     .in_valid_i (bytes_in.valid),
     .in_ready_o (bytes_in.ready),
     .in_data_i  (bytes_in.data),
@@ -189,7 +207,8 @@ module amp_mlane
     .rec_valid_o(asm_valid),
     .rec_o      (asm_rec),
     .xb_o       (asm_xb),
-    .lead_o     (asm_lead)
+    .lead_o     (asm_lead),
+    .pass_o     (asm_pass)
   );
 
   amp_mlane_hash #(
@@ -201,10 +220,12 @@ module amp_mlane
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .en_i         (fe_en),
+    .best_i       (best),
     .rec_valid_i  (asm_valid),
     .rec_i        (asm_rec),
     .xb_i         (asm_xb),
     .lead_i       (asm_lead),
+    .pass_i       (asm_pass),
     .ar_valid_o   (ar_valid),
     .ar_rec_o     (ar_rec),
     .ar_xb_o      (ar_xb),
@@ -214,7 +235,8 @@ module amp_mlane
     .ar_win_v_o   (ar_win_v),
     .ar_win_oh_o  (ar_win_oh),
     .ar_win_pos_o (ar_win_pos),
-    .ar_win_idx_o (ar_win_idx)
+    .ar_win_idx_o (ar_win_idx),
+    .ar_pass_o    (ar_pass)
   );
 
   amp_mlane_htab #(
@@ -227,6 +249,7 @@ module amp_mlane
     .rst_ni        (rst_ni),
     .en_i          (fe_en),
     .seg_start_i   (seg_start),
+    .best_i        (best),
     .ar_valid_i    (ar_valid),
     .ar_rec_i      (ar_rec),
     .ar_xb_i       (ar_xb),
@@ -237,11 +260,13 @@ module amp_mlane
     .ar_win_oh_i   (ar_win_oh),
     .ar_win_pos_i  (ar_win_pos),
     .ar_win_idx_i  (ar_win_idx),
+    .ar_pass_i     (ar_pass),
     .rd_valid_o    (rd_valid),
     .rd_rec_o      (rd_rec),
     .rd_bank_o     (rd_bank),
     .rd_served_o   (rd_served),
     .rd_bucket_o   (rd_bucket),
+    .rd_pass_o     (rd_pass),
     .evt_drop_o    (evt_drop_o),
     .dbg_req_i     (ht_dbg_req),
     .dbg_hash_i    (ht_dbg_hash),
@@ -260,17 +285,21 @@ module amp_mlane
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .en_i       (fe_en),
+    .best_i     (best),
+    .nice_i     (nice),
     .rd_valid_i (rd_valid),
     .rd_rec_i   (rd_rec),
     .rd_bank_i  (rd_bank),
     .rd_served_i(rd_served),
     .rd_bucket_i(rd_bucket),
+    .rd_pass_i  (rd_pass),
     .c2_valid_o (c2_valid),
     .c2_rec_o   (c2_rec),
     .c2_hm_o    (c2_hm),
-    .c2_l8_o    (c2_l8),
+    .c2_lc_o    (c2_lc),
     .c2_ls_o    (c2_ls),
-    .c2_dist_o  (c2_dist)
+    .c2_dist_o  (c2_dist),
+    .evt_chain_o(evt_chain_o)
   );
 
   amp_mlane_chain #(
@@ -280,10 +309,12 @@ module amp_mlane
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .lazy_i    (lazy),
+    .best_i    (best),
+    .good_i    (good),
     .c2_valid_i(c2_valid),
     .c2_rec_i  (c2_rec),
     .c2_hm_i   (c2_hm),
-    .c2_l8_i   (c2_l8),
+    .c2_lc_i   (c2_lc),
     .c2_ls_i   (c2_ls),
     .c2_dist_i (c2_dist),
     .fe_en_o   (fe_en),

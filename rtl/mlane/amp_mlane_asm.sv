@@ -11,6 +11,8 @@
 // one more pair (flush). The record comes from registers only; it is taken on en_i.
 // Handshakes: bytes_in ready is registered (room for the beat's words, credit, running).
 // Credit: at most KMAX records taken and not yet consumed by the selector (history slack).
+// Level best: each record is presented in four consecutive enabled cycles (passes 0 .. 3, one
+// per part of the hash chains) and removed after pass 3; other levels present it once (pass 0).
 // Latency: a beat taken in cycle c can be part of a record presented in cycle c+1.
 module amp_mlane_asm #(
   parameter  int unsigned W      = 8,
@@ -36,6 +38,7 @@ module amp_mlane_asm #(
   input  logic [   PW-1:0] pad_i,        // positions before P0 in prime window 0
   input  logic [     31:0] nprime_i,     // prime beats (= prime windows)
   input  logic             consume_i,    // the selector consumed one record
+  input  logic             best_i,       // level best: four passes per record
   // Byte stream (amp_bs_if.dst fields, 2W bytes)
   input  logic             in_valid_i,
   output logic             in_ready_o,
@@ -52,7 +55,8 @@ module amp_mlane_asm #(
   output logic             rec_valid_o,
   output logic [REC_W-1:0] rec_o,
   output logic [  W*8-1:0] xb_o,         // word y+3 (the end of a prime record's stored bytes)
-  output logic [   PW-1:0] lead_o        // offsets before P0 (first record only)
+  output logic [   PW-1:0] lead_o,       // offsets before P0 (first record only)
+  output logic [      1:0] pass_o        // pass of the presented record (chain part)
 );
   localparam int unsigned NSLOT = LAW + 4;
   localparam int unsigned SLOT_W = $clog2(NSLOT + 1);
@@ -60,6 +64,7 @@ module amp_mlane_asm #(
   localparam int unsigned CAT_W = $clog2(2 * BB);
   localparam int unsigned PREC_WORDS = LAW + 2;  // words of a prime record
   localparam int unsigned SREC_WORDS = LAW + 1;  // words of a search record
+  localparam logic [1:0] LAST_PASS = 2'd3;  // level best: passes 0 .. 3
 
   // Window record layout (identical in every stage module of the lane).
   typedef struct packed {
@@ -93,6 +98,7 @@ module amp_mlane_asm #(
   logic [ HWI_W-1:0]             rec_wy_q;
   logic [ HWI_W-1:0]             wr_idx_q;
   logic [    BB-1:0][  7:0]      prev_q;  // previous prime beat (funnel carry)
+  logic [       1:0]             pass_q;  // pass of the presented record
 
   logic                          pbeat;  // the next beat is a prime beat
   logic                          hk_prime;  // the head record is a prime record
@@ -104,7 +110,9 @@ module amp_mlane_asm #(
   logic                          add_pair;
   logic                          add_one;
   logic                          take_slot;
-  logic                          emit;
+  logic                          present;  // the record is taken (any pass)
+  logic                          last_pass;
+  logic                          emit;  // the record is taken for the last time
   logic [SLOT_W-1:0]             shift;
   logic [SLOT_W-1:0]             base;
   logic [SLOT_W-1:0]             full_left;
@@ -136,7 +144,11 @@ module amp_mlane_asm #(
   assign rec_valid_o = (cnt_q != '0) &
                        ((cnt_q >= SLOT_W'(hk_prime ? PREC_WORDS : SREC_WORDS)) |
                         (last_seen_q & ~flush_q));
-  assign emit = en_i & rec_valid_o;
+  // The record's words stay in the buffer until its last pass: beats taken meanwhile fill the
+  // slots behind it, and the counters of the next record move only on emit.
+  assign last_pass = ~best_i | (pass_q == LAST_PASS);
+  assign present = en_i & rec_valid_o;
+  assign emit = present & last_pass;
   assign shift = emit ? (hk_prime ? SLOT_W'(2) : SLOT_W'(1)) : '0;
   assign base = cnt_q - shift;
   assign rec_bytes = hk_prime ? 32'(2 * W) : 32'(W);
@@ -173,6 +185,7 @@ module amp_mlane_asm #(
       pbeats_q    <= '0;
       precs_q     <= '0;
       inflight_q  <= '0;
+      pass_q      <= '0;
     end else begin
       if (start_i) begin
         cnt_q       <= '0;
@@ -183,7 +196,11 @@ module amp_mlane_asm #(
         started_q   <= 1'b0;
         pbeats_q    <= nprime_i;
         precs_q     <= nprime_i;
+        pass_q      <= '0;
       end else begin
+        if (present) begin
+          pass_q <= last_pass ? '0 : pass_q + 2'd1;
+        end
         cnt_q <= base + (add_pair ? SLOT_W'(2) : '0) + (add_one ? SLOT_W'(1) : '0);
         if (accept && in_last_i) begin
           last_seen_q <= 1'b1;
@@ -318,4 +335,5 @@ module amp_mlane_asm #(
   assign rec_o  = rec;
   assign xb_o   = buf_q[LAW+1];
   assign lead_o = first_q ? pad_i : '0;
+  assign pass_o = pass_q;
 endmodule : amp_mlane_asm

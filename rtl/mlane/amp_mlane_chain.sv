@@ -1,7 +1,9 @@
 // amp_mlane_chain: chain precompute of the selector (stages PR, T0, T1, T2, T3).
-// PR holds window y until window y+1's position-0 match is in C2 (or y is the last window),
-// so that the lazy rule of the last position can be evaluated. T0: per position take (greedy:
-// has a match; lazy: has a match and not "next position has a match with larger L8"), advance,
+// PR holds window y until window y+1's matches are in C2 (or y is the last window), so that the
+// lazy rule of the last positions can be evaluated. T0: per position take (greedy: has a match;
+// lazy: has a match and not "next position has a match with larger decision length lc"; level
+// best: has a match and (lc >= good or not "position +1 or +2 has a match with larger lc")),
+// advance,
 // open (taken, LS = SB and R > SB: the length needs the history), the token word, the fields of
 // an open match and the first part of its history read address, and the short-distance
 // compare table of window y+1. T1/T2: for every start offset, from the last position down,
@@ -29,12 +31,14 @@ module amp_mlane_chain
 ) (
   input  logic                    clk_i,
   input  logic                    rst_ni,
-  input  logic                    lazy_i,      // one-position lazy evaluation (level default)
+  input  logic                    lazy_i,      // lazy evaluation (level default and best)
+  input  logic                    best_i,      // level best: two-position lazy evaluation
+  input  logic [       4:0]       good_i,      // level best: lazy test skipped from this lc
   // C2 stage register
   input  logic                    c2_valid_i,
   input  logic [ REC_W-1:0]       c2_rec_i,
   input  logic [     W-1:0]       c2_hm_i,
-  input  logic [     W-1:0][ 3:0] c2_l8_i,
+  input  logic [     W-1:0][ 4:0] c2_lc_i,
   input  logic [     W-1:0][ 4:0] c2_ls_i,
   input  logic [     W-1:0][15:0] c2_dist_i,
   output logic                    fe_en_o,     // front enable (stages up to C2)
@@ -93,7 +97,7 @@ module amp_mlane_chain
   logic                       pr_valid_q;
   logic  [REC_W-1:0]          pr_rec_q;
   logic  [    W-1:0]          pr_hm_q;
-  logic  [    W-1:0][    3:0] pr_l8_q;
+  logic  [    W-1:0][    4:0] pr_lc_q;
   logic  [    W-1:0][    4:0] pr_ls_q;
   logic  [    W-1:0][   15:0] pr_dist_q;
   rec_t                       pr_rec;
@@ -157,7 +161,7 @@ module amp_mlane_chain
     if (pr_load) begin
       pr_rec_q  <= c2_rec_i;
       pr_hm_q   <= c2_hm_i;
-      pr_l8_q   <= c2_l8_i;
+      pr_lc_q   <= c2_lc_i;
       pr_ls_q   <= c2_ls_i;
       pr_dist_q <= c2_dist_i;
     end
@@ -174,22 +178,37 @@ module amp_mlane_chain
   ex_t   [W-1:0]          oinfo;
   logic  [W-1:0][T_W-1:0] tidx;
 
+  // Matches of this window and the next one's first two positions (none after the last window).
+  logic  [W+1:0]          ahead_hm;
+  logic  [W+1:0][    4:0] ahead_lc;
+
   always_comb begin
-    logic next_hm;
-    logic [3:0] next_l8;
+    for (int unsigned x = 0; x < W + 2; x++) begin
+      if (x < W) begin
+        ahead_hm[x] = pr_hm_q[x%W];
+        ahead_lc[x] = pr_lc_q[x%W];
+      end else begin
+        ahead_hm[x] = c2_hm_i[(x-W)%W] & ~pr_rec.last;
+        ahead_lc[x] = c2_lc_i[(x-W)%W];
+      end
+    end
+  end
+
+  always_comb begin
     for (int unsigned x = 0; x < W; x++) begin
       logic [8:0] rx;
       logic [8:0] rcap;
+      logic       defer1;
+      logic       defer2;
       rx = pr_rec.rem - 9'(x);
       vpos[x] = (pr_rec.rem > 9'(x));
-      if (x + 1 < W) begin
-        next_hm = pr_hm_q[(x+1)%W];
-        next_l8 = pr_l8_q[(x+1)%W];
+      defer1 = ahead_hm[x+1] & (ahead_lc[x+1] > pr_lc_q[x]);
+      defer2 = ahead_hm[x+2] & (ahead_lc[x+2] > pr_lc_q[x]);
+      if (best_i) begin
+        take[x] = vpos[x] & pr_hm_q[x] & ((pr_lc_q[x] >= good_i) | ~(defer1 | defer2));
       end else begin
-        next_hm = c2_hm_i[0] & ~pr_rec.last;
-        next_l8 = c2_l8_i[0];
+        take[x] = vpos[x] & pr_hm_q[x] & ~(lazy_i & defer1);
       end
-      take[x] = vpos[x] & pr_hm_q[x] & ~(lazy_i & next_hm & (next_l8 > pr_l8_q[x]));
       open[x] = take[x] & (pr_ls_q[x] == 5'(SB)) & (rx > 9'(SB));
       nxt[x]  = 5'(x) + (take[x] ? pr_ls_q[x] : 5'd1);
       // Token of the position: a known-length match, or a literal.

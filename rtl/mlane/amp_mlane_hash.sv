@@ -5,6 +5,8 @@
 // segment's first prime window p >= P0). AR: per bank the winner, the lowest hashable offset
 // of the bank (one-hot grant), its offset and bucket index. The record's fourth word (the end
 // of a prime window's stored bytes) passes along for the hash table's new buckets.
+// Level best: the chain hash of HASH_W - 2 bits gives the bank and the chain index, and the
+// record's pass k (chain part) the top two bits of the bucket index. The pass goes along.
 // Both registers load on en_i (front enable; bubbles are kept). Latency 2 cycles.
 module amp_mlane_hash #(
   parameter  int unsigned W      = 8,
@@ -23,16 +25,19 @@ module amp_mlane_hash #(
   localparam int unsigned REC_W  = RB * 8 + 9 + 3 + LW + 32 + HWI_W,
   localparam int unsigned BANK_W = $clog2(B),
   localparam int unsigned HASH_W = $clog2(H),
-  localparam int unsigned IDX_W  = HASH_W - BANK_W
+  localparam int unsigned IDX_W  = HASH_W - BANK_W,
+  localparam int unsigned HB_W   = HASH_W - 2
 ) (
   input  logic                         clk_i,
   input  logic                         rst_ni,
   input  logic                         en_i,           // front enable
+  input  logic                         best_i,         // level best: chain hash
   // Window record from the assembler
   input  logic                         rec_valid_i,
   input  logic [REC_W-1:0]             rec_i,
   input  logic [  W*8-1:0]             xb_i,           // record word y+3
   input  logic [   PW-1:0]             lead_i,         // offsets before P0
+  input  logic [      1:0]             pass_i,         // pass of the record (chain part)
   // AR stage register
   output logic                         ar_valid_o,
   output logic [REC_W-1:0]             ar_rec_o,
@@ -43,7 +48,8 @@ module amp_mlane_hash #(
   output logic [    B-1:0]             ar_win_v_o,     // per bank: a winner exists
   output logic [    B-1:0][  NPOS-1:0] ar_win_oh_o,    // one-hot winner offset
   output logic [    B-1:0][    PW-1:0] ar_win_pos_o,
-  output logic [    B-1:0][ IDX_W-1:0] ar_win_idx_o
+  output logic [    B-1:0][ IDX_W-1:0] ar_win_idx_o,
+  output logic [      1:0]             ar_pass_o
 );
   typedef struct packed {
     logic [RB-1:0][7:0] bytes;
@@ -65,6 +71,7 @@ module amp_mlane_hash #(
   logic [  W*8-1:0]             hs_xb_q;
   logic [ NPOS-1:0]             hs_hashable_q;
   logic [ NPOS-1:0][HASH_W-1:0] hs_hval_q;
+  logic [      1:0]             hs_pass_q;
 
   logic [    B-1:0][  NPOS-1:0] win_oh;
   logic [    B-1:0]             win_v;
@@ -74,8 +81,9 @@ module amp_mlane_hash #(
   assign rec_in = rec_t'(rec_i);
 
   // -----------------------------------------------------------------------------------------
-  // HS: hash of every position (compression algorithm page, "Hash"). Offsets W .. 2W-1 exist
-  // in prime windows only; bytes past the record's three words are not needed for a hash.
+  // HS: hash of every position (compression algorithm page, "Hash"; level best "Chain hash").
+  // Offsets W .. 2W-1 exist in prime windows only; bytes past the record's three words are not
+  // needed for a hash. At level best the index is {pass, chain index}: part k of a chain.
   // -----------------------------------------------------------------------------------------
   always_comb begin
     for (int unsigned i = 0; i < NPOS; i++) begin
@@ -83,11 +91,15 @@ module amp_mlane_hash #(
       logic [ 7:0] b1;
       logic [ 7:0] b2;
       logic [11:0] h12;
-      b0 = rec_in.bytes[i];
-      b1 = rec_in.bytes[i+1];
-      b2 = rec_in.bytes[i+2];
+      b0  = rec_in.bytes[i];
+      b1  = rec_in.bytes[i+1];
+      b2  = rec_in.bytes[i+2];
       h12 = {b0, 4'h0} ^ {2'b00, b1, 2'b00} ^ {4'h0, b2} ^ {8'h00, b0[7:4]};
-      hval[i] = h12[HASH_W-1:0] ^ HASH_W'({12'h000, h12} >> HASH_W);
+      if (best_i) begin
+        hval[i] = {pass_i, h12[HB_W-1:0] ^ HB_W'({12'h000, h12} >> HB_W)};
+      end else begin
+        hval[i] = h12[HASH_W-1:0] ^ HASH_W'({12'h000, h12} >> HASH_W);
+      end
       hashable[i] = (rec_in.rem >= 9'(i + 3)) & (PW'(i) >= lead_i) & ((i < W) | rec_in.prime_all);
     end
   end
@@ -106,6 +118,7 @@ module amp_mlane_hash #(
       hs_xb_q       <= xb_i;
       hs_hashable_q <= hashable & {NPOS{rec_valid_i}};
       hs_hval_q     <= hval;
+      hs_pass_q     <= pass_i;
     end
   end
 
@@ -152,6 +165,7 @@ module amp_mlane_hash #(
       ar_win_oh_o   <= win_oh;
       ar_win_pos_o  <= win_pos;
       ar_win_idx_o  <= win_idx;
+      ar_pass_o     <= hs_pass_q;
       for (int unsigned i = 0; i < NPOS; i++) begin
         ar_bank_o[i] <= hs_hval_q[i][BANK_W-1:0];
         ar_idx_o[i]  <= hs_hval_q[i][HASH_W-1:BANK_W];

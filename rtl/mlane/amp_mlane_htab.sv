@@ -7,6 +7,11 @@
 // buckets (index compares made at AR, registered). RD holds the bucket as the sequential
 // definition sees it, with its live bit, and the new bucket {winner slot, old slot 0}. A prime
 // window (2W offsets) has the same port use: one winner per bank, read and written.
+// Level best: a chain is four buckets of a bank (parts 0 .. 3, bucket index {part, chain}),
+// one per pass; part 0 takes the winner as above, part k >= 1 takes {old part k-1's slot 1,
+// its own old slot 0}, old part k-1 being the previous pass's bucket in RD: the eight-slot
+// chain shifts by one. The next window's pass k reads part k after its write is in the RAM, so
+// no forwarding hits at level best. Only pass 0 counts drops.
 // Invalidation without a clearing pass: every live bit is cleared at the start of a segment,
 // and when the written window enters a new epoch (WIN positions) the buckets last written two
 // epochs back are cleared, so a live bucket's positions are exact modulo 2^POS_W.
@@ -34,14 +39,15 @@ module amp_mlane_htab #(
   localparam int unsigned NBKT   = H / B,
   localparam int unsigned LWIN   = $clog2(WIN),
   localparam int unsigned POS_W  = LWIN + 2,
-  localparam bit          IMPL2  = (HASH_W >= 8),
+  localparam bit          IMPL2  = (HASH_W >= 10),
   localparam int unsigned SD_W   = 8 * (IMPL2 ? SB - 1 : SB),
-  localparam int unsigned BKT_W  = (1 + POS_W + SD_W) + (POS_W + SD_W)
+  localparam int unsigned BKT_W  = 2 * (1 + POS_W + SD_W)
 ) (
   input  logic                          clk_i,
   input  logic                          rst_ni,
   input  logic                          en_i,            // front enable
   input  logic                          seg_start_i,     // segment starts: table empty
+  input  logic                          best_i,          // level best: chains of four parts
   // AR stage register
   input  logic                          ar_valid_i,
   input  logic [ REC_W-1:0]             ar_rec_i,
@@ -53,12 +59,14 @@ module amp_mlane_htab #(
   input  logic [     B-1:0][  NPOS-1:0] ar_win_oh_i,
   input  logic [     B-1:0][    PW-1:0] ar_win_pos_i,
   input  logic [     B-1:0][ IDX_W-1:0] ar_win_idx_i,
+  input  logic [       1:0]             ar_pass_i,       // chain part of the record
   // RD stage register
   output logic                          rd_valid_o,
   output logic [ REC_W-1:0]             rd_rec_o,
   output logic [     W-1:0][BANK_W-1:0] rd_bank_o,       // offsets 0 .. W-1
   output logic [     W-1:0]             rd_served_o,
   output logic [     B-1:0][   BKT_W:0] rd_bucket_o,     // {live, bucket}
+  output logic [       1:0]             rd_pass_o,
   // Event
   output logic [       7:0]             evt_drop_o,      // dropped positions, cycle after AR
   // Debug read, only while the lane has no segment; fields valid the cycle after dbg_req_i
@@ -80,23 +88,19 @@ module amp_mlane_htab #(
     logic [HWI_W-1:0]   wy;
   } rec_t;
 
-  // Slot 1 has a valid bit; slot 0 is valid whenever the bucket is live. A position is the
-  // lane position modulo 2^POS_W. The stored bytes are S[pos + j], j = 0 .. SB-1, zero past
-  // seg_end; with IMPL2 byte 2 is left out: the bucket index fixes it once bytes 0 and 1 match.
+  // A slot: valid bit, the lane position modulo 2^POS_W and the stored bytes S[pos + j],
+  // j = 0 .. SB-1, zero past seg_end; with IMPL2 byte 2 is left out: the bucket index (at level
+  // best the chain hash, 8 bits or more) fixes it once bytes 0 and 1 match. Slot 0 is written
+  // valid except in parts 1 .. 3 of a chain, which take it from the previous part's slot 1.
   typedef struct packed {
     logic             valid;
     logic [POS_W-1:0] pos;
     logic [SD_W-1:0]  data;
-  } slot1_t;
+  } slot_t;
 
   typedef struct packed {
-    logic [POS_W-1:0] pos;
-    logic [SD_W-1:0]  data;
-  } slot0_t;
-
-  typedef struct packed {
-    slot1_t s1;  // older
-    slot0_t s0;  // newer
+    slot_t s1;  // older
+    slot_t s0;  // newer
   } bucket_t;
 
   typedef struct packed {
@@ -125,6 +129,7 @@ module amp_mlane_htab #(
   logic    [     B-1:0]                        ra_live_q;
   logic    [     B-1:0]                        ra_fwd1_q;
   logic    [     B-1:0]                        ra_fwd2_q;
+  logic    [       1:0]                        ra_pass_q;
   // RD stage and write-back hold
   logic    [     B-1:0]                        rd_win_v_q;
   logic    [     B-1:0][ IDX_W-1:0]            rd_win_idx_q;
@@ -342,6 +347,7 @@ module amp_mlane_htab #(
       ra_live_q    <= rlive;
       ra_fwd1_q    <= fwd1;
       ra_fwd2_q    <= fwd2;
+      ra_pass_q    <= ar_pass_i;
     end
   end
 
@@ -349,7 +355,7 @@ module amp_mlane_htab #(
     if (!rst_ni) begin
       evt_drop_o <= '0;
     end else begin
-      evt_drop_o <= (en_i && ar_valid_i) ? 8'(drop_cnt) : 8'h00;
+      evt_drop_o <= (en_i && ar_valid_i && (ar_pass_i == 2'd0)) ? 8'(drop_cnt) : 8'h00;
     end
   end
 
@@ -377,16 +383,27 @@ module amp_mlane_htab #(
   // ORed into the window position.
   assign rec_ext = {ra_xb_q, ra_rec.bytes};
 
+  // Level best, parts 1 .. 3: slot 0 is the previous part's slot 1, from the RD register,
+  // which holds the previous pass (same window, same winners) while this pass is in RA.
   always_comb begin
     for (int unsigned b = 0; b < B; b++) begin
-      logic [SB-1:0][7:0] wdat;
+      logic     [SB-1:0][7:0] wdat;
+      rbucket_t               prev;
       wdat = '0;
       for (int unsigned i = 0; i < NPOS; i++) begin
         wdat = wdat | ({(SB * 8) {ra_win_oh_q[b][i]}} & rec_ext[i+:SB]);
       end
-      nb[b].s0.pos   = ra_rec.gpos[POS_W-1:0] | POS_W'(ra_win_pos_q[b]);
-      nb[b].s0.data  = IMPL2 ? SD_W'({wdat[SB-1:3], wdat[1:0]}) : SD_W'(wdat);
-      nb[b].s1.valid = bkt_live[b];
+      prev = rbucket_t'(rd_bucket_o[b]);
+      if (best_i && (ra_pass_q != 2'd0)) begin
+        nb[b].s0.valid = prev.live & prev.bkt.s1.valid;
+        nb[b].s0.pos   = prev.bkt.s1.pos;
+        nb[b].s0.data  = prev.bkt.s1.data;
+      end else begin
+        nb[b].s0.valid = 1'b1;
+        nb[b].s0.pos   = ra_rec.gpos[POS_W-1:0] | POS_W'(ra_win_pos_q[b]);
+        nb[b].s0.data  = IMPL2 ? SD_W'({wdat[SB-1:3], wdat[1:0]}) : SD_W'(wdat);
+      end
+      nb[b].s1.valid = bkt_live[b] & bucket[b].s0.valid;
       nb[b].s1.pos   = bucket[b].s0.pos;
       nb[b].s1.data  = bucket[b].s0.data;
     end
@@ -408,6 +425,7 @@ module amp_mlane_htab #(
       rd_bank_o    <= ra_bank_q;
       rd_served_o  <= ra_served_q;
       rd_win_idx_q <= ra_win_idx_q;
+      rd_pass_o    <= ra_pass_q;
       rd_nb_q      <= nb;
       wb_nb_q      <= rd_nb_q;
       for (int unsigned b = 0; b < B; b++) begin

@@ -48,7 +48,7 @@ module amp_qm_desc_check
                                  (desc_i.rsvd != '0));
   assign bad_address = uses_data & (addr_hi_data | (is_decomp & addr_hi_ctx));
   assign bad_format = uses_data & (desc_i.ctrl.fmt == 2'd3);
-  assign bad_level = is_comp & (desc_i.ctrl.level > LVL_DEFAULT);
+  assign bad_level = is_comp & (desc_i.ctrl.level > LVL_BEST);
   assign bad_huff = is_comp & (desc_i.ctrl.huff == 2'd3);
   assign bad_lanes = is_comp & (desc_i.ctrl.lanes != LANES_AUTO) &
                      (desc_i.ctrl.lanes != LANES_1) &

@@ -332,6 +332,8 @@ module amp_top #(
   amp_done_if idone[NUM_ILANES] (.clk_i(core_clk_i));
 
   logic                  ctl_enable;
+  logic [           8:0] best_nice;  // BEST_NICE.NICE_LEN, to every match lane
+  logic [           8:0] best_good;  // BEST_GOOD.GOOD_LEN, to every match lane
   logic [   CYCLE_W-1:0] cycle;
   logic                  qm_qerr_evt;
   logic [MAX_QUEUES-1:0] qm_qerr;
@@ -388,6 +390,8 @@ module amp_top #(
     .qerr_i        (qm_qerr),
     .idle_i        (qm_idle),
     .enable_o      (ctl_enable),
+    .best_nice_o   (best_nice),
+    .best_good_o   (best_good),
     .cycle_o       (cycle),
     .irq_o         (irq_o)
   );
@@ -568,6 +572,7 @@ module amp_top #(
   logic [NUM_CLANES-1:0][7:0] mlane_evt_drop;
   logic [NUM_CLANES-1:0][7:0] mlane_evt_lit;
   logic [NUM_CLANES-1:0][7:0] mlane_evt_match;
+  logic [NUM_CLANES-1:0][7:0] mlane_evt_chain;
 
   amp_seg #(
     .NUM_CLANES (NUM_CLANES),
@@ -611,6 +616,9 @@ module amp_top #(
       .evt_drop_o (mlane_evt_drop[l]),
       .evt_lit_o  (mlane_evt_lit[l]),
       .evt_match_o(mlane_evt_match[l]),
+      .evt_chain_o(mlane_evt_chain[l]),
+      .best_nice_i(best_nice),
+      .best_good_i(best_good),
       .dbg_hash   (dbg_hash[l]),
       .dbg_chist  (dbg_chist[l])
     );
@@ -819,6 +827,7 @@ module amp_top #(
       dbg_evt.inc[evt_idx(EVK_LIT_TOKENS, l)] = mlane_evt_lit[l];
       dbg_evt.inc[evt_idx(EVK_MATCH_TOKENS, l)] = mlane_evt_match[l];
       dbg_evt.inc[evt_idx(EVK_HASH_BANK_DROP, l)] = mlane_evt_drop[l];
+      dbg_evt.inc[evt_idx(EVK_CHAIN_DEPTH, l)] = mlane_evt_chain[l];
       dbg_evt.inc[evt_idx(EVK_STALL_ENC_OUT, l)] = {7'd0, evt_enc_stall[l]};
     end
     for (int unsigned g = 0; g < N_WR_GROUPS; g++) begin
