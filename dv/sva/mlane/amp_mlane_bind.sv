@@ -1,7 +1,8 @@
 // amp_mlane_bind: binds the match-search lane's checkers. Ports, hash arbitration, hash table
 // and token output by module; the selector and history checker at amp_mlane, where it sees
-// both the assembler's writes and the selector's reads. Parameters and signals resolve in the
-// scope bound to.
+// both the assembler's writes and the selector's reads; the level-best pass checker at
+// amp_mlane, where it sees the assembler, the compare stages and the hash table writes.
+// Parameters and signals resolve in the scope bound to.
 bind amp_mlane amp_mlane_chk #(
   .W  (CLANE_BYTES),
   .WIN(CWIN_BYTES)
@@ -107,4 +108,25 @@ bind amp_mlane_tokout amp_mlane_tokout_chk #(
   .tok_valid_o(tok_valid_o),
   .tok_last_o (tok_last_o),
   .carry_v_q  (carry_v_q)
+);
+
+bind amp_mlane amp_mlane_best_chk #(
+  .W    (CLANE_BYTES),
+  .B    (HASH_BANKS),
+  .REC_W($bits(u_asm.rec_o))
+) u_amp_mlane_best_chk (
+  .clk_i    (clk_i),
+  .rst_ni   (rst_ni),
+  .en_i     (fe_en),
+  .start_i  (u_asm.start_i),
+  .best_i   (best),
+  .asm_valid(u_asm.rec_valid_o),
+  .asm_pass (u_asm.pass_o),
+  .asm_rec  (u_asm.rec_o),
+  .c1_valid (u_cmp.c1_valid_q),
+  .c1_pass  (u_cmp.c1_pass_q),
+  .c2_valid (u_cmp.c2_valid_o),
+  .wr_has   (u_htab.wr_has),
+  .rd_pass  (u_htab.rd_pass_o),
+  .evt_chain(evt_chain_o)
 );

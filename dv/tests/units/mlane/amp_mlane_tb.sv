@@ -2,8 +2,9 @@
 // Instantiates the segment, byte-stream and token interfaces and the DUT and exposes them as
 // flat ports: the segment command as one packed seg_cmd_t vector, the byte beat as
 // 2 * CLANE_BYTES bytes (byte k at bits [8k+7:8k]), the token beat as CLANE_BYTES token_t words
-// (slot k at bits [24k+23:24k]). The event outputs (8-bit counts per cycle) pass through, and
-// so do the debug read ports (hash table and history, amp_dbgrd_if signals as flat ports).
+// (slot k at bits [24k+23:24k]). The event outputs (8-bit counts per cycle), level best's
+// nice and good lengths and the debug read ports (hash table and history, amp_dbgrd_if
+// signals as flat ports) pass through.
 // No logic of its own: every signal is a wire between the flat ports and the interfaces, so the
 // wrapper adds no latency and no handshake of its own. Assertions start disabled and are enabled
 // at the first clock edge that samples reset low: with random initial state the simulator's
@@ -40,6 +41,10 @@ module amp_mlane_tb
   output logic [                        7:0] evt_drop_o,
   output logic [                        7:0] evt_lit_o,
   output logic [                        7:0] evt_match_o,
+  output logic [                        7:0] evt_chain_o,
+  // Level best lengths (BEST_NICE.NICE_LEN, BEST_GOOD.GOOD_LEN)
+  input  logic [                        8:0] best_nice_i,
+  input  logic [                        8:0] best_good_i,
   // Debug read of the hash table
   input  logic                               hash_req_valid_i,
   output logic                               hash_req_ready_o,
@@ -113,6 +118,9 @@ module amp_mlane_tb
     .evt_drop_o (evt_drop_o),
     .evt_lit_o  (evt_lit_o),
     .evt_match_o(evt_match_o),
+    .evt_chain_o(evt_chain_o),
+    .best_nice_i(best_nice_i),
+    .best_good_i(best_good_i),
     .dbg_hash   (hash_if),
     .dbg_chist  (chist_if)
   );

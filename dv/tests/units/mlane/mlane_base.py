@@ -52,7 +52,8 @@ class MlaneBaseTest(uvm_test):
         e = self.env
         self.record(f"{len(e.segments)} segments, {e.beats_in} byte beats, drops "
                     f"{e.evt['drop']} (model {e.exp_evt['drop']}), literals {e.evt['lit']}, "
-                    f"matches {e.evt['match']}, cycles {e.clock.now()}")
+                    f"matches {e.evt['match']}, chain slots {e.evt['chain']} (model "
+                    f"{e.exp_evt['chain']}), cycles {e.clock.now()}")
         self.drop_objection()
 
     def check_phase(self):

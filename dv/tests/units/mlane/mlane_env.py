@@ -17,6 +17,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from cocotb.utils import get_sim_steps, get_sim_time
 
 from ampmodel import compress
+from ampmodel.compress_best import BestLengths
 from ampmodel.config import Config
 
 TOKEN_W = 24
@@ -105,9 +106,11 @@ def bench_config():
 class Segment:
     """One segment as the bench gives it, and what the lane returned for it."""
 
-    def __init__(self, src, level, seg_start=0, seg_len=None, prime_len=0, name="", tag=0):
+    def __init__(self, src, level, seg_start=0, seg_len=None, prime_len=0, name="", tag=0,
+                 lengths=BestLengths()):
         self.src = bytes(src)
         self.level = level
+        self.lengths = lengths  # best_nice_i / best_good_i given with the command
         self.seg_start = seg_start
         self.seg_len = len(self.src) - seg_start if seg_len is None else seg_len
         self.prime_len = prime_len
@@ -116,6 +119,7 @@ class Segment:
         self.tokens = []  # received
         self.expected = None
         self.exp_drops = None
+        self.exp_chain = 0
         self.done = False
         self.cmd_taken = False
         self.first_beat_cycle = None
@@ -134,8 +138,11 @@ class Segment:
         return self.src[self.p0:self.seg_end]
 
     def predict(self, cfg):
+        tr = compress.SegmentTrace()
         self.expected, self.exp_drops = compress.tokenize(
-            self.src, cfg, self.level, self.seg_start, self.seg_end, self.prime_len)
+            self.src, cfg, self.level, self.seg_start, self.seg_end, self.prime_len, tr,
+            self.lengths)
+        self.exp_chain = tr.chain_depth
 
     def cmd(self):
         return pack_seg_cmd(tag=self.tag, level=self.level, huff=0, first_seg=1, last_seg=1,
@@ -173,8 +180,8 @@ class MlaneEnv:
         self.byte_q = deque()  # segments whose bytes are not all given
         self.tok_q = deque()  # segments whose tokens are not all received
         self.timing = Timing()
-        self.evt = {"drop": 0, "lit": 0, "match": 0}
-        self.exp_evt = {"drop": 0, "lit": 0, "match": 0}
+        self.evt = {"drop": 0, "lit": 0, "match": 0, "chain": 0}
+        self.exp_evt = {"drop": 0, "lit": 0, "match": 0, "chain": 0}
         self.beats_in = 0
         self.beat_log = []  # cycle of every accepted byte beat (for rate measurement)
         self.log_beats = False
@@ -196,6 +203,8 @@ class MlaneEnv:
         d.in_nbytes_i.value = 0
         d.in_last_i.value = 0
         d.tok_ready_i.value = 0
+        d.best_nice_i.value = 0
+        d.best_good_i.value = 0
         await reset(d.clk_i, d.rst_ni)
         self._start_tasks()
 
@@ -221,8 +230,8 @@ class MlaneEnv:
         d.in_valid_i.value = 0
         d.tok_ready_i.value = self.rng.getrandbits(1)
         await reset(d.clk_i, d.rst_ni, cycles)
-        self.evt = {"drop": 0, "lit": 0, "match": 0}
-        self.exp_evt = {"drop": 0, "lit": 0, "match": 0}
+        self.evt = {"drop": 0, "lit": 0, "match": 0, "chain": 0}
+        self.exp_evt = {"drop": 0, "lit": 0, "match": 0, "chain": 0}
         self._start_tasks()
         return lost
 
@@ -235,6 +244,7 @@ class MlaneEnv:
         self.exp_evt["drop"] += seg.exp_drops
         self.exp_evt["lit"] += sum(1 for t in seg.expected if t[0] == "L")
         self.exp_evt["match"] += sum(1 for t in seg.expected if t[0] == "M")
+        self.exp_evt["chain"] += seg.exp_chain
         return seg
 
     def _gap(self, p):
@@ -256,11 +266,16 @@ class MlaneEnv:
             seg = self.seg_q[0]
             d.seg_valid_i.value = 1
             d.seg_cmd_i.value = seg.cmd()
+            d.best_nice_i.value = seg.lengths.nice
+            d.best_good_i.value = seg.lengths.good
             await self._handshake(d.seg_ready_o)
             seg.cmd_taken = True
             self.seg_q.popleft()
             d.seg_valid_i.value = 0
             d.seg_cmd_i.value = self.rng.getrandbits(SEG_CMD_W)
+            # The lane takes the lengths with the command only.
+            d.best_nice_i.value = self.rng.getrandbits(9)
+            d.best_good_i.value = self.rng.getrandbits(9)
 
     def _beats(self, seg):
         data = seg.lane_bytes()
@@ -395,6 +410,10 @@ class MlaneEnv:
             self.evt["drop"] += int(d.evt_drop_o.value)
             self.evt["lit"] += int(d.evt_lit_o.value)
             self.evt["match"] += int(d.evt_match_o.value)
+            chain = int(d.evt_chain_o.value)
+            if chain > 2 * self.W:
+                self.violation(f"cycle {self.clock.now()}: evt_chain_o {chain} > {2 * self.W}")
+            self.evt["chain"] += chain
 
     def busy(self):
         return bool(self.tok_q)
@@ -419,7 +438,7 @@ class MlaneEnv:
         for seg in self.segments:
             if not seg.done:
                 v.append(f"{seg}: not completed")
-        for k in ("drop", "lit", "match"):
+        for k in ("drop", "lit", "match", "chain"):
             if self.evt[k] != self.exp_evt[k]:
                 v.append(f"evt_{k}: {self.evt[k]} counted, {self.exp_evt[k]} expected")
         return v
