@@ -99,6 +99,7 @@ module amp_mlane_asm #(
   logic [ HWI_W-1:0]             wr_idx_q;
   logic [    BB-1:0][  7:0]      prev_q;  // previous prime beat (funnel carry)
   logic [       1:0]             pass_q;  // pass of the presented record
+  logic [       8:0]             rem_hold_q;  // bytes left as presented at pass 0
 
   logic                          pbeat;  // the next beat is a prime beat
   logic                          hk_prime;  // the head record is a prime record
@@ -319,11 +320,24 @@ module amp_mlane_asm #(
   // -----------------------------------------------------------------------------------------
   // Record
   // -----------------------------------------------------------------------------------------
+  // Level best presents the record of pass 0 again at passes 1 .. 3. Only its bytes-left field
+  // could change meanwhile (an early end's last beat sets rem_q to the exact count); the value
+  // of pass 0 is held, which the selector handles as for any record formed before the last beat.
+  always_ff @(posedge clk_i) begin
+    if (present && (pass_q == 2'd0)) begin
+      rem_hold_q <= rec.rem;
+    end
+  end
+
   always_comb begin
     for (int unsigned k = 0; k <= LAW; k++) begin
       rec.bytes[k*W+:W] = buf_q[k];
     end
-    rec.rem       = (rem_q > 32'd511) ? 9'd511 : rem_q[8:0];
+    if (pass_q != 2'd0) begin
+      rec.rem = rem_hold_q;
+    end else begin
+      rec.rem = (rem_q > 32'd511) ? 9'd511 : rem_q[8:0];
+    end
     rec.last      = last_seen_q & ~flush_q & (rem_q <= rec_bytes);
     rec.prime_all = hk_prime;
     rec.has_start = ~hk_prime & ~started_q;
