@@ -711,6 +711,14 @@ Chain event: in the cycle after a pass of a search window is loaded into ``C2``,
 ``evt_chain_o`` gives the count of its usable slots (0 .. ``2W``), a popcount of the ``C1``
 usable bits.
 
+Timing (estimate, not yet timed): the added logic sits beside the existing paths, none through
+a RAM. ``C1``: the 17-bit distance subtract, then a compare with the registered distance of the
+previous pass (two carry chains in series, below the 32-bit add of 1.1 ns). ``C2``: the per-pass
+pick on 5-bit lengths and the merge (a 5-bit compare and a multiplexer) after the first-mismatch
+encode. ``RA``: part ``k``'s slot 0 comes from the ``RD`` register (a 2:1 multiplexer off the RAM
+path); slot 1's valid bit adds one AND after the RAM output. ``T0``: the ``+2`` lazy compare and
+the good-enough compare in parallel with the existing ``+1`` compare.
+
 Properties for the bound checker (``dv/sva/mlane``): at fast and default every front record
 has pass 0; at best the assembler presents pass ``k + 1`` of a record in the enabled cycle
 after pass ``k`` (``k < 3``) with the same record, and pass 0 only after pass 3 or a bubble;
