@@ -171,7 +171,9 @@ Timing
   prime, 64 cycles per KiB on the server configuration, 128 on bring-up). At level best one
   window every four cycles (*Level best: chain passes*), on any data: ``W / 4`` bytes per
   cycle in search windows (2 server, 1 bring-up), ``W / 2`` in prime windows (4 server,
-  2 bring-up).
+  2 bring-up). Measured by the unit bench's ``tb_mlane_best_rate`` (middle half of each input,
+  no gaps): 2.000 B/cycle server and 1.000 bring-up on each of its eight inputs, primes at
+  4.000 and 2.000.
 - Latency: search window ``y`` needs the next ``LAW = 2`` words (beats of ``W``) or the
   segment's last beat; a prime window needs the next ``2W`` bytes (the next prime beat, or the
   first two segment beats after the last prime beat). Without stalls, when the later of those
