@@ -317,8 +317,8 @@ Consequences and interactions:
   slots (``u``) summed over its served positions (all of them are compared, whatever
   ``NICE``); prime windows and the other levels count 0.
 - The reset values ``NICE = GOOD = 258`` (zlib's level-9 ``nice_length`` and
-  ``max_lazy``, provisional) make the scan and the lazy test complete; values from 3 to
-  ``SB`` change the output.
+  ``max_lazy``) make the scan and the lazy test complete; values from 3 to ``SB`` change the
+  output (register map, ``BEST_NICE``, for the measurement behind the reset values).
 
 Blocks
 ------

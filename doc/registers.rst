@@ -136,7 +136,10 @@ unmapped (DECERR). The debug and performance block occupies 0x2000 to 0x2FFF (be
   status or enable change. It is a level.
 - ``QERR_LO`` / ``QERR_HI`` bits of queues ``q >= NUM_QUEUES`` read 0.
 - ``BEST_NICE`` and ``BEST_GOOD`` reset to 258, zlib's level-9 ``nice_length`` and
-  ``max_lazy`` (provisional values, to be chosen from measurement on the mix). The compare
+  ``max_lazy``. On the 512 KiB text-and-binary mix (one lane, huff=dynamic) the reset pair
+  gives the smallest output of every pair from 3 to the compare-length limit, on both
+  configurations (model test ``test_model_best_lengths.py``); a smaller value gains no speed,
+  as all slots are compared in parallel. The compare
   length of level best is at most 16 (8 on bring-up), so every value from 16 (8) up has the
   effect of the reset value: a complete scan and the lazy test at every match. A lane reads
   both when it takes a segment; software changes them only while no compress job at level best
