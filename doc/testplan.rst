@@ -320,6 +320,38 @@ Compression (rows of the requirements' verification plan)
      - ``tb_compress_throughput``, ``tb_compress_throughput_fixed``, ``tb_compress_size``
      - compression ratio printed beside zlib levels 1 and 6
      - exists
+   * - Level best (eight-slot chains, two-position lazy): tokens and event counts against the
+       model in the match lane; chain depths 1 to 8 and a ninth candidate lost, the nice stop,
+       slot ties, deferral at p+1 and p+2, ties that do not defer, the good-enough skip,
+       distance exactly the window and past it, chains past 4 windows (stored position width),
+       a candidate in the prime, 258 at distance the window, level 3 as default; random
+       segments with random BEST_NICE and BEST_GOOD among fast and default ones, with stalls
+     - unit ``tb_mlane_best_directed``, ``tb_mlane_best_wrap``, ``tb_mlane_best_random``
+     - each case counted from the model's events on the inputs (asserted); drop, literal,
+       match and chain-depth counts against the model
+     - exists
+   * - Level best input rate: at least CLANE_BYTES / 4 bytes per cycle in search windows
+       (2 server, 1 bring-up) and CLANE_BYTES / 2 in prime windows, on zeros, random bytes,
+       a four-letter alphabet, runs, overlaps, text, one-bank trigrams and full chains
+     - unit ``tb_mlane_best_rate``
+     - middle-half rate of each input (asserted)
+     - exists
+   * - Level best jobs: every format with huff fixed, dynamic and auto, lanes 0, 1, 2, 4,
+       primes, a split job, short capacities, backpressure and reordering; BEST_NICE and
+       BEST_GOOD written and read back, jobs predicted with them; descriptor validation of
+       level 2 (valid) and 3 (BAD_LEVEL)
+     - ``tb_compress_best``, ``tb_compress_best_invalid``
+     - at least one job of the written lengths differs from the reset lengths' output
+       (asserted); the level-3 faults' codes in validation order (asserted)
+     - exists
+   * - Level best on the 512 KiB mix, prime 8K, lanes 4: input B/cycle of the job and per
+       lane, output size against zlib levels 6 and 9 and the model's default and fast levels;
+       at most 105 % of zlib level 6's size (server); BEST_NICE / BEST_GOOD reset values from
+       the model's sizes on the mix
+     - ``tb_compress_best_mix``; model ``test_model_best_lengths``
+     - size target asserted on server; the reset pair the smallest of the measured pairs
+       (asserted)
+     - exists
 
 Decompression (rows of the requirements' verification plan)
 -----------------------------------------------------------
