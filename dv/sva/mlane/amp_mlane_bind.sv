@@ -111,9 +111,8 @@ bind amp_mlane_tokout amp_mlane_tokout_chk #(
 );
 
 bind amp_mlane amp_mlane_best_chk #(
-  .W    (CLANE_BYTES),
-  .B    (HASH_BANKS),
-  .REC_W($bits(u_asm.rec_o))
+  .W(CLANE_BYTES),
+  .B(HASH_BANKS)
 ) u_amp_mlane_best_chk (
   .clk_i    (clk_i),
   .rst_ni   (rst_ni),
@@ -122,7 +121,9 @@ bind amp_mlane amp_mlane_best_chk #(
   .best_i   (best),
   .asm_valid(u_asm.rec_valid_o),
   .asm_pass (u_asm.pass_o),
-  .asm_rec  (u_asm.rec_o),
+  .asm_gpos (u_asm.rec.gpos),
+  .asm_prime(u_asm.rec.prime_all),
+  .asm_last (u_asm.rec.last),
   .c1_valid (u_cmp.c1_valid_q),
   .c1_pass  (u_cmp.c1_pass_q),
   .c2_valid (u_cmp.c2_valid_o),
