@@ -171,7 +171,9 @@ Timing
   prime, 64 cycles per KiB on the server configuration, 128 on bring-up). At level best one
   window every four cycles (*Level best: chain passes*), on any data: ``W / 4`` bytes per
   cycle in search windows (2 server, 1 bring-up), ``W / 2`` in prime windows (4 server,
-  2 bring-up).
+  2 bring-up). Measured by the unit bench's ``tb_mlane_best_rate`` (middle half of each input,
+  no gaps): 2.000 B/cycle server and 1.000 bring-up on each of its eight inputs, primes at
+  4.000 and 2.000.
 - Latency: search window ``y`` needs the next ``LAW = 2`` words (beats of ``W``) or the
   segment's last beat; a prime window needs the next ``2W`` bytes (the next prime beat, or the
   first two segment beats after the last prime beat). Without stalls, when the later of those
@@ -710,6 +712,14 @@ selector sees one record every four cycles.
 Chain event: in the cycle after a pass of a search window is loaded into ``C2``,
 ``evt_chain_o`` gives the count of its usable slots (0 .. ``2W``), a popcount of the ``C1``
 usable bits.
+
+Timing (estimate, not yet timed): the added logic sits beside the existing paths, none through
+a RAM. ``C1``: the 17-bit distance subtract, then a compare with the registered distance of the
+previous pass (two carry chains in series, below the 32-bit add of 1.1 ns). ``C2``: the per-pass
+pick on 5-bit lengths and the merge (a 5-bit compare and a multiplexer) after the first-mismatch
+encode. ``RA``: part ``k``'s slot 0 comes from the ``RD`` register (a 2:1 multiplexer off the RAM
+path); slot 1's valid bit adds one AND after the RAM output. ``T0``: the ``+2`` lazy compare and
+the good-enough compare in parallel with the existing ``+1`` compare.
 
 Properties for the bound checker (``dv/sva/mlane``): at fast and default every front record
 has pass 0; at best the assembler presents pass ``k + 1`` of a record in the enabled cycle
