@@ -451,7 +451,7 @@ error code (order and rules of the formats page):
 3. Address bits 63:48 not zero: ``BAD_ADDRESS``. COMPRESS checks ``src_addr``, ``dst_addr``
    and ``cmpl_addr``; DECOMPRESS also ``ctx_addr``.
 4. ``fmt`` = 3: ``BAD_FORMAT``.
-5. COMPRESS, ``level`` above 1: ``BAD_LEVEL``.
+5. COMPRESS, ``level`` above 2: ``BAD_LEVEL``.
 6. COMPRESS, ``huff`` = 3: ``BAD_HUFF``.
 7. COMPRESS, ``lanes`` not 0, 1, 2 or 4: ``BAD_LANES``.
 8. COMPRESS, ``prime`` above 32768: ``BAD_PRIME``.

@@ -25,7 +25,7 @@ FAULTS = [
     {"src_addr_hi": 1},
     {"dst_addr_hi": 0x8000},
     {"fmt": 3},
-    {"level": 2},
+    {"level": 3},
     {"huff": 3},
     {"lanes": 3},
     {"lanes": 7},

@@ -58,7 +58,7 @@ class TbInvalidDesc(AmpBaseTest):
         v.append(comp(fmt=3))
         v.append(decomp(fmt=3))
         # 5..8. compress-only fields
-        v += [comp(level=2), comp(level=3), comp(huff=3)]
+        v += [comp(level=3), comp(huff=3)]
         v += [comp(lanes=n) for n in (3, 5, 6, 7)]
         v += [comp(prime=32769), comp(prime=0xFFFFFFFF), comp(prime=1 << 20)]
         # 9. gather
@@ -67,7 +67,7 @@ class TbInvalidDesc(AmpBaseTest):
         # Two faults: the first rule in order wins
         x = comp()
         v += [comp(rsvd_lo=2, fmt=3), x.copy(src_addr=x.src_addr | 1 << 55, fmt=3),
-              comp(fmt=3, level=2), comp(level=2, huff=3), comp(huff=3, lanes=7),
+              comp(fmt=3, level=3), comp(level=3, huff=3), comp(huff=3, lanes=7),
               comp(lanes=3, prime=40000), comp(prime=40000, flag_gather=1, gather_cnt=0),
               comp(rsvd=1 << 40).copy(dst_addr=dst | 1 << 49)]
         # Decompress ignores level, huff, lanes and prime

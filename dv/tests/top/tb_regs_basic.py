@@ -46,6 +46,8 @@ class TbRegsBasic(AmpBaseTest):
                         (regs.QERR_HI, "QERR_HI")):
             await r.expect(a, 0, what=f"{name} after reset")
         await r.expect(regs.STATUS, regs.STATUS_IDLE, what="STATUS after reset")
+        await r.expect(regs.BEST_NICE, regs.BEST_NICE_RESET, what="BEST_NICE after reset")
+        await r.expect(regs.BEST_GOOD, regs.BEST_GOOD_RESET, what="BEST_GOOD after reset")
         sample_q = sorted({0, nq - 1, nq // 2, rng.randrange(nq)})
         for q in sample_q:
             for off in range(0, 4 * regs.QBLOCK_WORDS, 4):
@@ -148,7 +150,7 @@ class TbRegsBasic(AmpBaseTest):
         # 0x2000..0x2FFF is the debug block: only its unlisted words and the counter words of
         # n >= NUM_COUNTERS are DECERR.
         nc = cfg.num_counters
-        unmapped = [0x0038, 0x003C, 0x0040, 0x0100, 0x0FFC, 0x3000, 0x8000, 0xFFFC, 0x2010,
+        unmapped = [0x0040, 0x0044, 0x0100, 0x0FFC, 0x3000, 0x8000, 0xFFFC, 0x2010,
                     0x2038, 0x203C, 0x2FFC, regs.perf_sel(nc), regs.perf_cnt_lo(nc),
                     regs.perf_cnt_hi(63)]
         for q in (0, nq - 1):
@@ -160,9 +162,9 @@ class TbRegsBasic(AmpBaseTest):
             await r.expect_resp_read(a, regs.DECERR, 0, what="unmapped read")
         for a in unmapped[:12] + unmapped[-6:]:
             await r.expect_resp_write(a, 0xFFFFFFFF, regs.DECERR, what="unmapped write")
-        await r.expect_resp_read(0x0039, regs.DECERR, 0, what="misaligned unmapped read")
-        await r.expect_resp_write(0x003A, 0, regs.DECERR, what="misaligned unmapped write")
-        await r.expect_resp_write(0x0038, 0, regs.DECERR, strb=0x3, what="partial unmapped write")
+        await r.expect_resp_read(0x0041, regs.DECERR, 0, what="misaligned unmapped read")
+        await r.expect_resp_write(0x0042, 0, regs.DECERR, what="misaligned unmapped write")
+        await r.expect_resp_write(0x0040, 0, regs.DECERR, strb=0x3, what="partial unmapped write")
         if nq < 64:
             # A block past NUM_QUEUES must not alias onto queue q mod NUM_QUEUES.
             await r.expect_resp_write(regs.qreg(nq, regs.MSI_DATA), ~v0 & 0xFFFFFFFF,

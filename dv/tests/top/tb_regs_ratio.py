@@ -74,7 +74,7 @@ class TbRegsRatio(AmpBaseTest):
                 elif k == 1:
                     await r.expect(a, shadow[a], what=f"{a:#06x}")
                 elif k == 2:
-                    await r.expect_resp_read(rng.choice((0x0038, 0x0FF0, 0x3040)), regs.DECERR, 0)
+                    await r.expect_resp_read(rng.choice((0x0040, 0x0FF0, 0x3040)), regs.DECERR, 0)
                 else:
                     await r.expect_resp_write(a, ~shadow[a], regs.SLVERR,
                                               strb=rng.choice((1, 3, 0xE)))
