@@ -1,6 +1,7 @@
-// amp_syn_csr: flat-port top of the register unit (amp_csr, server parameters) with both of its
-// clocks, for unit-by-unit synthesis (syn/config.mk with AMP_UNIT=csr): the synthesis front end
-// cannot take interface ports at the top. For timing only, never simulated: every port is
+// amp_syn_csr: flat-port top of the register unit (amp_csr, server parameters; bring-up
+// parameters where AMP_BRINGUP is defined) with both of its clocks, for unit-by-unit synthesis
+// and layout (syn/config.mk with AMP_UNIT=csr): the synthesis front end cannot take interface
+// ports at the top. For timing only, never simulated: every port is
 // registered once in its own clock domain (the AXI4-Lite port and reg_rst_ni on reg_clk_i, the
 // rest on core_clk_i; each reset included, as the top's reset registers are), so that the
 // unit's own paths, and its clock-domain crossings, are timed from and to flops as at the top.
@@ -9,7 +10,12 @@
 module amp_syn_csr
   import amp_pkg::*;
 #(
-  localparam int unsigned CSR_IN_W  = 1 + 1 + CSR_DATA_W + 1,
+`ifdef AMP_BRINGUP
+  parameter bit BRINGUP = 1'b1,
+`else
+  parameter bit BRINGUP = 1'b0,
+`endif
+  localparam int unsigned CSR_IN_W = 1 + 1 + CSR_DATA_W + 1,
   localparam int unsigned CSR_OUT_W = 1 + 1 + CSR_ADDR_W + CSR_DATA_W + CSR_STRB_W
 ) (
   // Register clock domain
@@ -147,7 +153,20 @@ module amp_syn_csr
     irq_o <= irq;
   end
 
-  amp_csr u_csr (
+  amp_csr #(
+    .NUM_CLANES    (BRINGUP ? BU_NUM_CLANES : SRV_NUM_CLANES),
+    .CLANE_BYTES   (BRINGUP ? BU_CLANE_BYTES : SRV_CLANE_BYTES),
+    .NUM_ILANES    (BRINGUP ? BU_NUM_ILANES : SRV_NUM_ILANES),
+    .NUM_QUEUES    (BRINGUP ? BU_NUM_QUEUES : SRV_NUM_QUEUES),
+    .AXI_DATA_W    (BRINGUP ? BU_AXI_DATA_W : SRV_AXI_DATA_W),
+    .HASH_BANKS    (BRINGUP ? BU_HASH_BANKS : SRV_HASH_BANKS),
+    .HASH_BUCKETS  (BRINGUP ? BU_HASH_BUCKETS : SRV_HASH_BUCKETS),
+    .CWIN_BYTES    (BRINGUP ? BU_CWIN_BYTES : SRV_CWIN_BYTES),
+    .TOKBUF_DEPTH  (BRINGUP ? BU_TOKBUF_DEPTH : SRV_TOKBUF_DEPTH),
+    .RD_OUTSTANDING(BRINGUP ? BU_RD_OUTSTANDING : SRV_RD_OUTSTANDING),
+    .WR_OUTSTANDING(BRINGUP ? BU_WR_OUTSTANDING : SRV_WR_OUTSTANDING),
+    .NUM_COUNTERS  (BRINGUP ? BU_NUM_COUNTERS : SRV_NUM_COUNTERS)
+  ) u_csr (
     .reg_clk_i     (reg_clk_i),
     .reg_rst_ni    (reg_rst_q),
     .core_clk_i    (core_clk_i),

@@ -7,14 +7,20 @@
 // (per lane for the lane ports), in the order of the interface's modport; of the observed job,
 // done and segment interfaces only the fields the unit reads are ports. The boundary registers
 // add one cycle each way; one clock.
+// The bring-up configuration's parameters where AMP_BRINGUP is defined (AMP_CONFIG=bringup).
 module amp_syn_dbg
   import amp_pkg::*;
 #(
-  parameter int unsigned NUM_CLANES = SRV_NUM_CLANES,
-  parameter int unsigned NUM_ILANES = SRV_NUM_ILANES,
-  parameter int unsigned DATA_BYTES = SRV_AXI_DATA_W / 8,
-  parameter int unsigned NUM_COUNTERS = SRV_NUM_COUNTERS,
-  parameter int unsigned TRACE_DEPTH = SRV_TRACE_DEPTH,
+`ifdef AMP_BRINGUP
+  parameter bit BRINGUP = 1'b1,
+`else
+  parameter bit BRINGUP = 1'b0,
+`endif
+  parameter int unsigned NUM_CLANES = BRINGUP ? BU_NUM_CLANES : SRV_NUM_CLANES,
+  parameter int unsigned NUM_ILANES = BRINGUP ? BU_NUM_ILANES : SRV_NUM_ILANES,
+  parameter int unsigned DATA_BYTES = (BRINGUP ? BU_AXI_DATA_W : SRV_AXI_DATA_W) / 8,
+  parameter int unsigned NUM_COUNTERS = BRINGUP ? BU_NUM_COUNTERS : SRV_NUM_COUNTERS,
+  parameter int unsigned TRACE_DEPTH = BRINGUP ? BU_TRACE_DEPTH : SRV_TRACE_DEPTH,
   localparam int unsigned N_EVT = 1 << EVT_SEL_W,
   localparam int unsigned N_INST = 1 << EVT_INST_W,
   localparam int unsigned CNT_W = $clog2(DATA_BYTES + 1),

@@ -5,12 +5,18 @@
 // are timed from and to flops, as they are at the top, and not against the I/O budget. Each
 // interface's inputs and outputs are one flat vector each, in the order of the interface's
 // modport. The boundary registers add one cycle each way; one clock.
+// The bring-up configuration's parameters where AMP_BRINGUP is defined (AMP_CONFIG=bringup).
 module amp_syn_enc
   import amp_pkg::*;
 #(
-  parameter int unsigned N_TOK = SRV_CLANE_BYTES,
-  parameter int unsigned DATA_BYTES = SRV_AXI_DATA_W / 8,
-  parameter int unsigned CWIN_BYTES = SRV_CWIN_BYTES,
+`ifdef AMP_BRINGUP
+  parameter bit BRINGUP = 1'b1,
+`else
+  parameter bit BRINGUP = 1'b0,
+`endif
+  parameter int unsigned N_TOK = BRINGUP ? BU_CLANE_BYTES : SRV_CLANE_BYTES,
+  parameter int unsigned DATA_BYTES = (BRINGUP ? BU_AXI_DATA_W : SRV_AXI_DATA_W) / 8,
+  parameter int unsigned CWIN_BYTES = BRINGUP ? BU_CWIN_BYTES : SRV_CWIN_BYTES,
   localparam int unsigned TCNT_W = $clog2(N_TOK + 1),
   localparam int unsigned CNT_W = $clog2(DATA_BYTES + 1),
   localparam int unsigned HNB_W = $clog2(HTB_HDR_W + 1),

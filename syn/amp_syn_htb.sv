@@ -4,10 +4,16 @@
 // (reset included, as the top's reset register per unit does), so that the unit's own paths
 // are timed from and to flops, as they are at the top, and not against the I/O budget. The
 // boundary registers add one cycle each way and are not a handshake; one clock.
+// The bring-up configuration's parameters where AMP_BRINGUP is defined (AMP_CONFIG=bringup).
 module amp_syn_htb
   import amp_pkg::*;
 #(
-  parameter  int unsigned NUM_CLANES = SRV_NUM_CLANES,
+`ifdef AMP_BRINGUP
+  parameter  bit          BRINGUP    = 1'b1,
+`else
+  parameter  bit          BRINGUP    = 1'b0,
+`endif
+  parameter  int unsigned NUM_CLANES = BRINGUP ? BU_NUM_CLANES : SRV_NUM_CLANES,
   localparam int unsigned HNB_W      = $clog2(HTB_HDR_W + 1)
 ) (
   input  logic                                                clk_i,

@@ -5,10 +5,16 @@
 // the unit's own paths are timed from and to flops, as they are at the top, and not against the
 // I/O budget. Each interface's inputs and outputs are one flat vector each, in the order of the
 // interface's modport. The boundary registers add one cycle each way; one clock.
+// The bring-up configuration's parameters where AMP_BRINGUP is defined (AMP_CONFIG=bringup).
 module amp_syn_ilane
   import amp_pkg::*;
 #(
-  parameter int unsigned DATA_BYTES = SRV_AXI_DATA_W / 8,
+`ifdef AMP_BRINGUP
+  parameter bit BRINGUP = 1'b1,
+`else
+  parameter bit BRINGUP = 1'b0,
+`endif
+  parameter int unsigned DATA_BYTES = (BRINGUP ? BU_AXI_DATA_W : SRV_AXI_DATA_W) / 8,
   localparam int unsigned CNT_W = $clog2(DATA_BYTES + 1),
   localparam int unsigned JOB_IN_W = 1 + TAG_W + QID_W + $bits(desc_t),
   localparam int unsigned DONE_OUT_W = 1 + TAG_W + $bits(job_result_t),

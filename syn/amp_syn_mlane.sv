@@ -5,13 +5,19 @@
 // every port is registered once (reset included, as the top's reset register per unit does),
 // so that the lane's own paths are timed from and to flops, as they are at the top, and not
 // against the I/O budget. The boundary registers add one cycle each way.
+// The bring-up configuration's parameters where AMP_BRINGUP is defined (AMP_CONFIG=bringup).
 module amp_syn_mlane
   import amp_pkg::*;
 #(
-  parameter int unsigned CLANE_BYTES  = SRV_CLANE_BYTES,
-  parameter int unsigned HASH_BANKS   = SRV_HASH_BANKS,
-  parameter int unsigned HASH_BUCKETS = SRV_HASH_BUCKETS,
-  parameter int unsigned CWIN_BYTES   = SRV_CWIN_BYTES
+`ifdef AMP_BRINGUP
+  parameter bit BRINGUP = 1'b1,
+`else
+  parameter bit BRINGUP = 1'b0,
+`endif
+  parameter int unsigned CLANE_BYTES = BRINGUP ? BU_CLANE_BYTES : SRV_CLANE_BYTES,
+  parameter int unsigned HASH_BANKS = BRINGUP ? BU_HASH_BANKS : SRV_HASH_BANKS,
+  parameter int unsigned HASH_BUCKETS = BRINGUP ? BU_HASH_BUCKETS : SRV_HASH_BUCKETS,
+  parameter int unsigned CWIN_BYTES = BRINGUP ? BU_CWIN_BYTES : SRV_CWIN_BYTES
 ) (
   input  logic                               clk_i,
   input  logic                               rst_ni,

@@ -6,12 +6,18 @@
 // inputs and outputs are one flat vector each, in the order of the interface's modport; the
 // debug event outputs are one vector in the order of the unit's ports. The boundary registers
 // add one cycle each way; one clock.
+// The bring-up configuration's parameters where AMP_BRINGUP is defined (AMP_CONFIG=bringup).
 module amp_syn_qm
   import amp_pkg::*;
 #(
-  parameter int unsigned NUM_QUEUES = SRV_NUM_QUEUES,
-  parameter int unsigned NUM_ILANES = SRV_NUM_ILANES,
-  parameter int unsigned DATA_BYTES = SRV_AXI_DATA_W / 8,
+`ifdef AMP_BRINGUP
+  parameter bit BRINGUP = 1'b1,
+`else
+  parameter bit BRINGUP = 1'b0,
+`endif
+  parameter int unsigned NUM_QUEUES = BRINGUP ? BU_NUM_QUEUES : SRV_NUM_QUEUES,
+  parameter int unsigned NUM_ILANES = BRINGUP ? BU_NUM_ILANES : SRV_NUM_ILANES,
+  parameter int unsigned DATA_BYTES = (BRINGUP ? BU_AXI_DATA_W : SRV_AXI_DATA_W) / 8,
   localparam int unsigned CNT_W = $clog2(DATA_BYTES + 1),
   localparam int unsigned CSR_IN_W = 1 + 1 + CSR_ADDR_W + CSR_DATA_W + CSR_STRB_W,
   localparam int unsigned CSR_OUT_W = 1 + 1 + CSR_DATA_W + 1,

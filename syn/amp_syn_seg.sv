@@ -8,13 +8,19 @@
 // interface's modport. The boundary registers add one cycle each way; one clock. PRIME_BYTES
 // (default 2 * CLANE_BYTES: the match lane that primes at twice its search rate) sets the
 // width of the lane byte port.
+// The bring-up configuration's parameters where AMP_BRINGUP is defined (AMP_CONFIG=bringup).
 module amp_syn_seg
   import amp_pkg::*;
 #(
-  parameter int unsigned NUM_CLANES = SRV_NUM_CLANES,
-  parameter int unsigned CLANE_BYTES = SRV_CLANE_BYTES,
-  parameter int unsigned DATA_BYTES = SRV_AXI_DATA_W / 8,
-  parameter int unsigned CWIN_BYTES = SRV_CWIN_BYTES,
+`ifdef AMP_BRINGUP
+  parameter bit BRINGUP = 1'b1,
+`else
+  parameter bit BRINGUP = 1'b0,
+`endif
+  parameter int unsigned NUM_CLANES = BRINGUP ? BU_NUM_CLANES : SRV_NUM_CLANES,
+  parameter int unsigned CLANE_BYTES = BRINGUP ? BU_CLANE_BYTES : SRV_CLANE_BYTES,
+  parameter int unsigned DATA_BYTES = (BRINGUP ? BU_AXI_DATA_W : SRV_AXI_DATA_W) / 8,
+  parameter int unsigned CWIN_BYTES = BRINGUP ? BU_CWIN_BYTES : SRV_CWIN_BYTES,
   parameter int unsigned PRIME_BYTES = 2 * CLANE_BYTES,
   localparam int unsigned HOLD_WORDS = 4 * CWIN_BYTES / DATA_BYTES,
   localparam int unsigned CNT_W = $clog2(DATA_BYTES + 1),

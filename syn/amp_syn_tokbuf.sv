@@ -8,11 +8,17 @@
 // the unit drives the tb modport's outputs and reads its inputs, which the ports drive (the
 // observed port's other signals are not read); of the halt port only the stopped flag is read.
 // The boundary registers add one cycle each way; one clock.
+// The bring-up configuration's parameters where AMP_BRINGUP is defined (AMP_CONFIG=bringup).
 module amp_syn_tokbuf
   import amp_pkg::*;
 #(
-  parameter int unsigned N_TOK = SRV_CLANE_BYTES,
-  parameter int unsigned DEPTH = SRV_TOKBUF_DEPTH,
+`ifdef AMP_BRINGUP
+  parameter bit BRINGUP = 1'b1,
+`else
+  parameter bit BRINGUP = 1'b0,
+`endif
+  parameter int unsigned N_TOK = BRINGUP ? BU_CLANE_BYTES : SRV_CLANE_BYTES,
+  parameter int unsigned DEPTH = BRINGUP ? BU_TOKBUF_DEPTH : SRV_TOKBUF_DEPTH,
   localparam int unsigned CNT_W = $clog2(N_TOK + 1),
   localparam int unsigned TOK_W = 1 + N_TOK * TOKEN_W + CNT_W + 1 + 1 + 1,
   localparam int unsigned HTB_OUT_W = 1 + 2 + 1 + HTB_SRC_W + HIST_RD_N * HIST_W,

@@ -5,13 +5,19 @@
 // unit's own paths are timed from and to flops, as they are at the top, and not against the
 // I/O budget. Each writer port's inputs and outputs are one flat vector each, in the order of
 // modport dma. The boundary registers add one cycle each way; one clock.
+// The bring-up configuration's parameters where AMP_BRINGUP is defined (AMP_CONFIG=bringup).
 module amp_syn_wdma
   import amp_pkg::*;
 #(
-  parameter int unsigned NUM_CLANES = SRV_NUM_CLANES,
-  parameter int unsigned NUM_ILANES = SRV_NUM_ILANES,
-  parameter int unsigned DATA_BYTES = SRV_AXI_DATA_W / 8,
-  parameter int unsigned WR_OUTSTANDING = SRV_WR_OUTSTANDING,
+`ifdef AMP_BRINGUP
+  parameter bit BRINGUP = 1'b1,
+`else
+  parameter bit BRINGUP = 1'b0,
+`endif
+  parameter int unsigned NUM_CLANES = BRINGUP ? BU_NUM_CLANES : SRV_NUM_CLANES,
+  parameter int unsigned NUM_ILANES = BRINGUP ? BU_NUM_ILANES : SRV_NUM_ILANES,
+  parameter int unsigned DATA_BYTES = (BRINGUP ? BU_AXI_DATA_W : SRV_AXI_DATA_W) / 8,
+  parameter int unsigned WR_OUTSTANDING = BRINGUP ? BU_WR_OUTSTANDING : SRV_WR_OUTSTANDING,
   // Port map of amp_top: records, MSI (both served ahead of data), encoders, inflate lanes,
   // context saves, compaction, job trace
   localparam int unsigned NUM_WR = 2 + NUM_CLANES + 2 * NUM_ILANES + 2,
