@@ -7,6 +7,9 @@
 #   make ci     lint, elab, test and formal
 #   make formal SymbiYosys proofs of dv/formal, one line per proof
 #   make synth  ASAP7 synthesis and slow-corner timing of the server configuration (not in ci)
+#   make pnr    ASAP7 layout of the bring-up configuration unit by unit, slow and fast corners,
+#               failing on an unrouted net, a DRC violation or a negative slack (not in ci;
+#               PNR_UNITS="csr qm" selects units, default every unit)
 
 SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
@@ -23,7 +26,7 @@ PYTEST_JOBS ?= $(shell nproc)
 
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format elab test clean synth formal
+.PHONY: all ci lint lint-verilator lint-slang lint-format elab test clean synth formal pnr
 
 all: ci
 
@@ -79,6 +82,10 @@ test:
 
 synth:
 	syn/run_synth.sh $(BUILD)/synth
+
+PNR_UNITS ?=
+pnr:
+	syn/pnr_run.sh $(BUILD)/pnr $(PNR_UNITS)
 
 # Every proof of dv/formal in parallel, one worker per CPU; fails on a proof that is not proved
 # (failed, undecided, timed out, not run) or a missing tool.
