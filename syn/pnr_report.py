@@ -23,47 +23,56 @@ def parse_sta(path):
     fig = {"slack": {}, "clocks": {}, "unrouted_nets": [], "unconstrained_ports": []}
     ended = False
     for num, line in enumerate(path.read_text().splitlines(), start=1):
-        f = line.split()
-        key = f[0] if f else ""
-        if key == "AMP_DESIGN" and len(f) == 2:
-            fig["design"] = f[1]
-        elif key == "AMP_CORNERS" and len(f) >= 2:
-            fig["corners"] = f[1:]
-        elif key == "AMP_CLOCK" and len(f) == 3:
-            fig["clocks"][f[1]] = float(f[2])
-        elif key == "AMP_CELLS" and len(f) == 3:
-            fig["cells"], fig["macros"] = int(f[1]), int(f[2])
-        elif key == "AMP_AREA":
-            m = re.fullmatch(r"AMP_AREA Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.", line)
-            if not m:
-                raise ValueError(f"{path}:{num}: cannot read {line!r}")
-            fig["area"], fig["util"] = float(m.group(1)), float(m.group(2))
-        elif key == "AMP_UNROUTED" and len(f) == 2:
-            fig["unrouted"] = int(f[1])
-        elif key == "AMP_UNROUTED_NET" and len(f) == 2:
-            fig["unrouted_nets"].append(f[1])
-        elif key == "AMP_UNCONSTRAINED" and len(f) == 3:
-            fig["unconstrained"], fig["no_path_ports"] = int(f[1]), int(f[2])
-        elif key == "AMP_UNCONSTRAINED_PORT" and len(f) == 2:
-            fig["unconstrained_ports"].append(f[1])
-        elif key == "AMP_SLACK" and len(f) == 4 and f[3] == "none":
-            fig["slack"][(f[1], f[2])] = None
-        elif key == "AMP_SLACK" and len(f) == 7 and f[2] in CHECKS:
-            fig["slack"][(f[1], f[2])] = (float(f[3]), int(f[4]), f[5], f[6])
-        elif key == "AMP_END" and len(f) == 1:
-            ended = True
-        elif key == "AMP_WALL_S" and len(f) == 2 and ended:
-            fig["wall_s"] = int(f[1])
-        else:
-            raise ValueError(f"{path}:{num}: cannot read {line!r}")
+        try:
+            ended = parse_line(fig, line, ended)
+        except ValueError as exc:
+            raise ValueError(f"{path}:{num}: cannot read {line!r} ({exc})") from None
+    if not ended:
+        raise ValueError(f"{path}: no AMP_END line (the timing script did not finish)")
     for k in ("design", "corners", "cells", "area", "unrouted", "unconstrained", "wall_s"):
         if k not in fig:
             raise ValueError(f"{path}: no {k} line")
-    if not ended:
-        raise ValueError(f"{path}: no AMP_END line (the timing script did not finish)")
     if not fig["clocks"]:
         raise ValueError(f"{path}: no clock")
     return fig
+
+
+def parse_line(fig, line, ended):
+    """One line into fig; returns whether AMP_END has been read."""
+    f = line.split()
+    key = f[0] if f else ""
+    if key == "AMP_DESIGN" and len(f) == 2:
+        fig["design"] = f[1]
+    elif key == "AMP_CORNERS" and len(f) >= 2:
+        fig["corners"] = f[1:]
+    elif key == "AMP_CLOCK" and len(f) == 3:
+        fig["clocks"][f[1]] = float(f[2])
+    elif key == "AMP_CELLS" and len(f) == 3:
+        fig["cells"], fig["macros"] = int(f[1]), int(f[2])
+    elif key == "AMP_AREA":
+        m = re.fullmatch(r"AMP_AREA Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.", line)
+        if not m:
+            raise ValueError("not the area line of report_design_area")
+        fig["area"], fig["util"] = float(m.group(1)), float(m.group(2))
+    elif key == "AMP_UNROUTED" and len(f) == 2:
+        fig["unrouted"] = int(f[1])
+    elif key == "AMP_UNROUTED_NET" and len(f) == 2:
+        fig["unrouted_nets"].append(f[1])
+    elif key == "AMP_UNCONSTRAINED" and len(f) == 3:
+        fig["unconstrained"], fig["no_path_ports"] = int(f[1]), int(f[2])
+    elif key == "AMP_UNCONSTRAINED_PORT" and len(f) == 2:
+        fig["unconstrained_ports"].append(f[1])
+    elif key == "AMP_SLACK" and len(f) == 4 and f[3] == "none":
+        fig["slack"][(f[1], f[2])] = None
+    elif key == "AMP_SLACK" and len(f) == 7 and f[2] in CHECKS:
+        fig["slack"][(f[1], f[2])] = (float(f[3]), int(f[4]), f[5], f[6])
+    elif key == "AMP_END" and len(f) == 1:
+        ended = True
+    elif key == "AMP_WALL_S" and len(f) == 2 and ended:
+        fig["wall_s"] = int(f[1])
+    else:
+        raise ValueError("unknown line")
+    return ended
 
 
 def drc_count(rpt):
