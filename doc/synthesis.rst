@@ -435,3 +435,102 @@ Earlier runs, on older trees:
   whole run; no figures.
 
 Not run: placement and routing, the fast corner, hold.
+
+Layout (``make pnr``)
+---------------------
+
+``make pnr`` lays out the bring-up configuration, the smallest shipped one, with the stock
+OpenROAD flow on ASAP7: synthesis, floorplan, placement, clock tree, global and detailed
+routing and the flow's final report, then a sign-off timing run and a check of the reports. It
+is not part of ``make ci``. The configuration is past 40,000 cells, so it is laid out unit by
+unit, a repeated unit once, through the flat-port unit tops of *Flow* (``syn/amp_syn_<unit>.sv``,
+with their boundary registers) from the one ``syn/config.mk`` and ``syn/amp_top.sdc``.
+
+- Bring-up selection: ``AMP_CONFIG=bringup`` in ``syn/config.mk`` defines ``AMP_BRINGUP``, which
+  sets each unit top's parameter ``BRINGUP`` and with it the defaults of its other parameters to
+  the package's ``BU_*`` values (those ``rtl/top/amp_bringup.f`` gives ``amp_top``); for
+  ``amp_top`` itself the flow gets the parameters of ``rtl/top/amp_bringup.f``
+  (``VERILOG_TOP_PARAMS``). The design's nickname gets ``_bu``.
+- Settings (``syn/config.mk``): both corners, ``CORNERS = WC BC`` (the slow and fast NLDM
+  libraries with the macros' Liberty), the RAM macros of *Flow* with ``MACRO_PLACE_HALO = 2 2``,
+  ``CORE_UTILIZATION = 40``; everything else is the flow's default for the platform, including
+  its timing repair after placement, clock tree and global routing and its antenna repair.
+- Constraints: ``syn/amp_top.sdc`` unchanged, as in *Constraints*: ``core_clk`` 2,000 ps
+  (500 MHz), ``reg_clk`` 5,000 ps (200 MHz) in the register unit, 40 % of the period of input
+  and output delay on every port.
+- ``syn/pnr_run.sh [build folder] [unit ...]`` (``make pnr``, ``PNR_UNITS`` to select units,
+  default every unit, smallest first) runs each unit in ``<build folder>/orfs_<unit>``:
+  the flow's ``synth``, ``route`` and ``do-finish`` targets, then ``syn/pnr_sta.tcl`` and
+  ``syn/pnr_report.py``. It goes on to the next unit after a failure and fails at the end if
+  any unit failed.
+- ``syn/pnr_sta.tcl`` loads the final database with the parasitics the flow extracted after
+  routing (``6_final.spef``, read for each corner; a missing file stops it with an error),
+  propagates the clocks and writes, per corner, the worst setup and hold slack over every path
+  group (register and macro pins, output ports, recovery and removal, the crossing
+  exceptions) with the number of failing end points; the cells (without fill, tap and decap
+  cells) and macros; the design area and utilisation (``report_design_area``); the unrouted
+  nets (a signal net of two or more pins with no routed wire); and the ports without a delay
+  (a port whose worst path, unconstrained paths included, is unconstrained; ports on no path,
+  such as inputs that drive nothing after synthesis, are counted apart).
+- ``syn/pnr_report.py`` fails on an unrouted net, a router DRC violation (the detailed
+  router's final report ``5_route_drc.rpt`` and its metric ``detailedroute__route__drc_errors``
+  must both say zero), a negative setup or hold slack or a failing end point at either corner,
+  a corner of ``WC BC`` without figures or without a timing path, a port without a delay, and
+  a report that is missing, incomplete (no end line) or has a line it cannot read. On copies
+  of the register unit's reports (below) with one bad value each it failed each time: an
+  unrouted net, a violation in the DRC report, a violation count in the router's metrics, a
+  negative slow-corner setup slack, a negative fast-corner hold slack, a failing end point
+  with positive worst slack, the fast corner missing, no hold path, a port without a delay, a
+  slack it cannot read, the timing lines cut before their end, and each of the three reports
+  missing; on the unchanged copy it passed.
+
+Layout figures
+~~~~~~~~~~~~~~
+
+Each unit run on a copy of the tree at the commit named, one layout at a time on a machine
+shared with other builds and simulations (load average about 20 on 8 cores), ``NUM_CORES=2``,
+2026-12-19. Slack is that of ``syn/pnr_sta.tcl`` on the routed database with extracted
+parasitics; cells exclude fill, tap and decap cells; area and utilisation are
+``report_design_area``'s (standard-cell area over the core area). Wall time is that of the
+flow's steps from synthesis to the final report.
+
+==========  =====  ======  ========  =====  ================  =================  ===  ======
+unit        cells  macros  area      util.  WC setup / hold   BC setup / hold    DRC  wall
+                           (um^2)           (ps)              (ps)                    time
+==========  =====  ======  ========  =====  ================  =================  ===  ======
+``csr``     2,736  0       501       44 %   +904.9 / +64.9    +1,054.2 / +30.7   0    47 min
+==========  =====  ======  ========  =====  ================  =================  ===  ======
+
+- Register unit (``PNR_UNITS=csr``; the RTL, unit top, flow settings and SDC of commit 14f77a2;
+  the flow's targets of ``syn/pnr_run.sh`` run one after the other by hand, then that commit's
+  ``syn/pnr_sta.tcl`` and the ``syn/pnr_report.py`` of 2075290 on the result: PASS):
+  no failing end point at either corner, 0 unrouted nets, 0 ports without a delay (66 on no
+  path: the queue error inputs above the bring-up configuration's four queues and other
+  inputs that drive nothing), core area 1,141 um^2. The worst setup paths at both corners are
+  the boundary registers to the output ports (40 % output delay); the worst hold paths the
+  interrupt register into its boundary register. The detailed router needed four iterations
+  (841, 66, 23, 0 violations) and 33 min 24 s of the 47 min; global routing 6 min; peak memory
+  of the run 2.0 GB.
+
+Units not laid out, with the reason:
+
+- Every unit but the register unit: no run finished in the time of the session that built
+  ``make pnr``; the queue manager's run (below) was the only other one started. At the speed
+  measured on the register unit (47 min for 2,736 cells on the shared machine), and with the
+  tool notes' figure of about an hour for 30,000 routed cells, the units of the bring-up
+  configuration (their server synthesis runs have 101,000 to 378,000 cells; no bring-up
+  synthesis of them has been run) need several hours each.
+
+Netlist tests
+-------------
+
+Not built. The requirement: the whole bring-up configuration synthesized (ASAP7 cells, with
+simulation models of the RAM macros) passes one top-level test (a compress and an inflate job
+through the queues) and, started from X in Icarus, leaves reset with every control output
+known. What exists: the RAM macro simulation models in ``dv/netlist`` (one module per macro
+of *Flow*, named after it, with the pins of the macro's Liberty and LEF, on two shared models
+``amp_nl_sram_1p`` and ``amp_nl_rf_1r1w``: one-cycle read, read data held between reads, no
+write mask on the SRAMs, a bit mask on the register file, contents unknown at start). They pass
+Verilator ``-Wall`` lint; they have not been simulated. Missing: a synthesis of the whole
+bring-up configuration (``AMP_CONFIG=bringup`` with ``syn/config.mk``; none was run), the
+top-level test on its netlist, the Icarus reset test, and the make target.
