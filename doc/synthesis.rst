@@ -514,12 +514,21 @@ unit        cells  macros  area      util.  WC setup / hold   BC setup / hold   
 
 Units not laid out, with the reason:
 
-- Every unit but the register unit: no run finished in the time of the session that built
-  ``make pnr``; the queue manager's run (below) was the only other one started. At the speed
-  measured on the register unit (47 min for 2,736 cells on the shared machine), and with the
-  tool notes' figure of about an hour for 30,000 routed cells, the units of the bring-up
-  configuration (their server synthesis runs have 101,000 to 378,000 cells; no bring-up
-  synthesis of them has been run) need several hours each.
+- Queue manager (``PNR_UNITS=qm``, ``syn/pnr_run.sh`` of commit 14f77a2 on a copy): stopped by
+  hand in detailed placement, 37 min after its start, to leave the machine to the register
+  unit's ``make pnr`` run in the time left; no routing, no sign-off figures. What it had
+  measured: 61,866 cells after synthesis (the bring-up queue manager with its boundary
+  registers) with 8 register-file macros (the descriptor cache), placed with their 2 um halos
+  by the flow's macro placer; core area 29,219 um^2 at 40 % utilisation; after global
+  placement and the resizer's repair the flow's own report gave a worst setup slack of
+  +146.9 ps with placement-estimated parasitics; synthesis 6 min 37 s, floorplan 7 min 22 s,
+  global placement 13 min 29 s, resizing 6 min 6 s; peak memory 1.3 GB.
+- Every other unit: not started. At the speed measured on the register unit (47 min for 2,736
+  cells on the shared machine, 33 min of it detailed routing) and with the tool notes' figure
+  of about an hour for 30,000 routed cells on ASAP7 (60,000 cells take 18 GB), the units of
+  the bring-up configuration, the queue manager at 61,866 cells and the others larger by their
+  server runs (101,000 to 378,000 cells there; no bring-up synthesis of them has been run),
+  need hours each, one at a time.
 
 Netlist tests
 -------------
