@@ -13,8 +13,9 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 build=$(mkdir -p "${1:-$root/build/pnr}" && cd "${1:-$root/build/pnr}" && pwd)
 shift || true
 units=("$@")
-# Smallest first, by the cell counts of the unit synthesis runs (synthesis page).
-[ ${#units[@]} -gt 0 ] || units=(csr tokbuf enc wdma qm seg dbg mlane ilane rdma htb)
+# Smallest first, by the cell counts of the server unit synthesis runs (synthesis page); the
+# table builder last, as its synthesis has not finished.
+[ ${#units[@]} -gt 0 ] || units=(csr enc tokbuf qm wdma seg dbg mlane ilane rdma htb)
 : "${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow scripts folder}"
 export TMPDIR=/tmp TERM=${TERM:-xterm} NUM_CORES=${NUM_CORES:-2}
 status=0
