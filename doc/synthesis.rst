@@ -539,7 +539,16 @@ through the queues) and, started from X in Icarus, leaves reset with every contr
 known. What exists: the RAM macro simulation models in ``dv/netlist`` (one module per macro
 of *Flow*, named after it, with the pins of the macro's Liberty and LEF, on two shared models
 ``amp_nl_sram_1p`` and ``amp_nl_rf_1r1w``: one-cycle read, read data held between reads, no
-write mask on the SRAMs, a bit mask on the register file, contents unknown at start). They pass
-Verilator ``-Wall`` lint; they have not been simulated. Missing: a synthesis of the whole
+write mask on the SRAMs, a bit mask on the register file, contents unknown at start), and
+``dv/netlist/run_ram_check.sh [build folder]``, which checks them against the behavioural RAM
+wrappers: it builds ``amp_nl_ram_tb`` with Verilator with ``AMP_ASAP7_MACROS`` (the wrappers
+tile the models: nine ``amp_ram_1p`` sizes covering each SRAM macro type and tilings of several
+rows and columns, three ``amp_ram_1r1w`` sizes of one to sixteen register files) and without
+it (the wrappers' own arrays), drives both with the same stimulus (every address written,
+then 20,000 cycles of random reads, writes, reads of the address being written and debug
+reads) and compares the read data of every cycle after each instance's first read. At commit
+d91232f it passed (239,991 values agree); on copies with one fault planted in a model (the
+SRAM reading on a write, the register file's write mask inverted) it failed. It is not part
+of ``make ci`` (it is run by hand; no make target). Missing: a synthesis of the whole
 bring-up configuration (``AMP_CONFIG=bringup`` with ``syn/config.mk``; none was run), the
 top-level test on its netlist, the Icarus reset test, and the make target.
