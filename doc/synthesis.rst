@@ -511,6 +511,10 @@ unit        cells  macros  area      util.  WC setup / hold   BC setup / hold   
   interrupt register into its boundary register. The detailed router needed four iterations
   (841, 66, 23, 0 violations) and 33 min 24 s of the 47 min; global routing 6 min; peak memory
   of the run 2.0 GB.
+- The same unit again through the target itself, ``make pnr PNR_UNITS=csr`` on a copy of
+  commit d91232f: exit status 0, ``pnr_report.py`` PASS with the same figures (cells, area,
+  the four slacks, 0 DRC, 0 unrouted nets, 0 ports without a delay); 39 min 38 s in all
+  (``syn/pnr_run.sh``'s own count 2,378 s; detailed routing 26 min 6 s), peak memory 1.9 GB.
 
 Units not laid out, with the reason:
 
