@@ -9,6 +9,9 @@
 #   make synth  ASAP7 synthesis and slow-corner timing of the server configuration (not in ci)
 #   make soak   the random top-level soak on SOAK_SEEDS with SOAK_ROUNDS rounds each, both
 #               configurations (not in ci; make test runs its one short seed)
+#   make pnr    ASAP7 layout of the bring-up configuration unit by unit, slow and fast corners,
+#               failing on an unrouted net, a DRC violation or a negative slack (not in ci;
+#               PNR_UNITS="csr qm" selects units, default every unit)
 
 SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
@@ -25,7 +28,7 @@ PYTEST_JOBS ?= $(shell nproc)
 
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format elab test clean synth formal soak
+.PHONY: all ci lint lint-verilator lint-slang lint-format elab test clean synth formal soak pnr
 
 all: ci
 
@@ -92,6 +95,10 @@ soak:
 
 synth:
 	syn/run_synth.sh $(BUILD)/synth
+
+PNR_UNITS ?=
+pnr:
+	syn/pnr_run.sh $(BUILD)/pnr $(PNR_UNITS)
 
 # Every proof of dv/formal in parallel, one worker per CPU; fails on a proof that is not proved
 # (failed, undecided, timed out, not run) or a missing tool.

@@ -435,3 +435,124 @@ Earlier runs, on older trees:
   whole run; no figures.
 
 Not run: placement and routing, the fast corner, hold.
+
+Layout (``make pnr``)
+---------------------
+
+``make pnr`` lays out the bring-up configuration, the smallest shipped one, with the stock
+OpenROAD flow on ASAP7: synthesis, floorplan, placement, clock tree, global and detailed
+routing and the flow's final report, then a sign-off timing run and a check of the reports. It
+is not part of ``make ci``. The configuration is past 40,000 cells, so it is laid out unit by
+unit, a repeated unit once, through the flat-port unit tops of *Flow* (``syn/amp_syn_<unit>.sv``,
+with their boundary registers) from the one ``syn/config.mk`` and ``syn/amp_top.sdc``.
+
+- Bring-up selection: ``AMP_CONFIG=bringup`` in ``syn/config.mk`` defines ``AMP_BRINGUP``, which
+  sets each unit top's parameter ``BRINGUP`` and with it the defaults of its other parameters to
+  the package's ``BU_*`` values (those ``rtl/top/amp_bringup.f`` gives ``amp_top``); for
+  ``amp_top`` itself the flow gets the parameters of ``rtl/top/amp_bringup.f``
+  (``VERILOG_TOP_PARAMS``). The design's nickname gets ``_bu``.
+- Settings (``syn/config.mk``): both corners, ``CORNERS = WC BC`` (the slow and fast NLDM
+  libraries with the macros' Liberty), the RAM macros of *Flow* with ``MACRO_PLACE_HALO = 2 2``,
+  ``CORE_UTILIZATION = 40``; everything else is the flow's default for the platform, including
+  its timing repair after placement, clock tree and global routing and its antenna repair.
+- Constraints: ``syn/amp_top.sdc`` unchanged, as in *Constraints*: ``core_clk`` 2,000 ps
+  (500 MHz), ``reg_clk`` 5,000 ps (200 MHz) in the register unit, 40 % of the period of input
+  and output delay on every port.
+- ``syn/pnr_run.sh [build folder] [unit ...]`` (``make pnr``, ``PNR_UNITS`` to select units,
+  default every unit, smallest first) runs each unit in ``<build folder>/orfs_<unit>``:
+  the flow's ``synth``, ``route`` and ``do-finish`` targets, then ``syn/pnr_sta.tcl`` and
+  ``syn/pnr_report.py``. It goes on to the next unit after a failure and fails at the end if
+  any unit failed.
+- ``syn/pnr_sta.tcl`` loads the final database with the parasitics the flow extracted after
+  routing (``6_final.spef``, read for each corner; a missing file stops it with an error),
+  propagates the clocks and writes, per corner, the worst setup and hold slack over every path
+  group (register and macro pins, output ports, recovery and removal, the crossing
+  exceptions) with the number of failing end points; the cells (without fill, tap and decap
+  cells) and macros; the design area and utilisation (``report_design_area``); the unrouted
+  nets (a signal net of two or more pins with no routed wire); and the ports without a delay
+  (a port whose worst path, unconstrained paths included, is unconstrained; ports on no path,
+  such as inputs that drive nothing after synthesis, are counted apart).
+- ``syn/pnr_report.py`` fails on an unrouted net, a router DRC violation (the detailed
+  router's final report ``5_route_drc.rpt`` and its metric ``detailedroute__route__drc_errors``
+  must both say zero), a negative setup or hold slack or a failing end point at either corner,
+  a corner of ``WC BC`` without figures or without a timing path, a port without a delay, and
+  a report that is missing, incomplete (no end line) or has a line it cannot read. On copies
+  of the register unit's reports (below) with one bad value each it failed each time: an
+  unrouted net, a violation in the DRC report, a violation count in the router's metrics, a
+  negative slow-corner setup slack, a negative fast-corner hold slack, a failing end point
+  with positive worst slack, the fast corner missing, no hold path, a port without a delay, a
+  slack it cannot read, the timing lines cut before their end, and each of the three reports
+  missing; on the unchanged copy it passed.
+
+Layout figures
+~~~~~~~~~~~~~~
+
+Each unit run on a copy of the tree at the commit named, one layout at a time on a machine
+shared with other builds and simulations (load average about 20 on 8 cores), ``NUM_CORES=2``,
+2026-12-19. Slack is that of ``syn/pnr_sta.tcl`` on the routed database with extracted
+parasitics; cells exclude fill, tap and decap cells; area and utilisation are
+``report_design_area``'s (standard-cell area over the core area). Wall time is that of the
+flow's steps from synthesis to the final report.
+
+==========  =====  ======  ========  =====  ================  =================  ===  ======
+unit        cells  macros  area      util.  WC setup / hold   BC setup / hold    DRC  wall
+                           (um^2)           (ps)              (ps)                    time
+==========  =====  ======  ========  =====  ================  =================  ===  ======
+``csr``     2,736  0       501       44 %   +904.9 / +64.9    +1,054.2 / +30.7   0    47 min
+==========  =====  ======  ========  =====  ================  =================  ===  ======
+
+- Register unit (``PNR_UNITS=csr``; the RTL, unit top, flow settings and SDC of commit 14f77a2;
+  the flow's targets of ``syn/pnr_run.sh`` run one after the other by hand, then that commit's
+  ``syn/pnr_sta.tcl`` and the ``syn/pnr_report.py`` of 2075290 on the result: PASS):
+  no failing end point at either corner, 0 unrouted nets, 0 ports without a delay (66 on no
+  path: the queue error inputs above the bring-up configuration's four queues and other
+  inputs that drive nothing), core area 1,141 um^2. The worst setup paths at both corners are
+  the boundary registers to the output ports (40 % output delay); the worst hold paths the
+  interrupt register into its boundary register. The detailed router needed four iterations
+  (841, 66, 23, 0 violations) and 33 min 24 s of the 47 min; global routing 6 min; peak memory
+  of the run 2.0 GB.
+- The same unit again through the target itself, ``make pnr PNR_UNITS=csr`` on a copy of
+  commit d91232f: exit status 0, ``pnr_report.py`` PASS with the same figures (cells, area,
+  the four slacks, 0 DRC, 0 unrouted nets, 0 ports without a delay); 39 min 38 s in all
+  (``syn/pnr_run.sh``'s own count 2,378 s; detailed routing 26 min 6 s), peak memory 1.9 GB.
+
+Units not laid out, with the reason:
+
+- Queue manager (``PNR_UNITS=qm``, ``syn/pnr_run.sh`` of commit 14f77a2 on a copy): stopped by
+  hand in detailed placement, 37 min after its start, to leave the machine to the register
+  unit's ``make pnr`` run in the time left; no routing, no sign-off figures. What it had
+  measured: 61,866 cells after synthesis (the bring-up queue manager with its boundary
+  registers) with 8 register-file macros (the descriptor cache), placed with their 2 um halos
+  by the flow's macro placer; core area 29,219 um^2 at 40 % utilisation; after global
+  placement and the resizer's repair the flow's own report gave a worst setup slack of
+  +146.9 ps with placement-estimated parasitics; synthesis 6 min 37 s, floorplan 7 min 22 s,
+  global placement 13 min 29 s, resizing 6 min 6 s; peak memory 1.3 GB.
+- Every other unit: not started. At the speed measured on the register unit (47 min for 2,736
+  cells on the shared machine, 33 min of it detailed routing) and with the tool notes' figure
+  of about an hour for 30,000 routed cells on ASAP7 (60,000 cells take 18 GB), the units of
+  the bring-up configuration, the queue manager at 61,866 cells and the others larger by their
+  server runs (101,000 to 378,000 cells there; no bring-up synthesis of them has been run),
+  need hours each, one at a time.
+
+Netlist tests
+-------------
+
+Not built. The requirement: the whole bring-up configuration synthesized (ASAP7 cells, with
+simulation models of the RAM macros) passes one top-level test (a compress and an inflate job
+through the queues) and, started from X in Icarus, leaves reset with every control output
+known. What exists: the RAM macro simulation models in ``dv/netlist`` (one module per macro
+of *Flow*, named after it, with the pins of the macro's Liberty and LEF, on two shared models
+``amp_nl_sram_1p`` and ``amp_nl_rf_1r1w``: one-cycle read, read data held between reads, no
+write mask on the SRAMs, a bit mask on the register file, contents unknown at start), and
+``dv/netlist/run_ram_check.sh [build folder]``, which checks them against the behavioural RAM
+wrappers: it builds ``amp_nl_ram_tb`` with Verilator with ``AMP_ASAP7_MACROS`` (the wrappers
+tile the models: nine ``amp_ram_1p`` sizes covering each SRAM macro type and tilings of several
+rows and columns, three ``amp_ram_1r1w`` sizes of one to sixteen register files) and without
+it (the wrappers' own arrays), drives both with the same stimulus (every address written,
+then 20,000 cycles of random reads, writes, reads of the address being written and debug
+reads) and compares the read data of every cycle after each instance's first read. At commit
+d91232f it passed (239,991 values agree); on copies with one fault planted in a model (the
+SRAM reading on a write, the register file's write mask inverted) it failed. It is not part
+of ``make ci`` (it is run by hand; no make target). Missing: a synthesis of the whole
+bring-up configuration (``AMP_CONFIG=bringup`` with ``syn/config.mk``; none was run), the
+top-level test on its netlist, the Icarus reset test, and the make target.
