@@ -6,6 +6,8 @@
 #   make test   self-checking model, unit and top-level tests (pytest over cocotb/Verilator)
 #   make ci     lint, elab, test and formal
 #   make formal SymbiYosys proofs of dv/formal, one line per proof
+#   make coverage  the tests of make test on coverage builds (Verilator line, branch and user
+#               coverage), merged and checked by dv/coverage/cov_report.py
 #   make synth  ASAP7 synthesis and slow-corner timing of the server configuration (not in ci)
 
 SHELL := /bin/bash
@@ -76,6 +78,19 @@ elab:
 # no worker is handed a batch of long tests at the start.
 test:
 	python3 -m pytest -n $(PYTEST_JOBS) --dist load --maxschedchunk 1 -q -rfE --durations=40 dv
+
+# The test list of make test on coverage builds (models and data files in COV_BUILD, see
+# dv/coverage/coverage_opt.py), then the merged report: at least 90 % of the lines and branches
+# of rtl/ and every cover point hit. A failed test fails the target after the report is printed.
+COV_BUILD ?= $(BUILD)/coverage
+
+.PHONY: coverage
+coverage:
+	@rm -rf $(COV_BUILD)/data $(COV_BUILD)/merged.dat
+	@st=0; AMP_COVERAGE=1 AMP_COV_BUILD=$(COV_BUILD) python3 -m pytest -n $(PYTEST_JOBS) \
+	  --dist load --maxschedchunk 1 -q -rfE --durations=40 dv || st=$$?; \
+	python3 dv/coverage/cov_report.py $(COV_BUILD) || st=1; \
+	[ $$st -eq 0 ] || echo "make coverage failed (tests exit status or report)"; exit $$st
 
 synth:
 	syn/run_synth.sh $(BUILD)/synth

@@ -12,7 +12,10 @@ dv/tests/top/tb_*.py is one pytest test per configuration; a module must hold ex
 test. Build directory:
 build/top/<config>/ (AMP_TOP_BUILD overrides the build/top part; AMP_TOP_F names another
 repo-relative top file list, for example a synthesized netlist's). The build is shared by
-pytest-xdist workers through a lock and a stamp of its inputs.
+pytest-xdist workers through a lock and a stamp of its inputs. Coverage build (AMP_COVERAGE=1,
+make coverage): line, branch and user coverage (--coverage-line --coverage-user), models in
+$AMP_COV_BUILD/top/<config>/ (default build/coverage), and each test writes its data file
+$AMP_COV_BUILD/data/top-<config>-<module>.dat (a test that leaves none fails).
 """
 
 import fcntl
@@ -24,6 +27,9 @@ from pathlib import Path
 
 import pytest
 from cocotb_tools.runner import Verilator, get_results, get_runner
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "coverage"))
+import coverage_opt  # noqa: E402  (the coverage build option, shared with the unit runner)
 
 REPO = Path(__file__).resolve().parents[3]
 TOP = "amp_top"
@@ -63,6 +69,8 @@ PY_PATHS = [REPO / "dv/env", REPO / "dv/model", TB_DIR]
 
 
 def build_root() -> Path:
+    if coverage_opt.ENABLED:
+        return coverage_opt.root() / "top"
     root = os.environ.get("AMP_TOP_BUILD")
     return Path(root).resolve() if root else REPO / "build/top"
 
@@ -148,6 +156,7 @@ def build_inputs(config: str):
 
 
 BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-DECLFILENAME"]
+BUILD_ARGS += coverage_opt.BUILD_ARGS
 # Signals the tests reach through VPI: the ports and nets of amp_top and the interface instances
 # at its level. cocotb's runner would make every signal of the design public (--public-flat-rw),
 # which keeps Verilator from optimizing them away and makes the model slower to build and run.
@@ -202,14 +211,16 @@ def test_top(config: str, tb: str) -> None:
     test_dir = bdir / tb
     test_dir.mkdir(parents=True, exist_ok=True)
     results = test_dir / "results.xml"
+    cov_args, cov_file = coverage_opt.run_plusargs(f"top-{config}-{tb}")
     runner = get_runner("verilator")
     runner.test(test_module=tb, hdl_toplevel=TOP, hdl_toplevel_lang="verilog",
                 build_dir=bdir, test_dir=test_dir,
                 results_xml=str(results), seed=SEED,
-                plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"],
+                plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"] + cov_args,
                 extra_env={"AMP_CONFIG": config,
                            "PYTHONWARNINGS": "ignore::DeprecationWarning"},
                 log_file=test_dir / "sim.log")
     num_tests, num_failed = get_results(results)
+    coverage_opt.check_written(cov_file)
     assert num_tests == 1, f"{tb}: {num_tests} cocotb tests ran, expected exactly one"
     assert num_failed == 0, f"{tb} ({config}) failed; log in {test_dir / 'sim.log'}"

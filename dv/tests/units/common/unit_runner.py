@@ -8,7 +8,9 @@ runs in its own simulation so pytest reports every test and configuration. Asser
 (a missing checker folder is an error), and state starts random (+verilator+rand+reset+2).
 The build leaves out cocotb's --public-flat-rw: unit_public.vlt makes the bench wrapper's ports
 and nets visible, the only signals the benches reach, and keeps the design's other signals
-private so that Verilator can optimize them.
+private so that Verilator can optimize them. Coverage build (AMP_COVERAGE=1, make coverage):
+line, branch and user coverage, models in $AMP_COV_BUILD/units/<unit>/<config>/ (default
+build/coverage), and each test writes $AMP_COV_BUILD/data/unit-<unit>-<config>-<module>.dat.
 """
 
 import fcntl
@@ -18,6 +20,9 @@ import sys
 from pathlib import Path
 
 from cocotb_tools.runner import Verilator, get_results, get_runner
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[3] / "coverage"))
+import coverage_opt  # noqa: E402  (the coverage build option, shared with the top runner)
 
 UNITS_DIR = Path(__file__).resolve().parents[1]
 REPO = Path(__file__).resolve().parents[4]
@@ -84,6 +89,8 @@ def sources(unit, wrapper, extra=()):
 
 
 def build_dir(unit, cfg):
+    if coverage_opt.ENABLED:
+        return coverage_opt.root() / "units" / unit / cfg
     root = os.environ.get(f"AMP_{unit.upper()}_BUILD", f"build/units/{unit}")
     return REPO / root / cfg
 
@@ -97,6 +104,7 @@ def build(unit, cfg, toplevel, wrapper, params, extra=()):
         stamp.update(str(f).encode())
         stamp.update(f.read_bytes())
     stamp.update(repr(sorted(params.items())).encode())
+    stamp.update(repr(coverage_opt.BUILD_ARGS).encode())
     digest = stamp.hexdigest()
     with open(bdir / "build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
@@ -111,7 +119,7 @@ def build(unit, cfg, toplevel, wrapper, params, extra=()):
             build_dir=bdir,
             build_args=["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial",
                         "unique", "-Wno-DECLFILENAME", "--build-jobs", "4",
-                        "-CFLAGS", "-O1"],
+                        "-CFLAGS", "-O1"] + coverage_opt.BUILD_ARGS,
             timescale=("1ns", "1ps"),
             always=True,
         )
@@ -131,6 +139,7 @@ def run(unit, cfg, toplevel, test_module, test_dir, params, extra_env, seed=1, p
             sys.path.insert(0, str(p))
     env = {k: str(v) for k, v in extra_env.items()}
     env["AMP_CFG"] = cfg
+    cov_args, cov_file = coverage_opt.run_plusargs(f"unit-{unit}-{cfg}-{test_module}")
     runner = get_runner("verilator")
     xml = runner.test(
         hdl_toplevel=toplevel,
@@ -139,12 +148,13 @@ def run(unit, cfg, toplevel, test_module, test_dir, params, extra_env, seed=1, p
         build_dir=bdir,
         test_dir=tdir,
         extra_env=env,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"] + cov_args,
         results_xml=str(tdir / "results.xml"),
         timescale=("1ns", "1ps"),
         log_file=tdir / "sim.log",
     )
     ntests, nfail = get_results(Path(xml))
+    coverage_opt.check_written(cov_file)
     assert ntests == 1, f"{test_module}: {ntests} tests ran, expected 1"
     assert nfail == 0, f"{test_module} ({cfg}): failed; log in {tdir / 'sim.log'}"
     return tdir

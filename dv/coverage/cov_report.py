@@ -1,0 +1,277 @@
+"""Coverage report of make coverage: merges the data files of a coverage run and checks them.
+
+Usage: cov_report.py BUILD  (BUILD is the coverage build folder, $AMP_COV_BUILD)
+
+1. Merges BUILD/data/*.dat with verilator_coverage into BUILD/merged.dat and writes annotated
+   sources to BUILD/annotated/ (verilator_coverage --annotate).
+2. Line and branch figures over rtl/ only (the test benches, the bound checkers and Verilator's
+   own library are not counted), points of every instance of a module taken together and both
+   configurations merged. Branches are Verilator's branch points (each arm of an if/else and of
+   a conditional operator); lines are the source lines its line and branch points list, and a
+   line counts as covered only when every point that lists it was hit.
+3. The exclusions of dv/coverage/exclusions.txt, one per line, each with its reason.
+4. Every cover property and covergroup bin of the build (user coverage), hit or missed by name.
+
+Prints a per-unit table, the cover points and the uncovered lines (also written to
+BUILD/holes.txt). Fails (exit 1) when a figure is under 90 %, a cover point is missed, a data
+file is missing or unparsed, the merge fails, or an exclusion is malformed or matches nothing.
+"""
+
+import collections
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parents[2]
+EXCLUSIONS = Path(__file__).resolve().parent / "exclusions.txt"
+TARGET = 90.0
+# Each top-level configuration must have left data: its absence means the run was cut short.
+REQUIRED_PREFIXES = ("top-server-", "top-bringup-")
+LINE_RE = re.compile(r"^C '(.*)' (\d+)$")
+
+
+class CoverageError(Exception):
+    pass
+
+
+def merge(build: Path) -> Path:
+    files = sorted((build / "data").glob("*.dat"))
+    if not files:
+        raise CoverageError(f"no coverage data files in {build / 'data'}")
+    for prefix in REQUIRED_PREFIXES:
+        if not any(f.name.startswith(prefix) for f in files):
+            raise CoverageError(f"no data file {prefix}*.dat: that configuration did not run")
+    for f in files:
+        if f.stat().st_size == 0:
+            raise CoverageError(f"empty coverage data file {f}")
+    tool = shutil.which("verilator_coverage")
+    if tool is None:
+        raise CoverageError("verilator_coverage is not on PATH")
+    merged = build / "merged.dat"
+    merged.unlink(missing_ok=True)
+    subprocess.run([tool, "--write", str(merged)] + [str(f) for f in files], check=True)
+    annotated = build / "annotated"
+    shutil.rmtree(annotated, ignore_errors=True)
+    subprocess.run([tool, "--annotate", str(annotated), "--annotate-min", "1", str(merged)],
+                   check=True, stdout=subprocess.DEVNULL)
+    print(f"merged {len(files)} data files into {merged}")
+    return merged
+
+
+def parse_key(key: str) -> dict:
+    fields = {}
+    for item in key.split("\x01"):
+        if not item:
+            continue
+        name, sep, value = item.partition("\x02")
+        if not sep:
+            raise CoverageError(f"unparsed coverage key field {item!r}")
+        fields[name] = value
+    return fields
+
+
+def read_points(merged: Path):
+    points = []
+    lines = merged.read_text(errors="strict").splitlines()
+    if not lines or not lines[0].startswith("# SystemC::Coverage-"):
+        raise CoverageError(f"{merged}: not a Verilator coverage file")
+    for n, text in enumerate(lines[1:], start=2):
+        m = LINE_RE.match(text)
+        if not m:
+            raise CoverageError(f"{merged}:{n}: unparsed line {text[:80]!r}")
+        fields = parse_key(m.group(1))
+        for need in ("t", "f", "l"):
+            if need not in fields:
+                raise CoverageError(f"{merged}:{n}: point without field {need!r}")
+        points.append((fields, int(m.group(2))))
+    return points
+
+
+def rtl_path(name: str):
+    path = Path(name)
+    if not path.is_absolute():
+        path = (REPO / path).resolve()
+    try:
+        rel = path.resolve().relative_to(REPO)
+    except ValueError:
+        return None
+    return rel.as_posix() if rel.parts[0] == "rtl" else None
+
+
+def source_lines(spec: str):
+    """The lines of a point's S field ("12", "4-5", "135,137-138")."""
+    out = []
+    for part in spec.split(","):
+        lo, _, hi = part.partition("-")
+        out += range(int(lo), int(hi or lo) + 1)
+    return out
+
+
+def cover_name(fields: dict) -> str:
+    """module.label of a cover property, group::coverpoint.bin of a covergroup bin; every
+    instance and parameter set of a module counts as one (Verilator names a parameterized copy
+    of a module name__<parameters>)."""
+    page = re.sub(r"__.*$", "", fields.get("page", "").split("/", 1)[-1])
+    if fields["t"] == "covergroup":
+        return f"{page}::{fields.get('h', '?')}"
+    return f"{page}.{fields.get('o', '?')}"
+
+
+class Exclusion:
+    def __init__(self, n: int, text: str):
+        parts = [p.strip() for p in text.split("|")]
+        if len(parts) != 4 or not all(parts):
+            raise CoverageError(f"{EXCLUSIONS.name}:{n}: expected 'kind | where | text on the "
+                                f"line (or -) | reason', got {text!r}")
+        self.n, self.kind, self.where, self.anchor, self.reason = n, *parts
+        if self.kind not in ("line", "branch", "cover"):
+            raise CoverageError(f"{EXCLUSIONS.name}:{n}: kind {self.kind!r} is not line, "
+                                "branch or cover")
+        self.used = 0
+        if self.kind == "cover":
+            return
+        file, sep, line = self.where.rpartition(":")
+        if not sep or not line.isdigit():
+            raise CoverageError(f"{EXCLUSIONS.name}:{n}: where {self.where!r} is not file:line")
+        self.file, self.line = file, int(line)
+        src = REPO / file
+        if not src.is_file():
+            raise CoverageError(f"{EXCLUSIONS.name}:{n}: {file} is missing")
+        lines = src.read_text().splitlines()
+        if self.line > len(lines) or self.anchor not in lines[self.line - 1]:
+            raise CoverageError(f"{EXCLUSIONS.name}:{n}: {self.where} does not hold "
+                                f"{self.anchor!r} (the source moved: update the line)")
+
+
+def read_exclusions():
+    out = []
+    for n, text in enumerate(EXCLUSIONS.read_text().splitlines(), start=1):
+        text = text.strip()
+        if text and not text.startswith("#"):
+            out.append(Exclusion(n, text))
+    return out
+
+
+def main(build: Path) -> int:
+    exclusions = read_exclusions()
+    points = read_points(merge(build))
+    lines = collections.defaultdict(list)   # (file, line) -> hit flags of the points listing it
+    branches = collections.Counter()        # (file, line, column, arm) -> hits
+    covers = collections.Counter()          # name -> hits
+    cover_where = {}
+    for fields, count in points:
+        kind = fields["t"]
+        if kind in ("user", "covergroup"):
+            name = cover_name(fields)
+            covers[name] += count
+            cover_where[name] = f"{fields['f']}:{fields['l']}"
+            continue
+        if kind not in ("line", "branch"):
+            raise CoverageError(f"coverage point of unknown type {kind!r}")
+        file = rtl_path(fields["f"])
+        if file is None:
+            continue
+        if kind == "branch":
+            branches[(file, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))] += count
+        for line in source_lines(fields.get("S", fields["l"])):
+            lines[(file, line)].append((fields.get("n", ""), fields.get("o", ""), count))
+    # Lines: a point seen in several instances is one point; the line is covered when each of
+    # its points was hit in some instance.
+    line_hit = {}
+    for key, pts in lines.items():
+        per_point = collections.Counter()
+        for col, arm, count in pts:
+            per_point[(col, arm)] += count
+        line_hit[key] = all(c > 0 for c in per_point.values())
+
+    excluded = collections.Counter()
+    for ex in exclusions:
+        if ex.kind == "line":
+            if (ex.file, ex.line) in line_hit:
+                del line_hit[(ex.file, ex.line)]
+                ex.used += 1
+        elif ex.kind == "branch":
+            for key in [k for k in branches if k[0] == ex.file and k[1] == ex.line]:
+                del branches[key]
+                ex.used += 1
+        else:
+            if ex.where in covers:
+                del covers[ex.where]
+                ex.used += 1
+        if not ex.used:
+            raise CoverageError(f"{EXCLUSIONS.name}:{ex.n}: {ex.kind} {ex.where} matches no "
+                                "coverage point")
+        excluded[ex.kind] += ex.used
+
+    units = collections.defaultdict(lambda: [0, 0, 0, 0])
+    for (file, _), hit in line_hit.items():
+        u = units[file.split("/")[1]]
+        u[0] += hit
+        u[1] += 1
+    for (file, *_), count in branches.items():
+        u = units[file.split("/")[1]]
+        u[2] += count > 0
+        u[3] += 1
+
+    def pct(a, b):
+        return 100.0 * a / b if b else 100.0
+
+    print(f"\n{'unit':<8} {'lines':>15} {'%':>7} {'branches':>15} {'%':>7}")
+    tot = [0, 0, 0, 0]
+    for unit in sorted(units):
+        u = units[unit]
+        tot = [a + b for a, b in zip(tot, u)]
+        print(f"{unit:<8} {u[0]:>7}/{u[1]:<7} {pct(u[0], u[1]):>6.2f} "
+              f"{u[2]:>7}/{u[3]:<7} {pct(u[2], u[3]):>6.2f}")
+    line_pct, branch_pct = pct(tot[0], tot[1]), pct(tot[2], tot[3])
+    print(f"{'rtl/':<8} {tot[0]:>7}/{tot[1]:<7} {line_pct:>6.2f} "
+          f"{tot[2]:>7}/{tot[3]:<7} {branch_pct:>6.2f}")
+    print(f"excluded: {excluded['line']} lines, {excluded['branch']} branch points, "
+          f"{excluded['cover']} cover points ({len(exclusions)} exclusions)")
+
+    with open(build / "holes.txt", "w") as holes:
+        for (file, line), hit in sorted(line_hit.items()):
+            if not hit:
+                holes.write(f"line {file}:{line}\n")
+        for (file, line, col, arm), count in sorted(branches.items()):
+            if not count:
+                holes.write(f"branch {file}:{line}:{col} {arm}\n")
+    missed_lines = collections.Counter(f.split("/")[1] for (f, _), h in line_hit.items() if not h)
+    print("uncovered lines by unit: " + ", ".join(f"{u} {n}" for u, n in
+                                                   sorted(missed_lines.items())))
+    print(f"list of uncovered lines and branch points: {build / 'holes.txt'}")
+
+    print(f"\ncover points: {sum(1 for c in covers.values() if c)} hit of {len(covers)}")
+    for name in sorted(covers):
+        print(f"  {'hit ' if covers[name] else 'MISS'} {covers[name]:>10}  {name}  "
+              f"({cover_where[name]})")
+    missed = sorted(n for n, c in covers.items() if not c)
+
+    fail = []
+    if line_pct < TARGET:
+        fail.append(f"line coverage {line_pct:.2f} % is under {TARGET:.0f} %")
+    if branch_pct < TARGET:
+        fail.append(f"branch coverage {branch_pct:.2f} % is under {TARGET:.0f} %")
+    if not covers:
+        fail.append("no cover points in the data (not a --coverage-user build)")
+    if missed:
+        fail.append(f"{len(missed)} cover points missed: " + ", ".join(missed))
+    print()
+    for f in fail:
+        print(f"COVERAGE FAIL: {f}")
+    if not fail:
+        print(f"COVERAGE PASS: lines {line_pct:.2f} %, branches {branch_pct:.2f} %, "
+              f"{len(covers)} cover points hit")
+    return 1 if fail else 0
+
+
+if __name__ == "__main__":
+    if len(sys.argv) != 2:
+        sys.exit(__doc__)
+    try:
+        sys.exit(main(Path(sys.argv[1]).resolve()))
+    except (CoverageError, subprocess.CalledProcessError, OSError) as e:
+        print(f"COVERAGE FAIL: {e}")
+        sys.exit(1)
