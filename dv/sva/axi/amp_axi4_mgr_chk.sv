@@ -273,4 +273,22 @@ module amp_axi4_mgr_chk #(
   c_ar_page_end :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     ar_hs && ar_last[PAGE_W-1:0] == PAGE_W'(PAGE_BYTES - 1));
+  // Pauses on all five channels: READY low on AW, W and AR; VALID gaps on R and B while
+  // transactions are outstanding; both error responses on B
+  c_aw_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) awvalid && !awready);
+  c_w_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wvalid && !wready);
+  c_ar_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) arvalid && !arready);
+  c_r_gap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rd_out_q != 0 && !rvalid);
+  c_b_gap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) wr_out_q != 0 && !bvalid);
+  c_r_wait :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rvalid && !rready);
+  c_b_slverr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) bvalid && bready && bresp == 2'b10);
+  c_b_decerr :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) bvalid && bready && bresp == 2'b11);
 endmodule : amp_axi4_mgr_chk

@@ -10,3 +10,5 @@ dv/sva/qm/amp_qm_stateful_chk.sv
 dv/sva/qm/amp_qm_abort_chk.sv
 dv/sva/qm/amp_qm_order_chk.sv
 dv/sva/qm/amp_qm_bind.sv
+dv/sva/qm/amp_qm_cov.sv
+dv/sva/qm/amp_qm_cov_bind.sv
