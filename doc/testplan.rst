@@ -116,13 +116,15 @@ Queues, descriptors, records and interrupts
    * - Descriptor fetch SLVERR and DECERR: ERROR and CAUSE, QERR, IRQ_STATUS, irq_o with and
        without IRQ_ENABLE, W1C, queue stopped, other queues unaffected, restart
      - ``tb_fetch_error``
-     - error on the first, second and third descriptor of a doorbell
+     - error on the first, second and third descriptor of a doorbell; ``c_fetch_err``
      - exists
    * - Record and MSI write errors (RECORD_WR, MSI_WR): QHEAD held, later records dropped,
        irq_o, W1C, recovery by RING_SIZE rewrite or by clearing ERROR alone; a second error on
        a queue in error; several queues in error
      - ``tb_cmpl_write_error``, ``tb_cmpl_error_resume``, ``tb_qerr_multi``
-     - SLVERR and DECERR on a record and on an MSI; a dispatched job finishing during the flush
+     - SLVERR and DECERR on a record and on an MSI; a dispatched job finishing during the flush;
+       ``c_record_wr_err``, ``c_msi_wr_err``, ``c_two_queues_in_error``, ``c_b_slverr``,
+       ``c_b_decerr``
      - exists
    * - Queue and block enables, RING_SIZE SLVERR while busy, BUSY and IDLE, 63-descriptor
        doorbells with wrap, QTAIL modulo the ring size, all queues at once
@@ -148,7 +150,8 @@ Queues, descriptors, records and interrupts
      - exists
    * - Descriptor validation, every rule and the rule order
      - ``tb_invalid_desc``, ``tb_compress_invalid``
-     - each error code at least twice (asserted); two faults at once; NOP with garbage fields
+     - each error code at least twice (asserted); two faults at once; NOP with garbage fields;
+       ``cg_qm_record`` (``cp_status``, ``cp_err``: a bin per status and error code)
      - exists
    * - NOP latency, doorbell to record visible, 100-cycle memory
      - ``tb_nop_latency``
@@ -157,7 +160,8 @@ Queues, descriptors, records and interrupts
    * - Records and MSI through the DMAs under latency, jitter, reordering and backpressure;
        records at unaligned addresses
      - ``tb_dma_backpressure``
-     - pauses on all five channels; unaligned records (asserted)
+     - pauses on all five channels; unaligned records (asserted); ``c_aw_wait``, ``c_w_wait``,
+       ``c_ar_wait``, ``c_r_wait``, ``c_r_gap``, ``c_b_gap``
      - exists
    * - Weighted round robin inside a class: shares of fetched descriptors (compress and NOP
        phases) in the ratio of WEIGHT + 1 (1:2:4) over windows in which every queue has posted,
@@ -181,7 +185,7 @@ Queues, descriptors, records and interrupts
        with an AXI read error on another queue's job
      - ``tb_queue_abort``, ``tb_queue_abort_err``; ``amp_qm_abort_chk`` in every top test
      - abort while the aborted jobs' reads return and their IDs are reused by other queues
-       (asserted, counted)
+       (asserted, counted); ``c_abort_done``, ``c_abort_busy``, ``c_discard``
      - exists
    * - Completions of one queue at 200-cycle write responses: ring order, each MSI after its
        own record's B; jobs per 1,000 cycles printed (NOP and 4 KiB compress)
@@ -222,7 +226,8 @@ Compression (rows of the requirements' verification plan)
      - ``tb_compress_basic``, ``tb_compress_random``, ``tb_compress_gather``,
        ``tb_compress_large``, ``tb_compress_align``
      - every format and level; lengths 0 to 1 MiB; every bus-word start and end offset;
-       gather lists
+       gather lists; ``cg_qm_compress_job`` (``x_fmt_level``, ``x_fmt_huff``, ``cp_lanes``,
+       ``cp_gather``)
      - exists
    * - All lanes busy with different jobs; memory latency and backpressure do not change the
        output
@@ -231,7 +236,8 @@ Compression (rows of the requirements' verification plan)
      - exists
    * - Overlapping matches at every distance 1 to 15
      - ``tb_compress_overlap``
-     - each distance in the model's tokens (asserted)
+     - each distance in the model's tokens (asserted); ``cg_enc_match`` (``cp_dist``
+       ``d_1`` to ``d_15``)
      - exists
    * - Early end of a segment after a source read error
      - unit ``tb_mlane_truncate``; top ``tb_compress_axi_err``
@@ -240,7 +246,8 @@ Compression (rows of the requirements' verification plan)
    * - Match of length 258 at distance exactly the window; overlapping matches of period
        1 to 15; several blocks; 65535-byte block limit
      - ``tb_compress_corner``; unit ``tb_mlane_long``, ``tb_mlane_overlap``
-     - distance = CWIN_BYTES; periods 1..15
+     - distance = CWIN_BYTES; periods 1..15; ``cg_enc_match`` (``cp_len`` ``len_258``,
+       ``cp_dist`` ``d_max``)
      - exists
    * - Match reaching back across a segment boundary into primed history: length 258 at
        distance exactly the window
@@ -292,7 +299,8 @@ Compression (rows of the requirements' verification plan)
    * - huff=dynamic and huff=auto over formats, levels and mixes, split and whole; block types
        read back from the stream
      - ``tb_compress_dynamic``
-     - auto: stored on random bytes, fixed on tiny inputs (asserted)
+     - auto: stored on random bytes, fixed on tiny inputs (asserted); ``c_stored``,
+       ``c_fixed``, ``c_dynamic`` (``amp_htb_chk``)
      - exists
    * - Histograms that push a code past 15 bits; a single distance code; no match; a single
        literal
@@ -301,7 +309,7 @@ Compression (rows of the requirements' verification plan)
      - exists
    * - Every lane asking the table builder at once
      - ``tb_compress_htb_contend``; unit ``tb_htb_lanes``
-     - all lanes' requests valid in one cycle (asserted)
+     - all lanes' requests valid in one cycle (asserted); ``c_all_request``
      - exists
    * - Output overflow, AXI read and write errors; no valid descriptor unsupported
      - ``tb_compress_overflow``, ``tb_compress_axi_err``, ``tb_compress_unsupported``
@@ -336,7 +344,8 @@ Decompression (rows of the requirements' verification plan)
        strategies, in raw, zlib and gzip form, inflate correctly
      - ``tb_inflate_zlib``, ``tb_inflate_fixed``, ``tb_inflate_dynblock``
      - every level x strategy x format (server; levels 0, 1, 6, 9 on bring-up); small memLevel
-       and window bits (many short dynamic blocks)
+       and window bits (many short dynamic blocks); ``cg_ilane_block`` (``cp_btype``),
+       ``cg_qm_inflate_job`` (``cp_fmt``)
      - exists
    * - Round trip: the engine's compress outputs decompressed by the engine
      - ``tb_inflate_roundtrip``
@@ -348,11 +357,11 @@ Decompression (rows of the requirements' verification plan)
      - exists
    * - gzip optional fields, header CRC, fields cut off
      - ``tb_inflate_gzip``
-     - every combination of FTEXT, FHCRC, FEXTRA, FNAME, FCOMMENT
+     - every combination of FTEXT, FHCRC, FEXTRA, FNAME, FCOMMENT; ``cg_ilane_gzip_flags``
      - exists
    * - Every data error with its bit offset; truncation; trailing bytes
      - ``tb_inflate_errors``
-     - each error code of the decompression semantics page
+     - each error code of the decompression semantics page; ``cg_qm_record`` (``cp_err``)
      - exists
    * - Output overflow
      - ``tb_inflate_capacity``
@@ -360,7 +369,8 @@ Decompression (rows of the requirements' verification plan)
      - exists
    * - Overlapping copies at distances 1 to 15; distance 32768
      - ``tb_inflate_overlap``
-     - each distance 1..15 at every length class; 32768 after a 32 KiB stored block
+     - each distance 1..15 at every length class; 32768 after a 32 KiB stored block;
+       ``cg_ilane_copy`` (``cp_dist``), ``c_copy_max``, ``c_copy_far``
      - exists
    * - Dynamic-Huffman blocks (table decode, two-level lookup): zlib streams, many short
        blocks, hand-built tables
@@ -377,7 +387,8 @@ Decompression (rows of the requirements' verification plan)
        earlier job of the queue
      - ``tb_inflate_stateful``, ``tb_inflate_stateful_err``; unit ``tb_ilane_stateful``
      - splits inside a header, inside a stored block, between a length and its distance;
-       distance beyond the history across jobs
+       distance beyond the history across jobs; ``cg_qm_inflate_job`` (``cp_stream``),
+       ``c_cont_dispatch``, ``c_ctx_save``, ``c_ctx_restore``
      - exists
    * - 3 output bytes per cycle per lane with both lanes busy, level-6 dynamic streams
      - ``tb_inflate_throughput``; unit ``tb_ilane_rate_dynamic``
@@ -473,28 +484,28 @@ Debug and performance unit
      - exists
    * - FREEZE, SNAPSHOT, CLEAR, counter load, overflow with PERF_OVF, COUNTER_OVF and irq_o
      - ``tb_dbg_snapshot_freeze``
-     - a wrap past 2^64 - 1
+     - a wrap past 2^64 - 1; ``c_counter_overflow``
      - exists
    * - Job trace ring: every record field against the completion records and the model, wrap,
        JTRACE_HEAD; JTRACE_DROPS with a flood of completions (JTRACE_HEAD + JTRACE_DROPS equals
        the records issued, at least one drop)
      - ``tb_dbg_jtrace``
-     - the ring wraps and records are dropped (asserted)
+     - the ring wraps and records are dropped (asserted); ``c_jtrace_drop``
      - exists
    * - Event trace: triggers on queue, job ID (TRACE_TRIG = job_id:0x2a) and error, pre- and
        post-trigger counts, WRAPPED, WPTR, entry types and order
      - ``tb_dbg_trace_trigger``
-     - each trigger kind
+     - each trigger kind; ``cg_dbg_trigger``
      - exists
    * - Halt at a block boundary and single-block step on compress and inflate jobs; halt at a
        job boundary
      - ``tb_dbg_halt_step``
-     - one stop per block (asserted)
+     - one stop per block (asserted); ``cg_dbg_step``
      - exists
    * - Debug reads of hash tables, histograms, code tables and histories against the model;
        refused while not halted
      - ``tb_dbg_reads``; unit ``tb_mlane_dbg`` (smoke test)
-     - every target
+     - every target; ``cg_dbg_read``
      - exists
    * - Counters and traces on against off: throughput loss on the 512 KiB compress (server) and
        the inflate throughput job, target under 1 %
@@ -621,9 +632,42 @@ and ``a_release_after_end`` checks it in simulation) and the queue manager's com
 order (its candidate rule lives in the descriptor cache and the completion engine, 1,086 lines
 with RAMs; only the SVA of ``amp_qm_order_chk`` runs).
 
+Coverage
+--------
+
+``make coverage`` runs every test of ``make test`` on coverage builds (``AMP_COVERAGE=1`` in
+the two runners, ``dv/coverage/coverage_opt.py``: Verilator ``--coverage-line
+--coverage-user``, models in ``COV_BUILD``, default ``build/coverage``; each simulation writes
+its own data file, and one that leaves none fails its test), then ``dv/coverage/cov_report.py``
+merges the data files with ``verilator_coverage`` and checks them:
+
+- line and branch coverage counted over ``rtl/`` only (test benches, bound checkers and
+  Verilator's library are not counted), every instance of a module and both configurations
+  together; branches are Verilator's branch points (each arm of an ``if``/``else`` and of a
+  conditional operator), lines the source lines its line and branch points list, a line
+  covered only when every point that lists it was hit; at least 90 % of each;
+- the exclusions of ``dv/coverage/exclusions.txt``, one per line with its reason and the text
+  of the excluded source line (an exclusion that matches nothing or whose line moved fails);
+- every cover property (reported as ``<module>.<label>``) and every covergroup bin (reported as
+  ``<covergroup>::<covergroup>.<coverpoint>.<bin>``) of the checkers, each hit or missed by name.
+
+It prints a per-unit table and the cover points, writes the uncovered lines and branch points
+to ``COV_BUILD/holes.txt`` and annotated sources to ``COV_BUILD/annotated/``, and fails on a
+figure under 90 %, a missed cover point, a failed test, a missing or unparsed data file or a
+failed merge. The cover points named in the tables above are those of the bound checkers; the
+covergroups of the test plan's value lists (``cg_qm_record``, ``cg_qm_compress_job``,
+``cg_qm_inflate_job``, ``cg_ilane_block``, ``cg_ilane_gzip_flags``, ``cg_ilane_copy``,
+``cg_enc_match``, ``cg_dbg_read``, ``cg_dbg_trigger``, ``cg_dbg_step``) are in the
+``amp_<unit>_cov`` modules of ``dv/sva/<unit>/``.
+
 Not covered yet
 ---------------
 
-- The SVA cover points are counted only in a coverage build (``--coverage``), which the
-  coverage target is to add; the test-level cover points marked "asserted" fail their test when
-  not reached.
+- Test-plan cover points written only as test-level conditions (marked "asserted": the test
+  fails when the case is not reached) and not as a cover property or covergroup: ring wraps,
+  ring sizes, doorbell sizes, three queues backlogged, the class-0 flood, doorbells during a
+  drain, records in flight, each conveyor threshold's segment count (``c_fourth``, ``c_max``,
+  ``c_seg_max`` cover part of it), memory timings, unlimited tree depth above 15, capacities
+  0, 1, one short and exact, the compression window distance on bring-up (4 KiB), and the
+  match-lane and token-buffer rows (their checkers are ``dv/sva/mlane`` and
+  ``dv/sva/tokbuf``).

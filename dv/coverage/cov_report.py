@@ -36,13 +36,13 @@ class CoverageError(Exception):
     pass
 
 
-def merge(build: Path) -> Path:
+def merge(build: Path, fail: list) -> Path:
     files = sorted((build / "data").glob("*.dat"))
     if not files:
         raise CoverageError(f"no coverage data files in {build / 'data'}")
     for prefix in REQUIRED_PREFIXES:
         if not any(f.name.startswith(prefix) for f in files):
-            raise CoverageError(f"no data file {prefix}*.dat: that configuration did not run")
+            fail.append(f"no data file {prefix}*.dat: that configuration did not run")
     for f in files:
         if f.stat().st_size == 0:
             raise CoverageError(f"empty coverage data file {f}")
@@ -154,9 +154,28 @@ def read_exclusions():
     return out
 
 
+def declared_covers():
+    """Cover properties (module.label) and covergroups of the bound checkers, from their source:
+    each must appear in the data, so that one left out of every build reads as missed."""
+    props, groups = {}, {}
+    for src in sorted((REPO / "dv" / "sva").rglob("*.sv")):
+        text = src.read_text()
+        module = None
+        for m in re.finditer(r"\bmodule\s+(\w+)|(\w+)\s*:\s*cover\s+property|"
+                             r"\bcovergroup\s+(\w+)", text):
+            if m.group(1):
+                module = m.group(1)
+            elif m.group(2):
+                props[f"{module}.{m.group(2)}"] = src.relative_to(REPO).as_posix()
+            else:
+                groups[m.group(3)] = src.relative_to(REPO).as_posix()
+    return props, groups
+
+
 def main(build: Path) -> int:
     exclusions = read_exclusions()
-    points = read_points(merge(build))
+    fail = []
+    points = read_points(merge(build, fail))
     lines = collections.defaultdict(list)   # (file, line) -> hit flags of the points listing it
     branches = collections.Counter()        # (file, line, column, arm) -> hits
     covers = collections.Counter()          # name -> hits
@@ -166,7 +185,7 @@ def main(build: Path) -> int:
         if kind in ("user", "covergroup"):
             name = cover_name(fields)
             covers[name] += count
-            cover_where[name] = f"{fields['f']}:{fields['l']}"
+            cover_where[name] = f"{rtl_path(fields['f']) or Path(fields['f']).name}:{fields['l']}"
             continue
         if kind not in ("line", "branch"):
             raise CoverageError(f"coverage point of unknown type {kind!r}")
@@ -185,6 +204,17 @@ def main(build: Path) -> int:
         for col, arm, count in pts:
             per_point[(col, arm)] += count
         line_hit[key] = all(c > 0 for c in per_point.values())
+
+    props, groups = declared_covers()
+    seen_groups = {name.split("::", 1)[0] for name in covers if "::" in name}
+    for name, src in props.items():
+        if name not in covers:
+            covers[name] = 0
+            cover_where[name] = f"{src} (in no build)"
+    for group, src in groups.items():
+        if group not in seen_groups:
+            covers[f"{group}::(every bin)"] = 0
+            cover_where[f"{group}::(every bin)"] = f"{src} (in no build)"
 
     excluded = collections.Counter()
     for ex in exclusions:
@@ -228,6 +258,16 @@ def main(build: Path) -> int:
     line_pct, branch_pct = pct(tot[0], tot[1]), pct(tot[2], tot[3])
     print(f"{'rtl/':<8} {tot[0]:>7}/{tot[1]:<7} {line_pct:>6.2f} "
           f"{tot[2]:>7}/{tot[3]:<7} {branch_pct:>6.2f}")
+    # A module file of rtl/ that no build compiled has no points: its lines would be left out of
+    # the figures, so it fails the target (packages and interfaces hold no always blocks).
+    seen = {f for f, _ in line_hit} | {k[0] for k in branches}
+    unseen = sorted(f.relative_to(REPO).as_posix() for f in (REPO / "rtl").rglob("*.sv")
+                    if f.relative_to(REPO).as_posix() not in seen
+                    and re.search(r"^\s*module\b", f.read_text(), re.M))
+    if unseen:
+        print(f"rtl/ files without coverage data ({len(unseen)}): " + ", ".join(unseen))
+        fail.append(f"{len(unseen)} rtl/ files have no coverage data (not in any build run); "
+                    "the figures above leave them out")
     print(f"excluded: {excluded['line']} lines, {excluded['branch']} branch points, "
           f"{excluded['cover']} cover points ({len(exclusions)} exclusions)")
 
@@ -249,7 +289,6 @@ def main(build: Path) -> int:
               f"({cover_where[name]})")
     missed = sorted(n for n, c in covers.items() if not c)
 
-    fail = []
     if line_pct < TARGET:
         fail.append(f"line coverage {line_pct:.2f} % is under {TARGET:.0f} %")
     if branch_pct < TARGET:
@@ -257,7 +296,7 @@ def main(build: Path) -> int:
     if not covers:
         fail.append("no cover points in the data (not a --coverage-user build)")
     if missed:
-        fail.append(f"{len(missed)} cover points missed: " + ", ".join(missed))
+        fail.append(f"{len(missed)} cover points missed (MISS above)")
     print()
     for f in fail:
         print(f"COVERAGE FAIL: {f}")
