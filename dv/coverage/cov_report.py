@@ -132,9 +132,11 @@ class Exclusion:
         self.used = 0
         if self.kind == "cover":
             return
-        file, sep, line = self.where.rpartition(":")
-        if not sep or not line.isdigit():
-            raise CoverageError(f"{EXCLUSIONS.name}:{n}: where {self.where!r} is not file:line")
+        loc, _, self.arm = self.where.partition(" ")
+        file, sep, line = loc.rpartition(":")
+        if not sep or not line.isdigit() or (self.arm and self.kind != "branch"):
+            raise CoverageError(f"{EXCLUSIONS.name}:{n}: where {self.where!r} is not file:line "
+                                "(a branch: file:line or file:line arm)")
         self.file, self.line = file, int(line)
         src = REPO / file
         if not src.is_file():
@@ -176,10 +178,18 @@ def main(build: Path) -> int:
     exclusions = read_exclusions()
     fail = []
     points = read_points(merge(build, fail))
+    (build / "holes.txt").write_text("")
     lines = collections.defaultdict(list)   # (file, line) -> hit flags of the points listing it
     branches = collections.Counter()        # (file, line, column, arm) -> hits
     covers = collections.Counter()          # name -> hits
     cover_where = {}
+    # An excluded branch point is dropped before the figures: it counts neither as a branch nor
+    # as a point of the lines it lists.
+    branch_ex = {}
+    for ex in exclusions:
+        if ex.kind == "branch":
+            branch_ex[(ex.file, ex.line, ex.arm)] = ex
+    dropped = set()
     for fields, count in points:
         kind = fields["t"]
         if kind in ("user", "covergroup"):
@@ -193,7 +203,14 @@ def main(build: Path) -> int:
         if file is None:
             continue
         if kind == "branch":
-            branches[(file, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))] += count
+            key = (file, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
+            ex = branch_ex.get(key[:2] + (key[3],)) or branch_ex.get(key[:2] + ("",))
+            if ex is not None:
+                if key not in dropped:
+                    dropped.add(key)
+                    ex.used += 1
+                continue
+            branches[key] += count
         for line in source_lines(fields.get("S", fields["l"])):
             lines[(file, line)].append((fields.get("n", ""), fields.get("o", ""), count))
     # Lines: a point seen in several instances is one point; the line is covered when each of
@@ -223,9 +240,7 @@ def main(build: Path) -> int:
                 del line_hit[(ex.file, ex.line)]
                 ex.used += 1
         elif ex.kind == "branch":
-            for key in [k for k in branches if k[0] == ex.file and k[1] == ex.line]:
-                del branches[key]
-                ex.used += 1
+            pass  # dropped with the points above
         else:
             if ex.where in covers:
                 del covers[ex.where]
@@ -265,13 +280,18 @@ def main(build: Path) -> int:
                     if f.relative_to(REPO).as_posix() not in seen
                     and re.search(r"^\s*module\b", f.read_text(), re.M))
     if unseen:
-        print(f"rtl/ files without coverage data ({len(unseen)}): " + ", ".join(unseen))
+        by_unit = collections.Counter(f.split("/")[1] for f in unseen)
+        print(f"rtl/ module files without coverage data: {len(unseen)} (" +
+              ", ".join(f"{u} {n}" for u, n in sorted(by_unit.items())) + ")")
+        with open(build / "holes.txt", "a") as holes:
+            for f in unseen:
+                holes.write(f"nodata {f}\n")
         fail.append(f"{len(unseen)} rtl/ files have no coverage data (not in any build run); "
                     "the figures above leave them out")
     print(f"excluded: {excluded['line']} lines, {excluded['branch']} branch points, "
           f"{excluded['cover']} cover points ({len(exclusions)} exclusions)")
 
-    with open(build / "holes.txt", "w") as holes:
+    with open(build / "holes.txt", "a") as holes:
         for (file, line), hit in sorted(line_hit.items()):
             if not hit:
                 holes.write(f"line {file}:{line}\n")
