@@ -133,11 +133,13 @@ class Exclusion:
         if self.kind == "cover":
             return
         loc, _, self.arm = self.where.partition(" ")
-        file, sep, line = loc.rpartition(":")
-        if not sep or not line.isdigit() or (self.arm and self.kind != "branch"):
-            raise CoverageError(f"{EXCLUSIONS.name}:{n}: where {self.where!r} is not file:line "
-                                "(a branch: file:line or file:line arm)")
-        self.file, self.line = file, int(line)
+        file, sep, span = loc.rpartition(":")
+        first, _, last = span.partition("-")
+        if (not sep or not first.isdigit() or not (last or first).isdigit()
+                or (self.arm and (self.kind != "branch" or last))):
+            raise CoverageError(f"{EXCLUSIONS.name}:{n}: where {self.where!r} is not file:line, "
+                                "file:first-last or (a branch) file:line arm")
+        self.file, self.line, self.last = file, int(first), int(last or first)
         src = REPO / file
         if not src.is_file():
             raise CoverageError(f"{EXCLUSIONS.name}:{n}: {file} is missing")
@@ -188,7 +190,8 @@ def main(build: Path) -> int:
     branch_ex = {}
     for ex in exclusions:
         if ex.kind == "branch":
-            branch_ex[(ex.file, ex.line, ex.arm)] = ex
+            for line in range(ex.line, ex.last + 1):
+                branch_ex[(ex.file, line, ex.arm)] = ex
     dropped = set()
     for fields, count in points:
         kind = fields["t"]
@@ -236,9 +239,10 @@ def main(build: Path) -> int:
     excluded = collections.Counter()
     for ex in exclusions:
         if ex.kind == "line":
-            if (ex.file, ex.line) in line_hit:
-                del line_hit[(ex.file, ex.line)]
-                ex.used += 1
+            for line in range(ex.line, ex.last + 1):
+                if (ex.file, line) in line_hit:
+                    del line_hit[(ex.file, line)]
+                    ex.used += 1
         elif ex.kind == "branch":
             pass  # dropped with the points above
         else:
