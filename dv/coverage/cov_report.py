@@ -236,6 +236,7 @@ def main(build: Path) -> int:
             covers[f"{group}::(every bin)"] = 0
             cover_where[f"{group}::(every bin)"] = f"{src} (in no build)"
 
+    seen_files = {f for f, _ in lines} | {k[0] for k in branches} | {k[0] for k in dropped}
     excluded = collections.Counter()
     for ex in exclusions:
         if ex.kind == "line":
@@ -249,6 +250,8 @@ def main(build: Path) -> int:
             if ex.where in covers:
                 del covers[ex.where]
                 ex.used += 1
+        if not ex.used and ex.kind != "cover" and ex.file not in seen_files:
+            continue  # a file no build compiled: reported (and failed) as without data
         if not ex.used:
             raise CoverageError(f"{EXCLUSIONS.name}:{ex.n}: {ex.kind} {ex.where} matches no "
                                 "coverage point")
