@@ -660,6 +660,20 @@ covergroups of the test plan's value lists (``cg_qm_record``, ``cg_qm_compress_j
 ``cg_enc_match``, ``cg_dbg_read``, ``cg_dbg_trigger``, ``cg_dbg_step``) are in the
 ``amp_<unit>_cov`` modules of ``dv/sva/<unit>/``.
 
+Measured: ``make coverage`` has not run end to end in this tree. Its one whole-list run was
+stopped after 21 minutes on a machine shared with other builds (load average 35 to 42 on 8
+cores): the two top-level coverage models had compiled 20 of 205 (server) and 23 of 135
+(bring-up) C++ files. The unit benches alone then ran on coverage builds (``AMP_COVERAGE=1``,
+``pytest -n 4 dv/tests/units``, 128 passed in 70.7 minutes of wall time, 39 minutes of CPU
+time) and ``cov_report.py`` on their data gave, over the files they compile: lines 5,030 of
+5,119 (98.26 %), branches 1,844 of 1,886 (97.77 %); per unit, lines and branches: htb 99.68 %
+and 99.60 %, ilane 96.75 % and 96.16 %, mlane 98.40 % and 97.66 %, rdma 99.28 % and 98.35 %,
+wdma 100 % and 100 %, seg (the checksum engine only) 98.69 % and 96.77 %, common 96.92 % and
+97.50 %; 88 of 141 cover points hit, the 52 of the top-level checkers in no unit build and
+``amp_axi4_mgr_chk.c_r_wait`` missed. The target fails on that data: no top-level data, 53
+module files of ``rtl/`` (csr, dbg, enc, qm, most of seg, tokbuf, top, four common cells)
+without data, and the missed cover points. None of these figures is the target's figure.
+
 Not covered yet
 ---------------
 
