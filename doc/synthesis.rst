@@ -157,8 +157,9 @@ event trace (``dbg``)       512 x 64                         32,768      4 (32,7
 Whole design, by the wrapper rule: 4 x 781 + 2 x 51 + 110 = 3,336 macros (3,784 with the
 inflate history's former 16 byte-wide banks, 256 macros per lane at an eighth of their bits).
 The segment unit's holding buffer is now eight groups of 512 x 263 per lane with their own
-address registers (segment unit page), 160 macros per lane as before by the same rule; neither
-count is confirmed by a synthesis run of this tree. The register-file macro is 128 x 64,
+address registers (segment unit page), 160 macros per lane as before by the same rule, which
+the segment unit's run of commit 9e669f3 confirms (640 macros, *Unit runs*); the whole-design
+count is not confirmed by a synthesis run of this tree. The register-file macro is 128 x 64,
 so narrow or shallow arrays fill a fraction of their macros: the token buffer's 24-bit banks
 use 38 % of theirs (1.31 Mbit of macro capacity unused per lane), the write DMA's 16-entry port
 buffers 11 % (4,608 bits,
@@ -196,7 +197,7 @@ unit        cells    macros  raw worst slack   raw       buffered worst slack, f
 ``enc``     101,157  41      +436.2 ps         0         +523.8 ps, 0
 ``qm``      142,071  10      +248.5 ps         0         +81.0 ps, 0
 ``wdma``    148,271  60      +925.4 ps         0         +796.4 ps, 0
-``seg``     181,187  640     -3,290.2 ps       4,524     +622.7 ps, 0
+``seg``     244,807  640     +656.1 ps         0         +426.6 ps, 0
 ``dbg``     263,765  4       +585.2 ps         0         +328.1 ps, 0
 ``htb``     none     none    none (ended)      none      none
 ``ilane``   330,506  275     -112.0 ps         57        not run
@@ -255,6 +256,23 @@ worst paths                  ``u_idfree/shared_use_q`` to itself (shared credit 
                              ``u_idfree/in_use_q`` (29 levels), +724.3 ps
 run                          18 min 50 s, 1.8 GB; the buffered view 5 min 30 s
 ===========================  ==================================================================
+
+Where the read DMA's cells are: the folders of the unit run above are gone, and the unit was
+not synthesized again. Counted instead with Yosys alone on the same top and front end
+(``read_slang --keep-hierarchy``, ``synth -noabc``: generic gates before technology mapping,
+the reorder buffer as flops, not the flow's macros), commit 44a9c2f: 229,987 gates without the
+reorder buffer's array, of which the 14 ports' output FIFOs and merge stages 91,518 (40 %: eight
+words of 266 bits in flops per port, the merge of the residue and the FIFO write), the gather
+walkers with their command FIFOs 70,644 (31 %), the return controls with their burst queues
+35,412 (15 %) and the splitters 14,098 (6 %); the shared parts (ID free list and credits 5,462,
+reorder-buffer control 2,663, rotator 1,839, AR issue 1,378) are small. Every port had the
+gather walk, though the descriptor fetch, the two context restores and the compaction read-back
+never send a gather command: with ``PORT_GATHER`` (read DMA page, *Parameters*) those four ports
+are built without it, 16,524 gates (7.2 %) fewer in the same count (a walker without gather 501
+gates against 4,632), once ``amp_top`` passes the port map's ``PORT_GATHER``
+(``syn/amp_syn_rdma.sv`` passes it). The output FIFOs hold a port's share of returned data, so
+that a stalled requester holds only its own; moving them into one shared RAM would need a head
+register and a read arbiter per port and was not attempted.
 
 Match lane (``AMP_UNIT=mlane``, commit 0ec856f, the same lane RTL as b64823f; one lane):
 
@@ -366,28 +384,41 @@ worst paths                  ``g_port[5].u_pack/rem_q`` (remaining capacity) to
 run                          4 min 16 s, 0.9 GB; the buffered view 1 min 21 s
 ===========================  ==================================================================
 
-Segment unit (``AMP_UNIT=seg``, commit b64823f; four lanes' feeders, checksum and placement):
+Segment unit (``AMP_UNIT=seg``, commit 9e669f3, the conveyor and the holding buffer in eight
+address groups; four lanes' feeders, checksum and placement):
 
 ===========================  ==================================================================
-cells, boundary registers    181,187; 11,510
-macros                       640 (5,242,880 bits: the four holding buffers, 160 each)
-``core_clk`` worst slack     raw -3,290.2 ps; buffered +622.7 ps
-failing end points           raw 4,524, none buffered: 4,480 from a holding buffer's read
-                             pointer ``u_hold.rd_ptr_q`` to the read address pins of its 160
-                             macros (1 level: the unbuffered net of 160 macro loads), 44 from
-                             its write pointer ``u_hold.wr_ptr_q`` to itself (the pointer's
-                             output also drives the 160 macros' write address)
-worst paths (buffered)       ``g_lane[0].u_lane.slot_o`` to ``g_lane[1].u_feeder/u_beat_fifo``
-                             (39 levels), +622.7 ps; ``u_sched/slot_wrerr_q`` to the feeders'
-                             beat FIFOs (39 levels), +631.0 ps; ``u_comb`` Adler-32 combine
-                             (33 levels), +633.5 ps
-run                          7 min 40 s, 1.2 GB; the buffered view 13 min 45 s
+cells, boundary registers    244,807; 11,770
+macros                       640 (5,242,880 bits: the four holding buffers, 160 each in eight
+                             groups of 20)
+``core_clk`` worst slack     raw +656.1 ps; buffered +426.6 ps
+failing end points           none in either view
+worst paths (raw)            the scheduler's ``u_sched/slot_rderr_q`` (a slot's read error) to a
+                             feeder's ``sdone_q`` and beat FIFO (33 levels), +656.1 ps; the
+                             split's ``seg_idx_o`` / ``seg_cnt_o`` to its two-half multiply
+                             registers ``mul_hi_q`` / ``mul_lo_q`` (26 to 28 levels), +657.4 ps;
+                             a placement channel's ``slot_o`` to the read enables of its holding
+                             buffer group's macros (24 levels), +749.7 ps
+worst paths (buffered)       ``u_sched/u_split/seg_cnt_o`` to ``mul_hi_q`` (37 levels),
+                             +426.6 ps, and to ``mul_lo_q`` +463.6 ps; ``slot_rderr_q`` to the
+                             feeders' beat FIFOs (43 levels), +609.4 ps; the placement's
+                             ``state_q`` to ``next_off_q`` +619.3 ps; the Adler-32 combine
+                             +623.9 ps
+run                          the flow's synthesis 21 min (Yosys 19 min 14 s, 0.6 GB); timing,
+                             raw 4 min, buffered 8 min; 1.6 GB at the peak of the whole run
+                             (started 2026-12-19 21:15, on a copy of the tree, with tests of
+                             other work beside it)
 ===========================  ==================================================================
 
-The holding buffer (``amp_rdma_fifo`` on a 4,096 x 263 ``amp_ram_1r1w``) is 32 rows of five
-register-file macros with one address net to all 160: before placement that net has no buffer
-tree, and the raw view fails on it alone. The buffered view passes; after placement the tree
-spans the 160 macros' area, so the wire delay of this net remains to be measured in a layout.
+Before the conveyor and the grouped holding buffer (commit b64823f: 181,187 cells, 11,510 in the
+boundary registers, 640 macros), the raw view failed at -3,290.2 ps on 4,524 end points: 4,480
+from a holding buffer's read pointer ``u_hold.rd_ptr_q`` to the read address pins of its 160
+macros (1 level: the unbuffered net of 160 macro loads) and 44 from its write pointer to itself;
+the buffered view passed at +622.7 ps. With an address register per group of 20 macros no
+holding-buffer path is among the failing or the 2,000 worst raw end points but the read enables
+(+749.7 ps). After placement a group's address net spans its 20 macros' area; that wire delay
+remains to be measured in a layout. The unit has 63,620 cells more than at b64823f; the
+difference is not broken down by module here.
 
 Debug and performance unit (``AMP_UNIT=dbg``, commit b64823f; 48 counters, 512-entry trace):
 
@@ -402,6 +433,18 @@ worst paths                  ``u_tevt/slot_valid_o`` (event trace slot) to the t
                              window's request to ``u_trace`` pointers (21 levels), +979.1 ps
 run                          17 min 27 s, 1.3 GB; the buffered view 2 min 31 s
 ===========================  ==================================================================
+
+Where the debug unit's cells are, counted the same way (Yosys ``synth -noabc`` of
+``amp_syn_dbg``, generic gates; the event trace ring, 4 macros in the flow, left out), commit
+44a9c2f: 156,293 gates, of which the performance counters 135,393 (87 %). Each of the 48
+counters selects its amount from the 256 x 8-bit event bus with its own 256-to-1 multiplexer of
+8 bits, about 98,000 two-input multiplexers in all, while only 114 of the 256 entries can be
+non-zero and only 36 of them in more than bit 0. The unit builds the bus register and the
+selects for those bits only (``EVT_USED``, debug unit page, "Event bus"): the counters then take
+61,377 gates, the event bus 1,030 (2,474 before), the unit 80,833 (48 % fewer). The rest of the
+counters are the 48 counters and their 48 shadows (134 flops each, with the clear, load and
+snapshot selects), which the snapshot of all counters in one cycle keeps in flops. Not yet
+measured by a unit run of the flow.
 
 Whole design
 ~~~~~~~~~~~~

@@ -92,6 +92,20 @@ module amp_syn_rdma
   localparam rd_share_t RD_MIN = rd_mins();
   localparam rd_share_t RD_CAP = rd_caps();
 
+  // Ports that take gather commands, as in amp_top: the feeders, the inflate lanes and the
+  // encoders' re-reads (not the descriptor fetch, context restores or compaction read-back).
+  typedef bit rd_flag_t[NUM_RD];
+
+  function automatic rd_flag_t rd_gathers();
+    rd_flag_t g;
+    for (int unsigned p = 0; p < NUM_RD; p++) begin
+      g[p] = (p != 0) && (p < RD_CTX0);
+    end
+    return g;
+  endfunction
+
+  localparam rd_flag_t RD_GATHER = rd_gathers();
+
   amp_rd_if #(.DATA_BYTES(DATA_BYTES)) rd_if[NUM_RD] (.clk_i(clk_i));
 
   logic                    rst_q;
@@ -171,7 +185,8 @@ module amp_syn_rdma
     .DATA_BYTES (DATA_BYTES),
     .OUTSTANDING(RD_OUTSTANDING),
     .PORT_MIN   (RD_MIN),
-    .PORT_CAP   (RD_CAP)
+    .PORT_CAP   (RD_CAP),
+    .PORT_GATHER(RD_GATHER)
   ) u_rdma (
     .clk_i        (clk_i),
     .rst_ni       (rst_q),

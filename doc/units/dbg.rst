@@ -275,6 +275,15 @@ event counts them.
 - MATCH_LEN_BIN ``b``: the per-lane counts of the top are registered, then summed over lanes.
 - RD_LAT_BIN: below.
 
+Bits of the bus that can be non-zero (``EVT_USED``, computed in ``amp_dbg`` from the kinds'
+amounts and the configuration): all 8 bits of the byte, token, drop, match-length-bin and
+chain-candidate kinds, bit 0 of the other kinds (amounts of 0 or 1), at the instances the
+configuration has (lanes, inflate lanes, six write groups, eight bins; every instance of the
+"instance ignored" kinds and of ERRORS); no bit of NONE and of the unnamed kinds. The bus
+register holds only these bits and each counter's select is built over them alone (the others
+are constants), so a select is a multiplexer over the events that exist, not over 256 x 8 bits.
+An event added to the bus needs its bits in ``EVT_USED``; until then it counts 0.
+
 Every amount is registered once in ``amp_dbg_evt`` (the bus register); the per-lane match
 length counts and the read latency bins take one more cycle. A counter's select picks its
 amount from the registered bus into a per-counter increment register, and the counter adds

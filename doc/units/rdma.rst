@@ -28,6 +28,8 @@ parameter          default                      legal values (checked at elabora
 ``PORT_CAP``       ``'{default:                 array of ``NUM_PORTS``; entry ``p`` from
                    OUTSTANDING/NUM_PORTS}``     ``max(1, PORT_MIN[p])`` to
                                                 ``PORT_MIN[p] + POOL``
+``PORT_GATHER``    ``'{default: 1'b1}``         array of ``NUM_PORTS`` bits; 0 builds port ``p``
+                                                without the gather walk (*Gather*)
 =================  ===========================  ==================================================
 
 A *credit* is one allocated burst: an AXI ID and its eight reorder-buffer beats. ``PORT_MIN[p]``
@@ -192,6 +194,11 @@ bytes (``amp_pkg::gather_entry_t``: address bytes 0..7, length bytes 8..11, rese
 12..15, little-endian). The DMA reads the list itself and returns the concatenation of the
 entries' bytes, ``cmd_len`` bytes in all, as one command (one ``rsp_last`` at the end; entry
 boundaries are invisible in the stream).
+
+A port with ``PORT_GATHER[p] = 0`` has no gather walk (entry buffer, list fetch, skip trim); it
+answers a gather command of non-zero length with the error beat of a malformed list (SLVERR,
+no data). Its requester never sets ``cmd_gather``: in the server and bring-up port maps the
+descriptor fetch, the context restores and the compaction read-back.
 
 - Entries are walked in order. Entry lengths and addresses may be odd; zero-length entries are
   skipped. The entry that reaches ``cmd_len`` bytes is read only up to that point; the data of

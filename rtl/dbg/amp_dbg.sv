@@ -259,6 +259,64 @@ module amp_dbg
   logic [N_INST-1:0]      rdlat_bin;
   logic [ N_EVT-1:0][7:0] evt_bus;
 
+  // Bits of the event bus that can be non-zero: the amount width of each kind (register map,
+  // "Performance events"; the top's event table) at the instances the configuration has. All
+  // other bits are zero by construction. The bus register and the counters' selects are built
+  // for these bits only, so each select is a multiplexer over the events that exist instead of
+  // 256 x 8 bits; an event added to the bus must be given its bits here.
+  localparam int unsigned N_WR_GROUPS = 6;  // STALL_WR groups (register map)
+
+  function automatic logic [N_EVT-1:0][7:0] evt_bits();
+    logic        [N_EVT-1:0][7:0] m;
+    int unsigned                  n_inst;
+    logic        [      7:0]      amt;
+    m = '0;
+    for (int unsigned k = 0; k < (1 << (EVT_SEL_W - EVT_INST_W)); k++) begin
+      case (evt_kind_e'(k))
+        EVK_CYCLES, EVK_RD_BURSTS, EVK_WR_BURSTS, EVK_JOBS_DONE, EVK_HTB_TABLES, EVK_ERRORS,
+        EVK_RD_LAT_BIN: begin
+          n_inst = N_INST;
+          amt    = 8'h01;
+        end
+        EVK_MATCH_LEN_BIN: begin
+          n_inst = N_INST;
+          amt    = 8'hff;
+        end
+        EVK_CL_BYTES_IN, EVK_CL_BYTES_OUT, EVK_LIT_TOKENS, EVK_MATCH_TOKENS, EVK_HASH_BANK_DROP,
+        EVK_CHAIN_DEPTH: begin
+          n_inst = NUM_CLANES;
+          amt    = 8'hff;
+        end
+        EVK_STALL_FEED, EVK_STALL_ENC_OUT, EVK_STALL_HTB: begin
+          n_inst = NUM_CLANES;
+          amt    = 8'h01;
+        end
+        EVK_STALL_WR: begin
+          n_inst = N_WR_GROUPS;
+          amt    = 8'h01;
+        end
+        EVK_IL_BYTES_IN, EVK_IL_BYTES_OUT: begin
+          n_inst = NUM_ILANES;
+          amt    = 8'hff;
+        end
+        EVK_STALL_IL_IN, EVK_STALL_IL_OUT: begin
+          n_inst = NUM_ILANES;
+          amt    = 8'h01;
+        end
+        default: begin
+          n_inst = 0;
+          amt    = 8'h00;
+        end
+      endcase
+      for (int unsigned i = 0; i < n_inst; i++) begin
+        m[(k<<EVT_INST_W)|i] = amt;
+      end
+    end
+    return m;
+  endfunction
+
+  localparam logic [N_EVT-1:0][7:0] EVT_USED = evt_bits();
+
   amp_dbg_rdlat u_rdlat (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
@@ -275,7 +333,8 @@ module amp_dbg
 
   amp_dbg_evt #(
     .NUM_CLANES(NUM_CLANES),
-    .NUM_ILANES(NUM_ILANES)
+    .NUM_ILANES(NUM_ILANES),
+    .EVT_USED  (EVT_USED)
   ) u_evt (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -296,7 +355,8 @@ module amp_dbg
   );
 
   amp_dbg_perf #(
-    .NUM_COUNTERS(NUM_COUNTERS)
+    .NUM_COUNTERS(NUM_COUNTERS),
+    .EVT_USED    (EVT_USED)
   ) u_perf (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),

@@ -1,8 +1,8 @@
 // amp_dbg_evt: the registered event bus of the performance counters. Takes the amounts the top
 // derives from the interfaces (evt), adds the events that need state here (input starved,
 // table wait, inflate input starved, match-length bins summed over lanes, read latency bins)
-// and registers the whole bus once (entry kind << 3 | instance, register map "Performance
-// events").
+// and registers the bus once (entry kind << 3 | instance, register map "Performance events");
+// only the bits of EVT_USED are registered, the others are zero.
 // Latency: an amount of evt or of a side input appears on evt_o one cycle later; match length
 // bins two cycles later (per-lane counts registered, then summed); read latency bins as
 // amp_dbg_rdlat delivers them, one cycle later.
@@ -10,10 +10,12 @@
 module amp_dbg_evt
   import amp_pkg::*;
 #(
-  parameter  int unsigned NUM_CLANES = SRV_NUM_CLANES,
-  parameter  int unsigned NUM_ILANES = SRV_NUM_ILANES,
-  localparam int unsigned N_EVT      = 1 << EVT_SEL_W,
-  localparam int unsigned N_INST     = 1 << EVT_INST_W
+  parameter  int unsigned                             NUM_CLANES = SRV_NUM_CLANES,
+  parameter  int unsigned                             NUM_ILANES = SRV_NUM_ILANES,
+  // Bus bits that can be non-zero (amp_dbg); only these are registered
+  parameter  logic        [(1 << EVT_SEL_W)-1:0][7:0] EVT_USED   = '1,
+  localparam int unsigned                             N_EVT      = 1 << EVT_SEL_W,
+  localparam int unsigned                             N_INST     = 1 << EVT_INST_W
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -127,7 +129,7 @@ module amp_dbg_evt
     if (!rst_ni) begin
       bus_q <= '0;
     end else begin
-      bus_q <= bus_d;
+      bus_q <= bus_d & EVT_USED;
     end
   end
 

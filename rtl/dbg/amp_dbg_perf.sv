@@ -5,15 +5,18 @@
 // sets the counter's overflow flag and pulses ovf_evt_o. SNAPSHOT copies parts and carries
 // of every counter into its shadow in one cycle; a shadow read resolves the carries in three
 // 16-bit stages.
+// Only the bus bits of EVT_USED are counted (the others are zero by construction).
 // Latency: the selected amount is registered (1 cycle) and added the next cycle; a shadow
 // read (rd_req_i) returns rd_valid_o 4 cycles later with the exact shadow value.
 // Handshakes: none; strobes are one-cycle pulses from the register block.
 module amp_dbg_perf
   import amp_pkg::*;
 #(
-  parameter  int unsigned NUM_COUNTERS = SRV_NUM_COUNTERS,
-  localparam int unsigned N_EVT        = 1 << EVT_SEL_W,
-  localparam int unsigned IDX_W        = (NUM_COUNTERS > 1) ? $clog2(NUM_COUNTERS) : 1
+  parameter int unsigned NUM_COUNTERS = SRV_NUM_COUNTERS,
+  // Bus bits that can be non-zero (amp_dbg); the selects are built for these bits only
+  parameter logic [(1 << EVT_SEL_W)-1:0][7:0] EVT_USED = '1,
+  localparam int unsigned N_EVT = 1 << EVT_SEL_W,
+  localparam int unsigned IDX_W = (NUM_COUNTERS > 1) ? $clog2(NUM_COUNTERS) : 1
 ) (
   input  logic                                   clk_i,
   input  logic                                   rst_ni,
@@ -61,6 +64,11 @@ module amp_dbg_perf
   logic     [NUM_COUNTERS-1:0]                wrap;
   logic     [NUM_COUNTERS-1:0]                ovf_q;
   logic                                       ovf_evt_q;
+  logic     [       N_EVT-1:0][          7:0] evt_used;
+
+  // Bits that are zero by construction are constants here, so that each counter's select
+  // (an N_EVT-to-1 multiplexer of 8 bits) reduces to the events the bus carries.
+  assign evt_used = evt_i & EVT_USED;
 
   // -------------------------------------------------------------------------------------------
   // Selects and increment registers
@@ -74,7 +82,7 @@ module amp_dbg_perf
         if (sel_we_i && (32'(sel_idx_i) == n)) begin
           sel_q[n] <= sel_wdata_i;
         end
-        inc_q[n] <= evt_i[sel_q[n]];
+        inc_q[n] <= evt_used[sel_q[n]];
       end
     end
   end

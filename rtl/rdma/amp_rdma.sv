@@ -21,7 +21,9 @@ module amp_rdma
   parameter int unsigned DATA_BYTES             = 32,
   parameter int unsigned OUTSTANDING            = 64,
   parameter int unsigned PORT_MIN   [NUM_PORTS] = '{default: OUTSTANDING / NUM_PORTS},
-  parameter int unsigned PORT_CAP   [NUM_PORTS] = '{default: OUTSTANDING / NUM_PORTS}
+  parameter int unsigned PORT_CAP   [NUM_PORTS] = '{default: OUTSTANDING / NUM_PORTS},
+  // Ports that take gather commands; a port without gather ends one with SLVERR
+  parameter bit          PORT_GATHER[NUM_PORTS] = '{default: 1'b1}
 ) (
   // Clock and reset
   input  logic                            clk_i,
@@ -253,7 +255,8 @@ module amp_rdma
     assign port[p].cmd_ready = w_cmd_ready & ~drain;
 
     amp_rdma_walker #(
-      .DATA_BYTES(DATA_BYTES)
+      .DATA_BYTES(DATA_BYTES),
+      .GATHER    (PORT_GATHER[p])
     ) u_walker (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

@@ -12,11 +12,14 @@
 // the command sequence number; beats of an older command (read ahead and no longer needed) are
 // dropped. A failed list beat becomes one error entry, so the walk ends at it in stream order.
 // flush_i (abort) empties the FIFO and the walker at the end of the cycle.
+// GATHER = 0 builds the port without the gather walk (no entry buffer, list fetch or skip
+// trim): a gather command then ends with one EMPTY SLVERR sub-command, as a malformed list.
 module amp_rdma_walker
   import amp_pkg::*;
   import amp_rdma_pkg::*;
 #(
-  parameter int unsigned DATA_BYTES = 32
+  parameter int unsigned DATA_BYTES = 32,
+  parameter bit          GATHER     = 1'b1
 ) (
   input  logic                       clk_i,
   input  logic                       rst_ni,
@@ -100,6 +103,7 @@ module amp_rdma_walker
   rd_sub_t out_q;
 
   // Decisions of this cycle
+  logic in_gather;  // a gather walk is running (never without GATHER)
   logic out_free;
   logic start_cmd;  // a command leaves the FIFO
   logic start_gather;  // ... and starts a gather walk
@@ -138,8 +142,8 @@ module amp_rdma_walker
   assign cmd_push.addr       = cmd_gather_i ? cmd_addr_i : cmd_addr_i + AXI_ADDR_W'(cmd_skip_i);
   assign cmd_push.len        = cmd_len_i;
   assign cmd_push.gather     = cmd_gather_i;
-  assign cmd_push.gather_cnt = cmd_gather_cnt_i;
-  assign cmd_push.skip       = cmd_gather_i ? cmd_skip_i : '0;
+  assign cmd_push.gather_cnt = GATHER ? cmd_gather_cnt_i : '0;
+  assign cmd_push.skip       = (GATHER && cmd_gather_i) ? cmd_skip_i : '0;
 
   amp_fifo_sync #(
     .WIDTH(CMD_W),
@@ -159,9 +163,11 @@ module amp_rdma_walker
   // -----------------------------------------------------------------------------------------
   // Decisions
   // -----------------------------------------------------------------------------------------
+  // Without GATHER every decision of the walk is a constant, so its registers fall away.
+  assign in_gather = GATHER && (state_q == W_GATHER);
   assign out_free = ~out_valid_q | sub_ready_i;
   assign start_cmd = (state_q == W_IDLE) & cmd_head_valid & out_free;
-  assign start_gather = start_cmd & cmd_head.gather & (cmd_head.len != '0) &
+  assign start_gather = GATHER & start_cmd & cmd_head.gather & (cmd_head.len != '0) &
       (cmd_head.addr[3:0] == 4'd0) & (cmd_head.gather_cnt != '0);
   assign cmd_pop = start_cmd;
 
@@ -207,7 +213,7 @@ module amp_rdma_walker
         out_load = 1'b1;
         out_next.resp = AXI_RESP_SLVERR;
       end
-    end else if (state_q == W_GATHER && out_free) begin
+    end else if (in_gather && out_free) begin
       if (cancelled) begin
         do_end   = 1'b1;
         out_load = 1'b1;
@@ -249,7 +255,7 @@ module amp_rdma_walker
   end
 
   // List beats of the current gather command; entries occupy whole 16-byte slots.
-  assign list_take  = list_valid_i & (state_q == W_GATHER) & (list_seq_i == seq_q);
+  assign list_take  = list_valid_i & in_gather & (list_seq_i == seq_q);
   assign list_first = 2'(list_off_i >> 4);
   assign list_cnt   = 3'(list_n_i >> 4);
   // A failed list read (the rest of its piece) becomes one error entry in stream order.
