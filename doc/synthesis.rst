@@ -209,6 +209,24 @@ when the machine's 23 GB were used up by other builds (the buffered timing of th
 0.7 GB, ran alongside it); no netlist, no figures. It was not started again, as the time left
 did not cover the 47 min or more that an earlier run spent in ABC on the sorter.
 
+Where the table builder's logic goes, counted on the RTL (Yosys ``read_slang --keep-hierarchy``,
+``proc``, ``opt -fast``, ``memory -nomap``, ``stat -width`` of ``amp_syn_htb``: word-level cells
+weighted by their width, before any bit-level optimisation), commit 44a9c2f: of 550,775
+weighted bits, the front end's sort and tree array ``amp_htb_pq`` (316 cells) holds 426,169
+(77 %): 11,440 flop bits, 44,911 bits of compares and adds, and 369,818 bits of multiplexers,
+about 32 two-input multiplexers per cell bit. Each cell's next state is a priority chain over
+up to nine sources (for each of the four insert slots the new leaf or the old cell ``t`` below,
+then the merge's shift by one or two and ``P``), written as a loop with a found flag; the
+rest of the builder (back end 41,820, cost stage 37,188, the two code-length arrays of 19 cells
+12,041 each) is small beside it. The array is one kept module; that it is where the earlier
+runs spent their 21 to 47 minutes and 5.1 GB is inferred from this count, not measured per
+module. The unit was not run again (the synthesis slot went to the inflate lane). Candidates, none built: the cell's
+source as a one-hot select formed from the compare vectors (the sources are exclusive by the
+array's order, so an AND-OR of nine 36-bit sources replaces the chain), fewer insert slots
+per cycle (two: half the compares and sources, about 80 cycles more per full histogram against
+the builder's budget of 900 cycles), or a RAM-based merge of sorted runs of four (one RAM access
+per stage, about log2(316 / 4) passes, which the budget allows only with a multi-way merge).
+
 The buffered view can be worse than the raw one (queue manager, read DMA, debug unit): its
 buffer trees add delay on the paths they serve, while the raw view times the same nets with
 slow edges but no buffers. Neither view has wire loads.
