@@ -200,7 +200,7 @@ unit        cells    macros  raw worst slack   raw       buffered worst slack, f
 ``seg``     244,807  640     +656.1 ps         0         +426.6 ps, 0
 ``dbg``     263,765  4       +585.2 ps         0         +328.1 ps, 0
 ``htb``     none     none    none (ended)      none      none
-``ilane``   330,506  275     -112.0 ps         57        not run
+``ilane``   327,087  51      -558.0 ps         580       see the inflate lane's paragraph
 ==========  =======  ======  ================  ========  ===================================
 
 Table builder (``AMP_UNIT=htb``, commit b64823f, the sorter array packed): Yosys was ended by
@@ -237,8 +237,22 @@ timing"): 195,311 cells and -1,132.6 ps with 10,044 failing end points at 0ec856
 (265) at a48e7c0, -112.0 ps (57: the framing parser's state, the bit count and the window head
 register, from the window head through the decoder's step logic) at 78d4d76; its buffered view
 was not run. The lane's timing changes against those end points and its history in 16-byte
-rows (inflate lane page) came later and have not been synthesized: no figure of the present
-lane, its macro count (51 by the wrapper rule, *Storage*) included. The encoder and queue
+rows (inflate lane page) came later; the row above is their run at commit 44a9c2f
+(``AMP_UNIT=ilane NUM_CORES=2 syn/run_synth.sh build/synth/ilane`` on a copy of the tree,
+started 2026-12-19 21:51, the flow's synthesis 1 h 28 min of Yosys at 0.9 GB on a machine with
+a load average near 30): 327,087 cells in the lane (2,412 in the boundary registers), 51
+macros (417,792 macro bits, as the wrapper rule gives, *Storage*). Raw view: worst slack
+-558.0 ps, 580 failing end points, every one from the bit reader's count ``u_bitrd/vcnt_q``:
+the window head register ``head_q`` (48, worst -558.0 ps, 56 levels), the bit buffer ``bb_q``
+(254, -414.5 ps), the count itself (5, -372.6 ps), the input buffer's registers ``u_inbuf``
+(266, -183.9 ps), the lane's ``state_q`` (-148.7 ps) and one boundary register (575 end points
+listed by the failing-path search of ``syn/sta.tcl``, 580 by its count). The worst path: the
+count's compare with the bits a step needs (a carry chain, to 631 ps), the decoder's step and
+consumption (``u_dec``, to 1,178 ps), then the bit buffer's shift select and multiplexers. Of
+the 57 end points of 78d4d76 the framing parser's state and the decoder's flops no longer fail;
+the window head and the bit count still do, now from the count's compare. The fix belongs to the lane: the bits-present decisions taken from
+registered compares of the count (formed from the count's next value in the cycle before), so
+that the decoder's gating starts at a flop; not built. The encoder and queue
 manager rows are runs of commits 4c32649 and cd7adb6, after the changes named in their sections.
 
 Register unit (``AMP_UNIT=csr``, commit b64823f; both clocks):
