@@ -252,7 +252,10 @@ consumption (``u_dec``, to 1,178 ps), then the bit buffer's shift select and mul
 the 57 end points of 78d4d76 the framing parser's state and the decoder's flops no longer fail;
 the window head and the bit count still do, now from the count's compare. The fix belongs to the lane: the bits-present decisions taken from
 registered compares of the count (formed from the count's next value in the cycle before), so
-that the decoder's gating starts at a flop; not built. The encoder and queue
+that the decoder's gating starts at a flop; not built. The buffered view of this run had not
+finished when these figures were taken. The match lane row is still the run of 0ec856f: the
+lane with 2W priming (the 16-offset bank arbitration, the 16:1 stored-byte select) has not been
+synthesized. The encoder and queue
 manager rows are runs of commits 4c32649 and cd7adb6, after the changes named in their sections.
 
 Register unit (``AMP_UNIT=csr``, commit b64823f; both clocks):
