@@ -200,7 +200,7 @@ unit        cells    macros  raw worst slack   raw       buffered worst slack, f
 ``seg``     244,807  640     +656.1 ps         0         +426.6 ps, 0
 ``dbg``     263,765  4       +585.2 ps         0         +328.1 ps, 0
 ``htb``     none     none    none (ended)      none      none
-``ilane``   327,087  51      -558.0 ps         580       see the inflate lane's paragraph
+``ilane``   327,087  51      -558.0 ps         580       -889.8 ps, 693
 ==========  =======  ======  ================  ========  ===================================
 
 Table builder (``AMP_UNIT=htb``, commit b64823f, the sorter array packed): Yosys was ended by
@@ -252,8 +252,12 @@ consumption (``u_dec``, to 1,178 ps), then the bit buffer's shift select and mul
 the 57 end points of 78d4d76 the framing parser's state and the decoder's flops no longer fail;
 the window head and the bit count still do, now from the count's compare. The fix belongs to the lane: the bits-present decisions taken from
 registered compares of the count (formed from the count's next value in the cycle before), so
-that the decoder's gating starts at a flop; not built. The buffered view of this run had not
-finished when these figures were taken. The match lane row is still the run of 0ec856f: the
+that the decoder's gating starts at a flop; not built. Buffered view: -889.8 ps, 693 failing
+end points: the same groups from ``vcnt_q`` (75 levels with the buffers; the input buffer's
+registers -425.0 ps) and 115 from the window head ``head_q`` to the decoder's end record
+``rec_q`` and state flops (worst -89.4 ps, 51 levels). The paths fail in both views, so they
+have too much logic for the cycle, not only unbuffered nets. Whole command 1 h 36 min of wall
+time, 1.8 GB at the peak. The match lane row is still the run of 0ec856f: the
 lane with 2W priming (the 16-offset bank arbitration, the 16:1 stored-byte select) has not been
 synthesized. The encoder and queue
 manager rows are runs of commits 4c32649 and cd7adb6, after the changes named in their sections.
