@@ -6,6 +6,7 @@
 #   make test   self-checking model, unit and top-level tests (pytest over cocotb/Verilator)
 #   make ci     lint, elab, test and formal
 #   make formal SymbiYosys proofs of dv/formal, one line per proof
+#   make mutants the deliberate test bugs of dv/mutants/mutants.csv, each on a copy of the tree
 #   make synth  ASAP7 synthesis and slow-corner timing of the server configuration (not in ci)
 
 SHELL := /bin/bash
@@ -23,7 +24,7 @@ PYTEST_JOBS ?= $(shell nproc)
 
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format elab test clean synth formal
+.PHONY: all ci lint lint-verilator lint-slang lint-format elab test clean synth formal mutants
 
 all: ci
 
@@ -84,6 +85,11 @@ synth:
 # (failed, undecided, timed out, not run) or a missing tool.
 formal:
 	python3 dv/formal/run_formal.py $(BUILD)/formal
+
+# Each row of dv/mutants/mutants.csv applied to a copy of the tree under build/mutants/ and run
+# against its test, PYTEST_JOBS at once; fails unless every mutant is killed or waived.
+mutants:
+	PYTEST_JOBS=$(PYTEST_JOBS) python3 dv/mutants/run_mutants.py
 
 clean:
 	rm -rf $(BUILD)

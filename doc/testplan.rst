@@ -621,6 +621,31 @@ and ``a_release_after_end`` checks it in simulation) and the queue manager's com
 order (its candidate rule lives in the descriptor cache and the completion engine, 1,086 lines
 with RAMs; only the SVA of ``amp_qm_order_chk`` runs).
 
+Mutants
+-------
+
+``make mutants`` (``dv/mutants/run_mutants.py``) runs the rows of ``dv/mutants/mutants.csv``:
+deliberate test bugs, each one line of RTL (old text, new text), applied only to a copy of the
+tree under ``build/mutants/<id>/`` and never a switch in the product. Each copy is built and the
+row's test run in the row's configuration, on the unit bench where the line's unit has one
+(``rdma``, ``wdma``, ``mlane``, ``htb``, ``ilane``), else at the top level, in the bring-up
+configuration (the smallest that has each line). A mutant counts as killed only when its test
+fails after the simulator was built: a check, a bound assertion or the testbench's cycle
+watchdog. A build error, a wall-clock time-out, a survivor, a row whose old text is not on its
+line, or a test that is not found fails the target; a row may be waived with its reason in the
+table (at most two). The copies are compiled without C++ optimization to save build time.
+
+Draw: ``dv/mutants/candidates.py`` lists every one-line logic statement of ``rtl/**/*.sv``
+(assignments and conditions; not comments, declarations, reset and generate conditions,
+parameter checks or statements over several lines) with its class, and the list was shuffled
+once by ``shuf`` with the seeded random source recorded in the table's header. The table takes,
+in shuffled order, the first 15 lines of each class: *control* (conditions, and assignments to
+state, valid/ready, counters, credits, grants, enables, pointers and FSM flags, by the name
+rule in ``candidates.py``) and *data* (every other assignment). Two lines were redrawn by the
+same walk, as the header records. Row ``m31`` removes the table credit on both sides (token
+buffer request gate, encoder release wait) and runs ``tb_compress_table_credit_hold``, whose
+cycle watchdog must end the run.
+
 Not covered yet
 ---------------
 
