@@ -59,6 +59,7 @@ class LaneState:
         self.out_stall = 0  # consecutive cycles with enc_wr dat_valid and not ready
         self.res_ready = 0
         self.req_valid = 0
+        self.beats = []  # token counts of the last three beats taken on blk_tok
 
     def held(self, cycles: int) -> bool:
         """Token buffer input and encoder output both stalled for ``cycles`` cycles."""
@@ -120,6 +121,7 @@ class LaneWatch:
         if v("to_v") and v("to_r"):
             st.tokens += v("to_n")
             st.eobs += v("to_eob")
+            st.beats = (st.beats + [v("to_n")])[-3:]
         res_v = v("res_v")
         st.res_ready = v("res_r")
         st.req_valid = v("req_v")
@@ -135,6 +137,34 @@ class LaneWatch:
 
     def all_held(self, cycles: int) -> bool:
         return all(st.held(cycles) for st in self.st)
+
+
+def token_bits(detail, k: int, ntok: int) -> int:
+    """Stream bits of segment ``k`` as the model codes it (dynamic blocks only) up to its first
+    ``ntok`` tokens: the headers of the blocks begun, the codes and extra bits of those tokens and
+    the end-of-block codes of the blocks whose last token is among them."""
+    from ampmodel.symbols import DIST_CODE, LENGTH_CODE
+
+    bits = 0
+    left = ntok
+    for blk in detail.blocks[k]:
+        if left <= 0:
+            break
+        plan = blk.plan
+        if plan is None or plan.btype != 2:
+            raise ValueError("token_bits handles dynamic blocks only")
+        bits += 3 + plan.hdr_nbits
+        for t in blk.tokens[:left]:
+            if t[0] == "L":
+                bits += plan.len_ll[t[1]]
+            else:
+                lsym, _, lx = LENGTH_CODE[t[1]]
+                dsym, _, dx = DIST_CODE[t[2]]
+                bits += plan.len_ll[lsym] + lx + plan.len_d[dsym] + dx
+        if left >= len(blk.tokens):
+            bits += plan.len_ll[256]
+        left -= len(blk.tokens)
+    return bits
 
 
 def block_ends(detail, k: int, header_bits: int = 0):

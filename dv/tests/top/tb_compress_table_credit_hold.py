@@ -1,22 +1,23 @@
 """The table builder's deadlock case (table builder page, "Table credit") built at the top level
-with the test memory's write backpressure: every lane holds both token-buffer halves full while
-its encoder's output is held, split jobs of several lanes contend for the shared builder with
-dynamic and auto blocks, and then the output is let go.
+with the test memory's write backpressure: a later segment of a split job holds both of its
+encoder's table halves while its output waits for segment 0, and segment 0 needs further tables
+from the shared builder.
 
-Case. Split jobs of two segments, level fast, zlib: a ``huff = dynamic`` job of incompressible
-bytes and a ``huff = auto`` job of bytes uniform over 0 .. 127 (the model codes every block of
-it dynamic, so the auto path also uses table halves). Each segment's output is larger than the
-lane's output holding buffer (128 KiB server, 16 KiB bring-up) plus two token-buffer halves of
-literals, so segment 1 of each job must wait with a full holding buffer until its segment 0
-has ended (no provisional room for dynamic output: the region starts above twice the earlier
-bytes), and segment 0 needs further tables after the wait. Server: both jobs at once on the
-four lanes; bring-up (two lanes): one job after the other. The W channel of the memory is
-held from the doorbell until every lane of the round has, in the same cycle, its token
-buffer's input (``sel_tok``) and its encoder's output (``enc_wr``) stalled for ``HELD`` cycles
-or more (both halves full: the encoder stopped in a block, the next block closed), then for
-``SETTLE`` more cycles, longer than a table's latency, so that every result the builder can
-deliver is delivered while nothing drains; then W is let go. Write responses come after 200
-cycles (100 on bring-up) with pauses on AW and B.
+Case. Split jobs of ``lanes = 2``, level fast, zlib, one after the other: a ``huff = dynamic``
+job of incompressible bytes and a ``huff = auto`` job of bytes uniform over 0 .. 127 (the model
+codes every block of it dynamic, so the auto path also uses table halves). The split rule
+(compression page, "Segment split") cuts each into ``SEGS`` segments: four on server, run on
+the four lanes at once (840 KiB: segments of 168 to 256 KiB), two on bring-up (96 KiB). Each
+later segment's output is larger than the lane's output holding buffer (128 KiB server, 16 KiB
+bring-up; output placement page) plus two token-buffer halves of literals, so it must wait with
+a full holding buffer until the segments before it have ended (no provisional room for dynamic
+output: the region starts above twice the earlier bytes), and segment 0 needs further tables
+after the wait. The W channel of the memory is held from the doorbell until every lane has, in
+the same cycle, its token buffer's input (``sel_tok``) and its encoder's output (``enc_wr``)
+stalled for ``HELD`` cycles or more (both halves full: the encoder stopped in a block, the next
+block closed), then for ``SETTLE`` more cycles, longer than a table's latency, so that every
+result the builder can deliver is delivered while nothing drains; then W is let go. Write
+responses come after 200 cycles (100 on bring-up) with pauses on AW and B.
 
 Why it would hang without the credit: a lane whose encoder is stopped inside block A with
 block B's table loaded has both table halves allocated. If A's last token beat has already
@@ -25,28 +26,32 @@ then (no credit) would get C's ``res`` beat taken by the encoder, whose ``tbl`` 
 for a free half, which comes only when A's bits have left the encoder. The builder's results
 leave in request order, so every other lane's results wait behind C. For segment 1 of a split
 job A's bits leave only after segment 0 has ended, and segment 0 needs its next tables, which
-wait behind C: no progress. With the credit (at most two requested blocks per lane not yet
-released at the encoder's token port, one per table half) C is not requested while A and B
-hold both halves, the builder never waits on a lane, and segment 0's tables keep coming.
+wait behind C: no progress, and the test's cycle watchdog ends the run. With the credit (at
+most two requested blocks per lane not yet released at the encoder's token port, one per table
+half) C is not requested while A and B hold both halves, the builder never waits on a lane,
+and segment 0's tables keep coming.
 
 Checks: the held state was reached on every lane at once (construction); no result beat
 (``res``, ``tbl``, ``hdr``) ever waited on a lane (the page's ``res_valid |-> res_ready`` rules,
-seen from the top); every job completes within ``BOUND`` cycles of the release; records
-against the model (scoreboard); outputs byte for byte against the model and inflated by
-Python's zlib; both jobs are split in two, each segment's model output is larger than the
-holding buffer, and the auto job's blocks are dynamic in the model. Printed per lane at the
-release: the segment, tokens taken and bytes given by the encoder, blocks whose tokens have
-all left the token buffer, results taken, and whether the lane is in the narrower state of
-the page's argument: block A's last token beat taken from the token buffer (one result more
-than blocks out), block C closed (input stalled) and no free half (``res_ready`` low).
+seen from the top); every job completes within ``BOUND`` cycles of the release (the test's
+cycle bound); records against the model (scoreboard); outputs byte for byte against the model
+and inflated by Python's zlib; each job is cut into ``SEGS`` segments, each segment's model
+output is larger than the holding buffer, and the auto job's blocks are dynamic in the model.
+Printed per lane at the release: the segment, tokens taken and bytes given by the encoder,
+blocks whose tokens have all left the token buffer, results taken, the model's stream bits of
+the tokens taken less the bits given (the bits the encoder holds) and of the last two beats,
+and whether the lane is in the narrower state of the page's argument: block A's last token beat
+taken from the token buffer (one result more than blocks out), block C closed (input stalled)
+and no free half (``res_ready`` low).
 
 Where an encoder stops inside a block is set by the data: the holding buffer fills at a fixed
-output byte, and the encoder then holds a fixed amount of taken tokens. The dynamic job's
-segment 1 is tuned (``TUNE``: zero bytes in its first block) so that the end of one of its
-blocks falls in the last two token beats the encoder holds when it stops (model check of the
-block end against the stop measured on this test's first run), and the narrow state is
-required on that lane (a construction check: a change of the encoder's or the placement's
-buffering moves the stop and needs a new ``TUNE``).
+output byte, and the encoder then holds a fixed amount of taken tokens (encoder page,
+"Pipeline": the token skid buffer, the code and pack stages and the merged-beat skid buffer).
+The dynamic job's segment 1 is tuned (``TUNE``: zero bytes in its first block) so that the end
+of one of its blocks falls in the last two token beats the encoder holds when it stops (model
+check of the block end against the stop measured on this test's run on the design), and the
+narrow state is required on that lane (a construction check: a change of the encoder's or the
+placement's buffering moves the stop and needs a new ``TUNE``).
 """
 
 import os
@@ -64,25 +69,31 @@ from ampmodel.codes import Fmt, Huff, Level, Status  # noqa: E402
 from compress_jobs import JobFactory, model_btypes  # noqa: E402
 from compress_split import segment_count  # noqa: E402
 from ampmodel.job import segment_plan  # noqa: E402
-from dvh_credit import LaneWatch, WriteGate, block_ends, skewed_literals  # noqa: E402
+from dvh_credit import (LaneWatch, WriteGate, block_ends, skewed_literals,  # noqa: E402
+                        token_bits)
 
 HOLD = {"server": 128 * 1024, "bringup": 16 * 1024}  # output holding buffer per lane
-# Job lengths: each segment's output exceeds the holding buffer, two token-buffer halves of
-# literals and two more blocks.
-LEN = {"server": (416 * 1024, 480 * 1024), "bringup": (80 * 1024, 96 * 1024)}
+# Job lengths: each later segment's output exceeds the holding buffer, two token-buffer halves
+# of literals and two more blocks. Segments per job under the split rule with lanes = 2.
+LEN = {"server": (840 * 1024, 840 * 1024), "bringup": (96 * 1024, 96 * 1024)}
+SEGS = {"server": 4, "bringup": 2}
 HELD = 256  # cycles both stalls must have lasted on every lane
 SETTLE = 3000  # further held cycles, above a table's latency under huff=auto (about 1,220)
-BOUND = 600_000  # cycles from the release to the last record
+# Cycles from the release to each round's record: about three times the longest round's need
+# on the design (bring-up 32,427 cycles, the dynamic job).
+BOUND = {"server": 200_000, "bringup": 100_000}
 REACH = 400_000  # cycles from the doorbell to the held state on every lane
 # Zero bytes put at every STEP-th of the first K bytes of the dynamic job's segment 1: they
 # shorten its first block's code, which moves the end of block BLK of that segment in its output
 # to where the encoder stops when the holding buffer fills. Chosen with the model (block ends of
-# segment 1) against the stop measured on this test's first run: the encoder had given
-# STOP_BYTES past the holding buffer and held STOP_HI bits of taken tokens, the last two token
-# beats (E1 not reached) from STOP_LO up.
+# segment 1 for a range of K) against the stop measured on this test's run with K = 0 (the
+# printed line of segment 1's lane): the encoder had given STOP_BYTES past the holding buffer
+# and held STOP_HI bits of taken tokens, the last two token beats from STOP_LO up (bring-up:
+# 16,400 bytes given, 679 bits held, beats of 4 tokens from 615 and 647; K = 209 puts the end of
+# block 4 at 647 bits, the middle of that range).
 TUNE = {  # (K, STEP, BLK, STOP_BYTES, STOP_LO, STOP_HI)
     "server": (820, 8, 8, 32, 1199, 1327),
-    "bringup": (219, 4, 4, 16, 574, 638),
+    "bringup": (209, 4, 4, 16, 615, 679),
 }
 
 
@@ -122,7 +133,7 @@ class TbCompressTableCreditHold(AmpBaseTest):
             c = jobs.compress(qs, data, Fmt.ZLIB, Level.FAST, huff, lanes=2,
                               cap=len(data) + len(data) // 8 + 4096, name=f"split {label}")
             cases.append(c)
-        rounds = [cases] if cfg.num_clanes >= 4 else [[c] for c in cases]
+        rounds = [[c] for c in cases]
         missed = []
         for rnd, group in enumerate(rounds):
             gate.closed = True
@@ -141,8 +152,19 @@ class TbCompressTableCreditHold(AmpBaseTest):
                 f"{[st.snapshot() for st in watch.st]}")
             held = (now_ps() - t0) // self.clocks.core_period_ps
             narrow = []
+            detail = group[0].entry.expected.detail
+            starts = [seg[0] for seg in detail.segments]
             for l, st in enumerate(watch.st):
                 window = st.res - st.eobs == 1 and not st.res_ready
+                held_bits = "-"
+                if st.seg_start in starts and group[0].desc.huff == Huff.DYNAMIC:
+                    k = starts.index(st.seg_start)
+                    tb = token_bits(detail, k, st.tokens)
+                    b1 = token_bits(detail, k, st.tokens - sum(st.beats[-1:]))
+                    b2 = token_bits(detail, k, st.tokens - sum(st.beats[-2:]))
+                    given = 8 * st.out_bytes
+                    held_bits = (f"{tb - given} (last two beats from {b2 - given}, last beat "
+                                 f"from {b1 - given}; beats {st.beats})")
                 if window:
                     narrow.append(st.seg_start)
                 line = (f"round {rnd} lane {l}: segment at {st.seg_start} "
@@ -150,7 +172,8 @@ class TbCompressTableCreditHold(AmpBaseTest):
                         f"{st.out_bytes} bytes given by the encoder, "
                         f"{st.eobs} blocks out of the token buffer, {st.res} results taken "
                         f"({st.res_dyn} dynamic), res_ready {st.res_ready}, req_valid "
-                        f"{st.req_valid}, page's narrow state {'yes' if window else 'no'}")
+                        f"{st.req_valid}, model bits held {held_bits}, "
+                        f"page's narrow state {'yes' if window else 'no'}")
                 self.log.info("%s", line)
                 print(f"[{name}] {line}", flush=True)
             if rnd == 0 and seg1 not in narrow:
@@ -160,7 +183,8 @@ class TbCompressTableCreditHold(AmpBaseTest):
                               f"{[st.snapshot() for st in watch.st]}")
             gate.closed = False
             t1 = now_ps()
-            await d.wait_jobs([self._queue_of(c, specs) for c in group], timeout_cycles=BOUND)
+            await d.wait_jobs([self._queue_of(c, specs) for c in group],
+                              timeout_cycles=BOUND[name])
             for c in group:
                 cyc = (c.entry.t_record_ps - t1) // self.clocks.core_period_ps
                 line = (f"round {rnd} {c.name}: W held {held} cycles ({gate.held} W-channel "
@@ -183,8 +207,9 @@ class TbCompressTableCreditHold(AmpBaseTest):
     def _check_plan(self, c):
         exp = c.entry.expected
         segs = len(exp.detail.segments)
-        assert segs == 2 == segment_count(self.cfg, len(c.data), 2), (
-            f"test construction: {c.name} is cut into {segs} segments, expected 2")
+        want = SEGS[self.cfg.name]
+        assert segs == want == segment_count(self.cfg, len(c.data), 2), (
+            f"test construction: {c.name} is cut into {segs} segments, expected {want}")
         for k, s in enumerate(exp.detail.seg_streams):
             assert len(s) > HOLD[self.cfg.name], (
                 f"test construction: {c.name} segment {k}'s output of {len(s)} bytes fits the "
