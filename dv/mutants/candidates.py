@@ -32,7 +32,8 @@ CONTROL = re.compile(r"(state|_st\b|_st_|fsm|valid|ready|vld|rdy|cnt|count|credi
                      r"grant|req|busy|done|ack|stall|stop|halt|_en\b|_en_|\ben_q|\ben_d|enable|ptr|"
                      r"head|tail|full|empty|last|first|pend|active|idle|mask|lock|abort|free|"
                      r"alloc|open|close|flush|start|wait|push|pop|eob|hold|take|taken|fire|"
-                     r"issue|inflight|outst|_sel\b|sel_q|sel_d|level|lvl|^v\d*_|_v\b|_v_q|_v_d)", re.I)
+                     r"issue|inflight|outst|_sel\b|sel_q|sel_d|level|lvl|^v\d*_|_v\b|_v_q|_v_d)",
+                     re.I)
 
 
 def strip_comment(line: str) -> str:

@@ -14,6 +14,7 @@ whose result is ``waived`` pass with their note as the reason. PYTEST_JOBS mutan
 import argparse
 import csv
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -113,34 +114,39 @@ def run(tree: Path, row, tag: str, log: Path):
         except subprocess.TimeoutExpired:
             rc = None
     dt = time.monotonic() - t0
-    text = log.read_text(errors="replace")
+    return verdict_of(tree, row, tag, rc, log), dt, log
+
+
+def verdict_of(tree: Path, row, tag: str, rc, log: Path) -> str:
+    """The run's verdict from its exit code (None: timed out) and its pytest log."""
+    text = log.read_text(errors="replace") if log.is_file() else ""
     if rc is None:
-        verdict = "wall-clock time-out (no kill)"
-    elif " 1 passed" not in text and " 1 failed" not in text:
-        verdict = f"pytest error (exit {rc}): not one test run"
-    elif not built(tree, row):
-        verdict = "build error"
-    elif rc == 0:
-        verdict = "survived" if tag != "base" else "passes"
-    elif " failed" in text:
-        verdict = "killed" if tag != "base" else "fails"
-    else:
-        verdict = f"pytest error (exit {rc})"
-    return verdict, dt, log
+        return "wall-clock time-out (no kill)"
+    if not re.search(r"^(1 passed|1 failed)\b", text, re.M):
+        return f"pytest error (exit {rc}): not one test run"
+    if not built(tree, row):
+        return "build error"
+    if re.search(r"^1 failed\b", text, re.M):
+        return "killed" if tag != "base" else "fails"
+    return "survived" if tag != "base" else "passes"
 
 
 def main() -> int:
     ap = argparse.ArgumentParser()
-    ap.add_argument("--only", default="", help="comma-separated ids")
+    ap.add_argument("--only", default="", help="comma-separated ids, run in that order")
+    ap.add_argument("--score", action="store_true",
+                    help="only score the finished runs of build/mutants/<id>/ from their logs")
     ap.add_argument("--no-baseline", action="store_true",
                     help="skip the run of each test on the unchanged tree")
     args = ap.parse_args()
     table = rows()
     if args.only:
-        want = set(args.only.split(","))
-        table = [r for r in table if r["id"] in want]
-        if len(table) != len(want):
-            raise SystemExit(f"unknown ids in --only: {sorted(want - {r['id'] for r in table})}")
+        order = args.only.split(",")
+        by_id = {r["id"]: r for r in table}
+        unknown = [i for i in order if i not in by_id]
+        if unknown:
+            raise SystemExit(f"unknown ids in --only: {unknown}")
+        table = [by_id[i] for i in order]  # run in the order given
     jobs = int(os.environ.get("PYTEST_JOBS", "2"))
     t0 = time.monotonic()
     OUT.mkdir(parents=True, exist_ok=True)
@@ -154,7 +160,7 @@ def main() -> int:
             print(f"FAIL {f}")
         return 1
 
-    if not args.no_baseline:
+    if not args.no_baseline and not args.score:
         cases = {}
         for r in table:
             cases.setdefault((r["bench"], r["config"], r["test"]), r)
@@ -183,6 +189,9 @@ def main() -> int:
 
     def one(r):
         tree = OUT / r["id"]
+        if args.score:
+            log = tree / "mutant.log"
+            return r, verdict_of(tree, r, "mut", 0, log), 0.0, log
         make_tree(tree, r)
         verdict, dt, log = run(tree, r, "mut", tree / "mutant.log")
         return r, verdict, dt, log
@@ -198,7 +207,10 @@ def main() -> int:
             if not ok:
                 failures.append(f"{r['id']}: {verdict} (log {log.relative_to(REPO)})")
             elif verdict == "killed":
-                shutil.rmtree(tree / "build", ignore_errors=True)  # keep the log only
+                # Keep the logs only: pytest's and the simulation's.
+                for sim in sorted((OUT / r["id"] / "build").rglob("sim.log")):
+                    shutil.copy(sim, OUT / r["id"] / "sim.log")
+                shutil.rmtree(OUT / r["id"] / "build", ignore_errors=True)
     killed = sum(v == "killed" for _, v in results)
     waived = sum(v == "survived" and r["result"] == "waived" for r, v in results)
     print(f"mutants: {len(results)} run, {killed} killed, {waived} waived, "
