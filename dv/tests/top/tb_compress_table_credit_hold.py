@@ -47,11 +47,12 @@ and no free half (``res_ready`` low).
 Where an encoder stops inside a block is set by the data: the holding buffer fills at a fixed
 output byte, and the encoder then holds a fixed amount of taken tokens (encoder page,
 "Pipeline": the token skid buffer, the code and pack stages and the merged-beat skid buffer).
-The dynamic job's segment 1 is tuned (``TUNE``: zero bytes in its first block) so that the end
-of one of its blocks falls in the last two token beats the encoder holds when it stops (model
-check of the block end against the stop measured on this test's run on the design), and the
-narrow state is required on that lane (a construction check: a change of the encoder's or the
-placement's buffering moves the stop and needs a new ``TUNE``).
+A later segment of the dynamic job (``TUNE``: segment 2 on server, whose lane stops at the same
+output byte as segment 3's, segment 1 on bring-up) is tuned (zero bytes in its first block) so
+that the end of one of its blocks falls in the last two token beats the encoder holds when it
+stops (model check of the block end against the stop measured on this test's run on the
+design), and the narrow state is required on that lane (a construction check: a change of the
+encoder's or the placement's buffering moves the stop and needs a new ``TUNE``).
 """
 
 import os
@@ -83,17 +84,20 @@ SETTLE = 3000  # further held cycles, above a table's latency under huff=auto (a
 # on the design (bring-up 32,427 cycles, the dynamic job).
 BOUND = {"server": 200_000, "bringup": 100_000}
 REACH = 400_000  # cycles from the doorbell to the held state on every lane
-# Zero bytes put at every STEP-th of the first K bytes of the dynamic job's segment 1: they
+# Zero bytes put at every STEP-th of the first K bytes of the dynamic job's segment SEG: they
 # shorten its first block's code, which moves the end of block BLK of that segment in its output
 # to where the encoder stops when the holding buffer fills. Chosen with the model (block ends of
-# segment 1 for a range of K) against the stop measured on this test's run with K = 0 (the
-# printed line of segment 1's lane): the encoder had given STOP_BYTES past the holding buffer
-# and held STOP_HI bits of taken tokens, the last two token beats from STOP_LO up (bring-up:
-# 16,400 bytes given, 679 bits held, beats of 4 tokens from 615 and 647; K = 209 puts the end of
-# block 4 at 647 bits, the middle of that range).
-TUNE = {  # (K, STEP, BLK, STOP_BYTES, STOP_LO, STOP_HI)
-    "server": (820, 8, 8, 32, 1199, 1327),
-    "bringup": (209, 4, 4, 16, 615, 679),
+# segment SEG for a range of K) against the stop measured on this test's run with K = 0 (the
+# printed lines of the later segments' lanes): the encoder had given STOP_BYTES past the
+# holding buffer and held STOP_HI bits of taken tokens, the last two token beats from STOP_LO
+# up. Bring-up, segment 1: 16,400 bytes given, 679 bits held, beats of 4 tokens from 615 and
+# 647; K = 209 puts the end of block 4 at 647 bits. Server: segments 2 and 3 stopped at 131,104
+# bytes given (1,461 and 1,426 bits held, the last two beats of 8 tokens from 1,333 and 1,298),
+# segment 1 at 131,488 (its stop is not used); K = 750 puts the end of block 8 of segment 2 at
+# 1,391 bits.
+TUNE = {  # (SEG, K, STEP, BLK, STOP_BYTES, STOP_LO, STOP_HI)
+    "server": (2, 750, 8, 8, 32, 1298, 1426),
+    "bringup": (1, 209, 4, 4, 16, 615, 679),
 }
 
 
@@ -118,14 +122,17 @@ class TbCompressTableCreditHold(AmpBaseTest):
         qa = await d.setup_queue(2 % nq, 3, msi=True)
         qb = await d.setup_queue(3 % nq, 3, msi=False)
         n_dyn, n_auto = LEN[name]
-        # Segment 1's bytes come from their own seed, so that its blocks (and the tuning) do
-        # not depend on where the split rule puts its start.
-        seg1 = segment_plan(n_dyn, cfg, lanes=2)[1][0]
-        dyn = bytearray(casegen.KINDS["incompressible"](5113, seg1) +
-                        casegen.KINDS["incompressible"](5115, n_dyn - seg1))
+        # The tuned segment's bytes come from their own seed, so that its blocks (and the
+        # tuning) do not depend on where the split rule puts its start.
         tune = TUNE[name]
-        for i in range(tune[0]):
-            dyn[seg1 + i * tune[1]] = 0
+        tseg = segment_plan(n_dyn, cfg, lanes=2)[tune[0]]
+        t_start = tseg[0]
+        t_end = t_start + tseg[1]
+        inc = casegen.KINDS["incompressible"]
+        dyn = bytearray(inc(5113, t_start) + inc(5115, t_end - t_start) +
+                        inc(5117, n_dyn - t_end))
+        for i in range(tune[1]):
+            dyn[t_start + i * tune[2]] = 0
         specs = ((qa, bytes(dyn), Huff.DYNAMIC, "dynamic"),
                  (qb, skewed_literals(5114, n_auto), Huff.AUTO, "auto"))
         cases = []
@@ -176,10 +183,11 @@ class TbCompressTableCreditHold(AmpBaseTest):
                         f"page's narrow state {'yes' if window else 'no'}")
                 self.log.info("%s", line)
                 print(f"[{name}] {line}", flush=True)
-            if rnd == 0 and seg1 not in narrow:
+            if rnd == 0 and t_start not in narrow:
                 # Checked after the jobs have completed, so that their checks still run.
-                missed.append(f"test construction: the lane of the dynamic job's segment 1 "
-                              f"(at {seg1}) did not stop in the page's narrow state: "
+                missed.append(f"test construction: the lane of the dynamic job's segment "
+                              f"{tune[0]} (at {t_start}) did not stop in the page's narrow "
+                              f"state: "
                               f"{[st.snapshot() for st in watch.st]}")
             gate.closed = False
             t1 = now_ps()
@@ -214,12 +222,12 @@ class TbCompressTableCreditHold(AmpBaseTest):
             assert len(s) > HOLD[self.cfg.name], (
                 f"test construction: {c.name} segment {k}'s output of {len(s)} bytes fits the "
                 f"holding buffer")
-        _, _, blk, stop_bytes, stop_lo, stop_hi = TUNE[self.cfg.name]
+        seg, _, _, blk, stop_bytes, stop_lo, stop_hi = TUNE[self.cfg.name]
         if c.desc.huff == Huff.DYNAMIC:
-            toks, bits = block_ends(exp.detail, 1)[blk - 1]
+            toks, bits = block_ends(exp.detail, seg)[blk - 1]
             lo, hi = ((HOLD[self.cfg.name] + stop_bytes) * 8 + b for b in (stop_lo, stop_hi))
             assert lo < bits <= hi, (
-                f"test construction: block {blk} of segment 1 ends at bit {bits} "
+                f"test construction: block {blk} of segment {seg} ends at bit {bits} "
                 f"(token {toks}), outside the encoder's stop window {lo} .. {hi}")
         if c.desc.huff == Huff.AUTO:
             bt = model_btypes(exp)
