@@ -642,9 +642,24 @@ once by ``shuf`` with the seeded random source recorded in the table's header. T
 in shuffled order, the first 15 lines of each class: *control* (conditions, and assignments to
 state, valid/ready, counters, credits, grants, enables, pointers and FSM flags, by the name
 rule in ``candidates.py``) and *data* (every other assignment). Two lines were redrawn by the
-same walk, as the header records. Row ``m31`` removes the table credit on both sides (token
-buffer request gate, encoder release wait) and runs ``tb_compress_table_credit_hold``, whose
-cycle watchdog must end the run.
+same walk, as the header records. Row ``m31`` removes the table credit (token
+buffer request gate) and runs ``tb_compress_table_credit_hold``, whose cycle bound must end the
+run; the credit's own bound checkers are left out of that copy (they would stop the run at the
+first third request).
+
+Status: the whole target has not been run end to end. The rows were run by the same runner in
+parts (``--only``), two or three at a time on a machine shared with other builds (load average
+20 to 40 on 8 cores), each copy's model compiled without C++ optimization: build and run took
+203 to 2,483 s per mutant (``run_mutants.py`` prints each), far from the aim of 12 minutes for
+all 31. Of the 31 rows, 16 were run: 15 killed (``m31`` by the test's cycle bound: no record
+100,000 cycles after the release) and ``m02`` waived (it survived ``tb_compress_split``: the
+fault needs a held compress result, an inflate result granted ahead of it and a second compress
+completion in one cycle, which no test sets up); 15 rows were not run (``not run`` in the
+table's ``result`` column). Two survivors of
+``tb_dbg_reads`` were found by reading that test and get ``tb_dbg_read_range`` (written from
+the debug and inflate lane pages; passes on both configurations). Removing the encoder's
+release wait together with the request gate was also run: the output changed and the
+scoreboard failed the test before any hang.
 
 Not covered yet
 ---------------

@@ -5,10 +5,11 @@ configuration, on the unit bench or the top level as the row says. A row's old t
 its line (else the row is wrong: the target fails). A mutant is killed when the test fails
 after the simulator was built (a check, a bound assertion or the testbench's cycle watchdog);
 a build error fails the target (not a valid mutant), and so does a wall-clock time-out, a
-survivor, or a test that does not pass on the unchanged tree (--baseline, run first). Rows
-whose result is ``waived`` pass with their note as the reason. PYTEST_JOBS mutants run at once.
+survivor, or a test that does not pass on the unchanged tree (the baseline, run first unless
+--no-baseline). A waived row's survival passes with its note as the reason. PYTEST_JOBS
+mutants run at once; the C++ of each copy's model is compiled unoptimized.
 
-    python3 dv/mutants/run_mutants.py [--only m01,m02] [--no-baseline]
+    python3 dv/mutants/run_mutants.py [--only m01,m02] [--no-baseline] [--score]
 """
 
 import argparse
@@ -92,7 +93,10 @@ def command(row):
 
 
 def built(tree: Path, row) -> bool:
-    """The simulator of the row's bench and configuration was built in this tree."""
+    """The simulator of the row's bench and configuration was built in this tree (``built``:
+    its build folder was removed after a kill)."""
+    if (tree / "built").is_file():
+        return True
     if row["bench"] == "top":
         return (tree / "build/top" / row["config"] / ".stamp").is_file()
     return (tree / "build/units" / row["bench"] / row["config"] / "build.stamp").is_file()
@@ -135,7 +139,9 @@ def main() -> int:
     ap = argparse.ArgumentParser()
     ap.add_argument("--only", default="", help="comma-separated ids, run in that order")
     ap.add_argument("--score", action="store_true",
-                    help="only score the finished runs of build/mutants/<id>/ from their logs")
+                    help="only score the finished runs of build/mutants/<id>/ from their logs "
+                         "(a build folder removed before this option existed reads as a "
+                         "build error)")
     ap.add_argument("--no-baseline", action="store_true",
                     help="skip the run of each test on the unchanged tree")
     args = ap.parse_args()
@@ -210,6 +216,7 @@ def main() -> int:
                 # Keep the logs only: pytest's and the simulation's.
                 for sim in sorted((OUT / r["id"] / "build").rglob("sim.log")):
                     shutil.copy(sim, OUT / r["id"] / "sim.log")
+                (OUT / r["id"] / "built").write_text("simulator built; build folder removed\n")
                 shutil.rmtree(OUT / r["id"] / "build", ignore_errors=True)
     killed = sum(v == "killed" for _, v in results)
     waived = sum(v == "survived" and r["result"] == "waived" for r, v in results)
