@@ -651,11 +651,12 @@ Status: the whole target has not been run end to end. The rows were run by the s
 parts (``--only``), two or three at a time on a machine shared with other builds (load average
 20 to 40 on 8 cores), each copy's model compiled without C++ optimization: build and run took
 203 to 2,483 s per mutant (``run_mutants.py`` prints each), far from the aim of 12 minutes for
-all 31. Of the 31 rows, 16 were run: 15 killed (``m31`` by the test's cycle bound: no record
-100,000 cycles after the release) and ``m02`` waived (it survived ``tb_compress_split``: the
-fault needs a held compress result, an inflate result granted ahead of it and a second compress
-completion in one cycle, which no test sets up); 15 rows were not run (``not run`` in the
-table's ``result`` column). Two survivors of
+all 31. Of the 31 rows, 19 were run: 16 killed (``m31`` by the test's cycle bound: no record
+100,000 cycles after the release), ``m02`` waived (it survived ``tb_compress_split``: the fault
+needs a held compress result, an inflate result granted ahead of it and a second compress
+completion in one cycle, which no test sets up), and ``m09`` (``tb_nop_single``) and ``m18``
+(``tb_ilane_smoke``) survived, with no stronger test yet, so the target fails; 12 rows were not
+run (``not run`` in the table's ``result`` column). Two survivors of
 ``tb_dbg_reads`` were found by reading that test and get ``tb_dbg_read_range`` (written from
 the debug and inflate lane pages; passes on both configurations). Removing the encoder's
 release wait together with the request gate was also run: the output changed and the
