@@ -650,14 +650,14 @@ first third request).
 Status: the whole target has not been run end to end. The rows were run by the same runner in
 parts (``--only``), two or three at a time on a machine shared with other builds (load average
 20 to 40 on 8 cores), each copy's model compiled without C++ optimization: build and run took
-203 to 2,483 s per mutant (``run_mutants.py`` prints each), far from the aim of 12 minutes for
-all 31. Of the 31 rows, 19 were run: 16 killed (``m31`` by the test's cycle bound: no record
+63 to 2,483 s per mutant (``run_mutants.py`` prints each), far from the aim of 12 minutes for
+all 31. Of the 31 rows, 21 were run: 18 killed (``m31`` by the test's cycle bound: no record
 100,000 cycles after the release), ``m02`` waived (it survived ``tb_compress_split``: the fault
 needs a held compress result, an inflate result granted ahead of it and a second compress
 completion in one cycle, which no test sets up), ``m09`` survived ``tb_nop_single`` and
 ``tb_nop_multi`` with no stronger test yet, so the target fails, and ``m18`` survived
 ``tb_ilane_smoke`` and was then killed by ``tb_ilane_truncate`` run by hand on its copy's
-build (the row names that test; the runner has not run it so); 12 rows were not run
+build (the row names that test; the runner has not run it so); 10 rows were not run
 (``not run`` in the table's ``result`` column). Two survivors of
 ``tb_dbg_reads`` were found by reading that test and get ``tb_dbg_read_range`` (written from
 the debug and inflate lane pages; passes on both configurations). Removing the encoder's
