@@ -8,6 +8,7 @@
 #   make formal SymbiYosys proofs of dv/formal, one line per proof
 #   make coverage  the tests of make test on coverage builds (Verilator line, branch and user
 #               coverage), merged and checked by dv/coverage/cov_report.py
+#   make mutants the deliberate test bugs of dv/mutants/mutants.csv, each on a copy of the tree
 #   make synth  ASAP7 synthesis and slow-corner timing of the server configuration (not in ci)
 #   make soak   the random top-level soak on SOAK_SEEDS with SOAK_ROUNDS rounds each, both
 #               configurations (not in ci; make test runs its one short seed)
@@ -30,7 +31,8 @@ PYTEST_JOBS ?= $(shell nproc)
 
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format elab test clean synth formal soak pnr
+.PHONY: all ci lint lint-verilator lint-slang lint-format elab test clean synth formal soak pnr \
+  mutants
 
 all: ci
 
@@ -119,6 +121,11 @@ pnr:
 # (failed, undecided, timed out, not run) or a missing tool.
 formal:
 	python3 dv/formal/run_formal.py $(BUILD)/formal
+
+# Each row of dv/mutants/mutants.csv applied to a copy of the tree under build/mutants/ and run
+# against its test, PYTEST_JOBS at once; fails unless every mutant is killed or waived.
+mutants:
+	PYTEST_JOBS=$(PYTEST_JOBS) python3 dv/mutants/run_mutants.py
 
 clean:
 	rm -rf $(BUILD)

@@ -706,6 +706,49 @@ wdma 100 % and 100 %, seg (the checksum engine only) 98.69 % and 96.77 %, common
 module files of ``rtl/`` (csr, dbg, enc, qm, most of seg, tokbuf, top, four common cells)
 without data, and the missed cover points. None of these figures is the target's figure.
 
+Mutants
+-------
+
+``make mutants`` (``dv/mutants/run_mutants.py``) runs the rows of ``dv/mutants/mutants.csv``:
+deliberate test bugs, each one line of RTL (old text, new text), applied only to a copy of the
+tree under ``build/mutants/<id>/`` and never a switch in the product. Each copy is built and the
+row's test run in the row's configuration, on the unit bench where the line's unit has one
+(``rdma``, ``wdma``, ``mlane``, ``htb``, ``ilane``), else at the top level, in the bring-up
+configuration (the smallest that has each line). A mutant counts as killed only when its test
+fails after the simulator was built: a check, a bound assertion or the testbench's cycle
+watchdog. A build error, a wall-clock time-out, a survivor, a row whose old text is not on its
+line, or a test that is not found fails the target; a row may be waived with its reason in the
+table (at most two). The copies are compiled without C++ optimization to save build time.
+
+Draw: ``dv/mutants/candidates.py`` lists every one-line logic statement of ``rtl/**/*.sv``
+(assignments and conditions; not comments, declarations, reset and generate conditions,
+parameter checks or statements over several lines) with its class, and the list was shuffled
+once by ``shuf`` with the seeded random source recorded in the table's header. The table takes,
+in shuffled order, the first 15 lines of each class: *control* (conditions, and assignments to
+state, valid/ready, counters, credits, grants, enables, pointers and FSM flags, by the name
+rule in ``candidates.py``) and *data* (every other assignment). Two lines were redrawn by the
+same walk, as the header records. Row ``m31`` removes the table credit (token
+buffer request gate) and runs ``tb_compress_table_credit_hold``, whose cycle bound must end the
+run; the credit's own bound checkers are left out of that copy (they would stop the run at the
+first third request).
+
+Status: the whole target has not been run end to end. The rows were run by the same runner in
+parts (``--only``), two or three at a time on a machine shared with other builds (load average
+20 to 40 on 8 cores), each copy's model compiled without C++ optimization: build and run took
+63 to 2,483 s per mutant (``run_mutants.py`` prints each), far from the aim of 12 minutes for
+all 31. Of the 31 rows, 21 were run: 18 killed (``m31`` by the test's cycle bound: no record
+100,000 cycles after the release), ``m02`` waived (it survived ``tb_compress_split``: the fault
+needs a held compress result, an inflate result granted ahead of it and a second compress
+completion in one cycle, which no test sets up), ``m09`` survived ``tb_nop_single`` and
+``tb_nop_multi`` with no stronger test yet, so the target fails, and ``m18`` survived
+``tb_ilane_smoke`` and was then killed by ``tb_ilane_truncate`` run by hand on its copy's
+build (the row names that test; the runner has not run it so); 10 rows were not run
+(``not run`` in the table's ``result`` column). Two survivors of
+``tb_dbg_reads`` were found by reading that test and get ``tb_dbg_read_range`` (written from
+the debug and inflate lane pages; passes on both configurations). Removing the encoder's
+release wait together with the request gate was also run: the output changed and the
+scoreboard failed the test before any hang.
+
 Not covered yet
 ---------------
 
