@@ -2,6 +2,7 @@
 
 import logging
 
+from ampmodel.codes import Opcode
 from ampmodel.completion import is_aborted
 from ampmodel.decompress import ContextStore
 from ampmodel.job import expected_result
@@ -18,7 +19,13 @@ class AmpScoreboard(uvm_component):
     ``job_id``, ``desc_index``, ``done`` and the reserved fields; ``status``, ``err``,
     ``err_bit_offset``, byte counts and ``checksum`` against the model (fields the model leaves
     open are not compared); ``start_cycle <= end_cycle``, and ``end_cycle`` non-decreasing
-    within the queue; AWQOS F on the record's bursts. Per MSI: it belongs to the oldest
+    within the queue; AWQOS F on the record's bursts. Port-level order on the AXI bus (the
+    property of the queue manager's bound order checker, seen from outside): per queue, the
+    first AW of a record comes after the last AW of the previous record of the queue (ring
+    order, which the capture order and ``desc_index`` also give), and every write burst into
+    the job's destination whose AW came before the record's first AW had its B response before
+    it (a job's record follows all its data B responses; bursts issued later are not checked).
+    Per MSI: it belongs to the oldest
     completed job of the queue whose descriptor has ``flag_irq`` with the queue's MSI enabled,
     its AW (AWQOS F) follows the record's last B handshake, it stores exactly the 4 bytes of
     ``MSI_DATA`` at ``MSI_ADDR``. At the end: no job without a record, no MSI missing, no error.
@@ -119,6 +126,7 @@ class AmpScoreboard(uvm_component):
         if qs.done and qs.done[-1].record.end_cycle > rec.end_cycle:
             errs.append(f"end_cycle {rec.end_cycle} before the previous record's "
                         f"{qs.done[-1].record.end_cycle}")
+        errs += self.port_order(qs, e)
         for m in errs:
             self.error(f"record of {where}: {m}")
         qs.done.append(e)
@@ -126,6 +134,28 @@ class AmpScoreboard(uvm_component):
             qs.msi_due.append(e)
         for f in self.record_listeners:
             f(e)
+
+    def port_order(self, qs, e: AmpJobEntry):
+        """Record order and record-after-data on the AXI bus (see the class docstring)."""
+        errs = []
+        aw = min(b.t_addr for b in e.record_bursts)
+        if qs.done and qs.done[-1].record_bursts:
+            prev = qs.done[-1]
+            prev_aw = max(b.t_addr for b in prev.record_bursts)
+            if aw <= prev_aw:
+                errs.append(f"record AW at {aw} ps not after the last AW ({prev_aw} ps) of the "
+                            f"previous record of the queue (slot {prev.slot})")
+        d = e.desc
+        if d.opcode in (Opcode.COMPRESS, Opcode.DECOMPRESS) and d.dst_cap and self.mem:
+            for b in self.mem.writes_in(d.dst_addr, d.dst_addr + d.dst_cap):
+                if b in e.record_bursts or b.t_addr >= aw:
+                    continue
+                if b.t_resp is None or b.t_resp >= aw:
+                    errs.append(f"record AW at {aw} ps before the B response "
+                                f"({b.t_resp} ps) of the destination write at {b.addr:#x} "
+                                f"(AW {b.t_addr} ps)")
+                    break
+        return errs
 
     def msi_seen(self, q: int, b, got: dict) -> None:
         self.msis += 1

@@ -32,13 +32,28 @@ JTRACE_HEAD + JTRACE_DROPS equals the completion records issued since it (the NO
 of JTRACE_DROPS read 0, at least one record was dropped (the construction), and every trace
 record written is of a distinct job of the burst, in each queue's ring order, at ring index
 k mod 4, with the fields of its completion record.
+
+Each drop against the record queue's state when its completion record was issued (debug unit
+page, "Job trace": a record issued while the 4-entry record queue is full is dropped; the
+writer pops a record, opens its 64-byte stream, sends its beats). Sampled every core cycle at
+the top level: the queue manager's record-issued pulse (``qm_rec_evt``, with the record's
+job_id) and the open handshakes of the trace writer's port of the write DMA
+(``wr[WR_JTRACE]``, every open checked to be in the trace ring). The k-th kept record is the
+k-th open (first in first out); it leaves the queue no later than its open and no earlier than
+its own issue and the open of the record before it (the writer holds one record). So at the
+issue in cycle t the queue holds at most ``hi`` = records kept before t minus opens before t,
+and at least ``lo`` = records kept before t minus those that may have left by t + ``SLACK``
+(2 cycles: the pulse may be registered before the queue is tested). A dropped record needs
+``hi >= 4``, a kept one ``lo <= 3``; every issue of the drop phase is checked.
 """
 
 import os
 import sys
 import zlib
 
+import cocotb
 import pyuvm
+from cocotb.triggers import ReadOnly, RisingEdge
 
 sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "cases"))
 
@@ -54,6 +69,64 @@ LOG2 = 2
 JTRACE_DROPS = R.DBG_BASE + 0x034  # register map, debug and performance block
 DROP_JOBS = 15  # NOPs per queue in the drop phase (rings of 16)
 DROP_WR_LATENCY = 400  # cycles per write response in the drop phase
+TRACE_QUEUE = 4  # records of the debug unit's trace record queue
+SLACK = 2  # cycles from the record-issued pulse to the queue's full test, at most
+
+
+class JtraceWatch:
+    """Per core cycle: record-issued pulses (cycle, job_id) and trace-port opens (cycle, addr)."""
+
+    def __init__(self, dut, cfg):
+        port = 2 + cfg.num_clanes + 2 * cfg.num_ilanes + 1  # WR_JTRACE of amp_top
+        try:
+            self.evt = dut.qm_rec_evt
+            self.rec = dut.qm_rec
+            self.ov = dut.wr[port].open_valid
+            self.orr = dut.wr[port].open_ready
+            self.oa = dut.wr[port].open_addr
+        except (AttributeError, IndexError) as exc:
+            raise AssertionError(f"cannot reach qm_rec_evt or wr[{port}] at the top: {exc}")
+        self.clk = dut.core_clk_i
+        self.cycle = 0
+        self.issues = []
+        self.opens = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        while True:
+            await RisingEdge(self.clk)
+            await ReadOnly()
+            self.cycle += 1
+            if int(self.evt.value):
+                self.issues.append((self.cycle, (self.rec.value.to_unsigned() >> 32) & 0xFFFFFFFF))
+            if int(self.ov.value) and int(self.orr.value):
+                self.opens.append((self.cycle, self.oa.value.to_unsigned()))
+
+
+def drop_state_problems(issues, opens, kept_ids, base, log2):
+    """Each issue of the phase against the record queue's bounds (see the docstring)."""
+    problems = []
+    ring = 64 << log2
+    for c, a in opens:
+        if not base <= a < base + ring:
+            problems.append(f"trace port open at {a:#x} (cycle {c}) outside the trace ring")
+    pushes = [c for c, j in issues if j in kept_ids]
+    if len(pushes) != len(opens):
+        return problems + [f"{len(pushes)} records kept, {len(opens)} trace opens"]
+    open_c = [c for c, _ in opens]
+    # Earliest cycle at which record k may have left the queue.
+    may_leave = [max(pushes[k], open_c[k - 1] if k else 0) for k in range(len(pushes))]
+    for t, j in issues:
+        before = sum(1 for c in pushes if c < t)
+        hi = before - sum(1 for c in open_c if c < t)
+        lo = before - sum(1 for k, c in enumerate(may_leave) if pushes[k] < t and c <= t + SLACK)
+        if j in kept_ids and lo >= TRACE_QUEUE:
+            problems.append(f"record of job {j:#x} issued in cycle {t} was kept, yet the trace "
+                            f"queue held at least {lo} records")
+        if j not in kept_ids and hi < TRACE_QUEUE:
+            problems.append(f"record of job {j:#x} issued in cycle {t} was dropped, yet the "
+                            f"trace queue held at most {hi} records")
+    return problems
 
 
 @pyuvm.test()
@@ -66,7 +139,9 @@ class TbDbgJtrace(AmpBaseTest):
         d = self.drv
         jobs = JobFactory(self)
         dbg = AmpDbgAgent(self.reg, self.clocks, self.mem, cfg)
+        self.watch = JtraceWatch(self.env.dut, cfg)
         base = self.env.map.alloc(64 << LOG2, align=4096, offset=0x40)
+        self.jt_base = base
         await dbg.jtrace_setup(base, LOG2)
         mon = AmpJtraceMonitor(self.mem, base, LOG2)
         await self.reg.expect(R.JTRACE_HEAD, 0, what="JTRACE_HEAD after JTRACE_SIZE")
@@ -204,6 +279,8 @@ class TbDbgJtrace(AmpBaseTest):
         await self.reg.expect(R.JTRACE_HEAD, 0, what="JTRACE_HEAD before the drop phase")
         await self.reg.expect(JTRACE_DROPS, 0, what="JTRACE_DROPS before the drop phase")
         n_before = len(mon.records)
+        n_issues = len(self.watch.issues)
+        n_opens = len(self.watch.opens)
         lat = self.mem.cfg.wr_latency
         self.mem.cfg.wr_latency = DROP_WR_LATENCY
         burst = {}
@@ -260,4 +337,12 @@ class TbDbgJtrace(AmpBaseTest):
             order = [seen[e.desc.job_id] for e in es if e.desc.job_id in seen]
             if order != sorted(order):
                 problems.append(f"drop phase, queue {q}: trace records out of ring order")
-        return problems
+        issues = self.watch.issues[n_issues:]
+        opens = self.watch.opens[n_opens:]
+        if len(issues) != n_issued or {j for _, j in issues} != set(by_job):
+            problems.append(f"drop phase: {len(issues)} record-issued pulses seen for "
+                            f"{n_issued} completion records of the burst")
+        state = drop_state_problems(issues, opens, set(seen), self.jt_base, LOG2)
+        print(f"[{cfg.name}] drop phase: {len(issues)} issues checked against the trace queue "
+              f"state, {n_issued - len(seen)} dropped, {len(state)} problems", flush=True)
+        return problems + state
