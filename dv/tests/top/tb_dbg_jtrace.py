@@ -34,17 +34,18 @@ record written is of a distinct job of the burst, in each queue's ring order, at
 k mod 4, with the fields of its completion record.
 
 Each drop against the record queue's state when its completion record was issued (debug unit
-page, "Job trace": a record issued while the 4-entry record queue is full is dropped; the
-writer pops a record, opens its 64-byte stream, sends its beats). Sampled every core cycle at
-the top level: the queue manager's record-issued pulse (``qm_rec_evt``, with the record's
-job_id) and the open handshakes of the trace writer's port of the write DMA
-(``wr[WR_JTRACE]``, every open checked to be in the trace ring). The k-th kept record is the
-k-th open (first in first out); it leaves the queue no later than its open and no earlier than
-its own issue and the open of the record before it (the writer holds one record). So at the
-issue in cycle t the queue holds at most ``hi`` = records kept before t minus opens before t,
-and at least ``lo`` = records kept before t minus those that may have left by t + ``SLACK``
-(2 cycles: the pulse may be registered before the queue is tested). A dropped record needs
-``hi >= 4``, a kept one ``lo <= 3``; every issue of the drop phase is checked.
+page, "Job trace": a record issued while the 4-entry record queue is full, "the trace port has
+fallen four records behind", is dropped). A kept record counts as behind until the trace port
+has taken its last data beat. Sampled every core cycle at the top level: the queue manager's
+record-issued pulse (``qm_rec_evt``, with the record's job_id), and the open handshakes (each
+checked to be in the trace ring) and last data beats of the trace writer's port of the write
+DMA (``wr[WR_JTRACE]``); one open and one last beat per kept record. At the issue in cycle t
+the queue holds at most ``hi`` = records kept before t minus last beats before t - ``SLACK``
+and at least ``lo`` = records kept before t minus last beats before t + ``SLACK`` (2 cycles of
+pipelining either way). A dropped record needs ``hi >= 4``, a kept one ``lo <= 3``; every
+issue of the drop phase is checked. (The page also says "the writer pops it, opens a 64-byte
+stream"; read as a pop before the open, a record issued while the writer sends the beats of an
+opened record would be kept: the drop rule's wording is the one checked here.)
 """
 
 import os
@@ -74,7 +75,8 @@ SLACK = 2  # cycles from the record-issued pulse to the queue's full test, at mo
 
 
 class JtraceWatch:
-    """Per core cycle: record-issued pulses (cycle, job_id) and trace-port opens (cycle, addr)."""
+    """Per core cycle: record-issued pulses (cycle, job_id), trace-port opens (cycle, addr) and
+    last data beats (cycle)."""
 
     def __init__(self, dut, cfg):
         port = 2 + cfg.num_clanes + 2 * cfg.num_ilanes + 1  # WR_JTRACE of amp_top
@@ -84,12 +86,16 @@ class JtraceWatch:
             self.ov = dut.wr[port].open_valid
             self.orr = dut.wr[port].open_ready
             self.oa = dut.wr[port].open_addr
+            self.dv = dut.wr[port].dat_valid
+            self.dr = dut.wr[port].dat_ready
+            self.dl = dut.wr[port].dat_last
         except (AttributeError, IndexError) as exc:
             raise AssertionError(f"cannot reach qm_rec_evt or wr[{port}] at the top: {exc}")
         self.clk = dut.core_clk_i
         self.cycle = 0
         self.issues = []
         self.opens = []
+        self.lasts = []  # cycles of the trace port's last data beats
         cocotb.start_soon(self._run())
 
     async def _run(self):
@@ -101,9 +107,11 @@ class JtraceWatch:
                 self.issues.append((self.cycle, (self.rec.value.to_unsigned() >> 32) & 0xFFFFFFFF))
             if int(self.ov.value) and int(self.orr.value):
                 self.opens.append((self.cycle, self.oa.value.to_unsigned()))
+            if int(self.dv.value) and int(self.dr.value) and int(self.dl.value):
+                self.lasts.append(self.cycle)
 
 
-def drop_state_problems(issues, opens, kept_ids, base, log2):
+def drop_state_problems(issues, opens, lasts, kept_ids, base, log2):
     """Each issue of the phase against the record queue's bounds (see the docstring)."""
     problems = []
     ring = 64 << log2
@@ -111,21 +119,22 @@ def drop_state_problems(issues, opens, kept_ids, base, log2):
         if not base <= a < base + ring:
             problems.append(f"trace port open at {a:#x} (cycle {c}) outside the trace ring")
     pushes = [c for c, j in issues if j in kept_ids]
-    if len(pushes) != len(opens):
-        return problems + [f"{len(pushes)} records kept, {len(opens)} trace opens"]
-    open_c = [c for c, _ in opens]
-    # Earliest cycle at which record k may have left the queue.
-    may_leave = [max(pushes[k], open_c[k - 1] if k else 0) for k in range(len(pushes))]
+    if not len(pushes) == len(opens) == len(lasts):
+        return problems + [f"{len(pushes)} records kept, {len(opens)} trace opens, "
+                           f"{len(lasts)} last beats"]
     for t, j in issues:
         before = sum(1 for c in pushes if c < t)
-        hi = before - sum(1 for c in open_c if c < t)
-        lo = before - sum(1 for k, c in enumerate(may_leave) if pushes[k] < t and c <= t + SLACK)
+        hi = before - sum(1 for c in lasts if c < t - SLACK)
+        lo = before - sum(1 for c in lasts if c < t + SLACK)
+        ctx = (f"{before} kept before, last beats at {[c for c in lasts if c < t][-3:]} and "
+               f"next {[c for c in lasts if c >= t][:1]}, kept issues at "
+               f"{[c for c in pushes if c < t][-5:]}")
         if j in kept_ids and lo >= TRACE_QUEUE:
             problems.append(f"record of job {j:#x} issued in cycle {t} was kept, yet the trace "
-                            f"queue held at least {lo} records")
+                            f"queue held at least {lo} records ({ctx})")
         if j not in kept_ids and hi < TRACE_QUEUE:
             problems.append(f"record of job {j:#x} issued in cycle {t} was dropped, yet the "
-                            f"trace queue held at most {hi} records")
+                            f"trace queue held at most {hi} records ({ctx})")
     return problems
 
 
@@ -281,6 +290,7 @@ class TbDbgJtrace(AmpBaseTest):
         n_before = len(mon.records)
         n_issues = len(self.watch.issues)
         n_opens = len(self.watch.opens)
+        n_lasts = len(self.watch.lasts)
         lat = self.mem.cfg.wr_latency
         self.mem.cfg.wr_latency = DROP_WR_LATENCY
         burst = {}
@@ -342,7 +352,8 @@ class TbDbgJtrace(AmpBaseTest):
         if len(issues) != n_issued or {j for _, j in issues} != set(by_job):
             problems.append(f"drop phase: {len(issues)} record-issued pulses seen for "
                             f"{n_issued} completion records of the burst")
-        state = drop_state_problems(issues, opens, set(seen), self.jt_base, LOG2)
+        lasts = self.watch.lasts[n_lasts:]
+        state = drop_state_problems(issues, opens, lasts, set(seen), self.jt_base, LOG2)
         print(f"[{cfg.name}] drop phase: {len(issues)} issues checked against the trace queue "
               f"state, {n_issued - len(seen)} dropped, {len(state)} problems", flush=True)
         return problems + state
