@@ -275,8 +275,9 @@ class TbQueueQosWrr(AmpBaseTest):
         span = self.cycles(disp[hi - 1][0] - disp[lo][0]) if g else 0
         print(f"[{self.cfg.name}] class {qclass} dispatch: {len(disp)} dispatches, "
               f"{sum(1 for b in backlog if not b)} with a queue not backlogged; window "
-              f"{lo}..{hi} ({g} dispatches, {span} cycles): counts {counts}, expected {[round(g * w / wsum, 2) for w in wt]}, "
-              f"bounds +-{[round(b, 2) for b in bounds]}", flush=True)
+              f"{lo}..{hi} ({g} dispatches, {span} cycles): counts {counts}, expected "
+              f"{[round(g * w / wsum, 2) for w in wt]}, bounds +-{[round(b, 2) for b in bounds]}",
+              flush=True)
         assert g >= MIN_DISP, (f"test construction: class {qclass}: the longest run of "
                                f"backlogged dispatches has {g} dispatches, fewer than {MIN_DISP}")
         bad = [i for i in range(len(qids)) if abs(counts[i] - g * wt[i] / wsum) > bounds[i]]
