@@ -131,7 +131,10 @@ Queues, descriptors, records and interrupts
      - ``tb_queue_control``
      - ring of 2^15 entries; every queue of the configuration
      - exists
-   * - Records in ring order while jobs finish out of order across lanes
+   * - Records in ring order while jobs finish out of order across lanes; on the AXI bus
+       (scoreboard, every top-level test): per queue each record's first AW after the previous
+       record's last AW, and every destination write issued before the record answered (B)
+       before the record's first AW
      - ``tb_queue_order``
      - a short job done before an older long one (asserted)
      - exists
@@ -165,10 +168,13 @@ Queues, descriptors, records and interrupts
      - exists
    * - Weighted round robin inside a class: shares of fetched descriptors (compress and NOP
        phases) in the ratio of WEIGHT + 1 (1:2:4) over windows in which every queue has posted,
-       unfetched descriptors; dispatch shares printed, not checked (no window keeps every
-       queue's dispatch backlogged, see the known issues)
+       unfetched descriptors; compress dispatch shares printed; dispatch shares of decompress
+       jobs (inflate-lane port handshakes) checked for class 0 and class 1 over the longest run
+       of dispatches at which every queue had a cached job waiting, each count within
+       ``2 w (1 - w / W)`` of its WRR share (whole rounds plus a part round at each end)
      - ``tb_queue_qos_wrr``
-     - three queues backlogged at once (asserted)
+     - three queues backlogged at once (asserted); a dispatch window of at least four rounds
+       (asserted)
      - exists
    * - Strict priority between the classes: each class-1 job's latency under a class-0 flood
        bounded by the jobs in service and one fetch
@@ -520,7 +526,10 @@ Debug and performance unit
      - exists
    * - Job trace ring: every record field against the completion records and the model, wrap,
        JTRACE_HEAD; JTRACE_DROPS with a flood of completions (JTRACE_HEAD + JTRACE_DROPS equals
-       the records issued, at least one drop)
+       the records issued, at least one drop); each record issued in the flood, dropped or
+       kept, against the bounds of the 4-record trace queue's level at its issue cycle (a kept
+       record counted until its last data beat; record-issued pulses, trace-port opens and last
+       beats sampled at the top level)
      - ``tb_dbg_jtrace``
      - the ring wraps and records are dropped (asserted); ``c_jtrace_drop``
      - exists
