@@ -153,7 +153,7 @@ module amp_htb_rle
       end
       for (int unsigned k = 0; k < 2; k++) begin
         if (2'(k) < fcnt) begin
-          lst[(32'(lcnt)+k)%3] = fl[k];
+          lst[32'(lcnt)+k] = fl[k];
         end
       end
       lcnt = lcnt + fcnt;
@@ -169,10 +169,10 @@ module amp_htb_rle
     for (int unsigned k = 0; k < 4; k++) begin
       slot_d[k] = slot_q[k];
       if (k + 32'(n_emit) < 4) begin
-        slot_d[k] = slot_q[(k+32'(n_emit))%4];
+        slot_d[k] = slot_q[k+32'(n_emit)];
       end
       if (accept && (k >= 32'(n_left)) && (k < 32'(n_left) + 3)) begin
-        slot_d[k] = lst[(k-32'(n_left))%3];
+        slot_d[k] = lst[k-32'(n_left)];
       end
     end
   end
@@ -225,9 +225,9 @@ module amp_htb_rle
   always_comb begin
     for (int unsigned k = 0; k < NPW; k++) begin
       if (k < 32'(part_n_q)) begin
-        word[k] = part_q[k%3];
+        word[k] = part_q[k];
       end else if (k < 32'(tot)) begin
-        word[k] = slot_q[(k-32'(part_n_q))%4];
+        word[k] = slot_q[k-32'(part_n_q)];
       end else begin
         word[k] = '0;
       end
@@ -261,7 +261,7 @@ module amp_htb_rle
     end else begin
       for (int unsigned k = 0; k < 3; k++) begin
         if ((k >= 32'(part_n_q)) && (k < 32'(tot))) begin
-          part_q[k] <= slot_q[(k-32'(part_n_q))%4];
+          part_q[k] <= slot_q[k-32'(part_n_q)];
         end
       end
     end
