@@ -22,9 +22,9 @@ Features not built
   not reachable with two token-buffer halves and the builder's 410 to 830 cycles per table
   (model and probe); a segment's size taken from its last block's table cost rates at 24.22.
 - Next release (requirements, "Next release"): Zstandard frame decompression, LZ4 in both
-  directions, the high-ratio level with eight-deep chains and two-position lazy matching,
-  software-supplied Huffman tables and preset dictionaries, and compress-and-verify are not
-  built.
+  directions, software-supplied Huffman tables and preset dictionaries, and compress-and-verify
+  are not built. The high-ratio level (``level = best``) is built; its size target is missed
+  (below).
 
 Targets not met or not measured
 -------------------------------
@@ -44,22 +44,40 @@ Targets not met or not measured
   nothing in the model for this job, since the read channel is saturated whenever a segment
   primes. Next levers: the early close by 16 KiB zones (model 24.32) and a segment's size from
   its last block's table cost (with it, 24.22 to 24.78).
-- 500 MHz on ASAP7 (``make synth``): no whole-design figure. The last whole run was stopped by
-  its memory guard after 57 minutes at 7.2 GB of Yosys, when the machine's free memory fell
-  under 2 GB with other builds running beside it; earlier runs were ended by the
-  out-of-memory killer (the last after 52 min at 12.9 GB). Unit by unit (synthesis page, "Unit
-  runs"; ``AMP_UNIT=<unit>`` of ``make synth``'s script), setup at the slow corner before
-  placement, raw / buffered: the encoder +436.2 / +523.8 ps and the queue manager +248.5 /
-  +81.0 ps (this release's merged-beat skid buffer, and the registered fetch start condition
-  and arbiter stage registers); the register unit, read DMA, match lane, token buffer, write
-  DMA and debug unit meet 2,000 ps in their last runs. Not timed since their changes: the
-  segment unit (conveyor, holding buffer in eight address groups of 20 macros each, against one
-  address net to 160 macros that failed the raw view at -3,290.2 ps), the match lane (2W
-  priming: the 16-offset bank arbitration and the 16:1 stored-byte select) and the inflate lane
-  (its bit-count register, two-part late shift, registered trailer start and 16-byte history
-  rows; -112.0 ps on 57 end points before them). The table builder has no figure (its runs were
-  ended for memory or time). Two attempts at the whole design, the inflate lane and the queue
-  manager; one at the encoder.
+- 500 MHz on ASAP7 (``make synth``): no whole-design figure. The last whole runs were stopped
+by a memory guard (57 minutes, 7.2 GB of Yosys, with the machine's free memory under 2 GB and
+other builds beside it) or ended by the out-of-memory killer (52 minutes, 12.9 GB); none was
+started since. Unit by unit (synthesis page, "Unit runs"; ``AMP_UNIT=<unit>`` of ``make
+synth``'s script), setup at the slow corner before placement, raw / buffered:
+
+  - the inflate lane fails: -558.0 ps on 580 end points raw, -889.8 ps on 693 buffered, every
+    failing path starting at the bit reader's bit count (``u_bitrd/vcnt_q``) through the
+    compare with the bits a decode step needs, the decoder's step and consumption, into the
+    window head, the bit buffer and the input buffer; the proposed cut (the bits-present
+    compares registered, computed from the count's next value one cycle earlier) is not built.
+    Before this release's consumption-path changes and 16-byte history rows the unit failed by
+    -112.0 ps on 57 end points.
+  - the segment unit meets it: +656.1 / +426.6 ps (the conveyor and the holding buffer in eight
+    address groups; -3,290.2 ps raw before them); the match lane +767.7 / +676.5 ps with level
+    best, synthesized before its last change (the assembler's held bytes-left field at level
+    best); the encoder +436.2 / +523.8 ps and the queue manager +248.5 / +81.0 ps; the register
+    unit, read DMA, token buffer, write DMA and debug unit in their last runs (the read DMA's
+    and the debug unit's area changes of this release not synthesized).
+  - the table builder has no figure: its runs were ended for memory or time; in a word-level
+    Yosys count of the RTL the 316-cell sort and tree array (``amp_htb_pq``) holds 77 % of the
+    unit's logic, a nine-source priority chain per cell bit (synthesis page).
+- Level best, output size on the 512 KiB mix (lanes 4, prime 8K, huff dynamic): 268,494 bytes,
+  108.6 % of zlib level 6 (247,210) and 108.8 % of level 9, against at most 105 % of level 6
+  (``tb_compress_best_mix``, server, ``make test``); 94.8 % of this block's default level. The
+  model of the specified rule gives the same bytes, so the gap is the rule, not the RTL; the
+  register reset values (NICE = GOOD = 258) already give the model's smallest output of the
+  values tried (``test_model_best_lengths``).
+- Level best on bring-up at the top level: 0.66 to 1.00 input B/cycle per segment
+  (``tb_compress_best_mix``, bring-up, printed), against 1 B/cycle per lane; the lane alone runs
+  at 1.000 (unit ``tb_mlane_best_rate``). The cause is not analysed. On server the lanes reach
+  2.050 to 2.107 B/cycle over their segments, but segment 0 alone, from its command to its last
+  input beat, 1.992; the whole job runs at 6.907 B/cycle from doorbell to record, below the
+  8 B/cycle that four lanes at 2 would give.
 - Table builder under ``huff = auto``: a block that ends dynamic takes 922 cycles from request
   to the end of its result (``tb_htb_rate`` on bring-up, its one auto request; 932 to 943 on both
   configurations in a modified copy of the test, not committed, in which every auto block ends
@@ -88,10 +106,42 @@ Sign-off checks not run
 -----------------------
 
 ``make formal`` (SymbiYosys, ``dv/formal``; test plan, "Formal proofs") runs twelve proofs of
-small control blocks, each property with a concurrent twin in the bound checkers, in CI. Coverage (90 % of lines and branches and the test plan's cover points) and mutants (30
-one-line faults) are not built; the cover points of the test plan are descriptions and no
-coverage data is collected. ``make pnr`` is not built. ``make synth`` exists and was run unit by
-unit as the synthesis page records; it is not part of CI.
+small control blocks, each property with a concurrent twin in the bound checkers, in CI. The
+other sign-off targets exist but have not passed, so CI does not call them:
+
+- ``make coverage`` (test plan, "Coverage") has not run end to end: its one whole-list run was
+  stopped after 21 minutes with the top-level coverage models about a tenth compiled, on a
+  machine shared with other builds (load average 35 to 42 on 8 cores). On the unit benches
+  alone (128 passed on coverage builds) the report gives lines 98.26 % and branches 97.77 % of
+  the files they compile; the top-level tests, 53 module files of ``rtl/`` and the 52 cover
+  points of the top-level checkers have no data, and ``amp_axi4_mgr_chk.c_r_wait`` is not hit
+  by a unit bench, so the target fails on that data. Its run time against ``make test`` is not
+  measured (a coverage build and run of one unit test took 1.24 times the CPU time). The holes
+  of the unit data (inflate lane 63 lines, match lane 13, table builder 4, read DMA 4, common
+  cells 2) have no tests yet; the test plan's cover points that are conditions inside a test
+  are listed in the test plan, "Not covered yet".
+- ``make mutants`` (test plan, "Mutants"; 30 faults drawn once with ``shuf`` and the table
+  credit's removal as a 31st) has not run end to end: 21 of the 31 rows were run in parts on
+  bring-up. 18 were killed by the runner, among them the credit removal by the cycle watchdog
+  of ``tb_compress_table_credit_hold`` (the first time that test was shown to hang without the
+  credit); one (m18) by ``tb_ilane_truncate`` run by hand, which its row now names; m02 is
+  waived with its reason; m09 survives ``tb_nop_single`` and ``tb_nop_multi`` with no stronger
+  test yet; ten rows were not run. A mutant took 63 to 2,483 s to build and run on the shared
+  machine, against an aim of 12 minutes for all 31.
+- ``make pnr`` (synthesis page, "Layout") has laid out one unit of the bring-up configuration,
+  the register unit: routed with no DRC violation, no unrouted net and positive setup and hold
+  slack at both corners (2,736 cells, 44 % utilisation, WC +904.9 / +64.9 ps, BC +1,054.2 /
+  +30.7 ps setup / hold). The queue manager's run (61,866 cells) was stopped in detailed
+  placement for time and the other units were not started. The fast-corner library has about
+  28 timing arcs the slow-corner one lacks (OpenSTA warning STA-1111); their timing at the fast
+  corner was not examined.
+- The netlist tests (the bring-up netlist through one top-level test, and leaving reset from X
+  in Icarus) are not built: no whole bring-up synthesis was run. The simulation models of the
+  RAM macros exist (``dv/netlist``) and agree with the behavioural wrappers
+  (``dv/netlist/run_ram_check.sh``, run by hand).
+
+``make synth`` exists and was run unit by unit as the synthesis page records; it is not part of
+CI.
 
 Weaknesses
 ----------
@@ -146,8 +196,16 @@ Weaknesses
   to 63 (bytes from both the rows and the recent-output register) have no cover point.
 - Debug unit: read latencies of 65,536 cycles or more wrap; after a block step HALTED is held
   low for a fixed 4 cycles while the lanes' ``stopped`` falls; job trace write statuses are not
-  checked; no unit bench; not synthesized (about 9,700 flops and 35,072 RAM bits on server,
-  counted from the RTL).
+  checked; no unit bench. Its last unit run (263,765 cells) was before the event-bus mask: each
+  counter's select and the bus register now take only the bus bits an event can drive
+  (``EVT_USED``, from each event kind's amount width and instances), which halves the unit in a
+  Yosys-only gate count (156,293 to 80,833 gates without the trace ring), not confirmed by a
+  flow run; an event added to the bus counts 0 until its bits are in ``EVT_USED``, and no
+  checker checks the mask.
+- Read DMA: a port can be built without the gather walk (``PORT_GATHER``, about 7 % of the
+  unit without the reorder buffer in a Yosys-only count), but ``amp_top`` does not pass it yet,
+  so every port keeps its walker; a gather command to a port built without one (answered
+  SLVERR) is not tested.
 - Queue QoS: the dispatch pick over the 64-bit queue vector is one pipeline stage (prefix ORs),
   with the stage registers one-hot; in the unit run the dispatch arbiter is not among the 2,000
   worst end points (above +459.6 ps buffered). A queue that becomes eligible for fetch is granted
@@ -155,17 +213,35 @@ Weaknesses
   cycle, and a cache credit freed in a cycle reaches the fetch arbiter one cycle later (the
   registered start condition). The queue manager's least margin is +81.0 ps buffered, from the
   completion engine to the head pointers (48 levels).
-  Dispatch shares are printed by ``tb_queue_qos_wrr`` but not checked: the weight-0 queue holds
-  about 2 of the 16 cache entries, so no window keeps every queue's dispatch backlogged; the
-  weighted round robin at dispatch is not verified by a test (fetch shares are).
+  ``tb_queue_qos_wrr`` checks the dispatch shares of decompress jobs (inflate-lane port
+  handshakes) over the longest run in which every queue had a cached job waiting, 30 and 31
+  dispatches on server against the test's minimum of 28; compress dispatch shares are printed
+  only (a grant cannot be timed from the compress port), and the round-robin order inside a
+  round is not checked (only shares).
 - The queue manager's order checker (``amp_qm_order_chk``) binds internal signals of the
   descriptor cache and queue state; it relies on the write DMA returning statuses in open
-  order, a rule of that unit's page. ``tb_dbg_jtrace`` checks ``JTRACE_HEAD + JTRACE_DROPS``
-  against the records issued and at least one drop, not the cycle of each drop.
+  order, a rule of that unit's page. The scoreboard checks the same order at the AXI port in
+  every top-level test (per queue each record's first AW after the previous record's last AW,
+  every destination write issued before the record answered before the record's first AW);
+  writes issued after the record's are not checked against it.
 - Pipelined completions: the record and MSI engines take one record or MSI every 3 cycles
   (server), above the 16-entry cache's bound but not the port's maximum. With 16 record slots
   and 4 trace-write slots a flood of NOPs drops more job trace records than before (within the
   written drop rule).
+- Level best: the checker ``amp_mlane_best_chk`` matches a window's record across its four
+  passes by position and flags, not by its bytes, and none of its properties has been shown to
+  fire; in ``tb_compress_best`` only 2 of 5 jobs on server (1 of 5 on bring-up) of its second
+  register setting depend on the written lengths; the second coding of the rule in
+  ``test_model_best`` was written by the model's author.
+- Mutant m02 (the segment scheduler's done register losing a completion when three arrive in
+  one cycle) is caught by no test; m09 (a descriptor fetch size that ignores the descriptors
+  available) survives ``tb_nop_single`` and ``tb_nop_multi``. With the table credit's request
+  gate removed, also removing the encoder's release wait changes the compressed output, so the
+  31st row removes the request gate only.
+- The soak (``tb_soak``) resets once per run (in its last round, followed by one clean round),
+  places errors only on queues that are not aborted in that round and never on the stateful
+  stream's queue, and never aborts the stateful queue; ``make test`` runs one seed on each
+  configuration (two rounds, the second ending in the reset, and the clean round).
 - Bring-up: a 4,096-token block cannot reach a code deeper than 15 bits (that needs a total
   weight of 4,180), so the length limit is exercised there only by the table builder's unit
   bench with synthetic histograms.

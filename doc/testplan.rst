@@ -83,6 +83,17 @@ Registers, clocks and resets
      - ``tb_reset_traffic``
      - a reset hit jobs in flight (asserted); five resets in random order and phase
      - exists
+   * - Random soak: rounds of compress (every format, level fast and default, every huff mode,
+       lanes 0/1/2/4, primes, up to split-sized), decompress (zlib streams of levels 0 to 9 and
+       every strategy in every frame; a stateful stream split into 2 to 6 jobs) and NOP jobs on
+       up to six queues of both classes, AXI SLVERR/DECERR on sources and outputs, a queue abort
+       and restart, a reset under traffic and a clean round after it, latency, jitter,
+       reordering and backpressure on every channel; records against the model, outputs against
+       the model and zlib, stateful outputs concatenated against the plain bytes
+     - ``tb_soak`` (one seed in ``make test``; ``make soak`` for more seeds and rounds)
+     - every placed error range hit, the reset found jobs in flight, an abort round aborted a
+       job (asserted)
+     - exists
    * - AXI4-Lite protocol: response held until accepted, one response per request, response
        time bound, no EXOKAY, reset values
      - ``amp_axil_sub_chk`` (every top test)

@@ -390,11 +390,12 @@ Job trace
 inflate lane come with it. The compression lane mask is kept per tag in flops (16 x
 NUM_CLANES): cleared at JOB_CACHED, bit ``l`` set at a ``clane_seg[l]`` handshake of the tag.
 With ``JTRACE_CTRL.ENABLE`` and ``JTRACE_SIZE != 0`` the trace record's first 40 bytes (the rest
-is zero) are pushed into a 4-entry record queue (``amp_ram_1r1w``, 4 x 320). The writer pops
-it, opens a 64-byte stream at ``JTRACE_BASE + 64 x (JTRACE_HEAD mod 2^JTRACE_SIZE)`` with
-capacity 64 and the record's tag, sends ``64 / DATA_BYTES`` beats (the last with
-``dat_last``), and increments ``JTRACE_HEAD`` at the open handshake. Stream statuses are
-accepted and not checked.
+is zero) are pushed into a 4-entry record queue (``amp_ram_1r1w``, 4 x 320). The writer takes
+the oldest entry, opens a 64-byte stream at ``JTRACE_BASE + 64 x (JTRACE_HEAD mod
+2^JTRACE_SIZE)`` with capacity 64 and the record's tag, sends ``64 / DATA_BYTES`` beats (the
+last with ``dat_last``), and increments ``JTRACE_HEAD`` at the open handshake. The entry stays
+in the record queue, and counts toward its four, until the trace port takes its last data
+beat. Stream statuses are accepted and not checked.
 
 The trace port never holds the queue manager back: its record pulse is only observed. When a
 record is issued while the record queue is full (the trace port has fallen four records

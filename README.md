@@ -61,6 +61,16 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, Python 3.11.
   plan, "Formal proofs"). A proof that is not proved (failed, undecided, timed out) fails it.
 - `make synth` (not part of CI): the OpenROAD flow's synthesis of the server configuration on
   ASAP7 and its slow-corner timing, with cells and RAM bits per unit (`doc/synthesis.rst`).
+- `make pnr` (not part of CI): the stock OpenROAD flow's layout of the bring-up configuration
+  unit by unit (`PNR_UNITS` selects units) at the slow and fast corners, failing on an unrouted
+  net, a router DRC violation, a negative setup or hold slack or a report it cannot read
+  (`syn/pnr_run.sh`, `syn/pnr_report.py`; synthesis page, "Layout").
+- `make coverage`, `make mutants` (not part of CI, not yet run end to end: `doc/known_issues.rst`):
+  the test list on Verilator coverage builds with the line, branch and cover-point report of
+  `dv/coverage`; the deliberate test bugs of `dv/mutants/mutants.csv`, each applied to a copy of
+  the tree and run against its test.
+- `make soak` (not part of CI): the random top-level soak `tb_soak` on more seeds and rounds;
+  `make test` runs its one short seed.
 
 A full `.ci/run` took 31 minutes on an 8-core machine (`make test` 21.5 minutes, 478 passed and
 3 expected failures; `make formal` under a minute; 169 CPU minutes of user time), measured once on
@@ -90,7 +100,9 @@ a clean clone.
   32 B per cycle, combined over segments; match lanes with a 16-bank double-bank hash table,
   bank-indexed steering and counted drops, a two-deep chain, in-flight forwarding, a history
   RAM for extension to length 258 and distance 32768, greedy (fast) and one-position lazy
-  (default) selection; token buffers with per-block histograms (8 tokens per cycle); a shared
+  (default) selection, and a high-ratio level (best: eight-slot hash chains searched in four
+  passes per window at a quarter of the lane's rate, two-position lazy selection, nice and
+  good-enough lengths in BEST_NICE and BEST_GOOD, a chain-depth event); token buffers with per-block histograms (8 tokens per cycle); a shared
   Huffman table builder (sort, length-limited canonical codes, run-length coded code lengths,
   exact stored/fixed/dynamic costs, `huff=auto` choice); encoders for fixed, dynamic and stored
   blocks with raw, zlib and gzip framing; ordered output of split jobs through per-lane holding
@@ -128,6 +140,9 @@ clock; fixed seeds), or by `make synth`.
 | one lane on 512 KiB, huff=fixed, fast, doorbell to record | 7.909 B/cycle (200-cycle memory) | 3.986 B/cycle (100-cycle memory) | lane 8 / 4 | `tb_compress_rate` |
 | aggregate read rate, every compress lane streaming, 200-cycle memory | 31.89 B/cycle | 2.99 B/cycle | 95 % of 32 (server) | `tb_rd_throughput` |
 | match lane alone, sustained | 8.000 B/cycle | 4.000 B/cycle | 8 / 4 | unit `tb_mlane_throughput` |
+| match lane alone at level best, sustained, on the bench's hardest inputs (priming) | 2.000 (4.000) B/cycle | 1.000 (2.000) B/cycle | 2 / 1 | unit `tb_mlane_best_rate` |
+| level best, 512 KiB mix, prime 8K, lanes 4, huff=dynamic, doorbell to record; per lane (its segments' bytes over their cycles) | 6.907 B/cycle; 2.050-2.107 B/cycle | 1.296 B/cycle; segments 0.66-1.00 | per lane 2 / 1 | `tb_compress_best_mix` |
+| level best output size on that job against zlib level 6 / level 9 / this block's default level | 108.6 % / 108.8 % / 94.8 % | 113.3 % of level 6 | at most 105 % of level 6 (server) | `tb_compress_best_mix` |
 | match lane priming (prime bytes per cycle, middle half of the prime) | 16.000 B/cycle (64.0 cycles per KiB) | 8.000 B/cycle (128.0-128.1 cycles per KiB) | twice the search rate | unit `tb_mlane_prime_rate` |
 | table builder, full alphabets, huff=dynamic: latency / sustained | 818 cycles / 426 cycles per table | 852 / 427 | about 900 / 512 | unit `tb_htb_rate` |
 | table builder, huff=auto block that ends dynamic: request to end of result | - | 922 cycles | about 900 | unit `tb_htb_rate` |
@@ -137,15 +152,17 @@ clock; fixed seeds), or by `make synth`.
 | NOP, doorbell to record, 100-cycle memory | 143 cycles | 149 cycles | - | `tb_nop_latency` |
 | jobs per 1,000 cycles on one queue, 200-cycle write responses: NOP / 4 KiB compress | 37.83 / 4.00 | 10.12 / 0.95 | - | `tb_cmpl_pipelined` |
 | throughput loss with every counter and both traces on: 512 KiB compress / inflate | -0.11 % / 0.08 % | - / 0.22 % | under 1 % | `tb_dbg_overhead` |
-| slow-corner worst slack before placement, unit by unit (core clock), raw view: csr, rdma, tokbuf, wdma, dbg, enc, qm (enc +523.8 ps and qm +81.0 ps with pre-placement buffer trees) | +1,102.0, +384.0, +470.1, +925.4, +585.2, +436.2, +248.5 ps | - | >= 0 at 500 MHz | `AMP_UNIT=<unit> make synth` |
-| the same, units changed since their last run (not timed in this tree): mlane (2W priming), seg (conveyor, grouped holding buffer), ilane (consumption path, history rows); htb never finished | last runs: mlane +728.4 ps; seg -3,290.2 ps raw, +622.7 ps buffered; ilane -112.0 ps | - | >= 0 | `AMP_UNIT=<unit> make synth` |
+| slow-corner worst slack before placement, unit by unit (core clock), raw / with pre-placement buffer trees: seg, mlane (level best), enc, qm | +656.1 / +426.6, +767.7 / +676.5, +436.2 / +523.8, +248.5 / +81.0 ps | - | >= 0 at 500 MHz | `AMP_UNIT=<unit> make synth` |
+| the same, raw view, last runs of csr, rdma, tokbuf, wdma, dbg (rdma and dbg area changes of this tree not synthesized) | +1,102.0, +384.0, +470.1, +925.4, +585.2 ps | - | >= 0 | `AMP_UNIT=<unit> make synth` |
+| the same, failing: ilane (from the bit reader's bit count); htb has no figure | -558.0 / -889.8 ps (580 / 693 end points) | - | >= 0 | `AMP_UNIT=ilane make synth` |
+| layout, bring-up, register unit: worst setup / hold slack at the slow and fast corners, DRC, unrouted nets | - | WC +904.9 / +64.9 ps, BC +1,054.2 / +30.7 ps, 0, 0 | >= 0, 0, 0 | `make pnr PNR_UNITS=csr` |
 | register clock, register unit alone | +2,878.0 ps | - | >= 0 at 200 MHz | `AMP_UNIT=csr make synth` |
 
 Cells and RAM bits per unit are on the synthesis page (`doc/synthesis.rst`); the table builder
 has no figure, and the whole design has not been synthesized (its runs ran out of memory, or
 were stopped by a memory guard, on a machine shared with other builds). The 500 MHz clock
-and the 27 B/cycle compression target are missed: `doc/known_issues.rst` gives the figures and
-causes.
+(inflate lane), the 27 B/cycle compression target and level best's size target are missed,
+and only one unit has been laid out: `doc/known_issues.rst` gives the figures and causes.
 
 ## Repository layout
 
