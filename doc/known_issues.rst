@@ -91,16 +91,16 @@ Each is a row of ``dv/known_failures.csv``; it runs in ``make test`` and reports
 failure.
 
 - ``tb_compress_throughput`` (server): 22.92 B/cycle against 27 (above).
-- ``tb_compress_table_credit_hold`` (server, bring-up): its construction check fails ("did not
-  stop in the page's narrow state"). Its stop point was tuned on the buffering between the token
-  port and the writer port, which this release changed twice: the encoder's merged-beat skid
-  buffer holds two more merged beats (encoder page, "Pipeline"), and under the conveyor split a
-  ``lanes = 2`` job below 128 KiB plus two primes has two segments, so no segment's output
-  passes the 128 KiB holding buffer on server. The construction must be rebuilt from those
-  pages (on server a four-segment job of about 720 KiB spread over four lanes). The credit it
-  guards is also proved (``make formal``, ``tokbuf_credit`` and ``enc_credit``), and with the
-  credit removed in a copy of the RTL the test's cycle watchdog fired on bring-up (the job never
-  got its record), before this release's changes.
+- ``tb_compress_table_credit_hold`` (server): rebuilt on the conveyor split (on server an
+  840 KiB ``lanes = 2`` job of four segments on the four lanes, the tuned segment 2 stopped on
+  this design's measured stop; on bring-up two segments of 96 KiB, where it passes). Its one
+  server run reached the page's narrow state and completed its first round and was stopped in
+  the second for time, so it has not been shown to pass on server. With the token buffer's
+  request gate removed in a copy of the RTL (``make mutants``, row m31) its cycle watchdog fires
+  on bring-up. The credit it guards is also proved (``make formal``, ``tokbuf_credit`` and
+  ``enc_credit``).
+- ``tb_compress_best_mix`` (server): level best's output is 108.6 % of zlib level 6's against at
+  most 105 % (above).
 
 Sign-off checks not run
 -----------------------
@@ -153,8 +153,8 @@ Weaknesses
   room is left the lane waits, as before. A read error during a read-back is reported as an
   AXI write error; bytes held in a holding buffer when a job is stopped are still written.
 - The table credit (two requests per lane, table builder page) removes a deadlock found by
-  reasoning. ``tb_compress_table_credit_hold`` no longer reaches its construction (failing
-  tests, above). Its three credit properties of the page (halves plus pending requests,
+  reasoning. ``tb_compress_table_credit_hold`` passes on bring-up and has not been shown to
+  pass on server (failing tests, above). Its three credit properties of the page (halves plus pending requests,
   type-queue level plus pending requests, the token-port hold after an end-of-block beat) are
   bound (``amp_tokbuf_credit_chk``) and, with the encoder side, proved on small parameters.
 - Formal (``make formal``): the encoder's token-port hold and the queue manager's completion

@@ -489,7 +489,8 @@ Verification
 - ``tb_compress_table_credit_hold`` fails its construction check on both configurations at
   that commit (the lane of the dynamic job's segment 1 does not stop in the table builder
   page's narrow state): its stop point was tuned on the buffering before ``MS``, which holds
-  two merged beats more (*Pipeline*). No bound assertion fired in either run.
+  two merged beats more (*Pipeline*). No bound assertion fired in either run. The test was
+  rebuilt since on the conveyor split (known issues, "Failing tests").
 - The code table RAMs are 5 fake-RAM macros (128 x 64) per literal/length copy under the
   ASAP7 mapping, 40 per server lane, with 19 of 64 bits used; packing three entries per word
   (written on every third ``tbl`` beat, which arrive in symbol order) would cut that to 2 per
