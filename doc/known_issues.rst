@@ -257,7 +257,8 @@ Weaknesses
   with its own address registers (20 macros per address net), not synthesized. The read DMA's
   buffered margin is +204 ps over 43 logic levels (shared credit counter).
 - The unit synthesis tops (``syn/amp_syn_<unit>.sv``) are linted by ``syn/lint_tops.sh``
-  (slang, Verilator ``-Wall``, Verible), which ``make lint`` does not call.
+  (slang, Verilator ``-Wall``, Verible), which ``make lint`` does not call, and only with the
+  server parameter selection (their bring-up selection, ``AMP_BRINGUP``, was linted by hand).
 - The simulation builds make public only the ports and nets of ``amp_top`` and its interface
   instances (``dv/tests/top/amp_top_public.vlt``) and the bench wrappers' signals
   (``dv/tests/units/common/unit_public.vlt``): a test that reads a signal deeper needs a line

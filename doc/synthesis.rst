@@ -516,7 +516,8 @@ Earlier runs, on older trees:
   copy): stopped in ABC's mapping of the sorter 47 min after its start, to free memory for a
   whole run; no figures.
 
-Not run: placement and routing, the fast corner, hold.
+Not run for the server configuration: placement and routing, the fast corner, hold (the
+bring-up configuration's layout is under "Layout").
 
 Layout (``make pnr``)
 ---------------------
