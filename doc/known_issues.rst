@@ -93,9 +93,12 @@ failure.
 - ``tb_compress_throughput`` (server): 22.92 B/cycle against 27 (above).
 - ``tb_compress_table_credit_hold`` (server): rebuilt on the conveyor split (on server an
   840 KiB ``lanes = 2`` job of four segments on the four lanes, the tuned segment 2 stopped on
-  this design's measured stop; on bring-up two segments of 96 KiB, where it passes). Its one
-  server run reached the page's narrow state and completed its first round and was stopped in
-  the second for time, so it has not been shown to pass on server. With the token buffer's
+  this design's measured stop; on bring-up two segments of 96 KiB, where it passes). On server
+  its first round reaches the page's narrow state on every lane and completes (the record
+  50,134 cycles after the release); its second round ends on the test's 400,000-cycle wait for
+  every lane's token buffer input and encoder output to stall while W is held, with that
+  round's job still without its record. Not analysed further: whether the lanes never all stall
+  in the second round's construction or the job does not finish is not known. With the token buffer's
   request gate removed in a copy of the RTL (``make mutants``, row m31) its cycle watchdog fires
   on bring-up. The credit it guards is also proved (``make formal``, ``tokbuf_credit`` and
   ``enc_credit``).

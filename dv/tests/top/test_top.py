@@ -40,19 +40,20 @@ CONFIGS = {
 }
 TB_DIR = Path(__file__).resolve().parent
 # The longest tests first, so that the parallel run does not end on one of them: module and
-# configuration, longest first, by their wall times in one make test run (-n 4, on a loaded
-# machine, so the ranking is approximate); the others follow by module name, server first.
-LONG_FIRST = ("tb_compress_large-bringup", "tb_compress_size-server",
-              "tb_compress_random-server", "tb_compress_prime_edge-bringup",
-              "tb_compress_random-bringup", "tb_compress_throughput-bringup",
-              "tb_compress_large-server", "tb_compress_throughput_fixed-bringup",
-              "tb_compress_size-bringup", "tb_compress_compaction-bringup",
-              "tb_compress_rate-server", "tb_compress_prime_edge-server",
-              "tb_compress_overlap-server", "tb_compress_split-bringup",
-              "tb_compress_rate-bringup", "tb_compress_split-server",
-              "tb_compress_compaction-server", "tb_compress_dynamic-bringup",
-              "tb_compress_split_24-server", "tb_compress_dynamic-server",
-              "tb_compress_throughput_fixed-server", "tb_inflate_stateful-server")
+# configuration, longest first, by their wall times in one make test run (-n 8, on a machine
+# with another build running, so the ranking is approximate); the others follow by module
+# name, server first.
+LONG_FIRST = ("tb_compress_table_credit_hold-server", "tb_compress_large-server",
+              "tb_compress_large-bringup", "tb_compress_size-server", "tb_compress_random-server",
+              "tb_queue_qos_wrr-server", "tb_compress_throughput-bringup",
+              "tb_compress_throughput_fixed-bringup", "tb_inflate_dynerr-server",
+              "tb_queue_qos_wrr-bringup", "tb_inflate_errors-server", "tb_dbg_reads-server",
+              "tb_compress_conveyor-server", "tb_compress_lanes-server",
+              "tb_compress_best_mix-bringup", "tb_compress_prime_edge-bringup",
+              "tb_compress_conveyor-bringup", "tb_inflate_dynblock-bringup",
+              "tb_inflate_dynerr-bringup", "tb_compress_random-bringup", "tb_compress_rate-server",
+              "tb_compress_best_mix-server", "tb_inflate_errors-bringup",
+              "tb_compress_rate-bringup")
 TBS = sorted(p.stem for p in TB_DIR.glob("tb_*.py"))
 
 
