@@ -12,13 +12,17 @@ Features not built
 
 - The short last block of a segment (architecture, "Multi-lane output placement and the segment
   conveyor"): the token buffer closes a block only at ``TB`` tokens or 65,535 source bytes. An
-  early close at three tail thresholds was built on a side branch and measured (about 1,320 to
+  early close at three tail thresholds was built outside this tree and measured (about 1,320 to
   1,450 cycles from a segment's last search cycle to its size being final on server, against
   1,950 to 2,850 without it and the architecture's 600), but the conveyor's timing model
   (``dv/model/timing``, ``rate_rules.py tail``; segment unit page, "Throughput and the segment
   conveyor") rates that rule below no early close (22.43 against 23.04 B/cycle: it stalls the
   search behind the token buffer's two halves) and zones of 16 KiB counted back from each
-  segment's end at 24.32; that rule is not built, so none is in this tree. The 600-cycle aim is
+  segment's end at 24.32. That rule was built outside this tree too (23.23 B/cycle on
+  ``tb_compress_throughput`` there), but it is not in this tree: under it two tests that pass
+  here fail on server (``tb_compress_huff_corner``: its Fibonacci-distance data, 29,253 bytes,
+  no longer fits one block; ``tb_compress_htb_contend``: no full block is followed by a short
+  one), and their constructions are not rebuilt yet. The 600-cycle aim is
   not reachable with two token-buffer halves and the builder's 410 to 830 cycles per table
   (model and probe); a segment's size taken from its last block's table cost rates at 24.22.
 - Next release (requirements, "Next release"): Zstandard frame decompression, LZ4 in both
@@ -251,9 +255,9 @@ Weaknesses
 - Bring-up: split jobs run mostly one segment after another: a later segment waits once its
   16 KiB holding buffer fills, since its provisional bytes stay above the job's output bound.
 - Storage (synthesis page, "Storage"): the token buffers use their register-file macros to
-  38 % (a packed organisation of 96 macros per lane was built on a side branch and synthesized,
-  -1,250.5 ps raw from one read address to 96 macros, +476.6 ps buffered; never simulated, not
-  in this tree), the write DMA port buffers (4,608 bits, just over the flop limit) to 11 % of 5
+  38 % (a packed organisation of 96 macros per lane, in eight row groups with their own
+  registered addresses, was built outside this tree with the zone close, synthesized at
+  +889.7 / +836.5 ps raw / buffered and run at the top level on bring-up; not in this tree), the write DMA port buffers (4,608 bits, just over the flop limit) to 11 % of 5
   macros each, the descriptor cache to one eighth. The inflate history is now two RAMs of
   1,024 x 128 bits per lane: 32 macros by the wrapper's rule instead of 256, not confirmed by a
   synthesis run. The segment unit's holding buffer is eight groups of 512 words per lane, each
