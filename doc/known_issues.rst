@@ -272,15 +272,15 @@ Weaknesses
   there.
 - Bring-up: with 8 reads outstanding and nine read ports the descriptor fetch has no reserved
   read credit (the compaction read port takes it) and waits for the pool when it is busy.
-- ``.ci/run`` took 31 min on an 8-core machine (``make test`` 21 min 30 s, 478 passed and 3
-  expected failures; 169 CPU minutes of user time for the whole run), measured once on a clean
-  clone, past the requirements' aim of half an hour; lint and elab run first and one after the
-  other (about 9 minutes with the package install); on a 2-core machine the run is estimated at
-  about 90 minutes, not measured. The longest tests set the wall time: ``tb_compress_large``
-  (528 s server, 446 s bring-up), ``tb_compress_size`` and ``tb_compress_random`` (server, about
-  380 s), the bring-up 512 KiB throughput tests (about 370 s each), ``tb_compress_conveyor``
-  (258 s server, 165 s bring-up); the first tests' times include the wait for the simulator
-  builds.
+- ``.ci/run`` took 33 min on an 8-core machine (``make test`` 24 min 34 s, 552 passed and 3
+  expected failures; ``make formal`` 12 of 12; 195 CPU minutes of user time for the whole run),
+  measured once on a clean clone, past the requirements' aim of half an hour; lint and elab run
+  first and one after the other (about 13 minutes with the package install); on a 2-core
+  machine the run is estimated at well over 90 minutes, not measured. The longest tests set the
+  wall time: ``tb_compress_table_credit_hold`` on server (930 s, an expected failure that ends
+  on its construction wait), ``tb_queue_qos_wrr`` (619 s server), ``tb_compress_large`` (513 s
+  server, 423 s bring-up), ``tb_compress_size`` and ``tb_compress_random`` (server, about
+  370 s); the first tests' times include the wait for the simulator builds.
 - Read gather lists with many short entries run below the read DMA's full rate: the walker is
   bound by the list latency, about four entries per read latency.
 - The bring-up configuration's bandwidth is bounded by its 8 reads and 4 writes outstanding.

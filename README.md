@@ -72,9 +72,9 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, Python 3.11.
 - `make soak` (not part of CI): the random top-level soak `tb_soak` on more seeds and rounds;
   `make test` runs its one short seed.
 
-A full `.ci/run` took 31 minutes on an 8-core machine (`make test` 21.5 minutes, 478 passed and
-3 expected failures; `make formal` under a minute; 169 CPU minutes of user time), measured once on
-a clean clone.
+A full `.ci/run` took 33 minutes on an 8-core machine (`make test` 24.5 minutes, 552 passed and
+3 expected failures; `make formal` 12 of 12; 195 CPU minutes of user time), measured once on a
+clean clone.
 
 ## Features in this release
 
