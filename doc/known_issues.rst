@@ -209,10 +209,11 @@ Weaknesses
   Yosys-only gate count (156,293 to 80,833 gates without the trace ring), not confirmed by a
   flow run; an event added to the bus counts 0 until its bits are in ``EVT_USED``, and no
   checker checks the mask.
-- Read DMA: a port can be built without the gather walk (``PORT_GATHER``, about 7 % of the
-  unit without the reorder buffer in a Yosys-only count), but ``amp_top`` does not pass it yet,
-  so every port keeps its walker; a gather command to a port built without one (answered
-  SLVERR) is not tested.
+- Read DMA: ``amp_top`` builds the descriptor fetch, context restore and compaction read-back
+  ports without the gather walk (``PORT_GATHER``, about 7 % of the unit without the reorder
+  buffer in a Yosys-only count; not confirmed by a flow run); a gather command to a port built
+  without one (answered SLVERR) is not tested, and no checker asserts that those requesters
+  never send one (their RTL ties ``cmd_gather`` to 0).
 - Queue QoS: the dispatch pick over the 64-bit queue vector is one pipeline stage (prefix ORs),
   with the stage registers one-hot; in the unit run the dispatch arbiter is not among the 2,000
   worst end points (above +459.6 ps buffered). A queue that becomes eligible for fetch is granted

@@ -308,8 +308,9 @@ reorder-buffer control 2,663, rotator 1,839, AR issue 1,378) are small. Every po
 gather walk, though the descriptor fetch, the two context restores and the compaction read-back
 never send a gather command: with ``PORT_GATHER`` (read DMA page, *Parameters*) those four ports
 are built without it, 16,524 gates (7.2 %) fewer in the same count (a walker without gather 501
-gates against 4,632), once ``amp_top`` passes the port map's ``PORT_GATHER``
-(``syn/amp_syn_rdma.sv`` passes it). The output FIFOs hold a port's share of returned data, so
+gates against 4,632); ``amp_top`` and ``syn/amp_syn_rdma.sv`` pass the port map's
+``PORT_GATHER`` (gather walk on the feeders, inflate lanes and encoders only); no flow run of
+the unit has been made with it. The output FIFOs hold a port's share of returned data, so
 that a stalled requester holds only its own; moving them into one shared RAM would need a head
 register and a read arbiter per port and was not attempted.
 

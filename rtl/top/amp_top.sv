@@ -164,8 +164,22 @@ module amp_top #(
     return c;
   endfunction
 
+  // Ports whose requesters send gather commands: the feeders, the inflate lanes' stream reads
+  // and the encoders' source re-reads. The descriptor fetch, the context restores and the
+  // compaction read-back read one contiguous range and are built without the gather walk.
+  typedef bit rd_gather_t[NUM_RD];
+
+  function automatic rd_gather_t rd_gathers();
+    rd_gather_t g;
+    for (int unsigned p = 0; p < NUM_RD; p++) begin
+      g[p] = (p != RD_QM) && (p < RD_CTX0);
+    end
+    return g;
+  endfunction
+
   localparam rd_share_t RD_MIN = rd_mins();
   localparam rd_share_t RD_CAP = rd_caps();
+  localparam rd_gather_t RD_GATHER = rd_gathers();
 
   // Output holding buffer per compression lane: four windows (server 128 KiB, bring-up 16 KiB),
   // which holds what each later segment of the 512 KiB target job writes before its offset is
@@ -488,7 +502,8 @@ module amp_top #(
     .DATA_BYTES (DATA_BYTES),
     .OUTSTANDING(RD_OUTSTANDING),
     .PORT_MIN   (RD_MIN),
-    .PORT_CAP   (RD_CAP)
+    .PORT_CAP   (RD_CAP),
+    .PORT_GATHER(RD_GATHER)
   ) u_rdma (
     .clk_i        (core_clk_i),
     .rst_ni       (rdma_rst_n),
