@@ -115,6 +115,8 @@ module amp_ilane
   logic        [   LATE2_W-1:0]               cons_late2;
   logic        [    LANE_W-1:0]               bb;
   logic        [    BCNT_W-1:0]               bcnt;
+  logic                                       bcnt_ge_loop;
+  logic                                       bcnt_ge_step;
   logic                                       in_end;
   logic                                       in_err;
   logic        [           1:0]               in_resp;
@@ -550,6 +552,8 @@ module amp_ilane
     .cons_late2_i(cons_late2),
     .bb_o        (bb),
     .bcnt_o      (bcnt),
+    .ge_loop_o   (bcnt_ge_loop),
+    .ge_step_o   (bcnt_ge_step),
     .end_o       (in_end),
     .err_o       (in_err),
     .resp_o      (in_resp),
@@ -637,6 +641,8 @@ module amp_ilane
     .held_o      (dec_held),
     .bb_i        (bb),
     .bcnt_i      (bcnt),
+    .ge_loop_i   (bcnt_ge_loop),
+    .ge_step_i   (bcnt_ge_step),
     .end_i       (in_end),
     .err_i       (in_err),
     .resp_i      (in_resp),

@@ -33,7 +33,9 @@ module amp_ilane_dec
   output logic                                    held_o,
   // Bit reader
   input  logic       [  LANE_W-1:0]               bb_i,          // first bits of the window
-  input  logic       [  BCNT_W-1:0]               bcnt_i,
+  input  logic       [  BCNT_W-1:0]               bcnt_i,        // a register
+  input  logic                                    ge_loop_i,     // bcnt_i >= LOOP_BITS
+  input  logic                                    ge_step_i,     // bcnt_i >= STEP_BITS
   input  logic                                    end_i,
   input  logic                                    err_i,
   input  logic       [         1:0]               resp_i,
@@ -110,6 +112,14 @@ module amp_ilane_dec
     D_HALT
   } dec_state_e;
 
+  // Bit offset of an error verdict, formed after the end capture's registers: the end of the
+  // bits present (a cut field), the current position, or none (an AXI read error).
+  typedef enum logic [1:0] {
+    OFF_END,
+    OFF_POS,
+    OFF_ZERO
+  } off_sel_e;
+
   dec_state_e                      state_q;
   dec_state_e                      state_d;
   logic                            bfinal_q;
@@ -130,7 +140,7 @@ module amp_ilane_dec
   logic                            err_set;
   logic         [        7:0]      err_st;
   logic         [        7:0]      err_code;
-  logic         [  POS_W-1:0]      err_off;
+  off_sel_e                        err_off;
   logic                            susp;
   ctx_state_t                      sav_q;
   ctx_state_t                      sav_d;
@@ -138,6 +148,13 @@ module amp_ilane_dec
   logic                            end_take;
   logic                            end_pend_q;
   dec_end_t                        rec_q;
+  logic                            rec_fr_q;
+  off_sel_e                        rec_off_q;
+  logic                            rec_susp_q;
+  logic         [  POS_W-1:0]      rec_pos_q;
+  logic         [ BCNT_W-1:0]      rec_bcnt_q;
+  logic         [  POS_W-1:0]      rec_off_val;
+  dec_end_t                        rec_full;
   ctx_state_t                      sav_c_q;
   // Framing parser
   logic                            fr_hdr_start;
@@ -269,6 +286,7 @@ module amp_ilane_dec
     .len_i      (len_q),
     .bb_i       (bb_i[LOOP_BITS-1:0]),
     .bcnt_i     (bcnt_i),
+    .ge_loop_i  (ge_loop_i),
     .end_i      (end_i),
     .pos_i      (pos_i),
     .tll_addr_o (tll_addr_o),
@@ -329,7 +347,7 @@ module amp_ilane_dec
     end
   end
 
-  assign bits_ok = end_i | (bcnt_i >= BCNT_W'(STEP_BITS));
+  assign bits_ok = end_i | ge_step_i;
   assign has_xb = (ent.kind == ENT_LEN) | (ent.kind == ENT_DIST);
   assign need = 5'(ent.cl) + (has_xb ? 5'(ent.xb) : 5'd0);
   assign xval = 13'((bb_i[STEP_BITS-1:0] >> ent.cl) & ((28'd1 << ent.xb) - 28'd1));
@@ -377,7 +395,7 @@ module amp_ilane_dec
     err_set      = 1'b0;
     err_st       = ST_DATA_ERR;
     err_code     = ERR_TRUNCATED;
-    err_off      = pos_i + POS_W'(bcnt_i);
+    err_off      = OFF_END;
     case (state_q)
       D_HDR: begin
         cons = CONS_W'(fr_cons);
@@ -407,7 +425,7 @@ module amp_ilane_dec
         end else begin
           err_set  = 1'b1;
           err_code = ERR_BAD_BLOCK_TYPE;
-          err_off  = pos_i;
+          err_off  = OFF_POS;
         end
       end
       D_SALIGN: begin
@@ -420,7 +438,7 @@ module amp_ilane_dec
         end else if (bb_i[31:16] != ~bb_i[15:0]) begin
           err_set  = 1'b1;
           err_code = ERR_BAD_STORED_LEN;
-          err_off  = pos_i;
+          err_off  = OFF_POS;
         end else begin
           cons    = CONS_W'(32);
           srem_d  = bb_i[15:0];
@@ -452,7 +470,7 @@ module amp_ilane_dec
         if (dh_fail) begin
           err_set  = 1'b1;
           err_code = dh_err;
-          err_off  = (dh_err == ERR_TRUNCATED) ? pos_i + POS_W'(bcnt_i) : pos_i;
+          err_off  = (dh_err == ERR_TRUNCATED) ? OFF_END : OFF_POS;
         end else if (dh_susp) begin
           err_set = 1'b1;
         end else if (dh_done) begin
@@ -464,7 +482,7 @@ module amp_ilane_dec
           if (bld_fail_i) begin
             err_set  = 1'b1;
             err_code = bld_err_i;
-            err_off  = pos_i;
+            err_off  = OFF_POS;
           end else begin
             state_d = D_SYM;
           end
@@ -483,7 +501,7 @@ module amp_ilane_dec
             end
             default: ;
           endcase
-        end else if ((lp_kind == SK_SLOW) && (end_i || (bcnt_i >= BCNT_W'(LOOP_BITS)))) begin
+        end else if ((lp_kind == SK_SLOW) && (end_i || ge_loop_i)) begin
           // A long code at the current position: its rank is registered now and the
           // second-level read follows. Its command comes from D_L2W, two cycles on, after the
           // last push of the value stages (a step of the previous cycle pushes in the next).
@@ -506,7 +524,7 @@ module amp_ilane_dec
             end else begin
               err_set  = 1'b1;
               err_code = want_dist_q ? ERR_BAD_DIST_SYM : ERR_BAD_LITLEN_SYM;
-              err_off  = pos_i;
+              err_off  = OFF_POS;
             end
           end else if (trunc) begin
             err_set = 1'b1;
@@ -542,7 +560,7 @@ module amp_ilane_dec
           end else begin
             err_set  = 1'b1;
             err_code = want_dist_q ? ERR_BAD_DIST_SYM : ERR_BAD_LITLEN_SYM;
-            err_off  = pos_i;
+            err_off  = OFF_POS;
           end
         end
       end
@@ -577,7 +595,7 @@ module amp_ilane_dec
       if ((err_code == ERR_TRUNCATED) && err_i) begin
         err_st   = ST_AXI_RD_ERR;
         err_code = (resp_i == AXI_RESP_DECERR) ? ERR_AXI_DECERR : ERR_AXI_SLVERR;
-        err_off  = '0;
+        err_off  = OFF_ZERO;
       end else if ((err_code == ERR_TRUNCATED) && !last_i) begin
         // The source ended inside a field and the stream continues in a later job.
         susp = 1'b1;
@@ -586,15 +604,12 @@ module amp_ilane_dec
   end
 
   always_comb begin
-    err_rec          = '0;
-    err_rec.status   = err_st;
-    err_rec.err      = err_code;
-    err_rec.off      = err_off;
-    err_rec.consumed = SBYTE_W'(err_off >> 3);
+    err_rec        = '0;
+    err_rec.status = err_st;
+    err_rec.err    = err_code;
     if (susp) begin
       err_rec.status = ST_OK;
       err_rec.err    = ERR_NONE;
-      err_rec.off    = '0;
       err_rec.susp   = 1'b1;
     end
   end
@@ -737,7 +752,7 @@ module amp_ilane_dec
       sav_q.phase    <= PH_END;
       sav_q.gz_flg   <= rs_i.gz_flg;
     end else if (end_pend_q) begin
-      end_q <= rec_q;
+      end_q <= rec_full;
       sav_q <= sav_c_q;
     end
   end
@@ -767,10 +782,33 @@ module amp_ilane_dec
     end
   end
 
+  // The error verdict is captured without its offset: the offset's select, the position and
+  // the count are registered and the offset (a 51-bit add) is formed from them in the cycle of
+  // end_pend_q, so the decision reaches only narrow capture registers. The framing parser's
+  // record is captured whole. A suspend keeps the offset 0 and the byte count of the end of the
+  // bits present.
   always_ff @(posedge clk_i) begin
     if (state_q != D_END) begin
-      rec_q   <= (state_q == D_HDR || state_q == D_TRL) && fr_end ? fr_rec : err_rec;
-      sav_c_q <= sav_d;
+      rec_fr_q   <= (state_q == D_HDR || state_q == D_TRL) && fr_end;
+      rec_q      <= (state_q == D_HDR || state_q == D_TRL) && fr_end ? fr_rec : err_rec;
+      rec_off_q  <= err_off;
+      rec_susp_q <= susp;
+      rec_pos_q  <= pos_i;
+      rec_bcnt_q <= bcnt_i;
+      sav_c_q    <= sav_d;
+    end
+  end
+
+  always_comb begin
+    case (rec_off_q)
+      OFF_END: rec_off_val = rec_pos_q + POS_W'(rec_bcnt_q);
+      OFF_POS: rec_off_val = rec_pos_q;
+      default: rec_off_val = '0;
+    endcase
+    rec_full = rec_q;
+    if (!rec_fr_q) begin
+      rec_full.off      = rec_susp_q ? '0 : rec_off_val;
+      rec_full.consumed = SBYTE_W'(rec_off_val >> 3);
     end
   end
 endmodule : amp_ilane_dec

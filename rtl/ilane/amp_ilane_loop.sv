@@ -26,7 +26,8 @@ module amp_ilane_loop
   input  logic     [          8:0]               len_i,        // length of the pending distance
   // Bit reader window
   input  logic     [LOOP_BITS-1:0]               bb_i,         // first bits of the window
-  input  logic     [   BCNT_W-1:0]               bcnt_i,
+  input  logic     [   BCNT_W-1:0]               bcnt_i,       // a register
+  input  logic                                   ge_loop_i,    // bcnt_i >= LOOP_BITS, a register
   input  logic                                   end_i,
   input  logic     [    POS_W-1:0]               pos_i,
   // Loop tables (combinational reads at fixed window offsets)
@@ -119,8 +120,8 @@ module amp_ilane_loop
   // A literal's or a length's bits are at most LL1_BITS + LEN_XB_MAX, below NDOFS.
   assign sel = OFS_W'(e0.t);
 
-  // Bits present behind each offset p, from the bit count alone (in parallel with the table
-  // reads): a code of t bits at offset p fits when t <= bcnt - p. room_neg_at: fewer than p
+  // Bits present behind each offset p, from the bit count register alone (in parallel with the
+  // table reads): a code of t bits at offset p fits when t <= bcnt - p. room_neg_at: fewer than p
   // bits; room_big_at: 32 or more bits behind p, so any code fits; else the low five bits
   // room_at are compared with t. The fit of a table entry is then a 5-bit compare, with no add
   // in front of it.
@@ -245,7 +246,7 @@ module amp_ilane_loop
   // value stages are empty (commands stay in stream order), as does the single-step path.
   assign empty_o = ~v1_valid_q & ~v2_valid_q;
   assign room_ok = (4'(cmd_level_i) + 4'(v1_valid_q) + 4'(v2_valid_q) + 4'd1) <= 4'(CMD_DEPTH);
-  assign go_o = sym_i & (end_i | (bcnt_i >= BCNT_W'(LOOP_BITS))) & room_ok &
+  assign go_o = sym_i & (end_i | ge_loop_i) & room_ok &
       (lp_kind != SK_SLOW) & ((lp_kind != SK_EOB) | empty_o);
   // The loop tables mark a long code (link entry) by a non-zero bit count and a pattern with no
   // code by zero, both of the slow kind.
@@ -255,7 +256,7 @@ module amp_ilane_loop
   // has lp_cons 0 already, so the gate needs only the conditions known before the selection
   // by e0.t: the loop state, the bits present, FIFO room, and an end of block at offset 0
   // waiting for the value stages. Equal to go_o ? lp_cons : 0.
-  assign take = sym_i & (end_i | (bcnt_i >= BCNT_W'(LOOP_BITS))) & room_ok &
+  assign take = sym_i & (end_i | ge_loop_i) & room_ok &
       ~(~want_dist_i & (e0.k == TK_EOB) & ~empty_o);
   assign cons_o = take ? lp_cons : '0;
   assign cons1_o = take ? lp_c1 : '0;
