@@ -193,26 +193,32 @@ cons_lb + cons_late``: ``cons_lb``, whole bytes (the stored-block copy, else 0),
 from registers; ``cons_late``, 0 to 63 bits (every other step: a loop step, a header field, a
 single-step symbol; 0 in the stored-block copy), late, from the symbol loop. The late part takes
 no wide shift in its cycle. The buffer register keeps the late bits of the previous cycle in
-front of the window (``fine_q``, 6 bits) and drops them in the next cycle together with the
-early part (``cons_lb + fine_q``, both from registers); the buffer register thus holds ``vcnt_q
-= bcnt + fine_q`` valid bits, at most 256, and that count is the register kept: ``vcnt_q`` takes
-``vcnt_q + append - cons_lb - fine_q`` (registers only), and the exact count the decoder sees is
-``bcnt = vcnt_q - fine_q``, a subtraction of two registers at the start of the cycle, so the
-late part reaches no adder of the bit reader. The first 48 bits of the window, every bit the
-decoder reads outside the stored-block copy, are formed exactly in a register of their own
-(``head_q``), by a late shift of 111 bits of the early-shifted buffer: 48 outputs, so the late
-select lines drive few multiplexers. The late shift takes the late part in two parts whose sum
-it is: ``cons_late1`` (0 to 15), the code at offset 0 of a loop step, known as soon as the loop
-table's offset-0 read, and ``cons_late2`` (0 to 63), the second code of a pair, a pending
-distance, or the whole late part of any other step, known last; the 111 bits are shifted by the
-first (111 outputs) while the loop selects the second, then by the second (48 outputs). The
-window the decoder sees is ``head_q`` followed by the buffer register shifted by ``fine_q``
-(bits 48 to 127, used only as stored-block payload). There is no bubble between chunks: a stored block
-moves 128 bits per cycle while a chunk of 128 bits arrives per cycle. ``end`` is set when the
-chunk with ``last`` was appended; then no further bits will come and a missing bit is
-``TRUNCATED`` (or ``AXI_RD_ERR`` when the read ended with an error). The position register lags
-one cycle behind the consumption (it is the sum of two registers where it is used), keeping the
-36-bit add off the symbol loop.
+front of the window (``fine_q``, 6 bits) and drops them in the next cycle by a shift by that
+register, then places the chunk behind the window's bits (a shift by the count register) and
+drops the early part in whole bytes; the buffer register thus holds ``bcnt + fine_q`` valid
+bits, at most 256. The count kept is the exact count the decoder sees, ``bcnt_q``, with two
+flags beside it, at least 48 bits present (the loop's step) and at least 28 (the single-step
+path), all registers formed in the cycle before from the next count: the buffer's count
+``vcnt = bcnt_q + append - cons_lb`` (early), less the late part for the count, and for a
+flag ``bcnt >= n`` as ``vcnt - n >= cons_late`` (the borrow and high bits from the early part,
+then a 6-bit compare with the late part). So every bits-present decision of the decoder starts
+at a flop, and the late part reaches one subtraction and the flags' 6-bit compares, beside the
+window's late shift. The first 48 bits of the window, every bit the decoder reads outside the
+stored-block copy, are formed exactly in a register of their own (``head_q``), by a late shift
+of 111 bits of the buffer before its early shift (the early and the late part are never both
+non-zero; with an early part the head is the early-shifted buffer's first bits): 48 outputs, so
+the late select lines drive few multiplexers. The late shift takes the late part in two parts
+whose sum it is: ``cons_late1`` (0 to 15), the code at offset 0 of a loop step, known as soon
+as the loop table's offset-0 read, and ``cons_late2`` (0 to 63), the second code of a pair, a
+pending distance, or the whole late part of any other step, known last; the 111 bits are
+shifted by the first (111 outputs) while the loop selects the second, then by the second (48
+outputs). The window the decoder sees is ``head_q`` followed by the buffer register shifted by
+``fine_q`` (bits 48 to 127, used only as stored-block payload). There is no bubble between
+chunks: a stored block moves 128 bits per cycle while a chunk of 128 bits arrives per cycle.
+``end`` is set when the chunk with ``last`` was appended; then no further bits will come and a
+missing bit is ``TRUNCATED`` (or ``AXI_RD_ERR`` when the read ended with an error). The
+position register lags one cycle behind the consumption (it is the sum of two registers where it
+is used), keeping the 36-bit add off the symbol loop.
 
 Framing (``amp_ilane_frame``)
 -----------------------------
@@ -561,23 +567,32 @@ register-to-register paths, each one cycle:
      - Logic in the cycle
      - Ends at
    * - Symbol loop
-     - from the window (bit buffer bits 0 to 47), the bit count and the decoder state: 11
-       literal/length and 16 distance loop-table reads at fixed offsets, in parallel; per
-       offset the 5-bit fit compare of ``t`` with ``bcnt - p`` (formed from registers beside
-       the reads); the 16-to-1 selection by ``e0.t``; the step's kind and ``go``; the
-       consumption in two parts, gated by conditions known before the selection (the loop
-       state, bits present, FIFO room, an end of block at offset 0 waiting for the value
-       stages), not by ``go``; the late shift of 111 bits by the first part (overlapping the
-       selection), then to 48 bits by the second. The sum ``p + t`` and the total consumption
-       end in ``fine_q`` and the position's consumption register, with no shift after them
+     - from the window (bit buffer bits 0 to 47), the bit count register ``bcnt_q``, its
+       flags and the decoder state: 11 literal/length and 16 distance loop-table reads at
+       fixed offsets, in parallel; per offset the 5-bit fit compare of ``t`` with ``bcnt_q -
+       p`` (formed from the count register beside the reads); the 16-to-1 selection by
+       ``e0.t``; the step's kind and ``go``; the consumption in two parts, gated by conditions
+       known before the selection (the loop state, the registered flag of 48 bits present,
+       FIFO room, an end of block at offset 0 waiting for the value stages), not by ``go``;
+       the late shift of 111 bits by the first part (overlapping the selection), then to 48
+       bits by the second. The sum ``p + t`` and the total consumption end in ``fine_q``, the
+       position's consumption register and the next count (below), with no shift after them
      - window head register, late-bit register ``fine_q``, consumption register; decoder
        state; ``V1`` registers; long-code rank register
    * - Bit buffer
-     - from registers: chunk shifted by ``vcnt_q`` (384 bits), OR with the buffer, shift by
-       ``cons_lb + fine_q`` (the stored-block step from ``srem`` and the bit count); the count
-       ``vcnt_q + append - cons_lb - fine_q``
-     - buffer register and its count ``vcnt_q``; its first 111 bits join the late shift of
-       the symbol loop
+     - from registers: the buffer shifted by ``fine_q`` (the late bits of the previous
+       cycle), OR with the chunk shifted by ``bcnt_q`` (384 bits), then shifted by whole bytes
+       by ``cons_lb`` (the stored-block step, from ``srem``, ``bcnt_q`` and the FIFO level);
+       the append from ``bcnt_q - cons_lb``; no late select on this path
+     - buffer register; its first 111 bits before the byte shift join the late shift of the
+       symbol loop (``cons_lb`` and the late part are never both non-zero)
+   * - Bit count
+     - the buffer register's next count ``vcnt = bcnt_q + append - cons_lb`` (early); the
+       exact next count ``vcnt - cons_late``; each flag ``bcnt >= n`` (``n`` = 48, the loop's
+       step; ``n`` = 28, the single-step path) as ``vcnt - n >= cons_late``: the borrow and
+       high bits of ``vcnt - n`` from the early part, then a 6-bit compare with the late part
+     - count register ``bcnt_q`` and the flags ``ge_loop``, ``ge_step``: every bits-present
+       decision of the next cycle starts at a flop
    * - Window
      - from registers: the buffer register shifted by ``fine_q``, bits 48 to 127
      - stored-block payload into the command FIFO
@@ -608,8 +623,11 @@ register-to-register paths, each one cycle:
      - tables
    * - End of decoding
      - the decision to end (``state_d`` is ``D_END``) sets one flop, ``end_pend_q``; the end
-       record and the saved state are formed from registers in every cycle before ``D_END``
-       (``rec_q``, ``sav_c_q``)
+       record and the saved state are captured in every cycle before ``D_END`` (``rec_q``,
+       ``sav_c_q``); an error verdict without its bit offset: the offset's select (end of the
+       bits present, position, none), the position and the count are captured, and the
+       offset (a 51-bit add) and the byte count are formed from those registers in the
+       ``end_pend_q`` cycle
      - ``end_rec_o`` and ``sav_o`` one cycle later
 
 Measured by unit synthesis, ``AMP_UNIT=ilane syn/run_synth.sh`` (the steps of ``make synth``
@@ -650,8 +668,28 @@ corner before placement, data pins only), 2026-12-19:
   overlapping the selection of the second code), the loop's fit checks as 5-bit compares
   against ``bcnt - p`` formed beside the table reads, the trailer start registered before the
   framing parser, the consumptions of the loop, the stored-block copy and the other states
-  joined by an OR, and the dynamic header's symbol match without a priority chain. Not yet
-  measured by unit synthesis: no slack figure for this pipeline.
+  joined by an OR, and the dynamic header's symbol match without a priority chain. Measured
+  with the history in 16-byte rows (synthesis page, the inflate lane's paragraph): worst slack
+  -558.0 ps, 580 failing end points, every one from the count register ``vcnt_q``: its
+  subtraction of ``fine_q`` and the fit and bits-present compares (a carry chain), the step
+  and the stored-block step's consumption, then the bit buffer's shift by ``cons_lb +
+  fine_q`` and the window head's late shift; buffered, -889.8 ps (693), with the window head
+  to the end record ``rec_q`` at -89.4 ps.
+- Then, against those end points (rows "Bit buffer", "Bit count" and "End of decoding"
+  above): the exact count ``bcnt_q`` and the flags of 48 and 28 bits present kept as
+  registers, formed in the cycle before from the next count, so that no decision of the
+  decoder, the framing parser or the dynamic header decoder starts with a subtraction; the
+  buffer's late bits dropped by a shift by the register ``fine_q`` and the chunk placed by
+  the register ``bcnt_q``, so that the only select of the bit buffer formed in the cycle is
+  the stored-block step's whole bytes; the window head's late shift taken from the buffer
+  before that byte shift (the stored-block copy has no late part, the other steps no early
+  part); the end record's bit offset added after its capture registers. No cycle is added: a
+  flag is what the compare of the count gave in the same cycle, and the end record is loaded
+  in the same cycle as before. ``tb_ilane_rate_dynamic`` prints the same cycle counts (level 6
+  text 65,536 bytes in 12,142 cycles, binary in 18,212 cycles; 4-bit literals 40,000 symbols
+  in 19,993 cycles; matches 12,000 in 12,003 cycles), both configurations, and
+``tb_ilane_rate_fixed`` and ``tb_ilane_rate_stored`` theirs (fixed text 15,650 cycles first to
+last beat, 6.28 B/cycle; literals 2.00; runs 13.76; stored 8,201 cycles, 15.98 B/cycle).
 
 Three of these add a cycle of latency where there was none; none changes a step or the cycle
 of a step of the symbol loop: the header decoder's store write (the build reads its counts two

@@ -123,10 +123,10 @@ module amp_ilane_bitrd
   assign vcnt_d = bcnt_q + add_bits - BCNT_W'(cons_lb_i);
   assign bcnt_d = vcnt_d - BCNT_W'(cons_late_i);
 
-  function automatic logic ge_late(input logic [BCNT_W-1:0] cnt, input int unsigned n,
+  function automatic logic ge_late(input logic [BCNT_W-1:0] cnt, input logic [DIFF_W-1:0] n,
                                    input logic [LATE_W-1:0] late);
     logic [DIFF_W-1:0] diff;
-    diff = {1'b0, cnt} - DIFF_W'(n);
+    diff = {1'b0, cnt} - n;
     return ~diff[DIFF_W-1] & ((diff[DIFF_W-2:LATE_W] != '0) | (diff[LATE_W-1:0] >= late));
   endfunction
 
@@ -157,8 +157,8 @@ module amp_ilane_bitrd
       cons_q    <= '0;
     end else begin
       bcnt_q    <= bcnt_d;
-      ge_loop_q <= ge_late(vcnt_d, LOOP_BITS, cons_late_i);
-      ge_step_q <= ge_late(vcnt_d, STEP_BITS, cons_late_i);
+      ge_loop_q <= ge_late(vcnt_d, DIFF_W'(LOOP_BITS), cons_late_i);
+      ge_step_q <= ge_late(vcnt_d, DIFF_W'(STEP_BITS), cons_late_i);
       pos_q     <= pos_q + POS_W'(cons_q);
       cons_q    <= cons_i;
       if (append && ck_last_i) begin
