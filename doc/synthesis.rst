@@ -200,7 +200,7 @@ unit        cells    macros  raw worst slack   raw       buffered worst slack, f
 ``seg``     244,807  640     +656.1 ps         0         +426.6 ps, 0
 ``dbg``     263,765  4       +585.2 ps         0         +328.1 ps, 0
 ``htb``     none     none    none (ended)      none      none
-``ilane``   327,087  51      -558.0 ps         580       -889.8 ps, 693
+``ilane``   322,228  51      -78.9 ps          48        -253.0 ps, 62
 ==========  =======  ======  ================  ========  ===================================
 
 Table builder (``AMP_UNIT=htb``, commit b64823f, the sorter array packed): Yosys was ended by
@@ -237,7 +237,7 @@ timing"): 195,311 cells and -1,132.6 ps with 10,044 failing end points at 0ec856
 (265) at a48e7c0, -112.0 ps (57: the framing parser's state, the bit count and the window head
 register, from the window head through the decoder's step logic) at 78d4d76; its buffered view
 was not run. The lane's timing changes against those end points and its history in 16-byte
-rows (inflate lane page) came later; the row above is their run at commit 44a9c2f
+rows (inflate lane page) came later; their run at commit 44a9c2f
 (``AMP_UNIT=ilane NUM_CORES=2 syn/run_synth.sh build/synth/ilane`` on a copy of the tree,
 started 2026-12-19 21:51, the flow's synthesis 1 h 28 min of Yosys at 0.9 GB on a machine with
 a load average near 30): 327,087 cells in the lane (2,412 in the boundary registers), 51
@@ -257,9 +257,27 @@ end points: the same groups from ``vcnt_q`` (75 levels with the buffers; the inp
 registers -425.0 ps) and 115 from the window head ``head_q`` to the decoder's end record
 ``rec_q`` and state flops (worst -89.4 ps, 51 levels). The paths fail in both views, so they
 have too much logic for the cycle, not only unbuffered nets. Whole command 1 h 36 min of wall
-time, 1.8 GB at the peak. The match lane row is still the run of 0ec856f: the
-lane with 2W priming (the 16-offset bank arbitration, the 16:1 stored-byte select) has not been
-synthesized. The encoder and queue
+time, 1.8 GB at the peak. The row above is the run of commit 24e92ab, after the bits-present
+decisions were made registers (inflate lane page, "Pipeline and timing": the count ``bcnt_q``
+and its flags formed in the cycle before, the bit buffer's shifts by registered amounts, the
+end record's offset after its capture), with the same command in a build folder of its own
+(``AMP_UNIT=ilane NUM_CORES=2 make synth`` on a copy of the tree, started 2026-12-20 01:45,
+the flow's synthesis 1 h 32 min of Yosys at 0.9 GB, load average 27 to 37): 322,228 cells in
+the lane (2,412 in the boundary registers), 51 macros (417,792 macro bits). Raw view: worst
+slack -78.9 ps, 48 failing end points, all the window head ``head_q`` to itself (45 levels):
+the dynamic header decoder's code-length symbol match and its consumption (``u_dhdr``, to
+1,328 ps), the decoder's join of the consumptions (to 1,499 ps), then the late shift's select
+buffers and multiplexers (to 2,054 ps); the count register and its flags meet it (+29.6 ps
+and more), the bit buffer, the input buffer and the lane's state no longer fail. Buffered
+view: -253.0 ps, 62 failing end points, all from ``head_q``: ``head_q`` itself (48, 59 levels),
+decoder flops (state, step and end flags, 8, worst -129.3 ps), the count and its flag (4,
+-38.4 ps) and the end record (2, -15.6 ps). Whole command 1 h 44 min of wall time, 1.8 GB at
+the peak. The next cut is the dynamic header's consumption: the code-length symbol and its
+length read from a table indexed by the next 7 bits (filled once per header after the
+code-length code, like the loop tables), or its consumption a cycle after the match (one
+cycle more per code-length symbol); neither is built. The match lane row is still the run of
+0ec856f: the lane with 2W priming (the 16-offset bank arbitration, the 16:1 stored-byte select)
+has not been synthesized. The encoder and queue
 manager rows are runs of commits 4c32649 and cd7adb6, after the changes named in their sections.
 
 Register unit (``AMP_UNIT=csr``, commit b64823f; both clocks):

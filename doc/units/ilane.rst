@@ -690,6 +690,12 @@ corner before placement, data pins only), 2026-12-19:
   in 19,993 cycles; matches 12,000 in 12,003 cycles), both configurations, and
 ``tb_ilane_rate_fixed`` and ``tb_ilane_rate_stored`` theirs (fixed text 15,650 cycles first to
 last beat, 6.28 B/cycle; literals 2.00; runs 13.76; stored 8,201 cycles, 15.98 B/cycle).
+  Measured by unit synthesis (commit 24e92ab; synthesis page): 322,228 cells in the lane; raw
+  worst slack -78.9 ps, 48 failing end points, all the window head to itself through the
+  dynamic header decoder's code-length symbol match and consumption, then the late shift; the
+  count register, its flags, the bit buffer, the input buffer and the lane's state meet
+  2,000 ps. Buffered -253.0 ps, 62 failing end points, all from the window head (the head
+  itself, decoder state flops, the count, the end record).
 
 Three of these add a cycle of latency where there was none; none changes a step or the cycle
 of a step of the symbol loop: the header decoder's store write (the build reads its counts two
