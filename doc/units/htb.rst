@@ -303,6 +303,22 @@ and a symbol. It replaces both a sort and the two queues of the specification's 
 - Per internal node ``k`` (creation order within its alphabet) the merge writes ``CF(k)``, the
   number of internal children of the nodes made before ``k``, to the alphabet's tree RAM; each
   leaf taken leaves the array in sort order, which gives its rank.
+- **Next state of a cell: a one-hot select.** A cell has eleven sources (with four insert
+  slots): the four new leaves, the cells 1 to 4 below it (insert), the cells 1 and 2 above it
+  (merge) and ``P``. Their selects come straight from the compare vectors: ``g[j][c]`` (cell
+  ``c`` larger than slot ``j``, or empty) is a thermometer over the cells, since the array is
+  sorted and its empty cells follow the valid ones, and ``g[j+1]`` lies within ``g[j]``, since
+  the slots are sorted. So in an insert cell ``c`` moves up by ``t``, the number of slots with
+  ``g[j][c]`` set (select of cell ``i`` from cell ``i - t``: ``g[t-1][i-t]`` and not
+  ``g[t][i-t]``), slot ``j`` lands in cell ``i`` when ``g[j][i-j]`` is set and ``g[j][i-j-1]``
+  is not, and a cell with ``g[0]`` clear keeps its value (its enable is low). In a merge the
+  compare with ``P`` (``gt``) selects cell ``i + 2``, ``P`` or cell ``i + 1`` the same way. The
+  places an insert or a merge gives are distinct and cover the array, so exactly one select of
+  a loaded cell is high and the next state is an AND-OR of the sources, one level of selects
+  after the compares; a source beyond the array is the empty cell. The enables do not depend on
+  the merge's choice (``P`` taken or not), only the selects do. The bound checker asserts that
+  every loaded cell has exactly one select high and none a cell that keeps its value, and that
+  the array stays sorted.
 
 Leaves per depth (``amp_htb_blc``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

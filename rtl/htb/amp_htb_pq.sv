@@ -8,7 +8,10 @@
 // any, is dropped in one cycle. Outputs per merge: the leaves taken (in sort order, with their rank
 // within the alphabet) and one tree RAM write: at node k of an alphabet, the internal children of
 // its nodes 0 .. k-1. alph_done_o pulses when an alphabet is finished; busy_o is high from build_i
-// to the last alph_done_o.
+// to the last alph_done_o. Each cell's next state is an AND-OR of its sources (insert slots,
+// cells below, cells above, P) under one-hot selects formed from the compare vectors. Latency:
+// inserted leaves are in the array in the next cycle; one merge per cycle, its outputs in the
+// cycle of the merge. No handshake: inserts are taken only while busy_o is low.
 module amp_htb_pq #(
   parameter  int unsigned N      = 316,
   parameter  int unsigned NINS   = 4,              // leaves inserted per cycle
@@ -55,6 +58,14 @@ module amp_htb_pq #(
   end
 
   localparam int unsigned KEY_W = WGT_W + 1;
+  // Sources of a cell's next state: the insert slots, the cells 1 .. NINS below (insert), the
+  // cells 1 and 2 above (merge) and P.
+  localparam int unsigned SRC_SLOT = 0;
+  localparam int unsigned SRC_DOWN = NINS;
+  localparam int unsigned SRC_UP1 = 2 * NINS;
+  localparam int unsigned SRC_UP2 = 2 * NINS + 1;
+  localparam int unsigned SRC_P = 2 * NINS + 2;
+  localparam int unsigned NSRC = 2 * NINS + 3;
 
   typedef struct packed {
     logic             valid;
@@ -63,6 +74,8 @@ module amp_htb_pq #(
     logic             isint;  // internal node
     logic [SYM_W-1:0] sym;
   } cell_t;
+
+  localparam int unsigned CELL_W = $bits(cell_t);
 
   typedef enum logic [1:0] {
     PQ_IDLE,
@@ -89,6 +102,13 @@ module amp_htb_pq #(
 
   cell_t [N-1:0] cell_q;  // packed: a flop array read in parallel, never a memory
   cell_t [N-1:0] cell_d;
+  logic [N-1:0][NSRC-1:0] sel;  // one-hot source of each loaded cell
+  cell_t [N-1:0][NSRC-1:0] src;
+  logic [N-1:0] cell_en;  // cell loaded in this cycle
+  logic op_ins;
+  logic op_shift;
+  logic op_pop2;
+  logic op_move;
   logic [N+1:0] gt;  // cell i has a larger key than the compared key (or is empty)
   logic [KEY_W-1:0] cmp_key;
   op_e op;
@@ -114,7 +134,6 @@ module amp_htb_pq #(
   // with P in a merge
   logic [NINS-1:0][N-1:0] g;
   cell_t p_cell;
-  cell_t empty_cell;
 
   assign merging = (state_q == PQ_MERGE);
   assign last_merge = (left_q == CNT_W'(1));
@@ -183,17 +202,6 @@ module amp_htb_pq #(
     end
   end
 
-  // g[j] at any index: below the array no cell is larger, above it every one is
-  function automatic logic g_at(input logic [NINS-1:0][N-1:0] gv, input int j, input int idx);
-    if (j >= int'(NINS) || idx < 0) begin
-      g_at = 1'b0;
-    end else if (idx >= int'(N)) begin
-      g_at = 1'b1;
-    end else begin
-      g_at = gv[j][idx];
-    end
-  endfunction
-
   for (genvar k = 0; k < NINS; k++) begin : g_ins_cell
     assign ins_cell[k] = '{
             valid: ins_valid_i[k],
@@ -203,53 +211,86 @@ module amp_htb_pq #(
             sym: ins_sym_i[k]
         };
   end
-  assign p_cell = '{valid: 1'b1, alph: alph_q, wgt: p_wgt_q, isint: 1'b1, sym: '0};
-  assign empty_cell = '{valid: 1'b0, alph: 1'b0, wgt: '0, isint: 1'b0, sym: '0};
+  assign p_cell   = '{valid: 1'b1, alph: alph_q, wgt: p_wgt_q, isint: 1'b1, sym: '0};
+
+  // ---------------------------------------------------------------------------------------------
+  // Source selects: one-hot per cell, formed from the compare vectors
+  // ---------------------------------------------------------------------------------------------
+  // Each compare vector g[j] is a thermometer over the cells (the array is sorted and its empty
+  // cells follow the valid ones), and g[j+1] lies within g[j] (the slots are sorted). An insert
+  // is therefore a merge of two sorted lists: old cell c moves up by t(c), the number of slots
+  // with g[j][c] set, and slot j lands j cells past the first cell larger than it. These places
+  // are distinct and cover the array, so every cell has exactly one source and the next state is
+  // an AND-OR of the sources, not a priority chain. A source beyond the array is the empty cell.
+  assign op_ins   = (op == OP_INS);
+  assign op_shift = (op == OP_SHIFT);
+  assign op_pop2  = (op == OP_POP2);
+  // Shift and pop both load every cell; take_p only steers the selects, not the enables.
+  assign op_move  = ~clear_i & ((state_q == PQ_DROP) | merging);
+
+  for (genvar i = 0; i < N; i++) begin : g_sel
+    for (genvar j = 0; j < NINS; j++) begin : g_slot
+      // Slot j lands in cell i when cell i - j is the first cell larger than it.
+      if (i < j) begin : g_none
+        assign sel[i][SRC_SLOT+j] = 1'b0;
+      end else if (i == j) begin : g_base
+        assign sel[i][SRC_SLOT+j] = op_ins & g[j][0];
+      end else begin : g_mid
+        assign sel[i][SRC_SLOT+j] = op_ins & g[j][i-j] & ~g[j][i-j-1];
+      end
+    end
+    for (genvar t = 1; t <= NINS; t++) begin : g_down
+      // Cell i - t moves up by t when exactly t slots go before it.
+      if (i < t) begin : g_none
+        assign sel[i][SRC_DOWN+t-1] = 1'b0;
+      end else if (t == NINS) begin : g_all
+        assign sel[i][SRC_DOWN+t-1] = op_ins & g[t-1][i-t];
+      end else begin : g_some
+        assign sel[i][SRC_DOWN+t-1] = op_ins & g[t-1][i-t] & ~g[t][i-t];
+      end
+    end
+    // Merge: cells 0 and 1 leave, or cell 0 and P; P, when not taken, lands after every cell
+    // that is not larger than it (gt compares with P here; gt[N] and gt[N+1] are set).
+    assign sel[i][SRC_UP1] = op_shift | (op_pop2 & p_valid_q & gt[i+1]);
+    assign sel[i][SRC_UP2] = op_pop2 & ~(p_valid_q & gt[i+2]);
+    assign sel[i][SRC_P] = op_pop2 & p_valid_q & gt[i+2] & ~gt[i+1];
+    // A cell not larger than slot 0 keeps its place in an insert.
+    assign cell_en[i] = (op_ins & g[0][i]) | op_move;
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Next state: AND-OR of the sources
+  // ---------------------------------------------------------------------------------------------
+  for (genvar i = 0; i < N; i++) begin : g_src
+    for (genvar j = 0; j < NINS; j++) begin : g_slot
+      assign src[i][SRC_SLOT+j] = ins_cell[j];
+    end
+    for (genvar t = 1; t <= NINS; t++) begin : g_down
+      if (i < t) begin : g_none
+        assign src[i][SRC_DOWN+t-1] = '0;
+      end else begin : g_cell
+        assign src[i][SRC_DOWN+t-1] = cell_q[i-t];
+      end
+    end
+    if (i + 1 < N) begin : g_up1
+      assign src[i][SRC_UP1] = cell_q[i+1];
+    end else begin : g_up1_none
+      assign src[i][SRC_UP1] = '0;
+    end
+    if (i + 2 < N) begin : g_up2
+      assign src[i][SRC_UP2] = cell_q[i+2];
+    end else begin : g_up2_none
+      assign src[i][SRC_UP2] = '0;
+    end
+    assign src[i][SRC_P] = p_cell;
+  end
 
   always_comb begin
-    logic found;  // the source of a cell in an insert
-    found = 1'b0;
     for (int unsigned i = 0; i < N; i++) begin
-      cell_t up1;  // cell i+1
-      cell_t up2;  // cell i+2
-      up1 = (i + 1 < N) ? cell_q[(i+1)%N] : empty_cell;
-      up2 = (i + 2 < N) ? cell_q[(i+2)%N] : empty_cell;
-      cell_d[i] = cell_q[i];
-      unique case (op)
-        OP_CLEAR: cell_d[i].valid = 1'b0;
-        OP_INS: begin
-          // Slot j goes one cell past j cells after the first cell larger than it; an old
-          // cell with t slots before it moves up by t. Exactly one source matches.
-          found = 1'b0;
-          if (gt[i]) begin
-            for (int t = 1; t <= int'(NINS); t++) begin
-              if (!found && g_at(g, t - 1, int'(i) - t + 1) && !g_at(g, t - 1, int'(i) - t)) begin
-                cell_d[i] = ins_cell[(t-1)%NINS];
-                found     = 1'b1;
-              end
-              if (!found && (int'(i) - t >= 0) && g_at(
-                      g, t - 1, int'(i) - t
-                  ) && !g_at(
-                      g, t, int'(i) - t
-                  )) begin
-                cell_d[i] = cell_q[(int'(i)-t+int'(N))%N];
-                found     = 1'b1;
-              end
-            end
-          end
-        end
-        OP_SHIFT: cell_d[i] = up1;
-        OP_POP2: begin
-          if (!p_valid_q || !gt[i+2]) begin
-            cell_d[i] = up2;
-          end else if (!gt[i+1]) begin
-            cell_d[i] = p_cell;
-          end else begin
-            cell_d[i] = up1;
-          end
-        end
-        default:  cell_d[i] = cell_q[i];
-      endcase
+      cell_d[i] = '0;
+      for (int unsigned k = 0; k < NSRC; k++) begin
+        cell_d[i] = cell_d[i] | ({CELL_W{sel[i][k]}} & src[i][k]);
+      end
     end
   end
 
@@ -258,13 +299,15 @@ module amp_htb_pq #(
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
         cell_q[i].valid <= 1'b0;
-      end else if (op != OP_HOLD) begin
+      end else if (clear_i) begin
+        cell_q[i].valid <= 1'b0;
+      end else if (cell_en[i]) begin
         cell_q[i].valid <= cell_d[i].valid;
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (op != OP_HOLD) begin
+      if (cell_en[i]) begin
         cell_q[i].alph  <= cell_d[i].alph;
         cell_q[i].wgt   <= cell_d[i].wgt;
         cell_q[i].isint <= cell_d[i].isint;
