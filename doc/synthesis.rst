@@ -209,6 +209,15 @@ when the machine's 23 GB were used up by other builds (the buffered timing of th
 0.7 GB, ran alongside it); no netlist, no figures. It was not started again, as the time left
 did not cover the 47 min or more that an earlier run spent in ABC on the sorter.
 
+Table builder (``AMP_UNIT=htb``, commit 0890694, the sorter's one-hot select): ``AMP_UNIT=htb
+NUM_CORES=2 nice make synth BUILD=build/htb`` under ``/usr/bin/time -v``, started 2026-12-20
+01:57 on a machine with a load average of 30 to 40 (other helpers' builds, simulations and
+synthesis runs). Yosys reached the flow's final ABC mapping at 02:20 and had mapped every other
+module of the unit by then; ABC was still mapping the array (``amp_htb_pq`` of the front end,
+437,188 gates in) at 03:01, 41 min later, Yosys at 3.8 GB and ABC at 0.5 GB; no netlist, no
+cells, no slack at the time of writing. The machine's available memory did not fall below
+4.7 GB during the run (sampled every 20 s).
+
 Where the table builder's logic goes, counted on the RTL (Yosys ``read_slang --keep-hierarchy``,
 ``proc``, ``opt -fast``, ``memory -nomap``, ``stat -width`` of ``amp_syn_htb``: word-level cells
 weighted by their width, before any bit-level optimisation), commit 44a9c2f: of 550,775
@@ -220,12 +229,23 @@ then the merge's shift by one or two and ``P``), written as a loop with a found 
 rest of the builder (back end 41,820, cost stage 37,188, the two code-length arrays of 19 cells
 12,041 each) is small beside it. The array is one kept module; that it is where the earlier
 runs spent their 21 to 47 minutes and 5.1 GB is inferred from this count, not measured per
-module. The unit was not run again (the synthesis slot went to the inflate lane). Candidates, none built: the cell's
+module. The unit was not run again (the synthesis slot went to the inflate lane). Candidates (the first is built, next paragraph): the cell's
 source as a one-hot select formed from the compare vectors (the sources are exclusive by the
 array's order, so an AND-OR of nine 36-bit sources replaces the chain), fewer insert slots
 per cycle (two: half the compares and sources, about 80 cycles more per full histogram against
 the builder's budget of 900 cycles), or a RAM-based merge of sorted runs of four (one RAM access
 per stage, about log2(316 / 4) passes, which the budget allows only with a multi-way merge).
+
+From commit 0890694 the array's next state is a one-hot select (table builder page, "Sort and
+tree: one array of cells"): per cell an AND-OR of eleven 36-bit sources (four insert slots, the cells 1 to 4
+below, the cells 1 and 2 above, ``P``), the selects formed from the compare vectors, the
+enables independent of the merge's choice; the builder's cycles are unchanged (the unit bench's
+figures, table builder page). The same count at commit dad746a (the priority chain) and at
+0890694 (the one-hot select): the whole unit 566,207 and 428,913 weighted bits, the array 435,355 (77 %) and 304,635 (71 %), its
+multiplexers 381,235 and 13,291, its AND and OR cells 11,029 and 248,256, compares and adds
+31,651 and 31,648, flops 11,440. A weighted bit of a multiplexer is about three two-input gates
+and one of an AND or OR one, so the count understates the change. In the flow's run below
+Yosys handed ABC 437,188 gates for the array.
 
 The buffered view can be worse than the raw one (queue manager, read DMA, debug unit): its
 buffer trees add delay on the paths they serve, while the raw view times the same nets with

@@ -419,9 +419,9 @@ header              80 x 48       four run-length items (symbol, extra value) pe
 tree (code length)  19 x 5        ``CF(k)`` of the code-length tree
 ==================  ============  ==========================================================
 
-The sorter cells (316 x 36 bits with four comparators each, 19 x 21 bits) are the unit's
-largest logic; the unit has not been synthesized yet, so its area and timing at 500 MHz are
-not measured.
+The sorter cells (316 x 36 bits with four comparators each and an AND-OR of eleven sources per
+bit, 19 x 21 bits) are the unit's largest logic; the unit's synthesis is on the synthesis page
+(*Unit runs*, "Table builder"), which gives what was and was not measured.
 
 Measured latency and rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -476,6 +476,13 @@ both configurations; all 22 tests pass), no backpressure, full alphabets:
 - ``tb_htb_auto`` (real inputs, backpressure on ``res``, ``tbl`` and ``hdr``) passes on both
   configurations with every result equal to the model's: 15 results in 6,037 cycles on
   server, 37 in 15,059 on bring-up (no figure of the former cost stage for this test).
+- With the sorter's one-hot select (*Sort and tree*), commit 0890694, the unit bench
+  (``AMP_HTB_BUILD=... pytest dv/tests/units/htb``, both configurations, 22 of 22 pass, the
+  array's checker bound) printed the same figures as above: ``tb_htb_rate`` 427 / 745 / 805 to
+  818 cycles (server) and 427 / 745 / 814 to 852 (bring-up), 426.0 and 427.0 cycles per table,
+  ``huff = auto`` 549 (server, fixed) and 555 / 922 (bring-up, dynamic); ``tb_htb_auto`` 15
+  results in 6,037 cycles (server) and 37 in 15,059 (bring-up). The select changes the logic,
+  not the cycle on which any cell changes.
 
 - Top level (``AMP_TOP_BUILD`` of this change, both configurations, with the two-request
   table credit of *Table credit* and the token buffer's checker of that credit bound):
