@@ -483,6 +483,12 @@ both configurations; all 22 tests pass), no backpressure, full alphabets:
   ``huff = auto`` 549 (server, fixed) and 555 / 922 (bring-up, dynamic); ``tb_htb_auto`` 15
   results in 6,037 cycles (server) and 37 in 15,059 (bring-up). The select changes the logic,
   not the cycle on which any cell changes.
+- Top level with commit 0890694 (a build of its own, ``-k "compress_dyn or compress_huff or
+  compress_latency or htb"``, both configurations): ``tb_compress_dynamic`` and
+  ``tb_compress_htb_contend`` pass on server (4 of 4 lanes requesting in one cycle in both
+  rounds) and ``tb_compress_htb_contend`` on bring-up (2 of 2 in both rounds); the other runs
+  of that selection (``_huff_corner``, ``_latency`` and ``_latency_dyn`` on both, ``_dynamic``
+  on bring-up) had not finished when this was written, so they are not shown with this change.
 
 - Top level (``AMP_TOP_BUILD`` of this change, both configurations, with the two-request
   table credit of *Table credit* and the token buffer's checker of that credit bound):
