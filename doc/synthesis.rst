@@ -199,7 +199,7 @@ unit        cells    macros  raw worst slack   raw       buffered worst slack, f
 ``wdma``    148,271  60      +925.4 ps         0         +796.4 ps, 0
 ``seg``     244,807  640     +656.1 ps         0         +426.6 ps, 0
 ``dbg``     263,765  4       +585.2 ps         0         +328.1 ps, 0
-``htb``     none     none    none (not done)   none      none
+``htb``     462,276  --      none (not done)   none      none
 ``ilane``   327,087  51      -558.0 ps         580       -889.8 ps, 693
 ==========  =======  ======  ================  ========  ===================================
 
@@ -214,12 +214,12 @@ NUM_CORES=2 nice make synth BUILD=build/htb`` under ``/usr/bin/time -v``, starte
 01:57 on a machine with a load average of 30 to 40 (other helpers' builds, simulations and
 synthesis runs). Yosys reached the flow's final ABC mapping at 02:20 and had mapped every other
 modules of the unit before it by then; ABC's mapping of the array (``amp_htb_pq`` of the front
-end, 437,188 gates in) ended between 03:18 and 03:27, after 59 to 67 min, Yosys at 3.8 GB and
-ABC at 0.5 GB. At 03:30 the run was mapping the unit's remaining small modules (RAM wrappers)
-in ABC, about 30 s each on that machine; the netlist, the cell counts and the timing
-(``syn/sta.tcl``) had not been reached when this was written, so the unit has no cell count and
-no slack yet. The machine's available memory did not fall below 4.7 GB during the run (sampled
-every 20 s).
+end, 437,188 gates in) ended between 03:18 and 03:27, after 59 to 67 min. The flow's synthesis
+step ended after 1 h 34 min of Yosys at a peak of 3.86 GB (its own log): 462,276 cells for
+``amp_syn_htb`` (63,384.7 um2), of which the array holds 243,675 (30,346.0 um2, 48 % of the
+area). ``syn/sta.tcl`` had started on the netlist at 03:34 and had not ended when this was
+written, so the unit has no slack, no failing end points and no report summary yet. The
+machine's available memory did not fall below 4.7 GB during the run (sampled every 20 s).
 
 Where the table builder's logic goes, counted on the RTL (Yosys ``read_slang --keep-hierarchy``,
 ``proc``, ``opt -fast``, ``memory -nomap``, ``stat -width`` of ``amp_syn_htb``: word-level cells

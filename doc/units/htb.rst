@@ -484,11 +484,13 @@ both configurations; all 22 tests pass), no backpressure, full alphabets:
   results in 6,037 cycles (server) and 37 in 15,059 (bring-up). The select changes the logic,
   not the cycle on which any cell changes.
 - Top level with commit 0890694 (a build of its own, ``-k "compress_dyn or compress_huff or
-  compress_latency or htb"``, both configurations): ``tb_compress_dynamic`` and
-  ``tb_compress_htb_contend`` pass on server (4 of 4 lanes requesting in one cycle in both
-  rounds) and ``tb_compress_htb_contend`` on bring-up (2 of 2 in both rounds); the other runs
-  of that selection (``_huff_corner``, ``_latency`` and ``_latency_dyn`` on both, ``_dynamic``
-  on bring-up) had not finished when this was written, so they are not shown with this change.
+  compress_latency or htb"``, both configurations): all 10 pass (``tb_compress_dynamic``,
+  ``_htb_contend``, ``_huff_corner``, ``_latency``, ``_latency_dyn``). ``_htb_contend``: 4 of 4
+  lanes requesting in one cycle in both rounds on server, 2 of 2 on bring-up.
+  ``_latency_dyn``: 1,711, 2,043 and 2,219 cycles on server (target 2,400) and 2,582, 2,992 and
+  3,382 on bring-up; ``_latency`` 947 to 949 (server) and 1,463 to 1,627 (bring-up). These are
+  5 cycles above the figures of the earlier run above; the builder's own cycles are unchanged
+  (unit bench), and the tree before this change was not run at the top level for comparison.
 
 - Top level (``AMP_TOP_BUILD`` of this change, both configurations, with the two-request
   table credit of *Table credit* and the token buffer's checker of that credit bound):
