@@ -303,6 +303,22 @@ and a symbol. It replaces both a sort and the two queues of the specification's 
 - Per internal node ``k`` (creation order within its alphabet) the merge writes ``CF(k)``, the
   number of internal children of the nodes made before ``k``, to the alphabet's tree RAM; each
   leaf taken leaves the array in sort order, which gives its rank.
+- **Next state of a cell: a one-hot select.** A cell has eleven sources (with four insert
+  slots): the four new leaves, the cells 1 to 4 below it (insert), the cells 1 and 2 above it
+  (merge) and ``P``. Their selects come straight from the compare vectors: ``g[j][c]`` (cell
+  ``c`` larger than slot ``j``, or empty) is a thermometer over the cells, since the array is
+  sorted and its empty cells follow the valid ones, and ``g[j+1]`` lies within ``g[j]``, since
+  the slots are sorted. So in an insert cell ``c`` moves up by ``t``, the number of slots with
+  ``g[j][c]`` set (select of cell ``i`` from cell ``i - t``: ``g[t-1][i-t]`` and not
+  ``g[t][i-t]``), slot ``j`` lands in cell ``i`` when ``g[j][i-j]`` is set and ``g[j][i-j-1]``
+  is not, and a cell with ``g[0]`` clear keeps its value (its enable is low). In a merge the
+  compare with ``P`` (``gt``) selects cell ``i + 2``, ``P`` or cell ``i + 1`` the same way. The
+  places an insert or a merge gives are distinct and cover the array, so exactly one select of
+  a loaded cell is high and the next state is an AND-OR of the sources, one level of selects
+  after the compares; a source beyond the array is the empty cell. The enables do not depend on
+  the merge's choice (``P`` taken or not), only the selects do. The bound checker asserts that
+  every loaded cell has exactly one select high and none a cell that keeps its value, and that
+  the array stays sorted.
 
 Leaves per depth (``amp_htb_blc``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -403,9 +419,9 @@ header              80 x 48       four run-length items (symbol, extra value) pe
 tree (code length)  19 x 5        ``CF(k)`` of the code-length tree
 ==================  ============  ==========================================================
 
-The sorter cells (316 x 36 bits with four comparators each, 19 x 21 bits) are the unit's
-largest logic; the unit has not been synthesized yet, so its area and timing at 500 MHz are
-not measured.
+The sorter cells (316 x 36 bits with four comparators each and an AND-OR of eleven sources per
+bit, 19 x 21 bits) are the unit's largest logic; the unit's synthesis is on the synthesis page
+(*Unit runs*, "Table builder"), which gives what was and was not measured.
 
 Measured latency and rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -460,6 +476,21 @@ both configurations; all 22 tests pass), no backpressure, full alphabets:
 - ``tb_htb_auto`` (real inputs, backpressure on ``res``, ``tbl`` and ``hdr``) passes on both
   configurations with every result equal to the model's: 15 results in 6,037 cycles on
   server, 37 in 15,059 on bring-up (no figure of the former cost stage for this test).
+- With the sorter's one-hot select (*Sort and tree*), commit 0890694, the unit bench
+  (``AMP_HTB_BUILD=... pytest dv/tests/units/htb``, both configurations, 22 of 22 pass, the
+  array's checker bound) printed the same figures as above: ``tb_htb_rate`` 427 / 745 / 805 to
+  818 cycles (server) and 427 / 745 / 814 to 852 (bring-up), 426.0 and 427.0 cycles per table,
+  ``huff = auto`` 549 (server, fixed) and 555 / 922 (bring-up, dynamic); ``tb_htb_auto`` 15
+  results in 6,037 cycles (server) and 37 in 15,059 (bring-up). The select changes the logic,
+  not the cycle on which any cell changes.
+- Top level with commit 0890694 (a build of its own, ``-k "compress_dyn or compress_huff or
+  compress_latency or htb"``, both configurations): all 10 pass (``tb_compress_dynamic``,
+  ``_htb_contend``, ``_huff_corner``, ``_latency``, ``_latency_dyn``). ``_htb_contend``: 4 of 4
+  lanes requesting in one cycle in both rounds on server, 2 of 2 on bring-up.
+  ``_latency_dyn``: 1,711, 2,043 and 2,219 cycles on server (target 2,400) and 2,582, 2,992 and
+  3,382 on bring-up; ``_latency`` 947 to 949 (server) and 1,463 to 1,627 (bring-up). These are
+  5 cycles above the figures of the earlier run above; the builder's own cycles are unchanged
+  (unit bench), and the tree before this change was not run at the top level for comparison.
 
 - Top level (``AMP_TOP_BUILD`` of this change, both configurations, with the two-request
   table credit of *Table credit* and the token buffer's checker of that credit bound):
