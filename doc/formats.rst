@@ -48,9 +48,12 @@ A queue's ring holds 64-byte descriptors at ``ring_base + 64 * index``.
    * - 52..53
      - ``gather_cnt``
      - number of 16-byte gather list entries
-   * - 54..63
-     - reserved
-     - zero
+   * - 54..55
+     - ``dict_len``
+     - preset dictionary length in bytes, 1..32768 (``flag_dict``; else zero)
+   * - 56..63
+     - ``dict_addr``
+     - preset dictionary address (``flag_dict``; else zero); bits 63:48 zero
 
 Control word (bytes 0..3):
 
@@ -92,7 +95,11 @@ Control word (bytes 0..3):
    * - 19
      - ``flag_gather``
      - ``src_addr`` points to a gather list
-   * - 31:20
+   * - 20
+     - ``flag_dict``
+     - the job names a preset dictionary at ``dict_addr``, ``dict_len`` bytes (*Preset
+       dictionaries*)
+   * - 31:21
      - reserved
      - zero
 
@@ -108,19 +115,59 @@ order, completes the job with status ``INVALID_DESC`` and its error code, withou
 access:
 
 1. ``opcode`` is 0, 1 or 2, else ``BAD_OPCODE``. A NOP checks nothing else.
-2. The reserved fields are zero, else ``RSVD_NONZERO``.
+2. The reserved fields are zero, else ``RSVD_NONZERO``; without ``flag_dict``, ``dict_len``
+   and ``dict_addr`` count as reserved.
 3. Bits 63:48 of ``src_addr``, ``dst_addr`` and ``cmpl_addr`` (and of ``ctx_addr`` for
-   DECOMPRESS, the only opcode that uses it) are zero, else ``BAD_ADDRESS``.
+   DECOMPRESS, the only opcode that uses it, and of ``dict_addr`` with ``flag_dict``) are zero,
+   else ``BAD_ADDRESS``.
 4. ``fmt`` is at most 2, else ``BAD_FORMAT``.
 5. COMPRESS: ``level`` at most 2, else ``BAD_LEVEL``.
 6. COMPRESS: ``huff`` at most 2, else ``BAD_HUFF``.
 7. COMPRESS: ``lanes`` is 0, 1, 2 or 4, else ``BAD_LANES``.
 8. COMPRESS: ``prime`` at most 32768, else ``BAD_PRIME``.
 9. ``flag_gather`` with ``gather_cnt = 0`` and ``src_len != 0``: ``BAD_GATHER``.
+10. ``flag_dict`` with ``fmt`` gzip (which has no field for a dictionary): ``DICT_GZIP``.
+11. ``flag_dict`` with ``dict_len`` 0 or above 32768, or with DECOMPRESS and ``flag_first``
+    clear (a dictionary starts a stream): ``BAD_DICT``.
 
 Fields that an opcode does not use are not checked. A record is written for an invalid
 descriptor at its ``cmpl_addr`` (which therefore must be a valid address); when the failing
 check is ``BAD_ADDRESS`` on ``cmpl_addr`` itself, the record goes to its low 48 bits.
+
+Preset dictionaries
+-------------------
+
+A COMPRESS or DECOMPRESS job with ``flag_dict`` names a preset dictionary D: the ``dict_len``
+bytes (1 to 32768) at ``dict_addr``, read like the source (any alignment). D is history before
+the job's first byte: it is never written to the destination and does not count in
+``bytes_consumed``, ``bytes_produced``, the record's checksum or the gzip/zlib trailer. A read
+error on D ends the job with ``AXI_RD_ERR`` as a source read does.
+
+Compress:
+
+- Segment 0 is primed with all of D (its prime is ``dict_len`` bytes, whatever the
+  descriptor's ``prime``), so its matches may reach into D. A later segment starting at source
+  offset ``s`` is primed with the last ``min(prime, s + dict_len)`` bytes of D followed by
+  source bytes 0 .. ``s`` - 1: its prime reaches into D's tail where ``prime`` exceeds ``s``.
+  Priming, the match rules (distance at most 32768, matches only against primed or earlier
+  bytes of the segment) and the block rules are otherwise those of the compression page.
+- zlib: FLG has FDICT set, followed by DICTID, the Adler-32 of D, most significant byte first
+  (RFC 1950); FCHECK makes CMF x 256 + FLG a multiple of 31. Raw Deflate carries nothing of D.
+  gzip cannot carry a dictionary (validation, ``DICT_GZIP``).
+
+Decompress (a job with ``flag_first``; validation, ``BAD_DICT``):
+
+- Raw Deflate: D is loaded into the history before the first block, so that distances may
+  reach back over the job's output into D; a distance beyond output plus ``dict_len`` is
+  ``DIST_TOO_FAR``.
+- zlib with FDICT set: the DICTID is read; without ``flag_dict`` the job ends with
+  ``DATA_ERR`` / ``DICT_MISSING``; with a DICTID other than the Adler-32 of D with ``DATA_ERR``
+  / ``DICT_MISMATCH``; both with ``err_bit_offset`` 16 (DICTID's first bit). Otherwise D is
+  loaded into the history before the first block, as for raw Deflate.
+- zlib with FDICT clear: D is not used (zlib asks for a dictionary only when FDICT is set); the
+  job runs as without ``flag_dict``.
+- A stateful stream's context record holds the history as it stands, D included where the
+  window still reaches it, for the stream's later jobs.
 
 Completion record (64 bytes)
 ----------------------------
@@ -223,10 +270,11 @@ Error codes
    * - 0x00
      - ``NONE``
      -
-   * - 0x01 .. 0x09
+   * - 0x01 .. 0x0B
      - ``BAD_OPCODE``, ``BAD_FORMAT``, ``BAD_LEVEL``, ``BAD_HUFF``, ``BAD_LANES``,
-       ``BAD_PRIME``, ``RSVD_NONZERO``, ``BAD_ADDRESS``, ``BAD_GATHER``
-     - descriptor validation, in code order 0x01 .. 0x09
+       ``BAD_PRIME``, ``RSVD_NONZERO``, ``BAD_ADDRESS``, ``BAD_GATHER``, ``BAD_DICT``,
+       ``DICT_GZIP``
+     - descriptor validation, in code order 0x01 .. 0x0B
    * - 0x10
      - ``UNSUP_HUFF``
      - reserved (no valid ``huff`` value is unsupported)
@@ -235,7 +283,8 @@ Error codes
      - reserved (dynamic-Huffman blocks are decoded)
    * - 0x12
      - ``UNSUP_FDICT``
-     - zlib stream with a preset dictionary
+     - reserved (a zlib stream's FDICT ends in ``DICT_MISSING`` or ``DICT_MISMATCH``, or is
+       decoded with the job's dictionary)
    * - 0x13
      - ``UNSUP_STATEFUL``
      - stateful decompress whose context record fails the restore checks (context record)
@@ -254,6 +303,12 @@ Error codes
        ``ISIZE_MISMATCH``, ``TRUNCATED``, ``OVERSUBSCRIBED``, ``INCOMPLETE_CODE``,
        ``BAD_CODE_LENGTHS``, ``GZIP_HCRC``
      - decompress data errors (see the decompression semantics page), in code order
+   * - 0x3E
+     - ``DICT_MISSING``
+     - zlib stream with FDICT set, job without ``flag_dict`` (*Preset dictionaries*)
+   * - 0x3F
+     - ``DICT_MISMATCH``
+     - zlib stream's DICTID differs from the Adler-32 of the job's dictionary
    * - 0x40
      - ``ABORTED``
      - queue abort

@@ -35,6 +35,8 @@ package amp_pkg;
   localparam int unsigned MIN_MATCH = 3;
   localparam int unsigned MAX_MATCH = 258;
   localparam int unsigned PRIME_MAX = 32768;
+  // Largest preset dictionary: the Deflate window.
+  localparam int unsigned DICT_MAX = 32768;
   localparam int unsigned STORED_MAX = 65535;  // largest stored block payload
   localparam int unsigned CYCLE_W = 64;
 
@@ -106,7 +108,8 @@ package amp_pkg;
 
   // Descriptor word 0 (bytes 0..3). Declared from the most significant bit down.
   typedef struct packed {
-    logic [11:0] rsvd_hi;      // [31:20] must be zero
+    logic [10:0] rsvd_hi;      // [31:21] must be zero
+    logic        flag_dict;    // [20] the job names a preset dictionary (dict_addr, dict_len)
     logic        flag_gather;  // [19] src_addr points to a gather list
     logic        flag_irq;     // [18] issue the queue's MSI write after the record
     logic        flag_last;    // [17] last job of a stream (decompress)
@@ -120,7 +123,8 @@ package amp_pkg;
   } desc_ctrl_t;
 
   typedef struct packed {
-    logic [79:0]       rsvd;        // bytes 54..63, must be zero
+    logic [ADDR_W-1:0] dict_addr;   // bytes 56..63, preset dictionary address (flag_dict)
+    logic [15:0]       dict_len;    // bytes 54..55, preset dictionary bytes, 1..DICT_MAX
     logic [15:0]       gather_cnt;  // bytes 52..53, gather list entries
     logic [31:0]       prime;       // bytes 48..51, dictionary prime in bytes (0..32768)
     logic [ADDR_W-1:0] ctx_addr;    // bytes 40..47, context record (stateful decompress)
@@ -166,6 +170,8 @@ package amp_pkg;
     ERR_RSVD_NONZERO      = 8'h07,
     ERR_BAD_ADDRESS       = 8'h08,
     ERR_BAD_GATHER        = 8'h09,
+    ERR_BAD_DICT          = 8'h0A,
+    ERR_DICT_GZIP         = 8'h0B,
     // ST_UNSUPPORTED
     ERR_UNSUP_HUFF        = 8'h10,
     ERR_UNSUP_DYN_BLOCK   = 8'h11,
@@ -192,6 +198,8 @@ package amp_pkg;
     ERR_INCOMPLETE_CODE   = 8'h3B,
     ERR_BAD_CODE_LENGTHS  = 8'h3C,
     ERR_GZIP_HCRC         = 8'h3D,
+    ERR_DICT_MISSING      = 8'h3E,
+    ERR_DICT_MISMATCH     = 8'h3F,
     // ST_ABORTED
     ERR_ABORTED           = 8'h40
   } err_e;

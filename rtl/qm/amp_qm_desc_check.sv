@@ -43,9 +43,13 @@ module amp_qm_desc_check
 
   // Individual checks, each qualified by the opcodes that use the field
   assign bad_opcode = ~(is_nop | is_comp | is_decomp);
+  // The preset dictionary is specified but not accepted yet: flag_dict and the dictionary
+  // fields are checked as the reserved bits they were.
   assign bad_rsvd = uses_data & ((desc_i.ctrl.rsvd_hi != '0) |
+                                 desc_i.ctrl.flag_dict |
                                  (desc_i.ctrl.rsvd_lo != '0) |
-                                 (desc_i.rsvd != '0));
+                                 (desc_i.dict_len != '0) |
+                                 (desc_i.dict_addr != '0));
   assign bad_address = uses_data & (addr_hi_data | (is_decomp & addr_hi_ctx));
   assign bad_format = uses_data & (desc_i.ctrl.fmt == 2'd3);
   assign bad_level = is_comp & (desc_i.ctrl.level > LVL_BEST);

@@ -124,8 +124,9 @@ module amp_seg_sched
   // Descriptor fields that do not enter the segment command (job id, completion and context
   // addresses, prime and lanes after the split, flags of decompress jobs, reserved).
   logic unused_desc;
-  assign unused_desc = ^{cur_desc_q.rsvd, cur_desc_q.prime, cur_desc_q.ctx_addr,
-                         cur_desc_q.cmpl_addr, cur_desc_q.job_id, cur_desc_q.ctrl.rsvd_hi,
+  assign unused_desc = ^{cur_desc_q.dict_addr, cur_desc_q.dict_len, cur_desc_q.prime,
+                         cur_desc_q.ctx_addr, cur_desc_q.cmpl_addr, cur_desc_q.job_id,
+                         cur_desc_q.ctrl.rsvd_hi, cur_desc_q.ctrl.flag_dict,
                          cur_desc_q.ctrl.flag_irq, cur_desc_q.ctrl.flag_last,
                          cur_desc_q.ctrl.flag_first, cur_desc_q.ctrl.rsvd_lo,
                          cur_desc_q.ctrl.lanes, cur_desc_q.ctrl.opcode};
