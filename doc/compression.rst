@@ -184,6 +184,35 @@ windows keep their alignment (``pad`` and ``NP`` come from ``prime_len``); a pri
 the positions of ``[P0, P0 + D)`` only, and there are no search windows when
 ``D <= prime_len``.
 
+Preset dictionary
+-----------------
+
+A job with ``flag_dict`` (formats page, *Preset dictionaries*) names a preset dictionary
+``D[0 .. DL-1]``, ``DL = dict_len`` (1 to 32768). ``D`` is history before ``S[0]``: for this
+page, ``S[p]`` with ``-DL <= p < 0`` is ``D[DL + p]``. The split (section *Segment split*) does
+not depend on ``D``: ``n``, ``seg_start``, ``seg_len`` and the primes of the segments ``k >= 1``
+are those of the same descriptor without ``flag_dict``.
+
+- Segment 0 has ``prime_len = DL`` (whatever ``prime``): ``P0 = -DL``, its prime windows hold
+  the positions of ``D`` (section *Priming*, with ``pad`` and ``NP`` from ``DL``), and its own
+  positions may match into ``D`` within ``WIN`` (section *Candidates and match length*). All of
+  ``D`` is primed also where ``DL > WIN`` (bring-up); positions more than ``WIN`` back are
+  never usable, so only the last ``WIN`` bytes of ``D`` can give matches.
+- A segment ``k >= 1`` is primed with the last ``min(prime, seg_start + DL)`` bytes of ``D``
+  followed by ``S[0 .. seg_start-1]`` (formats page), clamped to ``p`` as without ``D``.
+  Because ``seg_start >= SEG_MIN >= WIN >= p`` for ``k >= 1``, that prime is
+  ``S[seg_start - p .. seg_start-1]`` exactly: no later segment's prime reaches ``D``, and
+  only segment 0 reads ``D``.
+- A job of zero bytes with ``D`` is one segment of ``seg_len = 0`` with the prime ``D``: it
+  produces no token, and its stream is the framing, the final empty block and the trailer.
+- Hashing and the slot bytes of the positions near the end of ``D`` use the bytes that follow
+  them, ``S[0 ..]`` included (up to ``seg_end``), as for any prime.
+
+The block cut, the block types and the bit stream do not depend on ``D`` except through the
+tokens. ``D`` produces no output byte and is not part of the checksums of ``S`` (section
+*Completion of a compress job*); its Adler-32 is the zlib header's ``DICTID`` (section
+*Framing*).
+
 Candidates and match length
 ---------------------------
 
@@ -473,9 +502,14 @@ Framing
 - **raw:** the segment streams only.
 - **zlib** (RFC 1950): before segment 0, ``CMF = (CINFO << 4) | 8`` with
   ``CINFO = log2(WIN) - 8`` (7 server, 4 bring-up), and ``FLG = (FLEVEL << 6) | FCHECK`` with
-  ``FLEVEL`` 1 for fast, 2 for default and 3 for best, ``FDICT = 0`` and ``FCHECK`` making
-  ``CMF * 256 + FLG`` a multiple of 31. After the last segment, the Adler-32 of ``S``, most
-  significant byte first.
+  ``FLEVEL`` 1 for fast, 2 for default and 3 for best, ``FDICT`` (bit 5) 1 with
+  ``flag_dict`` and 0 without, and ``FCHECK`` making ``CMF * 256 + FLG`` a multiple of 31
+  (server, with ``FDICT``: ``78 7D``, ``78 BB``, ``78 F9`` for fast, default, best). With
+  ``flag_dict`` the four bytes of ``DICTID``, the Adler-32 of ``D[0 .. DL-1]`` (RFC 1950
+  section 2.2), most significant byte first, follow ``FLG``: the header is six bytes. After
+  the last segment, the Adler-32 of ``S``, most significant byte first.
+- **raw** with ``flag_dict``: nothing of ``D`` appears in the stream; the inflating side must
+  be given the same ``D``. gzip with ``flag_dict`` is an invalid descriptor (``DICT_GZIP``).
 - **gzip** (RFC 1952): before segment 0, the ten bytes
   ``1F 8B 08 00 00 00 00 00 XFL FF`` (no optional fields, MTIME 0, OS 255) with ``XFL`` 4 for
   fast, 0 for default and 2 for best. After the last segment, the CRC-32 of ``S`` and ``N mod 2^32``, each
@@ -485,7 +519,9 @@ Completion of a compress job
 ----------------------------
 
 - ``bytes_consumed = N``; ``bytes_produced`` = bytes written to the destination.
-- ``checksum``: Adler-32 of ``S`` for zlib, CRC-32 of ``S`` for raw and gzip.
+- ``checksum``: Adler-32 of ``S`` for zlib, CRC-32 of ``S`` for raw and gzip (never over
+  ``D``).
+- An AXI error on a read of ``D`` ends the job with ``AXI_RD_ERR`` as a source read error does.
 - An AXI error on a source read or destination write ends the job with ``AXI_RD_ERR`` or
   ``AXI_WR_ERR`` and error ``AXI_SLVERR`` or ``AXI_DECERR``; ``bytes_produced`` is then the
   count written before the job stopped, which the model does not predict.

@@ -94,9 +94,13 @@ Bytes of a segment
 Bits are packed from the least significant bit of each byte. In order:
 
 1. Header, first segment only: zlib ``CMF`` = ``(CINFO << 4) | 8`` with ``CINFO =
-   log2(CWIN_BYTES) - 8``, ``FLG`` with ``FLEVEL`` 1 (``level = LVL_FAST``) or 2 (any other
-   level), ``FDICT = 0`` and ``FCHECK`` (both values computed at elaboration); gzip
-   ``1F 8B 08 00 00 00 00 00 XFL FF`` with ``XFL`` 4 (fast) or 0; raw nothing.
+   log2(CWIN_BYTES) - 8``, ``FLG`` with ``FLEVEL`` 1 (``level = LVL_FAST``), 2
+   (``LVL_DEFAULT``) or 3 (``LVL_BEST``), ``FDICT`` = the command's ``dict`` and ``FCHECK``
+   (the six ``FLG`` values are constants computed at elaboration); with ``dict`` the command's
+   ``dict_id`` (the preset dictionary's Adler-32, filled in by the segment unit's lane control)
+   follows, most significant byte first: one control beat of 16 or 48 bits. gzip
+   ``1F 8B 08 00 00 00 00 00 XFL FF`` with ``XFL`` 4 (fast), 0 (default) or 2 (best); raw
+   nothing (a raw job's dictionary leaves no trace in the stream).
 2. For each block, in the type below: ``BFINAL = 0`` and ``BTYPE`` before its first token.
 
    - fixed (``BTYPE = 01``, the three bits ``010`` from the least significant): its tokens in

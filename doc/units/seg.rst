@@ -4,7 +4,7 @@ Segment scheduler, feeder and checksum (seg)
 The ``seg`` unit takes compress jobs from the queue manager, splits each one into segments
 (compression page, "Segment split"), runs every segment on a free compression lane, feeds the
 lane its prime and segment bytes, computes the checksums of the segment bytes, combines them
-into the job's checksum, and reports the job's result once every segment is done and all its
+into the job's checksum, computes the Adler-32 of a preset dictionary for the zlib header, and reports the job's result once every segment is done and all its
 output is durable. The output placement block (``amp_seg_place``, its own page: *Output
 placement*) sits between the encoders and the write DMA and makes the segments' outputs one
 contiguous stream at the destination.
@@ -100,7 +100,8 @@ Structure
 - ``amp_seg_feeder`` (one per lane): prime and segment reads of up to two segments, width
   conversion, lane packer, early end on a read error or a stop.
 - ``amp_seg_cks``, ``amp_seg_cks_fin``: the checksum engine (unchanged from the previous
-  release; below).
+  release; below). It also computes the Adler-32 of a preset dictionary (the zlib ``DICTID``)
+  from the feeder's prime beats of segment 0, as one more stream of the lane.
 - ``amp_seg_comb``: combines the segment checksums of a job slot in any arrival order.
 - ``amp_seg_pack``: the lane packer of a feeder.
 - ``amp_seg_place``, ``amp_seg_place_ch``, ``amp_seg_place_rule``, ``amp_seg_hold``,
@@ -169,6 +170,12 @@ Segment command of segment ``k`` (``seg_cmd_t``): ``tag``, ``fmt``, ``level``, `
 from the descriptor; ``job_len = N``; ``seg_start``, ``seg_len``; ``prime_len = p`` for
 ``k > 0``, 0 for ``k = 0``; ``dst_addr``, ``dst_cap`` from the descriptor (the placement block
 decides where the segment's bytes land; the encoder's open address and capacity are not used).
+Preset dictionary (compression page, *Preset dictionary*): with ``flag_dict``, segment 0 has
+``dict = 1``, ``dict_addr = dict_addr[47:0]`` and ``prime_len = dict_len`` (its prime is the
+dictionary, whatever ``prime``); every other segment, and every segment without
+``flag_dict``, has ``dict = 0`` and ``dict_addr = 0``. The split does not see ``flag_dict``.
+``dict_id`` is 0 in the scheduler's command; the lane control fills it in for the encoder
+(below).
 
 Stop
 ~~~~
@@ -261,6 +268,16 @@ segment's contribution (``comb_slot_o`` selects the slot of the context that wai
 valid once all of its handshakes are done and is held until the scheduler takes it; the context
 is then free. ``feed_stop_o[c]`` is the stop line of context ``c``'s job slot.
 
+Preset dictionary. A context whose command has ``dict`` gets two checksum engine results,
+in this order: the dictionary's (its prime stream, feeder below) and then the segment's. The
+first is not a contribution to the combine: its Adler-32 is held in the context as the
+``DICTID``, and a flag records it. The encoder's command of that context is presented only
+once the flag is set, with ``dict_id`` = the held value (every other field as started); the
+second result is the segment's, as for any segment. The engine's result for the dictionary
+comes 14 cycles after its last prime beat, before any segment beat of the context has reached
+the lane, so the encoder waits for it only before its first token (the zlib header comes
+first in its stream). A context without ``dict`` is unchanged.
+
 Deadlock. On every lane the older context holds the segment issued earlier, and segments are
 issued in job order and, inside a job, in segment order. The lowest unfinished segment overall
 is therefore the oldest context of its lane: every unit of the lane serves it first (the units
@@ -283,13 +300,16 @@ and whether its prime and segment read commands have been taken.
 
 - Command side (the contexts in order): the prime command (``prime_len > 0``): ``cmd_addr`` =
   source or gather-list address, ``cmd_skip = seg_start - prime_len``, ``cmd_len = prime_len``;
-  then the segment command (``seg_len > 0``): ``cmd_skip = seg_start``, ``cmd_len = seg_len``.
-  Both carry the job tag and the gather flag and count; the read DMA walks a gather list itself
+  for a segment with ``dict`` (its prime is the preset dictionary) ``cmd_addr = dict_addr``,
+  ``cmd_skip = 0``, no gather list; then the segment command (``seg_len > 0``):
+  ``cmd_skip = seg_start``, ``cmd_len = seg_len``. Both carry the job tag; the segment
+  command and a source prime carry the gather flag and count; the read DMA walks a gather list itself
   from the skip. The next segment's commands follow the previous segment's as soon as those
   were taken, without waiting for the port to be idle: the read DMA returns a port's commands in
   order, so the next segment's beats follow the previous segment's last beat with no read
   latency between them (they wait in the port's share of the reorder buffer until the data side
-  takes them). A segment of zero bytes issues no command.
+  takes them). A segment of zero bytes issues no segment command; its prime, if any, is read
+  (only a zero-byte job with a preset dictionary has one), so its stream is the prime alone.
 - Data side (the oldest context; states ``DAT_IDLE``, ``DAT_TAKE``, ``DAT_END``,
   ``DAT_DRAIN``): the returned beats enter a two-entry beat FIFO, each marked as a prime or a
   segment beat. Segment beats also go to the checksum engine in the same cycle (request/grant);
@@ -297,6 +317,14 @@ and whether its prime and segment read commands have been taken.
   the DMA only when the FIFO holds fewer than two entries (registered condition) and, for a
   segment beat, the engine grants. The next segment's beats are taken only after the previous
   segment's final lane beat has been taken.
+- Preset dictionary (``dict``): the prime beats go to the checksum engine too, as a stream of
+  their own ended by the prime's last beat (``cks_last``), before the segment's stream, so the
+  engine gives the dictionary's Adler-32 first (lane control, above). A prime beat is then
+  taken only with the engine's grant, at most every other cycle: ``DATA_BYTES / 2`` bytes per
+  cycle (16 server, 8 bring-up), the lane's prime rate of ``2 * CLANE_BYTES``. On a read error
+  or a stop inside the dictionary the engine gets an empty last beat for each stream not yet
+  ended (the error beat ends the dictionary's stream, ``DAT_END`` the segment's), so the lane
+  always gets its two results. Without ``dict`` the prime beats bypass the engine as before.
 - Width conversion (parameter ``PRIME_BYTES``, the width of the lane byte port): the FIFO head
   is cut into pieces, prime beats into ``PRIME_BYTES`` pieces and segment beats into
   ``CLANE_BYTES`` pieces (a mux of the ``DATA_BYTES / CLANE_BYTES`` aligned positions).
