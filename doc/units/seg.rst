@@ -298,11 +298,11 @@ Two contexts, filled alternately and freed oldest first at the end of a stream; 
 whenever a context is free. Each context records the lane's context index (for its stop line)
 and whether its prime and segment read commands have been taken.
 
-- Command side (the contexts in order): the prime command (``prime_len > 0``): ``cmd_addr`` = source
-  or gather-list address, ``cmd_skip = seg_start - prime_len``, ``cmd_len = prime_len``; for a
-  segment with ``dict`` (its prime is the preset dictionary) ``cmd_addr = dict_addr``,
-  ``cmd_skip = 0``, no gather list; then the segment command (``seg_len > 0``): ``cmd_skip = seg_start``,
-  ``cmd_len = seg_len``. Both carry the job tag; the segment command and a source prime carry the
+- Command side (the contexts in order): the prime command (``prime_len > 0``): ``cmd_addr`` =
+  source or gather-list address, ``cmd_skip = seg_start - prime_len``, ``cmd_len = prime_len``;
+  for a segment with ``dict`` (its prime is the preset dictionary) ``cmd_addr = dict_addr``,
+  ``cmd_skip = 0``, no gather list; then the segment command (``seg_len > 0``):
+  ``cmd_skip = seg_start``, ``cmd_len = seg_len``. Both carry the job tag; the segment command and a source prime carry the
   gather flag and count; the read DMA walks a gather list itself from the skip. The next segment's
   commands follow the previous segment's as soon as those were taken, without waiting for the port
   to be idle: the read DMA returns a port's commands in order, so the next segment's beats follow
