@@ -302,14 +302,14 @@ and whether its prime and segment read commands have been taken.
   source or gather-list address, ``cmd_skip = seg_start - prime_len``, ``cmd_len = prime_len``;
   for a segment with ``dict`` (its prime is the preset dictionary) ``cmd_addr = dict_addr``,
   ``cmd_skip = 0``, no gather list; then the segment command (``seg_len > 0``):
-  ``cmd_skip = seg_start``, ``cmd_len = seg_len``. Both carry the job tag; the segment command and a source prime carry the
-  gather flag and count; the read DMA walks a gather list itself from the skip. The next segment's
-  commands follow the previous segment's as soon as those were taken, without waiting for the port
-  to be idle: the read DMA returns a port's commands in order, so the next segment's beats follow
-  the previous segment's last beat with no read latency between them (they wait in the port's share
-  of the reorder buffer until the data side takes them). A segment of zero bytes issues no segment
-  command; its prime, if any, is read (only a zero-byte job with a preset dictionary has one), so
-  its stream is the prime alone.
+  ``cmd_skip = seg_start``, ``cmd_len = seg_len``. Both carry the job tag; the segment command and
+  a source prime carry the gather flag and count; the read DMA walks a gather list itself from the
+  skip. The next segment's commands follow the previous segment's as soon as those were taken,
+  without waiting for the port to be idle: the read DMA returns a port's commands in order, so the
+  next segment's beats follow the previous segment's last beat with no read latency between them
+  (they wait in the port's share of the reorder buffer until the data side takes them). A segment
+  of zero bytes issues no segment command; its prime, if any, is read (only a zero-byte job with a
+  preset dictionary has one), so its stream is the prime alone.
 - Data side (the oldest context; states ``DAT_IDLE``, ``DAT_TAKE``, ``DAT_END``,
   ``DAT_DRAIN``): the returned beats enter a two-entry beat FIFO, each marked as a prime or a
   segment beat. Segment beats also go to the checksum engine in the same cycle (request/grant);
