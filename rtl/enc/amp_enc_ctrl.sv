@@ -1,6 +1,7 @@
 // amp_enc_ctrl: sequencer of the encoder and pipeline stage E1.
 // Per segment: takes the command, opens the write stream, then issues into the bit-packing
-// pipeline, one beat per enabled cycle: the zlib or gzip header (first segment), the blocks, the
+// pipeline, one beat per enabled cycle: the zlib (with FDICT and the command's DICTID when it
+// names a preset dictionary) or gzip header (first segment), the blocks, the
 // segment end (empty stored block of a non-last segment, final empty fixed block of the last),
 // the trailer (last segment, zlib or gzip). The beat that ends the stream carries eos. Blocks:
 // fixed (token beats with hdr and eob); unless huff = fixed, each block takes its type from the
@@ -140,19 +141,23 @@ module amp_enc_ctrl
     ENC_CKS     = 5'd17   // waits for the checksum beat
   } enc_state_e;
 
-  // zlib header (RFC 1950): CMF and, per level, FLG with FCHECK; constants of the configuration.
+  // zlib header (RFC 1950): CMF and, per level and FDICT, FLG with FCHECK; constants of the
+  // configuration. With FDICT the DICTID (Adler-32 of the preset dictionary) follows FLG.
   localparam int unsigned CINFO = $clog2(CWIN_BYTES) - 8;
   localparam logic [7:0] ZLIB_CMF = 8'((CINFO << 4) | 8);
 
-  function automatic logic [7:0] zlib_flg(input int unsigned flevel);
+  function automatic logic [7:0] zlib_flg(input int unsigned flevel, input int unsigned fdict);
     int unsigned base;
-    base = flevel << 6;
+    base = (flevel << 6) | (fdict << 5);
     return 8'(base + (31 - ((32'(ZLIB_CMF) * 256 + base) % 31)) % 31);
   endfunction
 
-  localparam logic [7:0] ZLIB_FLG_FAST = zlib_flg(1);
-  localparam logic [7:0] ZLIB_FLG_DEFAULT = zlib_flg(2);
-  localparam logic [7:0] ZLIB_FLG_BEST = zlib_flg(3);
+  localparam logic [7:0] ZLIB_FLG_FAST = zlib_flg(1, 0);
+  localparam logic [7:0] ZLIB_FLG_DEFAULT = zlib_flg(2, 0);
+  localparam logic [7:0] ZLIB_FLG_BEST = zlib_flg(3, 0);
+  localparam logic [7:0] ZLIB_FLG_DICT_FAST = zlib_flg(1, 1);
+  localparam logic [7:0] ZLIB_FLG_DICT_DEFAULT = zlib_flg(2, 1);
+  localparam logic [7:0] ZLIB_FLG_DICT_BEST = zlib_flg(3, 1);
   // gzip header (RFC 1952): ID1 1F, ID2 8B, CM 08 (deflate), FLG 00; MTIME 0; XFL; OS FF.
   localparam logic [31:0] GZIP_ID_CM_FLG = 32'h0008_8B1F;
   localparam logic [31:0] GZIP_MTIME = 32'h0;
@@ -167,6 +172,7 @@ module amp_enc_ctrl
   localparam logic [CTL_W-1:0] STORED_EMPTY = CTL_W'(32'hFFFF_0000);  // bytes 00 00 FF FF
   localparam logic [CBITS_W-1:0] STORED_LEN = CBITS_W'(32);
   localparam logic [CBITS_W-1:0] ZLIB_HDR_LEN = CBITS_W'(16);
+  localparam logic [CBITS_W-1:0] ZLIB_DICT_HDR_LEN = CBITS_W'(48);  // CMF, FLG, DICTID
   localparam logic [CBITS_W-1:0] GZIP_HDR_LEN = CBITS_W'(80);
   localparam logic [CBITS_W-1:0] ZLIB_TRL_LEN = CBITS_W'(32);  // Adler-32
   localparam logic [CBITS_W-1:0] GZIP_TRL_LEN = CBITS_W'(64);  // CRC-32, ISIZE
@@ -180,6 +186,8 @@ module amp_enc_ctrl
   logic       [             1:0] fmt_q;
   logic       [             1:0] level_q;
   logic                          first_seg_q;
+  logic                          dict_q;  // FDICT, with dict_id_q as DICTID
+  logic       [            31:0] dict_id_q;
   logic                          last_seg_q;
   logic       [  AXI_ADDR_W-1:0] dst_addr_q;
   logic       [       LEN_W-1:0] dst_cap_q;
@@ -215,6 +223,7 @@ module amp_enc_ctrl
   logic                          level_fast;
   logic                          level_best;
   logic       [             7:0] zlib_flg_lvl;
+  logic       [             7:0] zlib_flg_dict_lvl;
   logic       [             7:0] gzip_xfl_lvl;
   logic                          tok_hdr;
   logic                          tok_eob;
@@ -233,6 +242,8 @@ module amp_enc_ctrl
   assign level_fast = (level_q == LVL_FAST);
   assign level_best = (level_q == LVL_BEST);
   assign zlib_flg_lvl = level_fast ? ZLIB_FLG_FAST : level_best ? ZLIB_FLG_BEST : ZLIB_FLG_DEFAULT;
+  assign zlib_flg_dict_lvl = level_fast ? ZLIB_FLG_DICT_FAST :
+                             level_best ? ZLIB_FLG_DICT_BEST : ZLIB_FLG_DICT_DEFAULT;
   assign gzip_xfl_lvl = level_fast ? GZIP_XFL_FAST : level_best ? GZIP_XFL_BEST : GZIP_XFL_DEFAULT;
   assign seg_fixed = (huff_q == HUFF_FIXED);
   assign blk_fixed = seg_fixed || (blk_type_q == BT_FIXED);
@@ -444,6 +455,8 @@ module amp_enc_ctrl
       fmt_q        <= seg_cmd_i.fmt;
       level_q      <= seg_cmd_i.level;
       first_seg_q  <= seg_cmd_i.first_seg;
+      dict_q       <= seg_cmd_i.dict;
+      dict_id_q    <= seg_cmd_i.dict_id;
       last_seg_q   <= seg_cmd_i.last_seg;
       dst_addr_q   <= seg_cmd_i.dst_addr[AXI_ADDR_W-1:0];
       dst_cap_q    <= seg_cmd_i.dst_cap;
@@ -541,7 +554,18 @@ module amp_enc_ctrl
     unique case (state_q)
       ENC_HDR: begin
         issue = 1'b1;
-        if (fmt_zlib) begin
+        if (fmt_zlib && dict_q) begin
+          // CMF, FLG, then DICTID most significant byte first
+          beat_data = CTL_W'({
+            dict_id_q[7:0],
+            dict_id_q[15:8],
+            dict_id_q[23:16],
+            dict_id_q[31:24],
+            zlib_flg_dict_lvl,
+            ZLIB_CMF
+          });
+          beat_bits = ZLIB_DICT_HDR_LEN;
+        end else if (fmt_zlib) begin
           beat_data = CTL_W'({zlib_flg_lvl, ZLIB_CMF});
           beat_bits = ZLIB_HDR_LEN;
         end else begin

@@ -301,21 +301,24 @@ package amp_pkg;
   // Segment command (segment scheduler -> feeder, match lane, token buffer, encoder of a lane)
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
-    logic [TAG_W-1:0]  tag;         // job tag
-    logic [1:0]        fmt;         // fmt_e
-    logic [1:0]        level;       // level_e
-    logic [1:0]        huff;        // huff_e
-    logic              first_seg;   // segment 0: carries the zlib/gzip header
-    logic              last_seg;    // last segment: final block and trailer
-    logic              gather;      // source is a gather list
-    logic [15:0]       gather_cnt;
-    logic [ADDR_W-1:0] src_addr;    // job source (or gather list) address
-    logic [LEN_W-1:0]  job_len;     // job source length
-    logic [LEN_W-1:0]  seg_start;   // first byte of the segment, job offset
-    logic [LEN_W-1:0]  seg_len;     // bytes that produce tokens
-    logic [LEN_W-1:0]  prime_len;   // bytes before seg_start entering history only
-    logic [ADDR_W-1:0] dst_addr;    // where this segment's output starts
-    logic [LEN_W-1:0]  dst_cap;     // capacity for this segment's output
+    logic [31:0]           dict_id;     // Adler-32 of the preset dictionary (encoder command)
+    logic [AXI_ADDR_W-1:0] dict_addr;   // preset dictionary address (dict)
+    logic                  dict;        // the prime is the preset dictionary (segment 0)
+    logic [TAG_W-1:0]      tag;         // job tag
+    logic [1:0]            fmt;         // fmt_e
+    logic [1:0]            level;       // level_e
+    logic [1:0]            huff;        // huff_e
+    logic                  first_seg;   // segment 0: carries the zlib/gzip header
+    logic                  last_seg;    // last segment: final block and trailer
+    logic                  gather;      // source is a gather list
+    logic [15:0]           gather_cnt;
+    logic [ADDR_W-1:0]     src_addr;    // job source (or gather list) address
+    logic [LEN_W-1:0]      job_len;     // job source length
+    logic [LEN_W-1:0]      seg_start;   // first byte of the segment, job offset
+    logic [LEN_W-1:0]      seg_len;     // bytes that produce tokens
+    logic [LEN_W-1:0]      prime_len;   // bytes before seg_start entering history only
+    logic [ADDR_W-1:0]     dst_addr;    // where this segment's output starts
+    logic [LEN_W-1:0]      dst_cap;     // capacity for this segment's output
   } seg_cmd_t;
 
   // ---------------------------------------------------------------------------------------------

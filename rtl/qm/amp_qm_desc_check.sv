@@ -1,8 +1,10 @@
 // amp_qm_desc_check: descriptor validation of the queue manager.
 // All checks are evaluated in parallel; a priority encoder returns the code of the first failing
 // check in the specification's order (opcode, reserved fields, address bits 63:48, format, then
-// for COMPRESS level, huff, lanes, prime, and last the gather list), or ERR_NONE. A NOP checks
-// only its opcode. Fields that the opcode does not use are not checked.
+// for COMPRESS level, huff, lanes, prime, then the gather list, and last the preset dictionary:
+// gzip, then its length and, for DECOMPRESS, flag_first), or ERR_NONE. A NOP checks only its
+// opcode. Fields that the opcode does not use are not checked; without flag_dict the dictionary
+// fields are reserved.
 // Combinational, no handshake; the caller registers the result.
 module amp_qm_desc_check
   import amp_pkg::*;
@@ -27,8 +29,12 @@ module amp_qm_desc_check
   logic bad_lanes;
   logic bad_prime;
   logic bad_gather;
+  logic dict_gzip;
+  logic bad_dict;
+  logic dict_fields;
   logic addr_hi_data;
   logic addr_hi_ctx;
+  logic addr_hi_dict;
 
   assign is_nop = (desc_i.ctrl.opcode == OP_NOP);
   assign is_comp = (desc_i.ctrl.opcode == OP_COMPRESS);
@@ -40,17 +46,17 @@ module amp_qm_desc_check
                         (desc_i.dst_addr[ADDR_W-1-:ADDR_HI_W] != '0) |
                         (desc_i.cmpl_addr[ADDR_W-1-:ADDR_HI_W] != '0);
   assign addr_hi_ctx = (desc_i.ctx_addr[ADDR_W-1-:ADDR_HI_W] != '0);
+  assign addr_hi_dict = (desc_i.dict_addr[ADDR_W-1-:ADDR_HI_W] != '0);
+  assign dict_fields = (desc_i.dict_len != '0) | (desc_i.dict_addr != '0);
 
   // Individual checks, each qualified by the opcodes that use the field
   assign bad_opcode = ~(is_nop | is_comp | is_decomp);
-  // The preset dictionary is specified but not accepted yet: flag_dict and the dictionary
-  // fields are checked as the reserved bits they were.
+  // Without flag_dict the dictionary fields count as reserved.
   assign bad_rsvd = uses_data & ((desc_i.ctrl.rsvd_hi != '0) |
-                                 desc_i.ctrl.flag_dict |
                                  (desc_i.ctrl.rsvd_lo != '0) |
-                                 (desc_i.dict_len != '0) |
-                                 (desc_i.dict_addr != '0));
-  assign bad_address = uses_data & (addr_hi_data | (is_decomp & addr_hi_ctx));
+                                 (~desc_i.ctrl.flag_dict & dict_fields));
+  assign bad_address = uses_data & (addr_hi_data | (is_decomp & addr_hi_ctx) |
+                                    (desc_i.ctrl.flag_dict & addr_hi_dict));
   assign bad_format = uses_data & (desc_i.ctrl.fmt == 2'd3);
   assign bad_level = is_comp & (desc_i.ctrl.level > LVL_BEST);
   assign bad_huff = is_comp & (desc_i.ctrl.huff == 2'd3);
@@ -61,6 +67,11 @@ module amp_qm_desc_check
   assign bad_prime = is_comp & (desc_i.prime > 32'(PRIME_MAX));
   assign bad_gather = uses_data & desc_i.ctrl.flag_gather & (desc_i.gather_cnt == '0) &
                       (desc_i.src_len != '0);
+  // gzip has no field for a dictionary; a dictionary is 1 .. DICT_MAX bytes and starts a stream.
+  assign dict_gzip = uses_data & desc_i.ctrl.flag_dict & (desc_i.ctrl.fmt == FMT_GZIP);
+  assign bad_dict = uses_data & desc_i.ctrl.flag_dict &
+                    ((desc_i.dict_len == '0) | (32'(desc_i.dict_len) > 32'(DICT_MAX)) |
+                     (is_decomp & ~desc_i.ctrl.flag_first));
 
   // First failing check in the specified order
   always_comb begin
@@ -83,6 +94,10 @@ module amp_qm_desc_check
       err_o = ERR_BAD_PRIME;
     end else if (bad_gather) begin
       err_o = ERR_BAD_GATHER;
+    end else if (dict_gzip) begin
+      err_o = ERR_DICT_GZIP;
+    end else if (bad_dict) begin
+      err_o = ERR_BAD_DICT;
     end
   end
 endmodule : amp_qm_desc_check

@@ -1,25 +1,22 @@
-// amp_seg_feeder: source feeder of one compression lane, up to two segments at once. A segment
-// is taken on start into one of two contexts (with the lane's context index for its stop line).
-// The command side issues, in segment order, each segment's prime read (cmd_skip = seg_start -
-// prime_len, prime_len bytes; none without a prime) and segment read (cmd_skip = seg_start,
-// seg_len bytes), the next segment's right after the previous one's were taken (the read DMA
-// returns a port's commands in order, so its beats follow without a read-latency gap); a
-// zero-length segment issues none. The data side takes the returned beats of the oldest segment
-// into a two-entry beat FIFO; segment beats also go to the checksum engine in the same cycle
-// (request/grant), prime beats do not. The FIFO head is cut into pieces: prime beats into
-// PRIME_BYTES pieces, segment beats into CLANE_BYTES pieces. With PRIME_BYTES = CLANE_BYTES the
-// lane packer (amp_seg_pack) joins prime and segment into one stream of full lane beats, the
-// last partial; with PRIME_BYTES = 2 * CLANE_BYTES the pieces are the lane beats (the prime's
-// last beat and the segment's last beat carry the rest; no beat mixes the two). A read error
-// beat, or the stop of the oldest segment's job while its beats are still due, ends its stream
-// early: the read port is aborted (every queued command is dropped, outstanding bursts drain in
-// the read DMA), a final empty beat follows what was fed, the checksum engine gets an empty last
-// beat if the segment's beats had not ended, and the next segment's commands are issued again
-// once the port is idle. fin_err_o / fin_resp_o report a read error with fin_o.
-// Handshakes: start valid/ready (ready while a context is free); rd command valid/ready; rd
-// return taken when the FIFO holds fewer than two beats and, for a segment beat, the checksum
-// engine grants; lane beats valid/ready. Latency: a returned beat reaches the lane the cycle
-// after it is taken. fin_o pulses in the cycle the oldest segment's final lane beat is taken.
+// amp_seg_feeder: source feeder of one compression lane, up to two segments in two contexts
+// (each with the lane's context index for its stop line). Command side, in segment order: the
+// prime read (cmd_skip = seg_start - prime_len; a preset dictionary: dict_addr, no skip, no
+// gather list) and the segment read (cmd_skip = seg_start, seg_len bytes; none for zero length),
+// the next segment's right after the previous one's were taken (the read DMA returns a port's
+// commands in order: no read-latency gap). Data side: the oldest segment's returned beats enter
+// a two-entry beat FIFO; segment beats go to the checksum engine in the same cycle (request and
+// grant), and so do a dictionary's prime beats, as a stream of their own ahead of the segment's
+// (its Adler-32 is the zlib DICTID). The FIFO head is cut into PRIME_BYTES pieces (prime) or
+// CLANE_BYTES pieces (segment); with PRIME_BYTES = CLANE_BYTES the lane packer (amp_seg_pack)
+// joins prime and segment into full lane beats, with 2 * CLANE_BYTES the pieces are the beats.
+// A read error beat, or the stop of the oldest segment's job while its beats are due, ends the
+// stream early: the read port is aborted, a final empty beat follows what was fed, the engine
+// gets an empty last beat for each of its streams not yet ended, and the next segment's commands
+// are issued again once the port is idle. fin_err_o / fin_resp_o report a read error with fin_o.
+// Handshakes: start valid/ready (ready while a context is free); rd command valid/ready; a return
+// beat is taken when the FIFO holds fewer than two beats and, for an engine beat, the engine
+// grants; lane beats valid/ready. Latency: a returned beat reaches the lane the cycle after it is
+// taken. fin_o pulses in the cycle the oldest segment's final lane beat is taken.
 module amp_seg_feeder
   import amp_pkg::*;
 #(
@@ -102,7 +99,11 @@ module amp_seg_feeder
   logic                           err_q;
   logic       [              1:0] resp_q;
   logic                           in_seg_q;  // returned beats belong to the segment read
-  logic                           cks_end_q;  // the checksum engine has had its last beat
+  logic                           cks_end_q;  // the engine's segment stream has ended
+  logic                           dcks_end_q;  // its dictionary stream has ended (or has none)
+  logic                           no_seg;  // the oldest segment has no own bytes
+  logic                           dict_beat;  // a returned beat belongs to the dictionary stream
+  logic                           end_dict;  // DAT_END's empty last beat ends the dictionary's
   logic                           fin_pushed_q;  // the stream's final beat is in the FIFO
   logic                           fin_taken_q;  // the lane has taken the stream's final beat
   logic                           abort;
@@ -137,7 +138,8 @@ module amp_seg_feeder
   logic                           taking;  // a return beat may be taken this cycle
   logic                           take;
   logic                           rsp_err_beat;
-  logic                           rsp_seg_last;
+  logic                           rsp_final;  // the stream's final returned beat
+  logic                           final_to_end;  // after it, DAT_END ends the engine's streams
   logic                           early_end;  // stop while the segment's beats are due
   logic                           end_push;  // DAT_END pushes the final empty beat
   logic                           end_cks;  // DAT_END gives the engine its empty last beat
@@ -150,6 +152,7 @@ module amp_seg_feeder
   assign unused_cmd = ^{dcmd.fmt, dcmd.level, dcmd.huff, dcmd.first_seg, dcmd.last_seg,
                         dcmd.job_len, dcmd.dst_addr, dcmd.dst_cap, dcmd.src_addr,
                         dcmd.gather, dcmd.gather_cnt, dcmd.tag, dcmd.seg_start,
+                        dcmd.dict_addr, dcmd.dict_id, cmd_q[cp_q].dict_id,
                         cmd_q[cp_q].fmt, cmd_q[cp_q].level, cmd_q[cp_q].huff,
                         cmd_q[cp_q].first_seg, cmd_q[cp_q].last_seg, cmd_q[cp_q].job_len,
                         cmd_q[cp_q].dst_addr, cmd_q[cp_q].dst_cap,
@@ -172,19 +175,30 @@ module amp_seg_feeder
   // -------------------------------------------------------------------------------------------
   // Command side: prime read, then segment read, context by context. After an abort the port
   // takes no command until it is idle; the oldest segment's reads are then over, and the next
-  // segment's (dropped by the abort) are issued again.
+  // segment's (dropped by the abort) are issued again. A preset dictionary is read as a plain
+  // buffer at dict_addr; the source prime and the segment read follow the source's gather list.
   // -------------------------------------------------------------------------------------------
+  logic cmd_dict;
+
   assign cmd_prime = ~pdone_q[cp_q];
+  assign cmd_dict = cmd_prime & cmd_q[cp_q].dict;
   assign rd.cmd_valid = ctx_valid_q[cp_q] & ~(pdone_q[cp_q] & sdone_q[cp_q]) & ~cblock_q & ~abort;
   assign cmd_fire = rd.cmd_valid & rd.cmd_ready;
   assign cadv = ctx_valid_q[cp_q] & pdone_q[cp_q] & sdone_q[cp_q] & ~cfin_q[cp_q];
-  assign rd.cmd_addr = cmd_q[cp_q].src_addr[AXI_ADDR_W-1:0];
+  assign rd.cmd_addr = cmd_dict ? cmd_q[cp_q].dict_addr : cmd_q[cp_q].src_addr[AXI_ADDR_W-1:0];
   assign rd.cmd_len = cmd_prime ? cmd_q[cp_q].prime_len : cmd_q[cp_q].seg_len;
-  assign rd.cmd_skip = cmd_prime ? cmd_q[cp_q].seg_start - cmd_q[cp_q].prime_len
-                                 : cmd_q[cp_q].seg_start;
+  always_comb begin
+    if (cmd_dict) begin
+      rd.cmd_skip = '0;
+    end else if (cmd_prime) begin
+      rd.cmd_skip = cmd_q[cp_q].seg_start - cmd_q[cp_q].prime_len;
+    end else begin
+      rd.cmd_skip = cmd_q[cp_q].seg_start;
+    end
+  end
   assign rd.cmd_tag = cmd_q[cp_q].tag;
-  assign rd.cmd_gather = cmd_q[cp_q].gather;
-  assign rd.cmd_gather_cnt = cmd_q[cp_q].gather_cnt;
+  assign rd.cmd_gather = cmd_q[cp_q].gather & ~cmd_dict;
+  assign rd.cmd_gather_cnt = cmd_dict ? '0 : cmd_q[cp_q].gather_cnt;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -209,7 +223,7 @@ module amp_seg_feeder
       for (int unsigned c = 0; c < CTX_N; c++) begin
         if (start && alloc == 1'(c)) begin
           ctx_valid_q[c] <= 1'b1;
-          pdone_q[c]     <= (start_cmd_i.prime_len == '0) | (start_cmd_i.seg_len == '0);
+          pdone_q[c]     <= (start_cmd_i.prime_len == '0);
           sdone_q[c]     <= (start_cmd_i.seg_len == '0);
           cfin_q[c]      <= 1'b0;
         end else begin
@@ -221,7 +235,7 @@ module amp_seg_feeder
             sdone_q[c] <= 1'b1;
             cfin_q[c]  <= 1'b1;
           end else if (abort) begin
-            pdone_q[c] <= (cmd_q[c].prime_len == '0) | (cmd_q[c].seg_len == '0);
+            pdone_q[c] <= (cmd_q[c].prime_len == '0);
             sdone_q[c] <= (cmd_q[c].seg_len == '0);
             cfin_q[c]  <= 1'b0;
           end else begin
@@ -245,6 +259,9 @@ module amp_seg_feeder
   // Data side (the oldest context)
   // -------------------------------------------------------------------------------------------
   assign dcmd = cmd_q[dp_q];
+  // Only a zero-byte job with a preset dictionary has a segment of no own bytes with a prime:
+  // its stream ends with the prime's last beat.
+  assign no_seg = (dcmd.seg_len == '0);
   assign dstart = (state_q == DAT_IDLE) & ctx_valid_q[dp_q];
   assign early_end = stop_i[lctx_q[dp_q]] & (state_q == DAT_TAKE);
   assign abort = early_end | (take & rsp_err_beat);
@@ -255,20 +272,20 @@ module amp_seg_feeder
     unique case (state_q)
       DAT_IDLE: begin
         if (ctx_valid_q[dp_q]) begin
-          state_d = (dcmd.seg_len == '0) ? DAT_END : DAT_TAKE;
+          state_d = (no_seg && dcmd.prime_len == '0) ? DAT_END : DAT_TAKE;
         end
       end
       DAT_TAKE: begin
         if (early_end) begin
           state_d = DAT_END;
-        end else if (take && (rsp_err_beat || rsp_seg_last)) begin
-          state_d = rsp_err_beat ? DAT_END : DAT_DRAIN;
+        end else if (take && (rsp_err_beat || rsp_final)) begin
+          state_d = final_to_end ? DAT_END : DAT_DRAIN;
         end
       end
       // The final beat passes the fall-through FIFO and the packer in one cycle, so the lane
       // may take it while the checksum engine's last beat still waits here.
       DAT_END: begin
-        if ((fin_pushed_q || end_push) && (cks_end_q || end_cks)) begin
+        if ((fin_pushed_q || end_push) && (cks_end_q || (end_cks && !end_dict))) begin
           state_d = (fin_taken_q || fin_o) ? DAT_IDLE : DAT_DRAIN;
         end
       end
@@ -291,6 +308,7 @@ module amp_seg_feeder
       resp_q       <= AXI_RESP_OKAY;
       in_seg_q     <= 1'b0;
       cks_end_q    <= 1'b0;
+      dcks_end_q   <= 1'b0;
       fin_pushed_q <= 1'b0;
       fin_taken_q  <= 1'b0;
     end else begin
@@ -301,6 +319,7 @@ module amp_seg_feeder
         resp_q       <= AXI_RESP_OKAY;
         in_seg_q     <= (dcmd.prime_len == '0);
         cks_end_q    <= 1'b0;
+        dcks_end_q   <= ~dcmd.dict;
         fin_pushed_q <= 1'b0;
         fin_taken_q  <= 1'b0;
       end else begin
@@ -312,10 +331,16 @@ module amp_seg_feeder
         if (take && rd.rsp_last && !rsp_err_beat) begin
           in_seg_q <= 1'b1;
         end
-        if ((take && beat_cks && (rd.rsp_last || rsp_err_beat)) || end_cks) begin
+        // The engine's last beat of a stream: the dictionary's first, then the segment's.
+        if ((take && beat_cks && dict_beat && (rd.rsp_last || rsp_err_beat)) ||
+            (end_cks && end_dict)) begin
+          dcks_end_q <= 1'b1;
+        end
+        if ((take && beat_cks && !dict_beat && (rd.rsp_last || rsp_err_beat)) ||
+            (end_cks && !end_dict)) begin
           cks_end_q <= 1'b1;
         end
-        if ((take && (rsp_err_beat || rsp_seg_last)) || end_push) begin
+        if ((take && (rsp_err_beat || rsp_final)) || end_push) begin
           fin_pushed_q <= 1'b1;
         end
         if (fin_o) begin
@@ -332,16 +357,22 @@ module amp_seg_feeder
   assign has_space = (level < FIFO_LEVEL_W'(FIFO_DEPTH));
   assign taking = (state_q == DAT_TAKE) & ~early_end & has_space;
   assign rsp_err_beat = rd.rsp_err;
-  assign rsp_seg_last = rd.rsp_last & in_seg_q;
-  // Segment beats (and an error beat, which ends the engine's stream) go to the engine.
-  assign beat_cks = (in_seg_q | rsp_err_beat) & ~cks_end_q;
+  assign rsp_final = rd.rsp_last & (in_seg_q | no_seg);
+  // Segment beats, a dictionary's prime beats and an error beat (which ends the stream it falls
+  // in) go to the engine. A source prime's beats do not.
+  assign dict_beat = dcmd.dict & ~in_seg_q;
+  assign beat_cks = (in_seg_q | dict_beat | rsp_err_beat) & ~cks_end_q;
+  // The segment's engine stream is still open after the final beat (an error beat, or the
+  // dictionary's last beat of a segment with no own bytes): DAT_END gives its empty last beat.
+  assign final_to_end = rsp_err_beat | dict_beat;
   assign take = taking & rd.rsp_valid & (~beat_cks | cks_gnt_i);
   assign rd.rsp_ready = taking & (~beat_cks | cks_gnt_i);
 
-  // DAT_END: one empty final beat for the lane, and one empty last beat for the engine when
-  // its stream had not ended.
+  // DAT_END: one empty final beat for the lane, and one empty last beat for each engine stream
+  // that had not ended (the dictionary's first; the engine never grants a lane twice in a row).
   assign end_push = (state_q == DAT_END) & ~fin_pushed_q & has_space;
   assign end_cks = (state_q == DAT_END) & ~cks_end_q & cks_gnt_i;
+  assign end_dict = ~dcks_end_q;
 
   always_comb begin
     cks_req_o    = 1'b0;
@@ -362,7 +393,7 @@ module amp_seg_feeder
     if (end_push || (take && rsp_err_beat)) begin
       push_entry = {rd.rsp_data, CNT_W'(0), 1'b0, 1'b1, 1'b1};
     end else begin
-      push_entry = {rd.rsp_data, rd.rsp_nbytes, ~in_seg_q, rd.rsp_last, rsp_seg_last};
+      push_entry = {rd.rsp_data, rd.rsp_nbytes, ~in_seg_q, rd.rsp_last, rsp_final};
     end
   end
 

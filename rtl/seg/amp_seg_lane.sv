@@ -11,8 +11,10 @@
 // (res_valid_o/res_ready_i). The checksum result goes to the combine unit (cks_contrib_o, with
 // the slot and the bytes after the segment) and is held for enc_cks: a segment that is not the
 // job's last gives its own values; the last gives the slot's combined values and the job length
-// once the combine unit has them all (comb_slot_o selects the slot). A read error at the
-// feeder's end pulses rderr_o. feed_stop_o[c]: the job of context c was stopped.
+// once the combine unit has them all (comb_slot_o selects the slot). A segment whose prime is a
+// preset dictionary gets the dictionary's result first: its Adler-32 is held as the DICTID (no
+// contribution), and the encoder's command waits for it and carries it in dict_id. A read error
+// at the feeder's end pulses rderr_o. feed_stop_o[c]: the job of context c was stopped.
 // Latency: commands are presented the cycle after start; a result the cycle after the last of
 // its conditions.
 module amp_seg_lane
@@ -103,6 +105,8 @@ module amp_seg_lane
   logic     [CTX_N-1:0][         31:0] crc32_q;
   logic     [CTX_N-1:0][         31:0] adler32_q;
   logic     [CTX_N-1:0][         31:0] isize_q;
+  logic     [CTX_N-1:0]                did_have_q;  // the dictionary's Adler-32 is held
+  logic     [CTX_N-1:0][         31:0] dict_id_q;
   // Back side
   logic     [CTX_N-1:0]                enc_pend_q;
   logic     [CTX_N-1:0]                pc_pend_q;
@@ -133,6 +137,10 @@ module amp_seg_lane
   logic                                ecks_fire;
   logic                                done_fire;
   logic                                cks_take;
+  logic                                cks_dict;  // the result is the dictionary's
+  logic                                cks_seg;  // the result is the segment's
+  logic                                did_ready;  // the encoder's context has its DICTID
+  seg_cmd_t                            enc_cmd;
   logic                                res_fire;
   logic     [CTX_N-1:0]                front_started;
   logic     [CTX_N-1:0]                all_done;
@@ -180,9 +188,12 @@ module amp_seg_lane
     assign feed_stop_o[c] = ctx_valid_q[c] & slot_stop_i[slot_q[c]];
   end
 
-  // The checksum engine gives one result per segment, in the lane's segment order.
+  // The checksum engine gives one result per segment, in the lane's segment order, and for a
+  // segment with a preset dictionary the dictionary's result before it.
   assign cks_take      = cks_valid_i & ctx_valid_q[cks_ptr_q] & ~cks_have_q[cks_ptr_q];
-  assign cks_contrib_o = cks_take;
+  assign cks_dict      = cks_take & cmd_q[cks_ptr_q].dict & ~did_have_q[cks_ptr_q];
+  assign cks_seg       = cks_take & ~cks_dict;
+  assign cks_contrib_o = cks_seg;
   assign cks_slot_o    = slot_q[cks_ptr_q];
   assign cks_after_o   = after_q[cks_ptr_q];
 
@@ -191,7 +202,10 @@ module amp_seg_lane
   assign rderr_slot_o  = slot_q[fin_ptr_q];
 
   always_ff @(posedge clk_i) begin
-    if (cks_take) begin
+    if (cks_dict) begin
+      dict_id_q[cks_ptr_q] <= cks_adler32_i;
+    end
+    if (cks_seg) begin
       crc32_q[cks_ptr_q]   <= cks_crc32_i;
       adler32_q[cks_ptr_q] <= cks_adler32_i;
       isize_q[cks_ptr_q]   <= cks_isize_i;
@@ -204,8 +218,16 @@ module amp_seg_lane
   // -------------------------------------------------------------------------------------------
   // Back side
   // -------------------------------------------------------------------------------------------
-  assign enc_seg.valid = enc_pend_q[enc_ptr_q];
-  assign enc_seg.cmd = cmd_q[enc_ptr_q];
+  // The zlib header comes first in the encoder's stream: a segment with a preset dictionary
+  // waits for its DICTID (held about 14 cycles after the dictionary's last beat, before any of
+  // the segment's own bytes reach the lane).
+  assign did_ready = ~cmd_q[enc_ptr_q].dict | did_have_q[enc_ptr_q];
+  always_comb begin
+    enc_cmd         = cmd_q[enc_ptr_q];
+    enc_cmd.dict_id = cmd_q[enc_ptr_q].dict ? dict_id_q[enc_ptr_q] : '0;
+  end
+  assign enc_seg.valid = enc_pend_q[enc_ptr_q] & did_ready;
+  assign enc_seg.cmd = enc_cmd;
   assign enc_fire = enc_seg.valid & enc_seg.ready;
   assign pc_valid_o = pc_pend_q[pc_ptr_q];
   assign pc_fire = pc_valid_o & pc_ready_i;
@@ -286,6 +308,7 @@ module amp_seg_lane
       feed_fin_q    <= '0;
       rd_err_q      <= '0;
       cks_have_q    <= '0;
+      did_have_q    <= '0;
       enc_pend_q    <= '0;
       pc_pend_q     <= '0;
       cks_sent_q    <= '0;
@@ -300,6 +323,7 @@ module amp_seg_lane
           feed_fin_q[c]    <= 1'b0;
           rd_err_q[c]      <= 1'b0;
           cks_have_q[c]    <= 1'b0;
+          did_have_q[c]    <= 1'b0;
           enc_pend_q[c]    <= 1'b1;
           pc_pend_q[c]     <= 1'b1;
           cks_sent_q[c]    <= 1'b0;
@@ -321,7 +345,10 @@ module amp_seg_lane
             feed_fin_q[c] <= 1'b1;
             rd_err_q[c]   <= feed_err_i;
           end
-          if (cks_take && cks_ptr_q == 1'(c)) begin
+          if (cks_dict && cks_ptr_q == 1'(c)) begin
+            did_have_q[c] <= 1'b1;
+          end
+          if (cks_seg && cks_ptr_q == 1'(c)) begin
             cks_have_q[c] <= 1'b1;
           end
           if (enc_fire && enc_ptr_q == 1'(c)) begin
@@ -359,7 +386,7 @@ module amp_seg_lane
       tokbuf_ptr_q <= tokbuf_ptr_q ^ tokbuf_fire;
       feed_ptr_q   <= feed_ptr_q ^ feed_fire;
       fin_ptr_q    <= fin_ptr_q ^ (feed_fin_i & ctx_valid_q[fin_ptr_q]);
-      cks_ptr_q    <= cks_ptr_q ^ cks_take;
+      cks_ptr_q    <= cks_ptr_q ^ cks_seg;
       enc_ptr_q    <= enc_ptr_q ^ enc_fire;
       pc_ptr_q     <= pc_ptr_q ^ pc_fire;
       ecks_ptr_q   <= ecks_ptr_q ^ ecks_fire;

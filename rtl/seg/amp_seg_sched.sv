@@ -122,14 +122,14 @@ module amp_seg_sched
 
   assign unused_qid = job.qid;
   // Descriptor fields that do not enter the segment command (job id, completion and context
-  // addresses, prime and lanes after the split, flags of decompress jobs, reserved).
+  // addresses, prime and lanes after the split, flags of decompress jobs, reserved, the
+  // dictionary address bits above the bus).
   logic unused_desc;
-  assign unused_desc = ^{cur_desc_q.dict_addr, cur_desc_q.dict_len, cur_desc_q.prime,
+  assign unused_desc = ^{cur_desc_q.dict_addr[ADDR_W-1:AXI_ADDR_W], cur_desc_q.prime,
                          cur_desc_q.ctx_addr, cur_desc_q.cmpl_addr, cur_desc_q.job_id,
-                         cur_desc_q.ctrl.rsvd_hi, cur_desc_q.ctrl.flag_dict,
-                         cur_desc_q.ctrl.flag_irq, cur_desc_q.ctrl.flag_last,
-                         cur_desc_q.ctrl.flag_first, cur_desc_q.ctrl.rsvd_lo,
-                         cur_desc_q.ctrl.lanes, cur_desc_q.ctrl.opcode};
+                         cur_desc_q.ctrl.rsvd_hi, cur_desc_q.ctrl.flag_irq,
+                         cur_desc_q.ctrl.flag_last, cur_desc_q.ctrl.flag_first,
+                         cur_desc_q.ctrl.rsvd_lo, cur_desc_q.ctrl.lanes, cur_desc_q.ctrl.opcode};
 
   // -------------------------------------------------------------------------------------------
   // Job intake
@@ -212,6 +212,13 @@ module amp_seg_sched
     start_cmd_o.prime_len  = seg_prime;
     start_cmd_o.dst_addr   = cur_desc_q.dst_addr;
     start_cmd_o.dst_cap    = cur_desc_q.dst_cap;
+    // A preset dictionary is segment 0's whole prime (the split gives segment 0 none); a later
+    // segment's prime never reaches it (seg_start >= SEG_MIN >= the window, compression page).
+    if (seg_first && cur_desc_q.ctrl.flag_dict) begin
+      start_cmd_o.dict      = 1'b1;
+      start_cmd_o.dict_addr = cur_desc_q.dict_addr[AXI_ADDR_W-1:0];
+      start_cmd_o.prime_len = LEN_W'(cur_desc_q.dict_len);
+    end
   end
 
   assign start_slot_o  = cur_slot_q;

@@ -7,8 +7,9 @@
 // each handshake carries the command of the oldest segment it has not yet served (commands
 // equal to the started command, the placement command's segment index, destination and
 // capacity, enc_cks and enc_done tags, the result's tag); a result only after every other
-// handshake of its segment; every valid held with a stable payload until ready. Covers: two
-// segments in flight, a start while the other segment's output is still pending.
+// handshake of its segment; every valid held with a stable payload until ready; the encoder's
+// command's dict_id zero without a preset dictionary. Covers: two segments in flight, a start
+// while the other segment's output is still pending.
 module amp_seg_lane_chk
   import amp_pkg::*;
 #(
@@ -148,8 +149,17 @@ module amp_seg_lane_chk
   a_tokbuf_cmd :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fire[H_TOKBUF] |-> tokbuf_cmd == want[H_TOKBUF]);
+  // The encoder's command is the started one with the lane's DICTID filled in: dict_id is zero
+  // for a segment without a preset dictionary; with one it is the engine's value (not checked
+  // here; the zlib header's DICTID is checked against the model by the top-level tests).
+  seg_cmd_t enc_want;
+  always_comb begin
+    enc_want = want[H_ENC];
+    enc_want.dict_id = want[H_ENC].dict ? enc_cmd.dict_id : '0;
+  end
+
   a_enc_cmd :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fire[H_ENC] |-> enc_cmd == want[H_ENC]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fire[H_ENC] |-> enc_cmd == enc_want);
   a_feed_cmd :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fire[H_FEED] |-> feed_cmd_o == want[H_FEED]);
