@@ -27,6 +27,20 @@ int amp_queue_init(struct amp_queue *q, struct amp_dev *dev, unsigned qid, struc
   return 0;
 }
 
+int amp_desc_dict(struct amp_desc *d, uint64_t dict_iova, uint32_t dict_len) {
+  uint32_t op = d->ctrl & 0xFu;
+  uint32_t fmt = (d->ctrl >> 4) & 0x3u;
+  if ((op != AMP_OP_COMPRESS && op != AMP_OP_DECOMPRESS) || fmt == AMP_FMT_GZIP ||
+      dict_len == 0 || dict_len > AMP_DICT_MAX || (dict_iova >> 48) != 0 ||
+      (op == AMP_OP_DECOMPRESS && (d->ctrl & AMP_FLAG_FIRST) == 0)) {
+    return -1;
+  }
+  d->ctrl |= AMP_FLAG_DICT;
+  d->dict_len = (uint16_t)dict_len;
+  d->dict_addr = dict_iova;
+  return 0;
+}
+
 uint32_t amp_head(const struct amp_queue *q) {
   return q->dev->rd32(q->dev->ctx, AMP_QREG(q->qid, AMP_Q_HEAD));
 }

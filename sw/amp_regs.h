@@ -182,6 +182,8 @@
 #define AMP_FLAG_LAST       (1u << 17)
 #define AMP_FLAG_IRQ        (1u << 18)
 #define AMP_FLAG_GATHER     (1u << 19)
+#define AMP_FLAG_DICT       (1u << 20) /* preset dictionary at dict_addr, dict_len bytes */
+#define AMP_DICT_MAX        32768u
 
 struct amp_desc {
   uint32_t ctrl;
@@ -194,7 +196,8 @@ struct amp_desc {
   uint64_t ctx_addr;
   uint32_t prime;
   uint16_t gather_cnt;
-  uint8_t rsvd[10];
+  uint16_t dict_len;  /* AMP_FLAG_DICT: 1 .. AMP_DICT_MAX; else zero */
+  uint64_t dict_addr; /* AMP_FLAG_DICT: device address of the dictionary; else zero */
 };
 
 struct amp_gather_entry {
