@@ -879,7 +879,9 @@ most ``CLANE_BYTES`` (full but the stream's last); read commands and segment com
 until ready; per lane at most two segments started and not yet resulted, a start only while
 ``idle_o``; per lane and per handshake (match-lane, token-buffer and encoder commands, feeder
 start, placement command, ``enc_cks``, ``enc_done``, feeder end, checksum result) one per
-segment, in start order (the tags of the commands follow the tags of the starts); ``enc_done``
+segment, in start order (the tags of the commands follow the tags of the starts; each command
+equals the started one, the encoder's but for its ``dict_id``, which is zero without a preset
+dictionary); ``enc_done``
 tag equal to the tag of the oldest segment without one; results in start order; ``done`` stable
 until ready; at most one checksum grant per cycle and never to the lane granted in the previous
 cycle; the read return ``rsp_nbytes`` at most ``DATA_BYTES``; segments of a job issued in order

@@ -1,8 +1,9 @@
 // amp_seg_issue_chk: checker bound to amp_seg_sched, written from the segment unit page ("Split
 // and issue"): at most one segment start per cycle (one-hot), only to an idle lane; per job slot
 // the segments are issued in order k = 0, 1, ...: segment 0 has first_seg, seg_start 0 and no
-// prime; every later one starts where the previous one ended, with the same job length and a
-// prime that is the same for all of them and at most the window; a segment has last_seg exactly
+// prime but a preset dictionary (1 .. DICT_MAX bytes; dict on segment 0 only); every later one
+// starts where the previous one ended, with the same job length and a prime that is the same
+// for all of them and at most the window; a segment has last_seg exactly
 // when it ends at the job length (so the lengths add up to src_len); a segment is empty only in
 // a job of zero bytes; last_seg is the last issue of the slot; a segment index is below the
 // conveyor's SEG_MAX = 2 * NUM_CLANES. Covers: the last possible segment index, a fourth
@@ -71,7 +72,15 @@ module amp_seg_issue_chk
   a_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue && start_seg_o == '0 |->
-      c.first_seg && c.seg_start == '0 && c.prime_len == '0 && !slot_open);
+      c.first_seg && c.seg_start == '0 && (c.dict || c.prime_len == '0) && !slot_open);
+  // A preset dictionary is the whole prime of segment 0 and of no other segment.
+  a_dict_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue && c.dict |-> start_seg_o == '0 && c.prime_len != '0 &&
+      32'(c.prime_len) <= DICT_MAX && c.dict_id == '0);
+  a_dict_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue && !c.dict |-> c.dict_addr == '0 && c.dict_id == '0);
   a_next_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue && start_seg_o != '0 |->
@@ -82,7 +91,7 @@ module amp_seg_issue_chk
       issue && 32'(start_seg_o) > 1 |-> c.prime_len == prime_q[start_slot_o]);
   a_prime_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      issue |-> 32'(c.prime_len) <= CWIN_BYTES && c.prime_len <= c.seg_start);
+      issue && !c.dict |-> 32'(c.prime_len) <= CWIN_BYTES && c.prime_len <= c.seg_start);
   a_last_at_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       issue |-> c.last_seg == (seg_end == (LEN_W + 1)'(c.job_len)) &&
