@@ -444,6 +444,47 @@ Decompression (rows of the requirements' verification plan)
      - literal-only and match-only streams printed beside it
      - exists
 
+Preset dictionaries
+-------------------
+
+Rows of the formats page's *Preset dictionaries* and validation checks 2, 3, 10 and 11. Python's
+``zlib`` with ``zdict`` is the independent implementation; the model's self-test is
+``dv/model/tests/test_model_dict.py``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 30 14
+
+   * - feature
+     - tests
+     - cases and cover points
+     - status
+   * - Compress with D: segment 0 primed with all of D, zlib header with FDICT and DICTID, D
+       outside the checksum, trailer and counts; output byte for byte against the model and
+       inflated by ``zlib.decompressobj(zdict=D)``
+     - ``tb_dict_compress``; model ``test_model_dict``
+     - D of 1 to 32768 bytes at any alignment, raw and zlib, every level and huff mode, lanes
+       1/2/4 on whole jobs, split jobs (lanes 2, 4, auto; primes 4K, 8K, 32K), a match of
+       length 258 at the window's distance into D, an empty source; plain jobs between them.
+       A later segment's prime reaching into D: model only (the split rule keeps every later
+       segment at ``seg_start >= 32768 >= prime``)
+     - exists
+   * - Decompress with D: raw history preloaded; zlib FDICT with DICTID checked (DICT_MISSING,
+       DICT_MISMATCH at bit 16); FDICT clear ignores D; stateful streams carry D in the history
+     - ``tb_dict_inflate``; model ``test_model_dict``
+     - ``zlib.compressobj(zdict=D)`` streams, levels 0 to 9, every strategy; distance 32768
+       into D, raw and zlib; a distance beyond output plus D (model); stateful streams of 2 to 4
+       jobs whose first job carries D (context record bytes not compared: see the known issues)
+     - exists
+   * - Invalid dictionary descriptors and read errors on D
+     - ``tb_dict_invalid``; model ``test_model_dict``
+     - ``dict_len`` 0, 32769, 65535 and a decompress without ``flag_first`` (BAD_DICT), gzip
+       with either opcode (DICT_GZIP, before BAD_DICT), ``dict_addr`` bits 63:48 (BAD_ADDRESS),
+       dictionary fields without ``flag_dict`` (RSVD_NONZERO), a NOP with them (valid);
+       SLVERR and DECERR on D's read of compress and decompress jobs (AXI_RD_ERR), the queue
+       going on
+     - exists
+
 DMA units (unit benches)
 ------------------------
 

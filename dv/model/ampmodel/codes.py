@@ -30,6 +30,8 @@ class Err(IntEnum):
     RSVD_NONZERO = 0x07
     BAD_ADDRESS = 0x08
     BAD_GATHER = 0x09
+    BAD_DICT = 0x0A
+    DICT_GZIP = 0x0B
     # Status.UNSUPPORTED
     UNSUP_HUFF = 0x10
     UNSUP_DYN_BLOCK = 0x11
@@ -56,6 +58,8 @@ class Err(IntEnum):
     INCOMPLETE_CODE = 0x3B
     BAD_CODE_LENGTHS = 0x3C
     GZIP_HCRC = 0x3D
+    DICT_MISSING = 0x3E
+    DICT_MISMATCH = 0x3F
     # Status.ABORTED
     ABORTED = 0x40
 
@@ -102,6 +106,7 @@ LANES_LEGAL = (LANES_AUTO, LANES_1, LANES_2, LANES_4)
 # Fixed limits of amp_pkg.
 ADDR_BITS = 48
 PRIME_MAX = 32768
+DICT_MAX = 32768  # largest preset dictionary (formats page, "Preset dictionaries")
 MAX_DISTANCE = 32768
 MIN_MATCH = 3
 MAX_MATCH = 258

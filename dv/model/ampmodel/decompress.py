@@ -53,23 +53,29 @@ class ContextStore:
 
 
 def read_record(addr: int, read_mem: ReadMem) -> bytes:
-    """The record in memory: its header, then as many history bytes as its out_total names
-    (at most 32768)."""
+    """The record in memory: its header, then as many history bytes as its out_total (and the
+    preset dictionary length it keeps, ``inflate_ctx``) names (at most 32768)."""
     hdr = bytes(read_mem(addr, inflate_ctx.HEADER_BYTES))
     out_total = int.from_bytes(hdr[0x10:0x18], "little") & inflate_ctx.TOTAL_MASK
-    h = min(out_total, inflate_ctx.HISTORY)
+    off = inflate_ctx.DICT_LEN_OFFSET
+    dict_len = int.from_bytes(hdr[off:off + 2], "little")
+    h = min(out_total + dict_len, inflate_ctx.HISTORY)
     return hdr + (bytes(read_mem(addr + inflate_ctx.HEADER_BYTES, h)) if h else b"")
 
 
 def expected_decompress(desc, src: bytes, read_mem: ReadMem,
-                        streams: Optional[ContextStore] = None) -> DecompressResult:
+                        streams: Optional[ContextStore] = None,
+                        dictionary: Optional[bytes] = None) -> DecompressResult:
+    """``dictionary``: the preset dictionary D of a job with ``flag_dict`` (read at
+    ``dict_addr``), else None."""
     record = None
     first = bool(desc.flag_first)
     last = bool(desc.flag_last)
     if not first:
         record = (streams.get(desc.ctx_addr, read_mem) if streams is not None
                   else read_record(desc.ctx_addr, read_mem))
-    r, saved = inflate_job(src, desc.fmt, desc.dst_cap, first=first, last=last, record=record)
+    r, saved = inflate_job(src, desc.fmt, desc.dst_cap, first=first, last=last, record=record,
+                           dictionary=dictionary)
     res = DecompressResult(r.status, r.err, r.err_bit_offset, r.bytes_consumed,
                            r.bytes_produced, r.checksum, r.output, ctx_record=saved,
                            ctx_restored=not first)

@@ -6,10 +6,11 @@ gives the code:
 
 1. opcode: NOP, COMPRESS or DECOMPRESS, else BAD_OPCODE. A NOP is checked for its opcode only
    and is otherwise always valid.
-2. reserved: ``rsvd_hi`` (word 0 bits 31:20), ``rsvd_lo`` (word 0 bits 15:13) and ``rsvd``
-   (bytes 54..63) zero, else RSVD_NONZERO.
-3. address: bits 63:48 zero in ``src_addr``, ``dst_addr``, ``cmpl_addr``, and in ``ctx_addr``
-   for DECOMPRESS
+2. reserved: ``rsvd_hi`` (word 0 bits 31:21) and ``rsvd_lo`` (word 0 bits 15:13) zero, and,
+   without ``flag_dict``, ``dict_len`` and ``dict_addr`` (bytes 54..63) zero, else
+   RSVD_NONZERO.
+3. address: bits 63:48 zero in ``src_addr``, ``dst_addr``, ``cmpl_addr``, in ``ctx_addr``
+   for DECOMPRESS and in ``dict_addr`` with ``flag_dict``
    (COMPRESS and DECOMPRESS alike, as the descriptor validation list of the formats page gives
    it without an opcode condition), else BAD_ADDRESS.
 4. format: ``fmt <= 2`` (raw, zlib, gzip), else BAD_FORMAT.
@@ -18,11 +19,18 @@ gives the code:
 7. lanes (COMPRESS only): 0, 1, 2 or 4, else BAD_LANES.
 8. prime (COMPRESS only): ``prime <= 32768``, else BAD_PRIME.
 9. gather: ``flag_gather`` set with ``gather_cnt == 0`` and ``src_len != 0``, else BAD_GATHER.
+10. ``flag_dict`` with ``fmt`` gzip: DICT_GZIP.
+11. ``flag_dict`` with ``dict_len`` 0 or above 32768, or with DECOMPRESS and ``flag_first``
+    clear: BAD_DICT.
 
 Fields irrelevant to the opcode are ignored: level, huff, lanes and prime for DECOMPRESS; the
 first/last flags for COMPRESS; gather_cnt when flag_gather is clear. The
 configuration does not narrow these limits: a lanes or prime value above what the configuration
 has is accepted (the segment scheduler clamps it).
+
+``rsvd`` is the 80-bit value of bytes 54..63 (``dict_len`` in its low 16 bits, ``dict_addr``
+above), the reserved bytes of the earlier release; the constructors and ``copy`` accept it as
+a keyword and set the two fields from it.
 """
 
 from dataclasses import asdict, dataclass, fields
@@ -32,6 +40,7 @@ from .bitfields import pack_fields, unpack_fields
 from .codes import (
     ADDR_BITS,
     DESC_BYTES,
+    DICT_MAX,
     LANES_LEGAL,
     PRIME_MAX,
     Err,
@@ -54,7 +63,8 @@ DESC_LAYOUT = (
     ("flag_last", 17, 1),
     ("flag_irq", 18, 1),
     ("flag_gather", 19, 1),
-    ("rsvd_hi", 20, 12),
+    ("flag_dict", 20, 1),
+    ("rsvd_hi", 21, 11),
     ("job_id", 32, 32),
     ("src_addr", 64, 64),
     ("dst_addr", 128, 64),
@@ -64,8 +74,22 @@ DESC_LAYOUT = (
     ("ctx_addr", 320, 64),
     ("prime", 384, 32),
     ("gather_cnt", 416, 16),
-    ("rsvd", 432, 80),
+    ("dict_len", 432, 16),
+    ("dict_addr", 448, 64),
 )
+
+DICT_LEN_BITS = 16  # dict_len: the low 16 bits of the former reserved bytes 54..63
+
+
+def _legacy(values: dict) -> dict:
+    """``rsvd`` (bytes 54..63 as one value) into ``dict_len`` and ``dict_addr``."""
+    if "rsvd" in values:
+        v = int(values.pop("rsvd"))
+        if v < 0 or v >> 80:
+            raise ValueError(f"rsvd={v:#x} does not fit in 80 bits")
+        values["dict_len"] = v & ((1 << DICT_LEN_BITS) - 1)
+        values["dict_addr"] = v >> DICT_LEN_BITS
+    return values
 
 
 @dataclass
@@ -82,6 +106,7 @@ class Descriptor:
     flag_last: int = 0
     flag_irq: int = 0
     flag_gather: int = 0
+    flag_dict: int = 0
     rsvd_hi: int = 0
     job_id: int = 0
     src_addr: int = 0
@@ -92,7 +117,13 @@ class Descriptor:
     ctx_addr: int = 0
     prime: int = 0
     gather_cnt: int = 0
-    rsvd: int = 0
+    dict_len: int = 0
+    dict_addr: int = 0
+
+    @property
+    def rsvd(self) -> int:
+        """Bytes 54..63 as one value (``dict_len | dict_addr << 16``)."""
+        return self.dict_len | self.dict_addr << DICT_LEN_BITS
 
     def pack(self) -> bytes:
         """The 64 bytes as the driver writes them to the ring."""
@@ -113,11 +144,15 @@ class Descriptor:
             return invalid, Err.BAD_OPCODE
         if self.opcode == Opcode.NOP:
             return Status.OK, Err.NONE
-        if self.rsvd_hi or self.rsvd_lo or self.rsvd:
+        if self.rsvd_hi or self.rsvd_lo:
             return invalid, Err.RSVD_NONZERO
+        if not self.flag_dict and (self.dict_len or self.dict_addr):
+            return invalid, Err.RSVD_NONZERO  # the dictionary fields are reserved without it
         addrs = [self.src_addr, self.dst_addr, self.cmpl_addr]
         if self.opcode == Opcode.DECOMPRESS:
             addrs.append(self.ctx_addr)  # the context record is a decompress field only
+        if self.flag_dict:
+            addrs.append(self.dict_addr)
         if any(a >> ADDR_BITS for a in addrs):
             return invalid, Err.BAD_ADDRESS
         if self.fmt > Fmt.GZIP:
@@ -133,11 +168,16 @@ class Descriptor:
                 return invalid, Err.BAD_PRIME
         if self.flag_gather and self.gather_cnt == 0 and self.src_len != 0:
             return invalid, Err.BAD_GATHER
+        if self.flag_dict and self.fmt == Fmt.GZIP:
+            return invalid, Err.DICT_GZIP
+        if self.flag_dict and (not 1 <= self.dict_len <= DICT_MAX or
+                               (self.opcode == Opcode.DECOMPRESS and not self.flag_first)):
+            return invalid, Err.BAD_DICT
         return Status.OK, Err.NONE
 
     def copy(self, **changes) -> "Descriptor":
         values = {f.name: getattr(self, f.name) for f in fields(self)}
-        values.update(changes)
+        values.update(_legacy(dict(changes)))
         return Descriptor(**values)
 
     @classmethod
@@ -145,15 +185,15 @@ class Descriptor:
                  level=Level.FAST, huff=Huff.FIXED, job_id=0, **kw) -> "Descriptor":
         return cls(opcode=Opcode.COMPRESS, fmt=fmt, level=level, huff=huff, job_id=job_id,
                    src_addr=src_addr, src_len=src_len, dst_addr=dst_addr, dst_cap=dst_cap,
-                   cmpl_addr=cmpl_addr, **kw)
+                   cmpl_addr=cmpl_addr, **_legacy(kw))
 
     @classmethod
     def decompress(cls, src_addr, src_len, dst_addr, dst_cap, cmpl_addr, fmt=Fmt.RAW,
                    job_id=0, first=1, last=1, **kw) -> "Descriptor":
         return cls(opcode=Opcode.DECOMPRESS, fmt=fmt, job_id=job_id, src_addr=src_addr,
                    src_len=src_len, dst_addr=dst_addr, dst_cap=dst_cap, cmpl_addr=cmpl_addr,
-                   flag_first=first, flag_last=last, **kw)
+                   flag_first=first, flag_last=last, **_legacy(kw))
 
     @classmethod
     def nop(cls, cmpl_addr, job_id=0, **kw) -> "Descriptor":
-        return cls(opcode=Opcode.NOP, cmpl_addr=cmpl_addr, job_id=job_id, **kw)
+        return cls(opcode=Opcode.NOP, cmpl_addr=cmpl_addr, job_id=job_id, **_legacy(kw))

@@ -119,13 +119,23 @@ FLEVEL = {Level.FAST: 1, Level.DEFAULT: 2, Level.BEST: 3}
 XFL = {Level.FAST: 4, Level.DEFAULT: 0, Level.BEST: 2}
 
 
-def zlib_header(cfg: Config, level: int) -> bytes:
+ZLIB_FDICT = 0x20  # FLG bit 5: a DICTID follows the two header bytes (RFC 1950, 2.2)
+
+
+def zlib_header(cfg: Config, level: int, dictid=None) -> bytes:
+    """CMF and FLG; with ``dictid`` (the Adler-32 of a preset dictionary) FDICT is set and
+    DICTID follows, most significant byte first (formats page, "Preset dictionaries")."""
     cinfo = cfg.cwin_log2 - 8
     cmf = (cinfo << 4) | 8
     flevel = FLEVEL[level]
-    flg = flevel << 6  # FDICT = 0
+    flg = flevel << 6
+    if dictid is not None:
+        flg |= ZLIB_FDICT
     flg |= (31 - (cmf * 256 + flg) % 31) % 31
-    return bytes([cmf, flg])
+    out = bytes([cmf, flg])
+    if dictid is not None:
+        out += int(dictid).to_bytes(4, "big")
+    return out
 
 
 def gzip_header(level: int) -> bytes:
@@ -133,12 +143,16 @@ def gzip_header(level: int) -> bytes:
     return bytes([0x1F, 0x8B, 0x08, 0x00, 0, 0, 0, 0, xfl, 0xFF])
 
 
-def header(fmt: int, cfg: Config, level: int) -> bytes:
+def header(fmt: int, cfg: Config, level: int, dictionary=None) -> bytes:
+    """Stream header; ``dictionary``: the preset dictionary D of the job, or None (raw
+    Deflate carries nothing of D; gzip cannot carry it)."""
     if fmt == Fmt.RAW:
         return b""
     if fmt == Fmt.ZLIB:
-        return zlib_header(cfg, level)
+        return zlib_header(cfg, level, None if dictionary is None else adler32(dictionary))
     if fmt == Fmt.GZIP:
+        if dictionary is not None:
+            raise ValueError("gzip has no field for a preset dictionary")
         return gzip_header(level)
     raise ValueError(fmt)
 

@@ -3,6 +3,15 @@
 ``StreamState`` holds every field of the record; ``pack`` gives the record bytes the lane writes
 (0x200 header bytes, then the ``h = min(out_total, 32768)`` history bytes, oldest first) and
 ``unpack`` reads them back with the restore checks (magic, version, fmt, phase).
+
+A stream that began with a preset dictionary D keeps D in its history while the window reaches
+it (formats page, "Preset dictionaries"; decompression semantics page, "Preset dictionary"):
+``dict_len`` (bytes 0x03C..0x03D) is the length of D taken into the history (0 without D, and
+for zlib with FDICT clear), the same in every record of the stream, and the history holds
+``h = min(out_total + dict_len, 32768)`` bytes, the last of D followed by the output;
+``dict_id`` (bytes 0x040..0x043) is the Adler-32 of D while the zlib DICTID is still to be read
+(phase ``STREAM_HDR``, ``hdr_state`` 11) and ``dict_len`` is not 0, else 0. A record of a
+stream without D is unchanged.
 """
 
 from dataclasses import dataclass, field
@@ -41,9 +50,13 @@ HS_EXTRA = 7
 HS_NAME = 8
 HS_COMMENT = 9
 HS_HCRC = 10
+HS_DICTID = 11  # zlib: the four DICTID bytes after FLG with FDICT set
 HS_ADLER = 16
 HS_CRC = 17
 HS_ISIZE = 18
+
+DICT_LEN_OFFSET = 0x03C  # 2 bytes: preset dictionary bytes taken into the history
+DICT_ID_OFFSET = 0x040  # 4 bytes: Adler-32 of D while DICTID is still to be read
 
 FLAG_BFINAL = 0x01
 FLAG_DYNAMIC = 0x02
@@ -81,6 +94,12 @@ class StreamState:
     cl_len: List[int] = field(default_factory=lambda: [0] * 19)
     code_len: List[int] = field(default_factory=lambda: [0] * 316)
     history: bytes = b""
+    dict_len: int = 0  # bytes of the preset dictionary before the stream's output
+    dict_id: int = 0  # Adler-32 of D while DICTID is still to be read
+
+    def history_len(self) -> int:
+        """Bytes of history the record holds."""
+        return min(self.out_total + self.dict_len, HISTORY)
 
     def flags(self) -> int:
         return ((FLAG_BFINAL if self.bfinal else 0) | (FLAG_DYNAMIC if self.dynamic else 0)
@@ -115,12 +134,14 @@ class StreamState:
         put(0x035, 1, self.gz_flg)
         put(0x036, 2, self.hdr_cnt)
         put(0x038, 4, self.hdr_crc)
+        put(DICT_LEN_OFFSET, 2, self.dict_len)
+        put(DICT_ID_OFFSET, 4, self.dict_id)
         r[0x060:0x060 + 19] = bytes(self.cl_len)
         r[0x080:0x080 + 316] = bytes(self.code_len)
-        h = min(self.out_total, HISTORY)
+        h = self.history_len()
         if len(self.history) != h:
             raise AssertionError(f"history of {len(self.history)} bytes, out_total "
-                                 f"{self.out_total}")
+                                 f"{self.out_total}, dict_len {self.dict_len}")
         return bytes(r) + bytes(self.history)
 
     def copy(self) -> "StreamState":
@@ -166,9 +187,11 @@ def unpack(rec: bytes, fmt: int) -> StreamState:
     s.gz_flg = get(0x035, 1)
     s.hdr_cnt = get(0x036, 2)
     s.hdr_crc = get(0x038, 4)
+    s.dict_len = get(DICT_LEN_OFFSET, 2)
+    s.dict_id = get(DICT_ID_OFFSET, 4)
     s.cl_len = list(rec[0x060:0x060 + 19])
     s.code_len = list(rec[0x080:0x080 + 316])
-    h = min(s.out_total, HISTORY)
+    h = s.history_len()
     s.history = bytes(rec[HEADER_BYTES:HEADER_BYTES + h])
     if len(s.history) != h:
         raise ValueError("record shorter than its history")
@@ -185,7 +208,8 @@ def record_fields(rec: bytes) -> dict:
                 residue_cnt=get(0x28, 1), hdr_state=get(0x29, 1), stored_rem=get(0x2A, 2),
                 pend_len=get(0x2C, 2), hlit=get(0x2E, 2), hdist=get(0x30, 1),
                 hclen=get(0x31, 1), n_read=get(0x32, 2), prev_len=get(0x34, 1),
-                gz_flg=get(0x35, 1), hdr_cnt=get(0x36, 2), hdr_crc=get(0x38, 4))
+                gz_flg=get(0x35, 1), hdr_cnt=get(0x36, 2), hdr_crc=get(0x38, 4),
+                dict_len=get(0x3C, 2), dict_id=get(0x40, 4))
 
 
 FIELD_SPANS = (("magic", 0x000, 4), ("version", 0x004, 1), ("fmt", 0x005, 1),
@@ -195,7 +219,9 @@ FIELD_SPANS = (("magic", 0x000, 4), ("version", 0x004, 1), ("fmt", 0x005, 1),
                ("stored_rem", 0x02A, 2), ("pend_len", 0x02C, 2), ("hlit", 0x02E, 2),
                ("hdist", 0x030, 1), ("hclen", 0x031, 1), ("n_read", 0x032, 2),
                ("prev_len", 0x034, 1), ("gz_flg", 0x035, 1), ("hdr_cnt", 0x036, 2),
-               ("hdr_crc", 0x038, 4), ("reserved_03c", 0x03C, 36), ("cl_len", 0x060, 19),
+               ("hdr_crc", 0x038, 4), ("dict_len", DICT_LEN_OFFSET, 2),
+               ("reserved_03e", 0x03E, 2), ("dict_id", DICT_ID_OFFSET, 4),
+               ("reserved_044", 0x044, 28), ("cl_len", 0x060, 19),
                ("reserved_073", 0x073, 13), ("code_len", 0x080, 316),
                ("reserved_1bc", 0x1BC, 68))
 

@@ -27,6 +27,12 @@ Readings of the specification where it is silent or two pages differ (the model'
 - A zlib header of which only the first byte is in the stream, in the stream's last job: CM and
   CINFO are checked first (``BAD_ZLIB_HDR``), else ``TRUNCATED``.
 - Output beyond ``dst_cap``: ``bytes_consumed`` and ``checksum`` are not predicted (``None``).
+- Preset dictionary D (formats page, "Preset dictionaries"; decompression semantics page,
+  "Preset dictionary"): raw Deflate starts with D as history; zlib takes D into the history
+  when FLG with FDICT set has been read, then DICTID as one 32-bit field (``hdr_state`` 11 in
+  the context record, with D's Adler-32 kept as ``dict_id``), which ends the job with
+  ``DICT_MISSING`` (no D) or ``DICT_MISMATCH`` at bit 16 once its 32 bits are present; zlib
+  without FDICT ignores D. A first job whose source ends before FLG carries no D on.
 """
 
 from dataclasses import dataclass
@@ -142,7 +148,7 @@ FIXED_DIST = Code([5] * 32)
 
 class _Job:
     def __init__(self, st: C.StreamState, src: bytes, last: bool, dst_cap: Optional[int],
-                 trace: Optional[list]) -> None:
+                 trace: Optional[list], dictionary: Optional[bytes] = None) -> None:
         self.st = st
         self.src = bytes(src)
         self.last = last
@@ -154,6 +160,9 @@ class _Job:
         self.base = 8 * st.in_total - self.rcnt  # stream bit of buffer bit 0
         self.out = bytearray()
         self.hist = bytearray(st.history)
+        self.dictionary = None if dictionary is None else bytes(dictionary)
+        if self.dictionary is not None and st.fmt == Fmt.RAW:
+            self.load_dictionary()
         self.trace = trace
         self.crc0, self.adler0, self.out0 = st.crc32, st.adler32, st.out_total
         self.lit = self.dist = None
@@ -209,6 +218,13 @@ class _Job:
     def history_bytes(self) -> int:
         return min(len(self.hist), C.HISTORY)
 
+    def load_dictionary(self) -> None:
+        """D becomes the history before the stream's first block."""
+        if self.hist or self.st.out_total or self.st.dict_len:
+            raise AssertionError("a preset dictionary after the stream's first output")
+        self.hist = bytearray(self.dictionary)
+        self.st.dict_len = len(self.dictionary)
+
     # Header phases --------------------------------------------------------------------------
     def zlib_header(self) -> None:
         st = self.st
@@ -223,7 +239,25 @@ class _Job:
         if (cmf & 0x0F) != 8 or (cmf >> 4) > 7 or (cmf * 256 + flg) % 31:
             raise self.stop(Err.BAD_ZLIB_HDR, 0)
         if flg & 0x20:
-            raise self.stop(Err.UNSUP_FDICT, 8, Status.UNSUPPORTED)
+            if self.dictionary is not None:
+                self.load_dictionary()
+                st.dict_id = adler32(self.dictionary)
+            st.hdr_state = C.HS_DICTID
+            return
+        st.phase = C.BLOCK_HDR
+        st.hdr_state = 0
+
+    def dictid(self) -> None:
+        """DICTID, then the dictionary check (formats page, "Preset dictionaries")."""
+        st = self.st
+        off = self.pos()
+        v = self.take(32, "DICTID")
+        dictid = int.from_bytes(v.to_bytes(4, "little"), "big")
+        if st.dict_len == 0:
+            raise self.stop(Err.DICT_MISSING, off)
+        if dictid != st.dict_id:
+            raise self.stop(Err.DICT_MISMATCH, off)
+        st.dict_id = 0
         st.phase = C.BLOCK_HDR
         st.hdr_state = 0
 
@@ -518,6 +552,11 @@ class _Job:
         for _ in range(length):
             self.put(h[-dist])
 
+    def saved_history(self) -> bytes:
+        """The history the record keeps: the last ``history_len()`` bytes (D included)."""
+        h = self.st.history_len()
+        return bytes(self.hist[-h:]) if h else b""
+
     # Run ------------------------------------------------------------------------------------
     HANDLERS = {
         C.BLOCK_HDR: "block_header",
@@ -533,7 +572,9 @@ class _Job:
     def step(self) -> None:
         st = self.st
         if st.phase == C.STREAM_HDR:
-            if st.fmt == Fmt.ZLIB:
+            if st.fmt == Fmt.ZLIB and st.hdr_state == C.HS_DICTID:
+                self.dictid()
+            elif st.fmt == Fmt.ZLIB:
                 self.zlib_header()
             else:
                 self.gzip_header()
@@ -565,7 +606,7 @@ class _Job:
             consumed = 0 if ended_before else max(0, (self.pos() + 7) // 8 - b)
             st.crc32, st.adler32 = c, a
             st.out_total = out0 + len(out)
-            st.history = bytes(self.hist[-C.HISTORY:]) if st.out_total else b""
+            st.history = self.saved_history()
             st.residue = st.residue_cnt = 0
             st.in_total = b + len(self.src)
             res = InflateResult(Status.OK, Err.NONE, 0, consumed, len(out), checksum(c, a), out)
@@ -584,7 +625,7 @@ class _Job:
             st.residue_cnt = rcnt
             st.crc32, st.adler32 = c, a
             st.out_total = out0 + len(out)
-            st.history = bytes(self.hist[-C.HISTORY:]) if st.out_total else b""
+            st.history = self.saved_history()
             st.in_total = b + len(self.src)
             return InflateResult(Status.OK, Err.NONE, 0, len(self.src), len(out),
                                  checksum(c, a), out), st
@@ -607,13 +648,18 @@ def new_stream(fmt: int) -> C.StreamState:
 
 def inflate_job(src: bytes, fmt: int, dst_cap: Optional[int] = None, first: bool = True,
                 last: bool = True, record: Optional[bytes] = None,
-                trace: Optional[list] = None) -> Tuple[InflateResult, Optional[bytes]]:
+                trace: Optional[list] = None,
+                dictionary: Optional[bytes] = None) -> Tuple[InflateResult, Optional[bytes]]:
     """One decompress job: (result, record saved at ctx_addr or None).
 
     ``record`` is the context record read at ``ctx_addr`` for a job without ``first`` (its
     bytes, at least the header and the history it names). ``trace`` collects (field name,
-    first stream bit, end stream bit) of every field taken.
+    first stream bit, end stream bit) of every field taken. ``dictionary``: the preset
+    dictionary D of a first job with ``flag_dict`` (raw: history before the first block; zlib:
+    used when FDICT is set).
     """
+    if dictionary is not None and not first:
+        raise ValueError("a preset dictionary starts a stream (flag_first)")
     if fmt not in (Fmt.RAW, Fmt.ZLIB, Fmt.GZIP):
         raise ValueError(f"format {fmt}")
     if first:
@@ -626,7 +672,7 @@ def inflate_job(src: bytes, fmt: int, dst_cap: Optional[int] = None, first: bool
         except C.BadRecord:
             return InflateResult(Status.UNSUPPORTED, Err.UNSUP_STATEFUL, 0, 0, 0, None,
                                  b""), None
-    res, saved = _Job(st, src, bool(last), dst_cap, trace).run()
+    res, saved = _Job(st, src, bool(last), dst_cap, trace, dictionary).run()
     return res, (saved.pack() if saved is not None else None)
 
 

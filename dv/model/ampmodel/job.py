@@ -87,6 +87,28 @@ def read_source(desc: Descriptor, read_mem: ReadMem) -> bytes:
     return b"".join(bytes(read_mem(e.addr, e.len)) for e in entries if e.len)
 
 
+def read_dictionary(desc: Descriptor, read_mem: ReadMem) -> Optional[bytes]:
+    """The preset dictionary D of a job with ``flag_dict`` (``dict_len`` bytes at
+    ``dict_addr``), else None."""
+    if not desc.flag_dict:
+        return None
+    return bytes(read_mem(desc.dict_addr, desc.dict_len))
+
+
+def dict_primes(segments: Sequence[Tuple[int, int, int]],
+                dict_len: int) -> List[Tuple[int, int, int]]:
+    """Segments with the primes of a job with a preset dictionary of ``dict_len`` bytes
+    (formats page, "Preset dictionaries"): segment 0 is primed with all of D, whatever the
+    descriptor's prime; a later segment at ``s`` with the last ``min(prime, s + dict_len)``
+    bytes of D followed by the source bytes before ``s`` (``prime`` is the segment's prime of
+    the split, already clamped to the window). The prime length counts bytes of D and of the
+    source together."""
+    out = []
+    for k, (start, length, prime) in enumerate(segments):
+        out.append((start, length, dict_len if k == 0 else min(prime, start + dict_len)))
+    return out
+
+
 def segment_plan(n: int, cfg: Optional[Config] = None, lanes: int = 1,
                  prime: int = 0) -> List[Tuple[int, int, int]]:
     """Segments of a compress job as (seg_start, seg_len, prime_len) ("Segment split"); without
@@ -114,18 +136,29 @@ class CompressDetail:
 def compress_detail(src: bytes, cfg: Config, fmt: int = Fmt.RAW, level: int = Level.FAST,
                     huff: int = Huff.FIXED,
                     segments: Optional[Sequence[Tuple[int, int, int]]] = None,
-                    best: Optional[BestLengths] = None) -> CompressDetail:
+                    best: Optional[BestLengths] = None,
+                    dictionary: Optional[bytes] = None) -> CompressDetail:
     """The compressed stream of ``src`` and its per-segment detail; ``best``: the BEST_NICE
-    and BEST_GOOD lengths of a level-best job (reset values when None)."""
+    and BEST_GOOD lengths of a level-best job (reset values when None).
+
+    ``dictionary``: the job's preset dictionary D, or None. With D, each segment's
+    ``prime_len`` is the length of its whole prime, D's bytes included (``dict_primes`` gives
+    them from the split); the lane sees the bytes of ``D + src`` from ``dict_len + seg_start -
+    prime_len`` to ``dict_len + seg_end``; the zlib header carries FDICT and DICTID. D is not in
+    the checksum or the trailer. ``segments`` then holds these primes.
+    """
     src = bytes(src)
     if segments is None:
         segments = segment_plan(len(src))
     segments = [tuple(s) for s in segments]
-    stream = bytearray(framing.header(fmt, cfg, level))
+    dl = 0 if dictionary is None else len(dictionary)
+    lane_src = src if dictionary is None else bytes(dictionary) + src
+    stream = bytearray(framing.header(fmt, cfg, level, dictionary))
     toks, drops, blks, seg_streams, cks, depths = [], [], [], [], [], []
     for k, (start, length, prime) in enumerate(segments):
         tr = compress.SegmentTrace()
-        t, d = compress.tokenize(src, cfg, level, start, start + length, prime, tr, best)
+        t, d = compress.tokenize(lane_src, cfg, level, dl + start, dl + start + length, prime,
+                                 tr, best)
         depths.append(tr.chain_depth)
         own = src[start:start + length]
         b = blocks.plan_segment(t, cfg.tokbuf_depth, huff)
@@ -147,9 +180,13 @@ def compress_detail(src: bytes, cfg: Config, fmt: int = Fmt.RAW, level: int = Le
 
 def compress_bytes(src: bytes, cfg: Config, fmt: int = Fmt.RAW, level: int = Level.FAST,
                    segments: Optional[Sequence[Tuple[int, int, int]]] = None,
-                   huff: int = Huff.FIXED, best: Optional[BestLengths] = None):
-    """(stream, tokens per segment, drops per segment) of a compress of ``src``."""
-    d = compress_detail(src, cfg, fmt, level, huff, segments, best)
+                   huff: int = Huff.FIXED, best: Optional[BestLengths] = None,
+                   dictionary: Optional[bytes] = None):
+    """(stream, tokens per segment, drops per segment) of a compress of ``src``; with a
+    ``dictionary`` and no ``segments`` the job runs whole, primed with all of D."""
+    if dictionary is not None and segments is None:
+        segments = dict_primes(segment_plan(len(src)), len(dictionary))
+    d = compress_detail(src, cfg, fmt, level, huff, segments, best, dictionary)
     return d.stream, d.tokens, d.drops
 
 
@@ -168,8 +205,11 @@ def expected_result(desc: Descriptor, read_mem: ReadMem, cfg: Config,
         return JobResult(Status.OK)
     if desc.opcode == Opcode.COMPRESS:
         src = read_source(desc, read_mem)
+        dictionary = read_dictionary(desc, read_mem)
         segs = segment_plan(len(src), cfg, desc.lanes, desc.prime)
-        d = compress_detail(src, cfg, desc.fmt, desc.level, desc.huff, segs, best)
+        if dictionary is not None:
+            segs = dict_primes(segs, len(dictionary))
+        d = compress_detail(src, cfg, desc.fmt, desc.level, desc.huff, segs, best, dictionary)
         stream = d.stream
         res = JobResult(Status.OK, Err.NONE, 0, len(src), len(stream), d.checksum, stream,
                         d.tokens, d.drops, d)
@@ -185,4 +225,5 @@ def expected_result(desc: Descriptor, read_mem: ReadMem, cfg: Config,
         return res
     # Decompress: stateless, or stateful through the context record at ctx_addr.
     from .decompress import expected_decompress
-    return expected_decompress(desc, read_source(desc, read_mem), read_mem, streams)
+    return expected_decompress(desc, read_source(desc, read_mem), read_mem, streams,
+                               read_dictionary(desc, read_mem))
