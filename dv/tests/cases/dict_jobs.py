@@ -43,33 +43,23 @@ class DictJobs:
 
     def compress(self, qs, data: bytes, d: Optional[bytes], fmt=Fmt.RAW, dict_offset=0,
                  dict_addr=None, cap=None, name="", **fields) -> JobCase:
-        """A compress job with the preset dictionary ``d`` (None: a plain job). ``cap`` None
-        gives room for the model's stream plus 1 KiB (the model reads D where it is placed)."""
+        """A compress job with the preset dictionary ``d`` (None: a plain job); ``cap`` None
+        gives room for any stream of the source."""
         if d is not None and dict_addr is None:
             dict_addr = self.place(d, dict_offset)
         extra = dict(fields)
         extra.update(self._fields(d, dict_addr))
         if cap is None:
-            cap = self._compress_cap(data, d, fmt, extra)
+            cap = self._compress_cap(data)
         c = self.jobs.compress(qs, data, fmt, cap=cap, name=name, **extra)
         c.dictionary = d
         return c
 
-    def _compress_cap(self, data, d, fmt, extra) -> int:
-        from ampmodel import Descriptor
-        from ampmodel.job import expected_result
-        keys = ("level", "huff", "lanes", "prime", "flag_dict", "dict_len", "dict_addr")
-        desc = Descriptor.compress(src_addr=0, src_len=len(data), dst_addr=1 << 40,
-                                   dst_cap=1 << 31, cmpl_addr=1 << 41, fmt=fmt,
-                                   **{k: v for k, v in extra.items() if k in keys})
-
-        def read_mem(addr, n):
-            if d is not None and addr == extra.get("dict_addr") and n == len(d):
-                return d
-            return bytes(data)[addr:addr + n]
-
-        res = expected_result(desc, read_mem, self.t.cfg)
-        return (res.bytes_produced if res.status == Status.OK else len(data)) + 1024
+    @staticmethod
+    def _compress_cap(data) -> int:
+        """Room for any stream of ``data``: stored blocks add 5 bytes per 65535, each segment
+        end 5 and the framing at most 14 (the guard check starts past the bytes produced)."""
+        return len(data) + len(data) // 64 + 1024
 
     def decompress(self, qs, stream: bytes, d: Optional[bytes], fmt=Fmt.RAW, plain=None,
                    dict_offset=0, dict_addr=None, cap=None, name="", **fields) -> JobCase:

@@ -2,16 +2,17 @@
 zlib's ``compressobj(zdict=D)`` streams, raw and zlib (FDICT with DICTID), levels 0 to 9 and
 every strategy, D of 1 to 32768 bytes at any alignment; a match of length 258 at distance 32768
 into D (raw, and framed as zlib with FDICT); stateful streams whose first job carries D and
-whose later jobs reach into D through the context record; a zlib stream with FDICT on a job
+whose later jobs reach into D through the context record (one cut inside DICTID, one before
+FLG, whose second job ends with DICT_MISSING); a zlib stream with FDICT on a job
 without ``flag_dict`` (DICT_MISSING) and with another dictionary (DICT_MISMATCH), both at bit
 16; zlib streams with FDICT clear on jobs with D (D not used: a plain stream decodes, a stream
 whose distances need D ends in DIST_TOO_FAR); plain jobs on the same queues.
 
 Checks: each record against the reference model (scoreboard, which reads D at ``dict_addr``),
 the destination byte for byte, nothing written past it, and every OK output equal to the plain
-bytes zlib compressed. The context records of streams with D are not compared byte for byte
-(the formats page's record gives no field for D's share of the history); the later jobs'
-outputs show that the history carried D.
+bytes zlib compressed; for the stateful streams the context record against the model's, field
+by field (``dict_len``, ``dict_id`` and the history of ``min(out_total + dict_len, 32768)``
+bytes included), and the stream's output equal to the plain bytes.
 """
 
 import os
@@ -30,7 +31,7 @@ from ampmodel.codes import Err, Fmt, Status  # noqa: E402
 from ampmodel.compress import expand  # noqa: E402
 from compress_jobs import JobFactory  # noqa: E402
 from dict_jobs import DictJobs  # noqa: E402
-from inflate_jobs import StatefulStream, wait_cycles  # noqa: E402
+from inflate_jobs import ContextMonitor, StatefulStream, wait_cycles  # noqa: E402
 
 
 def zlib_frame(raw: bytes, plain: bytes, d=None) -> bytes:
@@ -116,17 +117,20 @@ class TbDictInflate(AmpBaseTest):
                                    and exp.err_bit_offset != 16):
                 wrong.append(f"{c.name}: model {exp.err.name} at {exp.err_bit_offset}")
         assert not wrong, f"test construction: {wrong}"
-        # Stateful streams starting with D (first job: flag_dict; the others continue).
+        # Stateful streams starting with D (first job: flag_dict; the others continue),
+        # among them a zlib stream cut inside DICTID (hdr_state 11, dict_id in the record).
+        mon = ContextMonitor(self)
         streams = []
         for k, (fmt, dlen, cuts) in enumerate(((Fmt.RAW, 20000, [3, 700, 5000]),
                                                 (Fmt.ZLIB, 32768, [6, 2000]),
-                                                (Fmt.ZLIB, 500, [1000]))):
+                                                (Fmt.ZLIB, 500, [4, 1000]),
+                                                (Fmt.ZLIB, 700, [1]))):
             d = dc.dictionary(7500 + k, dlen, "text")
             plain = dc.source_from(7600 + k, d, 30000, reuse=0.7)
             stream = dc.zlib_stream(plain, d, fmt)
-            qs = (qa, qb, qa)[k]
+            qs = (qa, qb, qa, qb)[k]
             st = StatefulStream(jobs, qs, stream, fmt, cuts, plain=plain,
-                                name=f"stateful{k}/{fmt.name}/d{dlen}", src_offset=k)
+                                name=f"stateful{k}/{fmt.name}/d{dlen}/{cuts}", src_offset=k)
             addr = dj.place(d, 3 * k)
             first = st.cases[0]
             first.desc = first.desc.copy(flag_dict=1, dict_len=len(d), dict_addr=addr)
@@ -136,8 +140,16 @@ class TbDictInflate(AmpBaseTest):
         await drv.wait_idle(None, timeout_cycles=wait_cycles(
             [c for st in streams for c in st.cases]))
         dj.check_all([c for st in streams for c in st.cases])
-        bad = [st.name for st in streams if st.outputs() != st.plain]
+        mon.check()
+        # The last stream's first job ends before FLG: D is not carried on, and its second job
+        # ends with DICT_MISSING at bit 16 (decompression semantics page, "Preset dictionary").
+        miss = streams[-1].cases[1].entry.expected
+        assert (miss.err, miss.err_bit_offset) == (Err.DICT_MISSING, 16), \
+            f"test construction: model {miss.err.name} at {miss.err_bit_offset}"
+        bad = [st.name for st in streams[:-1] if st.outputs() != st.plain]
         assert not bad, f"stateful streams with D whose outputs differ from the plain: {bad}"
+        self.log.info("stateful streams with D: %d records checked, %d saves, %d restores",
+                      mon.checked, mon.saves, mon.restores)
 
     async def run_batches(self, jobs, dj, pairs, batch=8):
         for k in range(0, len(pairs), batch):
