@@ -23,13 +23,45 @@ Headers
 -------
 
 - **zlib:** ``CM`` must be 8, ``CINFO`` at most 7 and ``CMF * 256 + FLG`` a multiple of 31, else
-  ``BAD_ZLIB_HDR`` at bit 0. ``FDICT = 1`` completes with ``UNSUPPORTED`` / ``UNSUP_FDICT`` at
-  bit 8.
+  ``BAD_ZLIB_HDR`` at bit 0. With ``FDICT = 1`` the four bytes ``DICTID`` follow (one field,
+  bits 16 to 47): see "Preset dictionary" below.
 - **gzip:** ``ID1 = 1F``, ``ID2 = 8B``, ``CM = 8`` and the reserved ``FLG`` bits 5 to 7 zero,
   else ``BAD_GZIP_HDR`` at the bit offset of the first offending byte. ``FEXTRA`` (``XLEN`` and
   its bytes), ``FNAME`` and ``FCOMMENT`` (zero-terminated) are skipped; with ``FHCRC`` the two
   bytes are the low 16 bits of the CRC-32 of the header bytes before them, else ``GZIP_HCRC``
   at the bit offset of the HCRC field. ``FTEXT``, ``MTIME``, ``XFL`` and ``OS`` are ignored.
+
+Preset dictionary
+-----------------
+
+A first job (``flags.first``) with ``flag_dict`` names a dictionary D, ``dict_len`` bytes at
+``dict_addr`` (formats page, "Preset dictionaries"). When D is used, it is history before the
+stream's first output byte: a distance may reach back over the output into D, and the
+distance limit of "Blocks" below counts D's bytes with the output (the bytes of D and of the
+stream produced so far, counted up to 32768). D is never output and does not count in the byte
+counts, the checksum or the trailer.
+
+- Raw Deflate: D is used.
+- zlib with ``FDICT = 1``: ``DICTID`` is one field of four bytes, most significant byte first,
+  taken when its 32 bits are present. A job without a dictionary (no ``flag_dict`` in the
+  stream's first job) completes with ``DATA_ERR`` / ``DICT_MISSING``; a ``DICTID`` other than
+  the Adler-32 of D (RFC 1950) with ``DATA_ERR`` / ``DICT_MISMATCH``; both at bit 16 (the
+  field's first bit), nothing produced (``bytes_consumed`` 2 in the stream's first job).
+  Otherwise D is used and the first block follows at bit 48. A source that ends inside
+  ``DICTID`` gives ``TRUNCATED`` (last job) or suspends before the field (a job without
+  ``last``).
+- zlib with ``FDICT = 0``: D is not used; the job runs as without ``flag_dict`` (a distance
+  beyond the output is ``DIST_TOO_FAR``).
+- gzip: refused by the descriptor validation (``DICT_GZIP``).
+- A read error on D: ``AXI_RD_ERR`` with the error of the failing read, bit offset 0, counts 0,
+  nothing written.
+- Stateful streams: the context record carries the dictionary's length (``dict_len``) and the
+  history as it stands, the last ``min(out_total + dict_len, 32768)`` bytes of D followed by the
+  output, so that later jobs reach into D where the window still covers it. D is taken into the
+  history when the zlib ``FLG`` byte has been read: a first job whose source ends before it
+  (one byte of source) carries no dictionary on, and the stream's next job completes with
+  ``DICT_MISSING`` when ``FDICT = 1``. A first job cut inside ``DICTID`` saves ``dict_id``, the
+  Adler-32 of D, and the next job compares ``DICTID`` with it.
 
 Blocks
 ------
@@ -46,8 +78,9 @@ Blocks
   single one-bit code allowed below, or a distance code with no codes at all) gives
   ``BAD_LITLEN_SYM`` or ``BAD_DIST_SYM`` at the offset of its first bit.
 - Every Huffman block: a distance greater than the bytes of the stream produced so far (all
-  jobs of the stream, counted up to 32768) gives ``DIST_TOO_FAR`` at the offset of the distance
-  symbol's first bit (32768 is always allowed once 32768 bytes exist).
+  jobs of the stream, with the preset dictionary's bytes when it is used, counted up to 32768)
+  gives ``DIST_TOO_FAR`` at the offset of the distance symbol's first bit (32768 is always
+  allowed once 32768 bytes exist).
 
 Dynamic block header
 --------------------

@@ -8,7 +8,8 @@ the queue manager. The top instantiates ``NUM_ILANES`` lanes. What a job produce
 fixed by the decompression semantics page; this page describes how the lane does it.
 
 Release scope: stored, fixed-Huffman and dynamic-Huffman blocks; stateless and stateful jobs
-(context record restore and save through the lane's own read and write DMA ports).
+(context record restore and save through the lane's own read and write DMA ports); preset
+dictionaries (the history load below, through the context read port).
 
 Ports and parameters
 --------------------
@@ -38,7 +39,8 @@ Ports and parameters
    * - ``ctx_rd``
      - ``amp_rd_if.req``
      - context restore: 512 bytes at ``ctx_addr``, then the ``h`` history bytes at
-       ``ctx_addr + 512``
+       ``ctx_addr + 512``; history load of a preset dictionary: ``dict_len`` bytes at
+       ``dict_addr``
    * - ``ctx_wr``
      - ``amp_wr_if.wr``
      - context save: one stream of ``512 + h`` bytes at ``ctx_addr``, capacity 33,280
@@ -81,16 +83,28 @@ Structure
                                    amp_ilane_out --> wr      amp_ilane_ctx <--> ctx_rd, ctx_wr
                                    (capacity cut), packer --> amp_seg_cks
    amp_ilane: job control, read command and abort, job abort, write open and status, running
-   checksums (amp_ilane_ckcomb), result, halt; amp_ilane_dbgrd: history debug reads
+   checksums (amp_ilane_ckcomb), result, halt; amp_ilane_dbgrd: history debug reads;
+   amp_ilane_ctx also loads a preset dictionary into the history (history load, with the
+   Adler-32 of the loaded bytes in amp_ilane_adler)
 
 Job control (``amp_ilane``)
 ---------------------------
 
-States: ``IDLE`` (``job.ready`` high), ``RESTORE``, ``RUN``, ``COMB``, ``CHECK``, ``SAVE``,
-``ABORT``, ``WAIT``, ``DONE``.
+States: ``IDLE`` (``job.ready`` high), ``RESTORE``, ``LOAD``, ``RUN``, ``COMB``, ``CHECK``,
+``SAVE``, ``ABORT``, ``WAIT``, ``DONE``.
 
-- ``IDLE``: a job with ``flag_first`` goes to ``RUN`` with a one-cycle start pulse; one without
-  it goes to ``RESTORE``.
+- ``IDLE``: a job with ``flag_first`` goes to ``RUN`` with a one-cycle start pulse, or to
+  ``LOAD`` when it has ``flag_dict`` (raw or zlib; gzip never reaches the lane with it); one
+  without ``flag_first`` goes to ``RESTORE``.
+- ``LOAD`` (section "History load"): the read command of the source is presented and the input
+  buffer and the bit reader take the source (they are not held cleared), but the decoder is not
+  started. Raw: the history load of D starts at once. zlib: the lane waits for the window's
+  first 16 bits (or the end of the source); with ``FDICT`` (window bit 13) set it starts the
+  history load, else it goes to ``RUN`` without one (D not used). When the load is done (its
+  last 16 bytes pushed to the command FIFO and the Adler-32 of D formed) the job goes to
+  ``RUN`` with the start pulse; a read error on D, or a job abort, ends the job instead
+  (``ABORT`` or ``WAIT``, no stream opened, result ``AXI_RD_ERR`` with counts 0, or
+  ``ABORTED``).
 - ``RESTORE``: ``amp_ilane_ctx`` reads the record (below). A failed record check ends the job
   with ``UNSUPPORTED`` / ``UNSUP_STATEFUL``, a read error with ``AXI_RD_ERR``, both with counts
   and checksum 0, no source read and no stream opened (to ``DONE``). Else the stream state
@@ -219,11 +233,16 @@ Framing (``amp_ilane_frame``)
 
 Byte-serial parser under the decoder's control, one byte per cycle:
 
-- zlib: with 16 bits present, CM, CINFO, FCHECK (``BAD_ZLIB_HDR`` at 0) and FDICT
-  (``UNSUP_FDICT`` at 8); with only byte 0 at the end of the source, CM and CINFO are checked
-  first, else ``TRUNCATED``. FCHECK: ``CMF * 256 + FLG`` (CMF the first byte) is a multiple of
-  31 when the sum of its 5-bit digits (``2^5 = 1 mod 31``), folded once more, is 0 or 31; no
-  divider.
+- zlib: with 16 bits present, CM, CINFO, FCHECK (``BAD_ZLIB_HDR`` at 0); with ``FDICT`` set
+  the next field is ``DICTID`` (32 bits, record ``hdr_state`` 11): without a dictionary in the
+  stream (the dictionary length on the lane's stream-state input is 0) ``DICT_MISSING``, with
+  a value other than the Adler-32 of D (from the same input: the history load's, or the
+  restored record's ``dict_id``) ``DICT_MISMATCH``, both at the field's offset (bit 16);
+  otherwise the 32 bits are consumed. The history load has ended before the decoder starts,
+  so the parser never waits for it. With only byte 0 at the end of the source, CM and CINFO
+  are checked first, else ``TRUNCATED``. FCHECK: ``CMF * 256 + FLG`` (CMF the first byte) is a
+  multiple of 31 when the sum of its 5-bit digits (``2^5 = 1 mod 31``), folded once more, is 0
+  or 31; no divider.
 - gzip: ID1, ID2, CM, reserved FLG bits (``BAD_GZIP_HDR`` at the offending byte), MTIME, XFL,
   OS, FEXTRA (XLEN and its bytes), FNAME, FCOMMENT, FHCRC. A bit-serial CRC-32 (8 bits per cycle)
   runs over the header bytes before HCRC; a mismatch of its low 16 bits gives ``GZIP_HCRC`` at
@@ -524,15 +543,70 @@ counts them); the store is cleared first. Then one read of ``h = min(out_total, 
 at ``ctx_addr + 512``, each chunk pushed as a history command (the FIFO and the copy engine
 write them to the history before any command of the job's own decoding, which follows in FIFO
 order). Restore time: about 32 cycles (or 352 with code lengths) plus ``h / 16`` cycles plus two
-read latencies.
+read latencies. The restore's ``h`` is ``min(out_total + dict_len, 32768)`` with the record's
+``dict_len`` (0 for a stream without a preset dictionary), formed when the record's chunk
+with ``dict_len`` has been taken; ``dict_len`` and ``dict_id`` go to the lane with the
+decoder state.
 
 Save, in ``SAVE``: one write stream at ``ctx_addr``: 32 beats of 16 bytes formed from the
 registered decoder state, ``in_total + src_len``, ``out_total + bytes_produced`` and the running
 checksums (the code lengths, when the phase uses them, read from the store one per cycle, 18
 cycles per 16 bytes; other fields outside their phases are zero), then ``ceil(h / 16)`` save
 commands to the copy engine whose beats go straight to the stream, the last with ``dat_last``.
+Here ``h = min(out_total + dict_len, 32768)``: the history holds D's bytes before the output
+when the stream has a preset dictionary. The lane writes its ``dict_len`` in every record of
+the stream, and ``dict_id`` (the Adler-32 of D) while ``DICTID`` is still to be read.
 The job's result follows the save's write status. Save time: 32 (or 392) plus ``h / 16`` cycles
 plus the write latency.
+
+History load (``amp_ilane_ctx``, ``amp_ilane_adler``)
+----------------------------------------------------
+
+One general operation: *load N bytes at address A into the history before the first symbol*.
+A preset dictionary is its user in this release (``N = dict_len``, ``A = dict_addr``, in
+``LOAD``); a verifying inflate that loads a segment's primed bytes is the same operation.
+
+It reuses the restore's history path: one read of N bytes at A on the context read port
+(``ctx_rd``), taken 16 bytes per cycle through the context unit's input buffer, each chunk
+pushed as a history command (``CMD_HIST``) into the command FIFO while the decoder is not yet
+started, so every history byte is in the copy engine before any command of the job's own
+decoding (FIFO order; the decoder and the context unit never push in the same cycle). The copy
+engine writes history commands like literals without an output beat: they fill the history rows
+through the assembly register, move the recent-output register (so distances below 48 reach
+into D), and advance the write position and the byte count, so that the distance limit counts
+D (``DIST_TOO_FAR`` beyond output plus N, saturating at 32768). D starts at history address 0
+(the copy engine is cleared before the job); the stream's output byte ``p`` follows at ``(N +
+p) mod 32768``.
+
+How it differs from the restore's history read: the address is any byte address (the read DMA
+realigns the bytes to lane 0, so the alignment costs nothing; the last chunk may hold fewer
+than 16 bytes, and any chunk may, which the history path and the Adler-32 take as they come),
+the length is any value from 1 to 32768 (the restore's is ``min(out_total + dict_len, 32768)``),
+no fixed part is read before it, and the Adler-32 of the loaded bytes is formed. A read error
+ends the load at once (the error chunk is not pushed) and the job with ``AXI_RD_ERR``.
+
+Adler-32 of the loaded bytes (``amp_ilane_adler``): the load's chunks, as they are pushed, go
+through three registered stages: the chunk; its byte sum ``S`` (12 bits) and weighted sum ``T
+= sum i * x_i`` (15 bits); ``W = n * S - T`` (the weight of each byte in the second sum, ``n -
+i`` for byte ``i`` of ``n``). The accumulators are not reduced per chunk: ``a += S`` (24 bits,
+at most 32768 x 255) and ``b += n * a + W`` (40 bits: at most 255 x 32768 x 32769 / 2 < 2^37),
+a 5-by-24-bit product and a three-input 40-bit add in the cycle. After the last chunk, the
+Adler-32 halves are ``(1 + a) mod 65521`` and ``(N + b) mod 65521``, each by a bit-serial
+remainder, 40 cycles, one conditional subtraction of 65521 per bit (no divider or modulo
+operator). The lane's output checksum engine is not used: it belongs to the output stage,
+whose checksum starts with the job's first output byte, and D must be summed before the first
+block (the ``DICTID`` check precedes any output).
+
+Rate and time: 16 bytes per cycle, the copy engine's rate for history commands and the context
+input buffer's (a 32-byte beat every second cycle on server, a 16-byte beat every cycle on
+bring-up); a load takes the read latency, ``ceil(N / 16)`` cycles (more where the read port
+delivers less), 3 cycles of the Adler-32 stages and 40 of the remainder, about 2,100 cycles for
+32 KiB at full rate. For a raw stream it overlaps the source read's latency (both are issued
+when ``LOAD`` starts); for zlib it starts once the header's first two bytes are in.
+
+Stateful streams: the lane keeps the stream's ``dict_len`` and ``dict_id`` (0 without a
+dictionary): set by the load, or restored from the record, written in every save. The
+framing parser reads them on the stream-state input (``rs_i``) for every job.
 
 Running checksums (``amp_ilane_ckcomb``)
 ----------------------------------------
@@ -733,8 +807,12 @@ Limits of this release
 
 - Codes longer than the first level (10 bits literal/length, 6 bits distance) leave the loop
   for 3 cycles each: streams with many such codes decode more slowly.
-- A job abort during a context restore or a context save takes effect when that restore or
-  save has ended (both are bounded: at most 33,280 bytes).
+- A job abort during a context restore, a history load or a context save takes effect when
+  that restore, load or save has ended (all are bounded: at most 33,280 bytes).
+- A zlib stream with a preset dictionary: the history load starts only once the header's first
+  two bytes are in the bit reader, so its read latency adds to the source's; a first job whose
+  source is one byte carries no dictionary on (the semantics page, "Preset dictionary").
+- The history load's rate was stated from the construction, not yet measured.
 - The unit bench does not drive ``job_abort_i``, ``halt`` or ``dbg`` (its wrapper holds them
   idle); abort, halt and debug reads are exercised only by top-level tests.
 - Timing at 2,000 ps is not shown: the last unit synthesis (-112.0 ps on 57 end points,
