@@ -1,23 +1,23 @@
 // amp_ilane: inflate lane. Runs one decompress job at a time (raw, zlib, gzip; stored, fixed
-// and dynamic Huffman blocks; stateless or stateful) as the decompression semantics page
-// defines it: a context restore for a job without flag_first, one read command for the source,
-// one write stream for the output, a context save for a job without flag_last that completes
-// with OK, and one result on done after every write status returned.
-// Data path: amp_ilane_inbuf -> amp_ilane_bitrd -> amp_ilane_dec (with amp_ilane_frame,
-// amp_ilane_dhdr, the build amp_ilane_build and the tables amp_ilane_lut) -> command FIFO ->
-// amp_ilane_copy -> amp_ilane_out (write port, checksum); amp_ilane_ctx for the record,
-// amp_ilane_ckcomb for the stream's running checksums. Job control: IDLE (job.ready high) ->
-// RESTORE (not first) -> RUN (read command and write open presented until taken) -> COMB (not
-// first: running checksums) -> CHECK (output status in, result formed) -> SAVE (not last, OK)
-// -> ABORT (one-cycle rd.abort when source beats are still to come) -> WAIT (read port idle,
-// command FIFO empty) -> DONE (done.valid until taken). The input side is held cleared outside
-// RUN, the copy engine outside RESTORE .. SAVE. Rates: see the unit page.
+// and dynamic Huffman blocks; stateless or stateful; preset dictionaries) as the decompression
+// semantics page defines it: a context restore for a job without flag_first, a history load of
+// the preset dictionary, one read command for the source, one write stream for the output, a
+// context save for a job without flag_last that completes with OK, and one result on done
+// after every write status returned. Data path: amp_ilane_inbuf -> amp_ilane_bitrd ->
+// amp_ilane_dec (amp_ilane_frame, amp_ilane_dhdr, amp_ilane_build, amp_ilane_lut) -> command
+// FIFO -> amp_ilane_copy -> amp_ilane_out (write port, checksum); amp_ilane_ctx for the record
+// and the history load; amp_ilane_ckcomb for the running checksums. Job control: IDLE
+// (job.ready high) -> RESTORE (not first) or LOAD (first with a dictionary: source read
+// presented, dictionary loaded before the decoder starts; zlib only with FDICT) -> RUN (read
+// command and write open presented until taken) -> COMB (not first: running checksums) ->
+// CHECK (result formed) -> SAVE (not last, OK) -> ABORT (one-cycle rd.abort when source beats
+// are still to come) -> WAIT (read port idle, FIFO empty) -> DONE (done.valid until taken). The
+// input side is held cleared outside LOAD and RUN, the copy engine outside RESTORE .. SAVE.
 // Abort (job_abort_i[tag]): the decoder stops, the read is aborted, the output ends with the
-// bytes already packed and the stream's status is awaited; no save; done with ABORTED (after
-// a context restore in progress). Halt (amp_halt_if): the decoder waits before a block header;
-// stopped while so held with the copy engine empty, or idle. Debug reads of the history
-// (amp_ilane_dbgrd) only while stopped.
-// Handshakes: valid/ready on every port.
+// bytes already packed, the stream's status is awaited; no save; done with ABORTED (after a
+// restore or load in progress). Halt (amp_halt_if): the decoder waits before a block header;
+// stopped while so held with the copy engine empty, or idle; history debug reads
+// (amp_ilane_dbgrd) only while stopped. Handshakes: valid/ready on every port. Rates: unit page.
 module amp_ilane
   import amp_pkg::*;
   import amp_ilane_pkg::*;
@@ -52,6 +52,7 @@ module amp_ilane
   typedef enum logic [3:0] {
     J_IDLE,
     J_RESTORE,
+    J_LOAD,
     J_RUN,
     J_COMB,
     J_CHECK,
@@ -95,6 +96,23 @@ module amp_ilane
   logic        [          15:0]               gather_cnt_q;
   logic                                       first_q;
   logic                                       last_q;
+  logic        [AXI_ADDR_W-1:0]               dict_addr_q;
+  logic        [          15:0]               dict_len_q;
+  // Preset dictionary of the stream (loaded, or restored from the record; 0 without)
+  logic        [          15:0]               dlen_q;
+  logic        [          31:0]               did_q;
+  ctx_state_t                                 rs_dec;
+  ctx_state_t                                 sv_state;
+  // History load
+  logic                                       ld_start;
+  logic                                       ld_skip;
+  logic                                       ld_started_q;
+  logic                                       ld_done;
+  logic                                       ld_err;
+  logic        [           1:0]               ld_resp;
+  logic        [          31:0]               ld_adler;
+  logic                                       ctx_idle;
+  logic                                       load_end;
   // Stream state before this job (restored, or empty for a first job)
   logic        [   SBYTE_W-1:0]               in0_q;
   logic        [   SBYTE_W-1:0]               out0_q;
@@ -255,7 +273,9 @@ module amp_ilane
   assign job.ready = (state_q == J_IDLE);
   assign job_fire = job.valid & job.ready;
   assign rd_last_fire = rd.rsp_valid & rd.rsp_ready & rd.rsp_last;
-  assign clr = (state_q != J_RUN) | abort_q;
+  // The input side runs in LOAD too (the source is read while the dictionary loads); the
+  // decoder then waits for its start pulse.
+  assign clr = ((state_q != J_RUN) & (state_q != J_LOAD)) | abort_q;
   assign clr_copy = (state_q == J_IDLE) | (state_q == J_ABORT) | (state_q == J_WAIT) |
       (state_q == J_DONE);
   assign unused_qid = job.qid;
@@ -270,6 +290,14 @@ module amp_ilane
   assign cb_start = (state_q == J_RUN) & out_fin & ~first_q & ~abort_q;
   assign sv_start = (state_q == J_CHECK) & sts_seen_q & ~last_q & (res_d.status == ST_OK) &
       ~abort_q;
+  // History load of a preset dictionary, in LOAD: raw at once; zlib when FLG is in the window
+  // with FDICT (bit 13) set. zlib without FDICT, or a source that ends before FLG, skips it.
+  assign ld_start = (state_q == J_LOAD) & ~ld_started_q & ~abort_q &
+      ((fmt_q == FMT_RAW) | ((bcnt >= BCNT_W'(16)) & bb[13]));
+  assign ld_skip = (fmt_q != FMT_RAW) & (((bcnt >= BCNT_W'(16)) & ~bb[13]) |
+                                         ((bcnt < BCNT_W'(16)) & in_end));
+  // LOAD ends without the decoder after a read error on the dictionary or a job abort.
+  assign load_end = ld_started_q ? (ld_done & (ld_err | abort_q)) : abort_q;
   // A job abort is taken while the job is in the lane and its done not yet presented.
   assign abort_hit = job_abort_i[tag_q] & (state_q != J_IDLE) & (state_q != J_DONE);
 
@@ -283,6 +311,7 @@ module amp_ilane
       sts_seen_q   <= 1'b0;
       abort_q      <= 1'b0;
       rd_aborted_q <= 1'b0;
+      ld_started_q <= 1'b0;
     end else begin
       start_q <= 1'b0;
       if (abort_hit) begin
@@ -300,8 +329,22 @@ module amp_ilane
           abort_q      <= 1'b0;
           rd_aborted_q <= 1'b0;
           if (job_fire) begin
-            state_q <= job.desc.ctrl.flag_first ? J_RUN : J_RESTORE;
-            start_q <= job.desc.ctrl.flag_first;
+            if (!job.desc.ctrl.flag_first) begin
+              state_q <= J_RESTORE;
+            end else if (job.desc.ctrl.flag_dict && (job.desc.ctrl.fmt != FMT_GZIP)) begin
+              state_q <= J_LOAD;
+            end else begin
+              state_q <= J_RUN;
+              start_q <= 1'b1;
+            end
+          end
+        end
+        J_LOAD: begin
+          if (load_end) begin
+            state_q <= post_abort ? J_ABORT : J_WAIT;
+          end else if ((ld_started_q && ld_done) || (!ld_started_q && !ld_start && ld_skip)) begin
+            state_q <= J_RUN;
+            start_q <= 1'b1;
           end
         end
         J_RESTORE: begin
@@ -338,7 +381,8 @@ module amp_ilane
           end
         end
         J_WAIT: begin
-          if (sts_seen_q && rd.idle && (cmd_level == '0)) begin
+          // A job ended in LOAD opened no stream; the history load has ended by then.
+          if ((sts_seen_q || !open_done_q) && rd.idle && (cmd_level == '0) && ctx_idle) begin
             state_q <= J_DONE;
           end
         end
@@ -351,6 +395,11 @@ module amp_ilane
       endcase
       if (rd.cmd_valid && rd.cmd_ready) begin
         cmd_done_q <= 1'b1;
+      end
+      if (state_q == J_IDLE) begin
+        ld_started_q <= 1'b0;
+      end else if (ld_start) begin
+        ld_started_q <= 1'b1;
       end
       if (wr.open_valid && wr.open_ready) begin
         open_done_q <= 1'b1;
@@ -377,11 +426,20 @@ module amp_ilane
       gather_cnt_q <= job.desc.gather_cnt;
       first_q      <= job.desc.ctrl.flag_first;
       last_q       <= job.desc.ctrl.flag_last;
+      dict_addr_q  <= job.desc.dict_addr[AXI_ADDR_W-1:0];
+      dict_len_q   <= job.desc.dict_len;
+      dlen_q       <= '0;
+      did_q        <= '0;
       in0_q        <= '0;
       out0_q       <= '0;
       crc0_q       <= '0;
       adler0_q     <= 32'd1;
+    end else if ((state_q == J_LOAD) && ld_started_q && ld_done && !ld_err) begin
+      dlen_q <= dict_len_q;
+      did_q  <= ld_adler;
     end else if ((state_q == J_RESTORE) && rs_done) begin
+      dlen_q   <= rs_state.dict_len;
+      did_q    <= rs_state.dict_id;
       in0_q    <= rs_in_total;
       out0_q   <= rs_out_total;
       crc0_q   <= rs_crc;
@@ -409,8 +467,8 @@ module amp_ilane
 
   // Read command, write open and status
   // Presented from RUN until taken (an aborted job can leave RUN first).
-  assign rd.cmd_valid = ~cmd_done_q & ((state_q == J_RUN) | (state_q == J_COMB) |
-      (state_q == J_CHECK) | (state_q == J_SAVE) | (state_q == J_ABORT));
+  assign rd.cmd_valid = ~cmd_done_q & ((state_q == J_LOAD) | (state_q == J_RUN) |
+      (state_q == J_COMB) | (state_q == J_CHECK) | (state_q == J_SAVE) | (state_q == J_ABORT));
   assign rd.cmd_addr = src_addr_q;
   assign rd.cmd_len = src_len_q;
   assign rd.cmd_tag = tag_q;
@@ -475,7 +533,11 @@ module amp_ilane
   end
 
   always_ff @(posedge clk_i) begin
-    if ((state_q == J_RESTORE) && rs_done) begin
+    if ((state_q == J_LOAD) && ld_started_q && ld_done && ld_err) begin
+      res_q        <= '0;
+      res_q.status <= ST_AXI_RD_ERR;
+      res_q.err    <= (ld_resp == AXI_RESP_DECERR) ? ERR_AXI_DECERR : ERR_AXI_SLVERR;
+    end else if ((state_q == J_RESTORE) && rs_done) begin
       res_q <= '0;
       res_q.status <= rs_err ? ST_AXI_RD_ERR : ST_UNSUPPORTED;
       res_q.err    <= rs_err ? ((rs_resp == AXI_RESP_DECERR) ? ERR_AXI_DECERR : ERR_AXI_SLVERR) :
@@ -524,6 +586,19 @@ module amp_ilane
     .ck_err_o    (ck_err),
     .ck_resp_o   (ck_resp)
   );
+
+  // Stream state for the decoder and the save: the stream's preset dictionary from the lane's
+  // registers (the framing parser reads it in every job); dict_id is saved only while DICTID
+  // is still to be read.
+  always_comb begin
+    rs_dec = rs_state;
+    rs_dec.dict_len = dlen_q;
+    rs_dec.dict_id = did_q;
+    sv_state = fin_sav_q;
+    sv_state.dict_len = dlen_q;
+    sv_state.dict_id  = ((fin_sav_q.phase == PH_STREAM_HDR) &&
+                         (fin_sav_q.hdr_state == HS_ZDICT) && (dlen_q != '0)) ? did_q : '0;
+  end
 
   // Residue of a restored context: bits at and above its count are zero.
   assign ld_bits = rs_state.residue & ((32'd1 << rs_state.residue_cnt) - 32'd1);
@@ -630,7 +705,7 @@ module amp_ilane
     .fmt_i       (fmt_q),
     .last_i      (last_q),
     .rs_valid_i  (~first_q),
-    .rs_i        (rs_state),
+    .rs_i        (rs_dec),
     .in_total_i  (in0_q),
     .halt_i      (halt.halt),
     .step_i      (halt.step),
@@ -797,11 +872,19 @@ module amp_ilane
     .len_re_o      (xl_re),
     .len_rk_o      (xl_rk),
     .len_rd_i      (xl_rd),
+    .ld_start_i    (ld_start),
+    .ld_addr_i     (dict_addr_q),
+    .ld_len_i      (dict_len_q),
+    .ld_done_o     (ld_done),
+    .ld_err_o      (ld_err),
+    .ld_resp_o     (ld_resp),
+    .ld_adler_o    (ld_adler),
+    .idle_o        (ctx_idle),
     .cmd_room_i    (cmd_room),
     .cmd_valid_o   (ctx_push),
     .cmd_o         (ctx_cmd),
     .sv_start_i    (sv_start),
-    .sv_state_i    (fin_sav_q),
+    .sv_state_i    (sv_state),
     .sv_in_total_i (in0_q + SBYTE_W'(src_len_q)),
     .sv_out_total_i(out0_q + SBYTE_W'(fin_prod_q)),
     .sv_crc_i      (crc_q),

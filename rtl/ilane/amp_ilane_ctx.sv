@@ -8,8 +8,12 @@
 // decoder state, totals and checksums (code lengths read from the store, one per cycle, when
 // the phase uses them), then the history by save commands to the copy engine, whose beats
 // (ctx set) are written as they come; sv_done_o pulses when the stream's status has returned
-// (durable), with sv_err_o. Handshakes: valid/ready on every port; command pushes only
-// with cmd_room_i.
+// (durable), with sv_err_o. History load (ld_start_i): one read of ld_len_i bytes at
+// ld_addr_i (any alignment), pushed as history commands like the restore's history, with the
+// Adler-32 of the bytes (amp_ilane_adler); ld_done_o pulses when the last chunk is pushed and
+// the Adler-32 is formed (or after a read error, ld_err_o). The history length of a record is
+// min(out_total + dict_len, 32768). Handshakes: valid/ready on every port; command pushes
+// only with cmd_room_i.
 module amp_ilane_ctx
   import amp_pkg::*;
   import amp_ilane_pkg::*;
@@ -42,6 +46,15 @@ module amp_ilane_ctx
   output logic                          len_re_o,
   output logic         [       K_W-1:0] len_rk_o,
   input  logic         [           3:0] len_rd_i,
+  // History load (preset dictionary)
+  input  logic                          ld_start_i,
+  input  logic         [AXI_ADDR_W-1:0] ld_addr_i,
+  input  logic         [          15:0] ld_len_i,
+  output logic                          ld_done_o,
+  output logic                          ld_err_o,
+  output logic         [           1:0] ld_resp_o,
+  output logic         [          31:0] ld_adler_o,
+  output logic                          idle_o,
   // Commands to the copy engine (history restore and save reads)
   input  logic                          cmd_room_i,
   output logic                          cmd_valid_o,
@@ -82,7 +95,8 @@ module amp_ilane_ctx
     X_SFIX,
     X_SHIST,
     X_SWAIT,
-    X_SDONE
+    X_SDONE,
+    X_LSUM
   } ctx_state_e;
 
   ctx_state_e                       state_q;
@@ -122,6 +136,11 @@ module amp_ilane_ctx
   logic                             sv_err_q;
   logic       [           1:0]      sv_resp_q;
   logic       [      NB_W-1:0]      hn;
+  // History load
+  logic                             ld_q;  // the history read is a load, not a restore
+  logic                             ad_done;
+  logic       [   SBYTE_W-1:0]      rs_hist;
+  logic       [   SBYTE_W-1:0]      sv_hist;
 
   // -------------------------------------------------------------------------------------------
   // Restore
@@ -226,6 +245,10 @@ module amp_ilane_ctx
         sb[5] = st_q.gz_flg;
         {sb[7], sb[6]} = st_q.hdr_cnt;
         {sb[11], sb[10], sb[9], sb[8]} = st_q.hdr_crc;
+        {sb[13], sb[12]} = st_q.dict_len;
+      end
+      5'd4: begin
+        {sb[3], sb[2], sb[1], sb[0]} = st_q.dict_id;
       end
       5'(CTX_CL_OFS / LANE_BYTES): begin
         for (int unsigned s = 0; s < 16; s++) begin
@@ -304,6 +327,8 @@ module amp_ilane_ctx
           i_q  <= '0;
           if (rs_start_i) begin
             state_q <= X_RCMD1;
+          end else if (ld_start_i) begin
+            state_q <= X_RCMD2;
           end else if (sv_start_i) begin
             state_q <= X_SOPEN;
           end
@@ -327,7 +352,9 @@ module amp_ilane_ctx
             state_q <= X_RDONE;
           end
         end
-        X_RDONE: state_q <= X_IDLE;
+        X_RDONE: state_q <= ld_q ? X_LSUM : X_IDLE;
+        // A load ends when its Adler-32 is formed (at once after a read error).
+        X_LSUM:  if (ad_done || err_q) state_q <= X_IDLE;
         X_SOPEN: if (ctx_wr.open_ready) state_q <= X_SFIX;
         X_SFIX: begin
           if (lch && (i_q != 5'd17)) begin
@@ -359,13 +386,17 @@ module amp_ilane_ctx
       bad_q   <= 1'b0;
       err_q   <= 1'b0;
       phase_q <= '0;
+    end else if (ld_start_i && (state_q == X_IDLE)) begin
+      err_q   <= 1'b0;
+      phase_q <= '0;
+      h_q     <= ld_len_i;
     end else if (sv_start_i && (state_q == X_IDLE)) begin
       st_q <= sv_state_i;
       in_total_q <= sv_in_total_i;
       out_total_q <= sv_out_total_i;
       crc_q <= sv_crc_i;
       adler_q <= sv_adler_i;
-      h_q <= (sv_out_total_i >= SBYTE_W'(IHIST_BYTES)) ? H_W'(IHIST_BYTES) : H_W'(sv_out_total_i);
+      h_q <= (sv_hist >= SBYTE_W'(IHIST_BYTES)) ? H_W'(IHIST_BYTES) : H_W'(sv_hist);
       phase_q <= 8'(sv_state_i.phase);
     end else if (((state_q == X_RFIX) || (state_q == X_RHIST)) && ck_valid && ck_ready) begin
       if (ck_err) begin
@@ -388,9 +419,6 @@ module amp_ilane_ctx
             out_total_q <= {cb[5], cb[4], cb[3], cb[2], cb[1], cb[0]};
             crc_q <= {cb[11], cb[10], cb[9], cb[8]};
             adler_q <= {cb[15], cb[14], cb[13], cb[12]};
-            h_q         <= (({cb[5], cb[4]} != '0) ||
-                            ({cb[3], cb[2], cb[1], cb[0]} >= 32'(IHIST_BYTES))) ?
-                H_W'(IHIST_BYTES) : H_W'({cb[1], cb[0]});
             bad_q       <= (magic_q != CTX_MAGIC) | (version_q != CTX_VERSION) |
                 (fmt_q != 8'(fmt_i)) | (phase_q > 8'(PH_END));
           end
@@ -410,6 +438,12 @@ module amp_ilane_ctx
             st_q.gz_flg   <= cb[5];
             st_q.hdr_cnt  <= {cb[7], cb[6]};
             st_q.hdr_crc  <= {cb[11], cb[10], cb[9], cb[8]};
+            st_q.dict_len <= {cb[13], cb[12]};
+            // History bytes of the record: the dictionary's and the output's, up to 32 KiB.
+            h_q           <= (rs_hist >= SBYTE_W'(IHIST_BYTES)) ? H_W'(IHIST_BYTES) : H_W'(rs_hist);
+          end
+          5'd4: begin
+            st_q.dict_id <= {cb[3], cb[2], cb[1], cb[0]};
           end
           5'd6: begin
             for (int unsigned s = 0; s < 16; s++) begin
@@ -442,8 +476,42 @@ module amp_ilane_ctx
     end
   end
 
+  // History bytes of a record being restored (out_total from its chunk 1, dict_len from the
+  // chunk being taken, chunk 3) and of the record being saved.
+  assign rs_hist = out_total_q + SBYTE_W'({cb[13], cb[12]});
+  assign sv_hist = sv_out_total_i + SBYTE_W'(sv_state_i.dict_len);
+
+  // -------------------------------------------------------------------------------------------
+  // History load: the same history read, at ld_addr_i, with the Adler-32 of its bytes
+  // -------------------------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ld_q <= 1'b0;
+    end else if (state_q == X_IDLE) begin
+      ld_q <= ld_start_i & ~rs_start_i;
+    end
+  end
+
+  amp_ilane_adler u_adler (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .clr_i  ((state_q == X_IDLE) && ld_start_i),
+    .fin_i  ((state_q == X_RDONE) && ld_q),
+    .valid_i(ld_q && (state_q == X_RHIST) && (cmd_o.kind == CMD_HIST) && cmd_valid_o),
+    .data_i (cmd_o.data),
+    .n_i    (cmd_o.n),
+    .done_o (ad_done),
+    .adler_o(ld_adler_o)
+  );
+
+  assign ld_done_o = (state_q == X_LSUM) & (ad_done | err_q);
+  assign ld_err_o = err_q;
+  assign ld_resp_o = resp_q;
+  assign idle_o = (state_q == X_IDLE);
+
   assign ctx_rd.cmd_valid = (state_q == X_RCMD1) | (state_q == X_RCMD2);
-  assign ctx_rd.cmd_addr = ctx_addr_i + ((state_q == X_RCMD2) ? AXI_ADDR_W'(CTX_FIXED_BYTES) : '0);
+  assign ctx_rd.cmd_addr = ld_q ? ld_addr_i :
+      (ctx_addr_i + ((state_q == X_RCMD2) ? AXI_ADDR_W'(CTX_FIXED_BYTES) : '0));
   assign ctx_rd.cmd_len = (state_q == X_RCMD2) ? LEN_W'(h_q) : LEN_W'(CTX_FIXED_BYTES);
   assign ctx_rd.cmd_tag = tag_i;
   assign ctx_rd.cmd_gather = 1'b0;
@@ -452,7 +520,7 @@ module amp_ilane_ctx
   assign ctx_rd.abort = 1'b0;
 
   assign rs_busy_o = (state_q != X_IDLE) & (state_q < X_SOPEN);
-  assign rs_done_o = (state_q == X_RDONE);
+  assign rs_done_o = (state_q == X_RDONE) & ~ld_q;
   assign rs_bad_o = bad_q;
   assign rs_err_o = err_q;
   assign rs_resp_o = resp_q;

@@ -8,6 +8,8 @@
 // A field cut by the end of a source that is not the stream's last (last_i low) gives a
 // suspend record and keeps the state (state_o, flg_o, cnt_o, crc_o in the context record's
 // encoding); a restore (rs_valid_i) starts at the header or trailer field of a record.
+// zlib FDICT: DICTID (32 bits) against the stream's preset dictionary on rs_i (dict_len,
+// dict_id, valid for every job: the lane loads the dictionary before the decoder starts).
 module amp_ilane_frame
   import amp_pkg::*;
   import amp_ilane_pkg::*;
@@ -43,6 +45,7 @@ module amp_ilane_frame
   typedef enum logic [4:0] {
     R_IDLE,
     R_ZLIB,
+    R_ZDICT,
     R_GID1,
     R_GID2,
     R_GCM,
@@ -96,6 +99,7 @@ module amp_ilane_frame
   logic      [       5:0] z_fold;
   logic                   z_bad_cm;
   logic                   z_bad_fchk;
+  logic      [      31:0] z_dictid;
 
   // CRC-32 (reflected) of one byte.
   function automatic logic [31:0] crc32_byte(input logic [31:0] c, input logic [7:0] b);
@@ -118,12 +122,14 @@ module amp_ilane_frame
   assign z_fold = 6'(z_sum[4:0]) + 6'(z_sum[6:5]);
   assign z_bad_cm = (bits_i[3:0] != 4'd8) | (bits_i[7:4] > 4'd7);
   assign z_bad_fchk = (z_fold != 6'd0) & (z_fold != 6'd31);
+  // DICTID, most significant byte first.
+  assign z_dictid = {bits_i[7:0], bits_i[15:8], bits_i[23:16], bits_i[31:24]};
 
   // Bits the current state needs.
   always_comb begin
     case (state_q)
       R_ZLIB, R_GHCRC: need = BCNT_W'(16);
-      R_TZLIB, R_TCRC, R_TISIZE: need = BCNT_W'(32);
+      R_ZDICT, R_TZLIB, R_TCRC, R_TISIZE: need = BCNT_W'(32);
       R_IDLE, R_HDONE, R_TALIGN, R_HALT: need = '0;
       R_GEXTRA: need = (cnt_q == '0) ? '0 : BCNT_W'(8);
       default: need = BCNT_W'(8);
@@ -162,13 +168,23 @@ module amp_ilane_frame
             fail     = 1'b1;
             fail_err = ERR_BAD_ZLIB_HDR;
             fail_off = '0;
-          end else if (bits_i[13]) begin
-            fail     = 1'b1;
-            fail_st  = ST_UNSUPPORTED;
-            fail_err = ERR_UNSUP_FDICT;
-            fail_off = POS_W'(8);
           end else begin
+            // FDICT (FLG bit 5): DICTID follows.
             cons_o  = 6'd16;
+            state_d = bits_i[13] ? R_ZDICT : R_HDONE;
+          end
+        end
+        R_ZDICT: begin
+          if (rs_i.dict_len == '0) begin
+            fail     = 1'b1;
+            fail_err = ERR_DICT_MISSING;
+            fail_off = pos_i;
+          end else if (z_dictid != rs_i.dict_id) begin
+            fail     = 1'b1;
+            fail_err = ERR_DICT_MISMATCH;
+            fail_off = pos_i;
+          end else begin
+            cons_o  = 6'd32;
             state_d = R_HDONE;
           end
         end
@@ -357,6 +373,7 @@ module amp_ilane_frame
       R_GNAME:  state_o = 5'd8;
       R_GCOMM:  state_o = 5'd9;
       R_GHCRC:  state_o = 5'd10;
+      R_ZDICT:  state_o = HS_ZDICT;
       R_TZLIB:  state_o = 5'd16;
       R_TCRC:   state_o = 5'd17;
       R_TISIZE: state_o = 5'd18;
@@ -386,6 +403,7 @@ module amp_ilane_frame
       5'd8:    rs_state = R_GNAME;
       5'd9:    rs_state = R_GCOMM;
       5'd10:   rs_state = R_GHCRC;
+      HS_ZDICT: rs_state = (fmt_i == FMT_ZLIB) ? R_ZDICT : R_HALT;
       5'd16:   rs_state = R_TZLIB;
       5'd17:   rs_state = R_TCRC;
       5'd18:   rs_state = R_TISIZE;

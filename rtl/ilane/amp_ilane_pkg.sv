@@ -326,6 +326,8 @@ package amp_ilane_pkg;
   localparam int unsigned CTX_FIXED_BYTES = 512;  // control block, code-length tables
   localparam int unsigned CTX_BYTES = CTX_FIXED_BYTES + IHIST_BYTES;
   localparam int unsigned CTX_CL_OFS = 'h60;
+  // hdr_state of the zlib DICTID field (context record encoding)
+  localparam logic [4:0] HS_ZDICT = 5'd11;
   localparam int unsigned CTX_LEN_OFS = 'h80;
 
   // Decoder state of the context record (everything but the totals, checksums and history).
@@ -348,6 +350,10 @@ package amp_ilane_pkg;
     logic [15:0]            hdr_cnt;
     logic [31:0]            hdr_crc;
     logic [NCLSYM-1:0][2:0] cl_len;
+    // Preset dictionary of the stream: its length in the history (0 without), and its Adler-32
+    // while the zlib DICTID is still to be read (the framing parser compares them).
+    logic [15:0]            dict_len;
+    logic [31:0]            dict_id;
   } ctx_state_t;
 
 endpackage : amp_ilane_pkg

@@ -12,6 +12,7 @@ rtl/ilane/amp_ilane_dec.sv
 rtl/ilane/amp_ilane_copy.sv
 rtl/ilane/amp_ilane_out.sv
 rtl/ilane/amp_ilane_ckcomb.sv
+rtl/ilane/amp_ilane_adler.sv
 rtl/ilane/amp_ilane_ctx.sv
 rtl/ilane/amp_ilane_dbgrd.sv
 rtl/ilane/amp_ilane.sv
