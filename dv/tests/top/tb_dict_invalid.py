@@ -84,8 +84,9 @@ class TbDictInvalid(AmpBaseTest):
         jobs = JobFactory(self)
         dj = DictJobs(jobs)
         await drv.enable()
-        qa = await drv.setup_queue(4, 5, msi=True)
-        qb = await drv.setup_queue(self.cfg.num_queues - 3, 4, msi=True)
+        nq = self.cfg.num_queues
+        qa = await drv.setup_queue(nq // 2, 5, msi=True)
+        qb = await drv.setup_queue(nq - 1, 4, msi=True)
         inv = self.invalid_cases(jobs, qa)
         wrong = [f"{c.name}: model {c.desc.validate(self.cfg)[1].name}, written for "
                  f"{want.name}" for c, want in inv
