@@ -35,6 +35,8 @@ package amp_pkg;
   localparam int unsigned MIN_MATCH = 3;
   localparam int unsigned MAX_MATCH = 258;
   localparam int unsigned PRIME_MAX = 32768;
+  // Largest preset dictionary: the Deflate window.
+  localparam int unsigned DICT_MAX = 32768;
   localparam int unsigned STORED_MAX = 65535;  // largest stored block payload
   localparam int unsigned CYCLE_W = 64;
 
@@ -106,7 +108,8 @@ package amp_pkg;
 
   // Descriptor word 0 (bytes 0..3). Declared from the most significant bit down.
   typedef struct packed {
-    logic [11:0] rsvd_hi;      // [31:20] must be zero
+    logic [10:0] rsvd_hi;      // [31:21] must be zero
+    logic        flag_dict;    // [20] the job names a preset dictionary (dict_addr, dict_len)
     logic        flag_gather;  // [19] src_addr points to a gather list
     logic        flag_irq;     // [18] issue the queue's MSI write after the record
     logic        flag_last;    // [17] last job of a stream (decompress)
@@ -120,7 +123,8 @@ package amp_pkg;
   } desc_ctrl_t;
 
   typedef struct packed {
-    logic [79:0]       rsvd;        // bytes 54..63, must be zero
+    logic [ADDR_W-1:0] dict_addr;   // bytes 56..63, preset dictionary address (flag_dict)
+    logic [15:0]       dict_len;    // bytes 54..55, preset dictionary bytes, 1..DICT_MAX
     logic [15:0]       gather_cnt;  // bytes 52..53, gather list entries
     logic [31:0]       prime;       // bytes 48..51, dictionary prime in bytes (0..32768)
     logic [ADDR_W-1:0] ctx_addr;    // bytes 40..47, context record (stateful decompress)
@@ -166,6 +170,8 @@ package amp_pkg;
     ERR_RSVD_NONZERO      = 8'h07,
     ERR_BAD_ADDRESS       = 8'h08,
     ERR_BAD_GATHER        = 8'h09,
+    ERR_BAD_DICT          = 8'h0A,
+    ERR_DICT_GZIP         = 8'h0B,
     // ST_UNSUPPORTED
     ERR_UNSUP_HUFF        = 8'h10,
     ERR_UNSUP_DYN_BLOCK   = 8'h11,
@@ -192,6 +198,8 @@ package amp_pkg;
     ERR_INCOMPLETE_CODE   = 8'h3B,
     ERR_BAD_CODE_LENGTHS  = 8'h3C,
     ERR_GZIP_HCRC         = 8'h3D,
+    ERR_DICT_MISSING      = 8'h3E,
+    ERR_DICT_MISMATCH     = 8'h3F,
     // ST_ABORTED
     ERR_ABORTED           = 8'h40
   } err_e;
@@ -293,21 +301,24 @@ package amp_pkg;
   // Segment command (segment scheduler -> feeder, match lane, token buffer, encoder of a lane)
   // ---------------------------------------------------------------------------------------------
   typedef struct packed {
-    logic [TAG_W-1:0]  tag;         // job tag
-    logic [1:0]        fmt;         // fmt_e
-    logic [1:0]        level;       // level_e
-    logic [1:0]        huff;        // huff_e
-    logic              first_seg;   // segment 0: carries the zlib/gzip header
-    logic              last_seg;    // last segment: final block and trailer
-    logic              gather;      // source is a gather list
-    logic [15:0]       gather_cnt;
-    logic [ADDR_W-1:0] src_addr;    // job source (or gather list) address
-    logic [LEN_W-1:0]  job_len;     // job source length
-    logic [LEN_W-1:0]  seg_start;   // first byte of the segment, job offset
-    logic [LEN_W-1:0]  seg_len;     // bytes that produce tokens
-    logic [LEN_W-1:0]  prime_len;   // bytes before seg_start entering history only
-    logic [ADDR_W-1:0] dst_addr;    // where this segment's output starts
-    logic [LEN_W-1:0]  dst_cap;     // capacity for this segment's output
+    logic [31:0]           dict_id;     // Adler-32 of the preset dictionary (encoder command)
+    logic [AXI_ADDR_W-1:0] dict_addr;   // preset dictionary address (dict)
+    logic                  dict;        // the prime is the preset dictionary (segment 0)
+    logic [TAG_W-1:0]      tag;         // job tag
+    logic [1:0]            fmt;         // fmt_e
+    logic [1:0]            level;       // level_e
+    logic [1:0]            huff;        // huff_e
+    logic                  first_seg;   // segment 0: carries the zlib/gzip header
+    logic                  last_seg;    // last segment: final block and trailer
+    logic                  gather;      // source is a gather list
+    logic [15:0]           gather_cnt;
+    logic [ADDR_W-1:0]     src_addr;    // job source (or gather list) address
+    logic [LEN_W-1:0]      job_len;     // job source length
+    logic [LEN_W-1:0]      seg_start;   // first byte of the segment, job offset
+    logic [LEN_W-1:0]      seg_len;     // bytes that produce tokens
+    logic [LEN_W-1:0]      prime_len;   // bytes before seg_start entering history only
+    logic [ADDR_W-1:0]     dst_addr;    // where this segment's output starts
+    logic [LEN_W-1:0]      dst_cap;     // capacity for this segment's output
   } seg_cmd_t;
 
   // ---------------------------------------------------------------------------------------------
