@@ -474,7 +474,8 @@ Rows of the formats page's *Preset dictionaries* and validation checks 2, 3, 10 
      - ``tb_dict_inflate``; model ``test_model_dict``
      - ``zlib.compressobj(zdict=D)`` streams, levels 0 to 9, every strategy; distance 32768
        into D, raw and zlib; a distance beyond output plus D (model); stateful streams of 2 to 4
-       jobs whose first job carries D (context record bytes not compared: see the known issues)
+       jobs whose first job carries D, cut inside DICTID and before FLG, with the context
+       record against the model (``dict_len``, ``dict_id``, the history with D)
      - exists
    * - Invalid dictionary descriptors and read errors on D
      - ``tb_dict_invalid``; model ``test_model_dict``
