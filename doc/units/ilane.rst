@@ -189,7 +189,7 @@ the lane is stopped or idle;
 the response follows the request by one cycle. A request while the lane is not stopped, or
 with an index of 4,096 or more, is answered with ``rsp_err`` and reads nothing. ``req_ready``
 is always high. The byte of output position ``p`` of the stream sits at address
-``p mod 32768``.
+``p mod 32768`` (``(dict_len + p) mod 32768`` after a history load, section "History load").
 
 Input: read beats to a bit window
 ---------------------------------
@@ -854,3 +854,18 @@ by ``amp_ilane_bind.sv`` (file list ``ilane.f``):
 
 Cover points: a copy of length 258, a copy at distance 32768, a full 16-byte beat from the
 recent register, an abort.
+
+Checker ``amp_ilane_hload_chk`` (``dv/sva/ilane/amp_ilane_hload_chk.sv``, bound by
+``amp_ilane_hload_bind.sv``, file list ``hload.f``), the history load: a context read of a
+first job only with ``flag_dict`` and ``fmt`` raw or zlib, in ``LOAD``, once per job, of
+``dict_len`` bytes at ``dict_addr`` without a gather list; a load started only in ``LOAD`` with
+none open; the decoder's start pulse never while a load is open; the decoder and the context
+unit never push in the same cycle, only history commands in ``LOAD`` and no decoder push there;
+the Adler-32 result stable while done. Cover points: a load of 32,768 bytes, a load ended by a
+read error, a zlib job with a dictionary and ``FDICT`` clear (no load).
+
+Two rules of the checkers above predate the history load and reject it: the context-port
+checker's restore rules (a context read only for a job without ``flag_first``, inside its
+record) and the lane checker's ``a_cmd_hist_restore`` (history commands only in ``RESTORE``,
+as connected by ``amp_ilane_bind.sv``). Both are to cover the load: the first for jobs without
+``flag_first`` only, the second with ``LOAD`` beside ``RESTORE``.
