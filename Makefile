@@ -7,7 +7,8 @@
 #   make ci     lint, elab, test and formal
 #   make formal SymbiYosys proofs of dv/formal, one line per proof
 #   make coverage  the tests of make test on coverage builds (Verilator line, branch and user
-#               coverage), merged and checked by dv/coverage/cov_report.py
+#               coverage), merged and checked by dv/coverage/cov_report.py; COV_TESTS=reuse
+#               reports the data of a preceding AMP_COVERAGE=1 make test instead
 #   make mutants the deliberate test bugs of dv/mutants/mutants.csv, each on a copy of the tree
 #   make synth  ASAP7 synthesis and slow-corner timing of the server configuration (not in ci)
 #   make soak   the random top-level soak on SOAK_SEEDS with SOAK_ROUNDS rounds each, both
@@ -99,14 +100,25 @@ soak:
 
 # The test list of make test on coverage builds (models and data files in COV_BUILD, see
 # dv/coverage/coverage_opt.py), then the merged report: at least 90 % of the lines and branches
-# of rtl/ and every cover point hit. A failed test fails the target after the report is printed.
-COV_BUILD ?= $(BUILD)/coverage
+# of rtl/ and every cover point hit. COV_TESTS=run (default) clears the data and runs the list
+# itself; a failed test fails the target after the report is printed. COV_TESTS=reuse only
+# reports the data that the instrumented test run left (AMP_COVERAGE=1 make test, the same
+# COV_BUILD), so that CI runs the tests once; the report fails on a test of the list without
+# data, on data of no test of the list or older than its model, and leaves out the data of a
+# test that did not pass.
+COV_BUILD ?= $(or $(AMP_COV_BUILD),$(BUILD)/coverage)
+COV_TESTS ?= run
+export AMP_COV_BUILD := $(COV_BUILD)
 
 .PHONY: coverage
 coverage:
-	@rm -rf $(COV_BUILD)/data $(COV_BUILD)/merged.dat
-	@st=0; AMP_COVERAGE=1 AMP_COV_BUILD=$(COV_BUILD) python3 -m pytest -n $(PYTEST_JOBS) \
-	  --dist load --maxschedchunk 1 -q -rfE --durations=40 dv || st=$$?; \
+	@case "$(COV_TESTS)" in run|reuse) ;; \
+	  *) echo "COV_TESTS=$(COV_TESTS): expected run or reuse"; exit 1 ;; esac
+	@st=0; if [ "$(COV_TESTS)" = run ]; then \
+	  rm -rf $(COV_BUILD)/data $(COV_BUILD)/merged.dat; \
+	  AMP_COVERAGE=1 AMP_COV_BUILD=$(COV_BUILD) python3 -m pytest -n $(PYTEST_JOBS) \
+	    --dist load --maxschedchunk 1 -q -rfE --durations=40 dv || st=$$?; \
+	fi; \
 	python3 dv/coverage/cov_report.py $(COV_BUILD) || st=1; \
 	[ $$st -eq 0 ] || echo "make coverage failed (tests exit status or report)"; exit $$st
 

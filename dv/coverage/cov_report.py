@@ -2,27 +2,37 @@
 
 Usage: cov_report.py BUILD  (BUILD is the coverage build folder, $AMP_COV_BUILD)
 
-1. Merges BUILD/data/*.dat with verilator_coverage into BUILD/merged.dat and writes annotated
+1. Checks the data against the test list of make test (pytest --collect-only dv): every
+   simulation test of the list must have left its data file, no data file may belong to a test
+   outside the list, and none may be older than the model it ran on (the data of an earlier
+   run). The data of a test that did not pass (its cocotb results file shows a failure, as the
+   known-issues list's expected failures do) is left out of the merge and listed. The data may
+   come from `make coverage` itself or from `AMP_COVERAGE=1 make test` (make coverage
+   COV_TESTS=reuse).
+2. Merges the data files kept with verilator_coverage into BUILD/merged.dat and writes annotated
    sources to BUILD/annotated/ (verilator_coverage --annotate).
-2. Line and branch figures over rtl/ only (the test benches, the bound checkers and Verilator's
+3. Line and branch figures over rtl/ only (the test benches, the bound checkers and Verilator's
    own library are not counted), points of every instance of a module taken together and both
    configurations merged. Branches are Verilator's branch points (each arm of an if/else and of
    a conditional operator); lines are the source lines its line and branch points list, and a
    line counts as covered only when every point that lists it was hit.
-3. The exclusions of dv/coverage/exclusions.txt, one per line, each with its reason.
-4. Every cover property and covergroup bin of the build (user coverage), hit or missed by name.
+4. The exclusions of dv/coverage/exclusions.txt, one per line, each with its reason.
+5. Every cover property and covergroup bin of the build (user coverage), hit or missed by name.
 
 Prints a per-unit table, the cover points and the uncovered lines (also written to
 BUILD/holes.txt). Fails (exit 1) when a figure is under 90 %, a cover point is missed, a data
-file is missing or unparsed, the merge fails, or an exclusion is malformed or matches nothing.
+file is missing, stale or unparsed, the merge fails, or an exclusion is malformed or matches
+nothing.
 """
 
 import collections
+import os
 import re
 import shutil
 import subprocess
 import sys
 from pathlib import Path
+from xml.etree import ElementTree
 
 REPO = Path(__file__).resolve().parents[2]
 EXCLUSIONS = Path(__file__).resolve().parent / "exclusions.txt"
@@ -36,16 +46,88 @@ class CoverageError(Exception):
     pass
 
 
+def expected_runs():
+    """Data file name -> (model stamp, cocotb results file) of every simulation test of the list,
+    relative to the coverage build folder, from the node ids pytest collects under dv/ (the
+    runners name the files top-<config>-<module>.dat and unit-<unit>-<config>-<module>.dat)."""
+    env = dict(os.environ, AMP_COVERAGE="1")
+    res = subprocess.run([sys.executable, "-m", "pytest", "--collect-only", "-q", "dv"],
+                         cwd=REPO, env=env, capture_output=True, text=True)
+    if res.returncode != 0:
+        raise CoverageError("pytest --collect-only dv failed:\n" + res.stdout[-2000:]
+                            + res.stderr[-2000:])
+    runs = {}
+    for node in res.stdout.splitlines():
+        m = re.match(r"^dv/tests/(top|units/(\w+))/test_\w+\.py::test_\w+\[([\w-]+)\]$", node)
+        if not m:
+            continue
+        ids = m.group(3).split("-")
+        modules = [i for i in ids if i.startswith("tb_")]
+        if len(ids) != 2 or len(modules) != 1:
+            raise CoverageError(f"test id {node}: configuration and module not recognised")
+        module = modules[0]
+        cfg = ids[1 - ids.index(module)]
+        if m.group(1) == "top":
+            runs[f"top-{cfg}-{module}.dat"] = (f"top/{cfg}/.stamp",
+                                               f"top/{cfg}/{module}/results.xml")
+        else:
+            unit = m.group(2)
+            runs[f"unit-{unit}-{cfg}-{module}.dat"] = (
+                f"units/{unit}/{cfg}/build.stamp", f"units/{unit}/{cfg}/run/{module}/results.xml")
+    if not runs:
+        raise CoverageError("pytest collected no simulation test under dv/")
+    return runs
+
+
+def passed(results: Path) -> bool:
+    """The cocotb results file records one test and no failure or error."""
+    if not results.is_file():
+        return False
+    tests = fails = 0
+    for suite in ElementTree.parse(results).getroot().iter("testsuite"):
+        tests += int(suite.get("tests", 0))
+        fails += int(suite.get("failures", 0)) + int(suite.get("errors", 0))
+    return tests == 1 and fails == 0
+
+
+def select_data(build: Path, fail: list):
+    """The data files to merge: checked against the test list (module docstring, step 1)."""
+    runs = expected_runs()
+    have = {f.name: f for f in (build / "data").glob("*.dat")}
+    files, dropped = [], []
+    for name in sorted(set(have) - set(runs)):
+        fail.append(f"data file {name} belongs to no test of the list (left from another run: "
+                    f"remove {build / 'data'})")
+    missing = sorted(set(runs) - set(have))
+    for name in missing:
+        fail.append(f"no data file {name}: that test did not run on a coverage build")
+    for name in sorted(set(runs) & set(have)):
+        f = have[name]
+        stamp, results = (build / p for p in runs[name])
+        if f.stat().st_size == 0:
+            raise CoverageError(f"empty coverage data file {f}")
+        if not stamp.is_file() or f.stat().st_mtime < stamp.stat().st_mtime:
+            fail.append(f"data file {name} is older than its model ({stamp}): an earlier run")
+        elif not passed(results) or results.stat().st_mtime < stamp.stat().st_mtime:
+            dropped.append(name)
+        else:
+            files.append(f)
+    print(f"test list: {len(runs)} simulation tests, {len(files)} data files kept, "
+          f"{len(missing)} missing, {len(dropped)} of tests that did not pass left out")
+    for name in dropped:
+        print(f"  left out (test did not pass, or its results are of an earlier run): {name}")
+    return files
+
+
 def merge(build: Path, fail: list) -> Path:
-    files = sorted((build / "data").glob("*.dat"))
+    files = select_data(build, fail)
     if not files:
-        raise CoverageError(f"no coverage data files in {build / 'data'}")
+        for f in fail:
+            print(f"COVERAGE FAIL: {f}")
+        raise CoverageError(f"no coverage data files to merge in {build / 'data'}")
     for prefix in REQUIRED_PREFIXES:
         if not any(f.name.startswith(prefix) for f in files):
             fail.append(f"no data file {prefix}*.dat: that configuration did not run")
-    for f in files:
-        if f.stat().st_size == 0:
-            raise CoverageError(f"empty coverage data file {f}")
     tool = shutil.which("verilator_coverage")
     if tool is None:
         raise CoverageError("verilator_coverage is not on PATH")
