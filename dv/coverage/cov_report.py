@@ -208,11 +208,18 @@ class Exclusion:
             raise CoverageError(f"{EXCLUSIONS.name}:{n}: expected 'kind | where | text on the "
                                 f"line (or -) | reason', got {text!r}")
         self.n, self.kind, self.where, self.anchor, self.reason = n, *parts
-        if self.kind not in ("line", "branch", "cover"):
+        if self.kind not in ("line", "branch", "cover", "file"):
             raise CoverageError(f"{EXCLUSIONS.name}:{n}: kind {self.kind!r} is not line, "
-                                "branch or cover")
+                                "branch, cover or file")
         self.used = 0
         if self.kind == "cover":
+            return
+        if self.kind == "file":
+            self.file = self.where
+            src = REPO / self.file
+            if not src.is_file() or self.anchor not in src.read_text():
+                raise CoverageError(f"{EXCLUSIONS.name}:{n}: {self.file} is missing or does not "
+                                    f"hold {self.anchor!r}")
             return
         loc, _, self.arm = self.where.partition(" ")
         file, sep, span = loc.rpartition(":")
@@ -326,12 +333,17 @@ def main(build: Path) -> int:
                 if (ex.file, line) in line_hit:
                     del line_hit[(ex.file, line)]
                     ex.used += 1
-        elif ex.kind == "branch":
-            pass  # dropped with the points above
+        elif ex.kind in ("branch", "file"):
+            pass  # branch: dropped with the points above; file: checked with the unseen files
         else:
             if ex.where in covers:
                 del covers[ex.where]
                 ex.used += 1
+        if ex.kind == "file":
+            if ex.file in seen_files:
+                raise CoverageError(f"{EXCLUSIONS.name}:{ex.n}: file {ex.file} has coverage "
+                                    "data: exclude its lines or branches instead")
+            continue
         if not ex.used and ex.kind != "cover" and ex.file not in seen_files:
             continue  # a file no build compiled: reported (and failed) as without data
         if not ex.used:
@@ -363,11 +375,28 @@ def main(build: Path) -> int:
     print(f"{'rtl/':<8} {tot[0]:>7}/{tot[1]:<7} {line_pct:>6.2f} "
           f"{tot[2]:>7}/{tot[3]:<7} {branch_pct:>6.2f}")
     # A module file of rtl/ that no build compiled has no points: its lines would be left out of
-    # the figures, so it fails the target (packages and interfaces hold no always blocks).
+    # the figures, so it fails the target (packages and interfaces hold no always blocks). Not
+    # failed: a file named by a file exclusion (its reason is in the exclusions), and a module
+    # without procedural code (continuous assignments and instances only, which Verilator gives
+    # no points) that a file with data instantiates.
     seen = {f for f, _ in line_hit} | {k[0] for k in branches}
-    unseen = sorted(f.relative_to(REPO).as_posix() for f in (REPO / "rtl").rglob("*.sv")
-                    if f.relative_to(REPO).as_posix() not in seen
-                    and re.search(r"^\s*module\b", f.read_text(), re.M))
+    file_ex = {ex.file for ex in exclusions if ex.kind == "file"}
+    seen_text = "\n".join((REPO / f).read_text() for f in sorted(seen))
+    unseen, no_code = [], []
+    for src in sorted((REPO / "rtl").rglob("*.sv")):
+        rel, text = src.relative_to(REPO).as_posix(), src.read_text()
+        m = re.search(r"^\s*module\s+(\w+)", text, re.M)
+        if rel in seen or rel in file_ex or not m:
+            continue
+        code = re.sub(r"//[^\n]*", "", text)
+        if (not re.search(r"\b(always|always_ff|always_comb|always_latch|initial)\b", code)
+                and re.search(rf"^\s*{m.group(1)}\b", seen_text, re.M)):
+            no_code.append(rel)
+        else:
+            unseen.append(rel)
+    excluded["file"] = len(file_ex)
+    if no_code:
+        print(f"rtl/ module files without procedural code (no points): {', '.join(no_code)}")
     if unseen:
         by_unit = collections.Counter(f.split("/")[1] for f in unseen)
         print(f"rtl/ module files without coverage data: {len(unseen)} (" +
@@ -378,7 +407,8 @@ def main(build: Path) -> int:
         fail.append(f"{len(unseen)} rtl/ files have no coverage data (not in any build run); "
                     "the figures above leave them out")
     print(f"excluded: {excluded['line']} lines, {excluded['branch']} branch points, "
-          f"{excluded['cover']} cover points ({len(exclusions)} exclusions)")
+          f"{excluded['cover']} cover points, {excluded['file']} files "
+          f"({len(exclusions)} exclusions)")
 
     with open(build / "holes.txt", "a") as holes:
         for (file, line), hit in sorted(line_hit.items()):
