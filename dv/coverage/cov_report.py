@@ -379,7 +379,7 @@ def main(build: Path) -> int:
     # failed: a file named by a file exclusion (its reason is in the exclusions), and a module
     # without procedural code (continuous assignments and instances only, which Verilator gives
     # no points) that a file with data instantiates.
-    seen = {f for f, _ in line_hit} | {k[0] for k in branches}
+    seen = seen_files  # files with points, excluded ones included
     file_ex = {ex.file for ex in exclusions if ex.kind == "file"}
     seen_text = "\n".join((REPO / f).read_text() for f in sorted(seen))
     unseen, no_code = [], []
