@@ -693,6 +693,10 @@ the two runners, ``dv/coverage/coverage_opt.py``: Verilator ``--coverage-line
 its own data file, and one that leaves none fails its test), then ``dv/coverage/cov_report.py``
 merges the data files with ``verilator_coverage`` and checks them:
 
+- the data against the test list (``pytest --collect-only dv``): every simulation test of the
+  list has its data file, no data file belongs to a test outside the list or is older than the
+  model it ran on; the data of a test that did not pass (its cocotb results file shows a
+  failure, as the known-issues list's expected failures do) is left out of the merge and listed;
 - line and branch coverage counted over ``rtl/`` only (test benches, bound checkers and
   Verilator's library are not counted), every instance of a module and both configurations
   together; branches are Verilator's branch points (each arm of an ``if``/``else`` and of a
@@ -702,6 +706,13 @@ merges the data files with ``verilator_coverage`` and checks them:
   of the excluded source line (an exclusion that matches nothing or whose line moved fails);
 - every cover property (reported as ``<module>.<label>``) and every covergroup bin (reported as
   ``<covergroup>::<covergroup>.<coverpoint>.<bin>``) of the checkers, each hit or missed by name.
+
+``make coverage COV_TESTS=reuse`` runs no test: it reports the data that an instrumented test
+run left in the same ``COV_BUILD`` (``AMP_COVERAGE=1 make test``, the same test list, every test
+self-checking with its assertions on), so that CI pays for the tests once. A module file of
+``rtl/`` that no build compiles fails as without data unless an exclusion of kind ``file`` gives
+its reason; a module without procedural code (continuous assignments and instances only, which
+Verilator gives no points), instantiated by a file with data, is listed instead.
 
 It prints a per-unit table and the cover points, writes the uncovered lines and branch points
 to ``COV_BUILD/holes.txt`` and annotated sources to ``COV_BUILD/annotated/``, and fails on a
