@@ -723,19 +723,38 @@ covergroups of the test plan's value lists (``cg_qm_record``, ``cg_qm_compress_j
 ``cg_enc_match``, ``cg_dbg_read``, ``cg_dbg_trigger``, ``cg_dbg_step``) are in the
 ``amp_<unit>_cov`` modules of ``dv/sva/<unit>/``.
 
-Measured: ``make coverage`` has not run end to end in this tree. Its one whole-list run was
-stopped after 21 minutes on a machine shared with other builds (load average 35 to 42 on 8
-cores): the two top-level coverage models had compiled 20 of 205 (server) and 23 of 135
-(bring-up) C++ files. The unit benches alone then ran on coverage builds (``AMP_COVERAGE=1``,
-``pytest -n 4 dv/tests/units``, 128 passed in 70.7 minutes of wall time, 39 minutes of CPU
-time) and ``cov_report.py`` on their data gave, over the files they compile: lines 5,030 of
-5,119 (98.26 %), branches 1,844 of 1,886 (97.77 %); per unit, lines and branches: htb 99.68 %
-and 99.60 %, ilane 96.75 % and 96.16 %, mlane 98.40 % and 97.66 %, rdma 99.28 % and 98.35 %,
-wdma 100 % and 100 %, seg (the checksum engine only) 98.69 % and 96.77 %, common 96.92 % and
-97.50 %; 88 of 141 cover points hit, the 52 of the top-level checkers in no unit build and
-``amp_axi4_mgr_chk.c_r_wait`` missed. The target fails on that data: no top-level data, 53
-module files of ``rtl/`` (csr, dbg, enc, qm, most of seg, tokbuf, top, four common cells)
-without data, and the missed cover points. None of these figures is the target's figure.
+Measured: ``make coverage`` has not run end to end in this tree, and none of the figures below
+is the target's figure. On a machine shared with other builds (load average 20 to 38 on 8
+cores), with two make jobs per model (``AMP_BUILD_JOBS=2``): the bring-up top-level coverage
+model took 40.4 minutes of wall time and 17.6 minutes of CPU time (Verilator 50 s; 53.0 MB of
+C++ in 135 files, against 38.8 MB in 121 files for the plain model); the server coverage model
+(134.8 MB of C++ in 206 files) had compiled 30 of its files when it was stopped after 113
+minutes. Compile CPU time of single generated files of the server model:
+a 1.6 MB file of run-time code 20.0 s at Verilator's default ``-Os``, 12.8 s at ``-O1``, 9.3 s
+at ``-O0``; a 3.3 MB file of construction code (``-O0`` by default) 17.2 s, and more than 114 s
+at ``-O1`` (stopped), so a ``-CFLAGS -O1`` over every file costs more than ``-O1`` saves on the
+run-time files. Run time, bring-up, one test at a time, CPU time of the test and its simulation,
+plain model against coverage model: ``tb_inflate_zlib`` 17.1 s and 23.4 s (1.37 times),
+``tb_compress_basic`` 37.5 s and 54.4 s (1.45 times).
+
+On that bring-up model 61 of the 81 top-level tests ran instrumented and passed
+(``AMP_COVERAGE=1``, ``pytest -n 2``; not run: ``tb_compress_best_mix``, ``_conveyor``,
+``_large``, ``_prime_edge``, ``_random``, ``_rate``, ``_size``, ``_split``, ``_split_24``,
+``_split_err``, ``_table_credit``, ``_table_credit_hold``, ``_throughput``,
+``_throughput_fixed``, ``_timing``, ``_unsupported``, ``tb_inflate_dynblock``, ``_dynerr``,
+``_errors``, ``tb_queue_qos_wrr``), with 29 unit bench tests (the inflate lane's 20 bring-up
+tests, 9 of the table builder's on both configurations). ``cov_report.py`` on those 90 data files: lines 8,598 of
+8,786 (97.86 %), branches 3,158 of 3,240 (97.47 %); per unit, lines and branches: common
+98.15 % and 98.21 %, csr 92.34 % and 97.12 %, dbg 97.50 % and 97.56 %, enc 97.53 % and 94.85 %,
+htb 99.68 % and 99.60 %, ilane 97.98 % and 97.09 %, mlane 98.29 % and 97.52 %, qm 99.16 % and
+98.89 %, rdma 93.92 % and 95.56 %, seg 97.09 % and 95.68 %, tokbuf 100 % and 100 %, top
+89.87 % and 100 %, wdma 100 % and 100 %; 215 of 232 cover points hit. The target fails on that
+data: 208 tests of the list without data (the whole server configuration among them), one
+module file without data (``amp_seg_pack``, instantiated on server only) and 17 cover points
+missed (among them ``cg_enc_match`` ``d_max``, a server-only distance, and the inflate-job
+format and stream bins of ``cg_qm_inflate_job``, missed although ``tb_inflate_gzip`` and
+``tb_inflate_zlib`` ran: the group samples combinational signals at the clock edge; not yet
+analysed further).
 
 Mutants
 -------
