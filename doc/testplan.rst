@@ -743,8 +743,8 @@ On that bring-up model 61 of the 81 top-level tests ran instrumented and passed
 ``_split_err``, ``_table_credit``, ``_table_credit_hold``, ``_throughput``,
 ``_throughput_fixed``, ``_timing``, ``_unsupported``, ``tb_inflate_dynblock``, ``_dynerr``,
 ``_errors``, ``tb_queue_qos_wrr``), with 29 unit bench tests (the inflate lane's 20 bring-up
-tests, 9 of the table builder's on both configurations). ``cov_report.py`` on those 90 data files: lines 8,598 of
-8,786 (97.86 %), branches 3,158 of 3,240 (97.47 %); per unit, lines and branches: common
+tests, 9 of the table builder's on both configurations). ``cov_report.py`` on those 90 data
+files: lines 8,598 of 8,786 (97.86 %), branches 3,158 of 3,240 (97.47 %); per unit, lines and branches: common
 98.15 % and 98.21 %, csr 92.34 % and 97.12 %, dbg 97.50 % and 97.56 %, enc 97.53 % and 94.85 %,
 htb 99.68 % and 99.60 %, ilane 97.98 % and 97.09 %, mlane 98.29 % and 97.52 %, qm 99.16 % and
 98.89 %, rdma 93.92 % and 95.56 %, seg 97.09 % and 95.68 %, tokbuf 100 % and 100 %, top
