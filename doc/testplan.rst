@@ -744,16 +744,16 @@ On that bring-up model 61 of the 81 top-level tests ran instrumented and passed
 ``_throughput_fixed``, ``_timing``, ``_unsupported``, ``tb_inflate_dynblock``, ``_dynerr``,
 ``_errors``, ``tb_queue_qos_wrr``), with 29 unit bench tests (the inflate lane's 20 bring-up
 tests, 9 of the table builder's on both configurations). ``cov_report.py`` on those 90 data
-files: lines 8,598 of 8,786 (97.86 %), branches 3,158 of 3,240 (97.47 %); per unit, lines and branches: common
-98.15 % and 98.21 %, csr 92.34 % and 97.12 %, dbg 97.50 % and 97.56 %, enc 97.53 % and 94.85 %,
-htb 99.68 % and 99.60 %, ilane 97.98 % and 97.09 %, mlane 98.29 % and 97.52 %, qm 99.16 % and
-98.89 %, rdma 93.92 % and 95.56 %, seg 97.09 % and 95.68 %, tokbuf 100 % and 100 %, top
-89.87 % and 100 %, wdma 100 % and 100 %; 215 of 232 cover points hit. The target fails on that
-data: 208 tests of the list without data (the whole server configuration among them), one
-module file without data (``amp_seg_pack``, instantiated on server only) and 17 cover points
-missed (among them ``cg_enc_match`` ``d_max``, a server-only distance, and the inflate-job
-format and stream bins of ``cg_qm_inflate_job``, missed although ``tb_inflate_gzip`` and
-``tb_inflate_zlib`` ran: the group samples combinational signals at the clock edge; not yet
+files: lines 8,598 of 8,786 (97.86 %), branches 3,158 of 3,240 (97.47 %); per unit, lines and
+branches: common 98.15 % and 98.21 %, csr 92.34 % and 97.12 %, dbg 97.50 % and 97.56 %, enc
+97.53 % and 94.85 %, htb 99.68 % and 99.60 %, ilane 97.98 % and 97.09 %, mlane 98.29 % and 97.52
+%, qm 99.16 % and 98.89 %, rdma 93.92 % and 95.56 %, seg 97.09 % and 95.68 %, tokbuf 100 % and
+100 %, top 89.87 % and 100 %, wdma 100 % and 100 %; 215 of 232 cover points hit. The target
+fails on that data: 208 tests of the list without data (the whole server configuration among
+them), one module file without data (``amp_seg_pack``, instantiated on server only) and 17 cover
+points missed (among them ``cg_enc_match`` ``d_max``, a server-only distance, and the
+inflate-job format and stream bins of ``cg_qm_inflate_job``, missed although ``tb_inflate_gzip``
+and ``tb_inflate_zlib`` ran: the group samples combinational signals at the clock edge; not yet
 analysed further).
 
 Mutants
