@@ -123,9 +123,12 @@ formal:
 	python3 dv/formal/run_formal.py $(BUILD)/formal
 
 # Each row of dv/mutants/mutants.csv applied to a copy of the tree under build/mutants/ and run
-# against its test, PYTEST_JOBS at once; fails unless every mutant is killed or waived.
+# against its test, PYTEST_JOBS at once (the rows of one bench and configuration in one copy,
+# each selected at run time, so one simulator build per bench); fails unless every mutant is
+# killed or waived. MUTANT_ARGS=--check only checks that every row's old text is on its line.
+MUTANT_ARGS ?=
 mutants:
-	PYTEST_JOBS=$(PYTEST_JOBS) python3 dv/mutants/run_mutants.py
+	PYTEST_JOBS=$(PYTEST_JOBS) python3 dv/mutants/run_mutants.py $(MUTANT_ARGS)
 
 clean:
 	rm -rf $(BUILD)
