@@ -730,15 +730,36 @@ Mutants
 -------
 
 ``make mutants`` (``dv/mutants/run_mutants.py``) runs the rows of ``dv/mutants/mutants.csv``:
-deliberate test bugs, each one line of RTL (old text, new text), applied only to a copy of the
-tree under ``build/mutants/<id>/`` and never a switch in the product. Each copy is built and the
-row's test run in the row's configuration, on the unit bench where the line's unit has one
-(``rdma``, ``wdma``, ``mlane``, ``htb``, ``ilane``), else at the top level, in the bring-up
-configuration (the smallest that has each line). A mutant counts as killed only when its test
-fails after the simulator was built: a check, a bound assertion or the testbench's cycle
-watchdog. A build error, a wall-clock time-out, a survivor, a row whose old text is not on its
-line, or a test that is not found fails the target; a row may be waived with its reason in the
-table (at most two). The copies are compiled without C++ optimization to save build time.
+deliberate test bugs, each one line of RTL (old text, new text), applied only to copies of the
+tree under ``build/mutants/`` and never a switch in the product. Each row's test runs in the
+row's configuration, on the unit bench where the line's unit has one (``rdma``, ``wdma``,
+``mlane``, ``htb``, ``ilane``), else at the top level, in the bring-up configuration (the
+smallest that has each line). A mutant counts as killed only when its test fails on a simulator
+that was built: a check, a bound assertion or the testbench's cycle watchdog. A build error, a
+wall-clock time-out, a survivor, a row whose old text is not on its line, a test that is not
+found, a run in which the fault was not switched on, or a test that fails with no fault (the
+baseline) fails the target; a row may be waived with its reason in the table (at most two).
+``make mutants MUTANT_ARGS=--check`` only checks that every row's old text is on its line (after
+a change moves lines, the rows' line numbers are set again by hand).
+
+Mutant schema: the rows of one bench and configuration are applied to one copy together, each
+line rewritten so that the row's fault is chosen at run time and the original text is kept
+otherwise: an assignment ``lhs = rhs_old;`` becomes ``lhs = (sel == K) ? (rhs_new) :
+(rhs_old);`` and a condition ``if (c_old) begin`` becomes ``if ((sel == K) ? (c_new) :
+(c_old)) begin`` (``end else begin`` is read as ``if (1'b1)``). Both operands keep the context
+of the original expression, so with ``sel == K`` the copy computes what the one-line mutant
+computes and otherwise what the product computes. ``sel`` is a variable of each changed module
+in the copy, read at time 0 from a file in the simulation's working folder; the module prints
+the selected row, and a mutant run without that line fails. One simulator is built per bench and
+configuration (the baseline runs on it with no fault); each run gets a build folder of its own
+with a hard link to that simulator. A row that is not an assignment or a condition line, or
+that edits files outside ``rtl/`` (``m31``), gets a copy and a build of its own, as every row
+does with ``--per-copy``. The builds use the benches' own optimization settings. Verilator's
+object cache (ccache) does not help a copy per mutant: Verilator inlines the whole design into
+one class, whose header a one-line change alters (``m01`` removes a variable from
+``Vtop___024root.h``; 22 generated files differed), and every one of the 121 generated C++
+files includes that header through the precompiled header, so all of them compile again; the
+copies' absolute paths also appear in the generated code of the assertions.
 
 Draw: ``dv/mutants/candidates.py`` lists every one-line logic statement of ``rtl/**/*.sv``
 (assignments and conditions; not comments, declarations, reset and generate conditions,
@@ -752,22 +773,26 @@ buffer request gate) and runs ``tb_compress_table_credit_hold``, whose cycle bou
 run; the credit's own bound checkers are left out of that copy (they would stop the run at the
 first third request).
 
-Status: the whole target has not been run end to end. The rows were run by the same runner in
-parts (``--only``), two or three at a time on a machine shared with other builds (load average
-20 to 40 on 8 cores), each copy's model compiled without C++ optimization: build and run took
-63 to 2,483 s per mutant (``run_mutants.py`` prints each), far from the aim of 12 minutes for
-all 31. Of the 31 rows, 21 were run: 18 killed (``m31`` by the test's cycle bound: no record
-100,000 cycles after the release), ``m02`` waived (it survived ``tb_compress_split``: the fault
-needs a held compress result, an inflate result granted ahead of it and a second compress
-completion in one cycle, which no test sets up), ``m09`` survived ``tb_nop_single`` and
-``tb_nop_multi`` with no stronger test yet, so the target fails, and ``m18`` survived
-``tb_ilane_smoke`` and was then killed by ``tb_ilane_truncate`` run by hand on its copy's
-build (the row names that test; the runner has not run it so); 10 rows were not run
-(``not run`` in the table's ``result`` column). Two survivors of
-``tb_dbg_reads`` were found by reading that test and get ``tb_dbg_read_range`` (written from
-the debug and inflate lane pages; passes on both configurations). Removing the encoder's
-release wait together with the request gate was also run: the output changed and the
-scoreboard failed the test before any hang.
+Status: the whole target has not been run end to end in one invocation. It was run in parts by
+this runner on bring-up, on a machine shared with other builds (load average 30 to 39 on 8
+cores), two simulations at once (``PYTEST_JOBS=2``, ``AMP_BUILD_JOBS=2``): the five unit schemas
+and ``m31`` in one run, the top-level schema in another (``--reuse``, its simulator built by a
+run that was stopped once the build was done), and three rows against new tests (``--tests``).
+Builds: top-level schema (17 rows) about 37 minutes of wall time at that load, the unit schemas
+137 to 661 s each with their first baseline, ``m31``'s copy 2,306 s with its run; mutant runs on
+a schema took 11 to 168 s each at the top level and 13 to 1,422 s on the unit benches. The aim
+of about 10 minutes for the whole table on 8 free cores is not shown: the run's wall and CPU
+time on a free machine are not measured. Results (``result`` column): 26 killed, among them
+``m31`` by the test's cycle bound (no record 100,000 cycles after the release), ``m09`` by
+``tb_mut_fetch_tail`` (the fetch checker's ``a_issue_size``; ``tb_nop_single`` and
+``tb_nop_multi`` give the queue a QoS credit of 1, under which the fault cannot show) and
+``m05`` by ``tb_mut_abort_waiting`` (no ABORTED record for a job aborted while it waited for a
+lane); ``m02`` survived ``tb_mut_done_hold`` and stays waived with its reason; ``m27`` survived
+``tb_compress_basic``; ``m10``, ``m14`` and ``m21`` were still running when this page was written
+(``not run`` in the table). The baselines of the unit benches' tests and of
+``tb_queue_order``, ``tb_mut_fetch_tail`` and ``tb_mut_abort_waiting`` passed on their schema
+simulators; the other top-level baselines were not run on the schema. The three new tests pass
+on bring-up and were not run on server.
 
 Not covered yet
 ---------------

@@ -386,7 +386,11 @@ def main() -> int:
         tree = OUT / f"schema-{key[0]}-{key[1]}"
         manifest = tree / "schema_rows.txt"
         have = set(manifest.read_text().split()) if manifest.is_file() else set()
-        if args.reuse and {r["id"] for r in rs} <= have:
+        if args.reuse and not {r["id"] for r in rs} <= have:
+            # Never remake a copy that another run may be using.
+            raise RuntimeError(f"--reuse: {tree} does not hold rows "
+                               f"{sorted({r['id'] for r in rs} - have)}")
+        if args.reuse:
             # The Python side follows the repository (it is not in the simulator's stamp).
             for src in (REPO / "dv").rglob("*.py"):
                 dst = tree / src.relative_to(REPO)
@@ -397,6 +401,8 @@ def main() -> int:
             manifest.write_text(" ".join(r["id"] for r in rs) + "\n")
         root = tree / "build/base"
         r = rs[0]
+        if args.reuse and (model_dir(root, r) / stamp_name(r)).is_file():
+            return tree, root, (r, None)  # built before: its baseline runs with the others
         log = OUT / f"base-{r['bench']}-{r['config']}-{r['test']}.log"
         rc, dt = run(tree, root, r, log)
         v = verdict_of(root, r, rc, log, True, False, 0)
@@ -426,13 +432,15 @@ def main() -> int:
             log = OUT / f"base-{key[0]}-{key[1]}-{rs[0]['test']}.log"
             failures.append(f"schema build of {key[0]}/{key[1]} failed (log {log})")
             return out
+        # Mutants first, then the baselines of the other tests (every verdict is scored at the
+        # end, against its baseline).
+        out += [("mut", tree, root, r) for r in rs]
         if not args.no_baseline:
             for r in rs + [a for a in alone if (a["bench"], a["config"]) == key]:
                 k3 = (r["bench"], r["config"], r["test"])
                 if k3 not in base_verdicts:
                     base_verdicts[k3] = None
                     out.append(("base", tree, root, r))
-        out += [("mut", tree, root, r) for r in rs]
         return out
 
     def one(task):
@@ -459,7 +467,8 @@ def main() -> int:
         for fut in as_completed(list(futs)):
             tree, root, (r, v) = fut.result()
             built[futs[fut]] = (tree, root)
-            base_verdicts[(r["bench"], r["config"], r["test"])] = v
+            if v is not None:
+                base_verdicts[(r["bench"], r["config"], r["test"])] = v
             pending += [pool.submit(one, t) for t in group_tasks(futs[fut], groups[futs[fut]])]
         for fut in pending:
             fut.result()
