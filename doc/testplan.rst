@@ -788,8 +788,11 @@ time on a free machine are not measured. Results (``result`` column): 26 killed,
 ``tb_nop_multi`` give the queue a QoS credit of 1, under which the fault cannot show) and
 ``m05`` by ``tb_mut_abort_waiting`` (no ABORTED record for a job aborted while it waited for a
 lane); ``m02`` survived ``tb_mut_done_hold`` and stays waived with its reason; ``m27`` survived
-``tb_compress_basic``; ``m10``, ``m14`` and ``m21`` were still running when this page was written
-(``not run`` in the table). The baselines of the unit benches' tests and of
+``tb_compress_basic``, ``tb_cmpl_pipelined``, ``tb_compress_dynamic``, ``tb_compress_random`` and
+``tb_compress_htb_contend`` (its fault needs a checksum beat valid before the encoder takes the
+segment, which only a lane's second context, used by split jobs, can give) and has no test yet,
+so the target fails; ``m10`` was not started and ``m14`` and ``m21`` had run 17 minutes without
+ending when this page was written (``not run`` in the table). The baselines of the unit benches' tests and of
 ``tb_queue_order``, ``tb_mut_fetch_tail`` and ``tb_mut_abort_waiting`` passed on their schema
 simulators; the other top-level baselines were not run on the schema. The three new tests pass
 on bring-up and were not run on server.
