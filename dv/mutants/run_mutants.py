@@ -265,7 +265,7 @@ def run(tree: Path, root: Path, row, log: Path, sel: int = 0):
     """Run the row's test in ``tree`` with build root ``root``; ``sel`` selects a schema
     row (written to the test's working folder). Returns exit code (None: timed out) and
     seconds."""
-    env = dict(os.environ, TMPDIR=os.environ.get("TMPDIR", "/tmp"))
+    env = dict(os.environ)
     env[build_var(row)] = str(root)
     if sel:
         tdir = test_dir(root, row)
