@@ -777,7 +777,7 @@ Status: the whole target has not been run end to end in one invocation. It was r
 runner on bring-up, on a machine shared with other builds (load average 30 to 39 on 8 cores), two
 simulations at once (``PYTEST_JOBS=2``, ``AMP_BUILD_JOBS=2``): the five unit schemas and ``m31`` in
 one run, the top-level schema in another (``--reuse``, its simulator built by a run that was stopped
-once the build was done), and three rows against new tests (``--tests``). Builds: top-level schema
+once the build was done), and two rows against further tests (``--tests``). Builds: top-level schema
 (17 rows) about 37 minutes of wall time at that load, the unit schemas 137 to 661 s each with their
 first baseline, ``m31``'s copy 2,306 s with its run; mutant runs on a schema took 11 to 168 s each
 at the top level and 13 to 1,422 s on the unit benches. The aim of about 10 minutes for the whole
