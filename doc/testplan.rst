@@ -779,10 +779,11 @@ simulations at once (``PYTEST_JOBS=2``, ``AMP_BUILD_JOBS=2``): the five unit sch
 one run, the top-level schema in another (``--reuse``, its simulator built by a run that was stopped
 once the build was done), and two rows against further tests (``--tests``). Builds: top-level schema
 (17 rows) about 37 minutes of wall time at that load, the unit schemas 137 to 661 s each with their
-first baseline, ``m31``'s copy 2,306 s with its run; mutant runs on a schema took 11 to 168 s each
-at the top level and 13 to 1,422 s on the unit benches. The aim of about 10 minutes for the whole
-table on 8 free cores is not shown: the run's wall and CPU time on a free machine are not measured.
-Results (``result`` column): 26 killed, among them ``m31`` by the test's cycle bound (no record
+first baseline, ``m31``'s copy 2,306 s with its run; mutant runs on a schema took 7 to 168 s each at
+the top level (``m14`` 1,108 s) and 13 to 1,422 s on the unit benches. The aim of about 10 minutes
+for the whole table on 8 free cores is not shown: the run's wall and CPU time on a free machine are
+not measured. Results (``result`` column): 28 killed, among them ``m14`` by its test's wait bound
+(no record 1,000,000 cycles into the wait, 1,108 s), ``m31`` by the test's cycle bound (no record
 100,000 cycles after the release), ``m09`` by ``tb_mut_fetch_tail`` (the fetch checker's
 ``a_issue_size``; ``tb_nop_single`` and ``tb_nop_multi`` give the queue a QoS credit of 1, under
 which the fault cannot show) and ``m05`` by ``tb_mut_abort_waiting`` (no ABORTED record for a job
@@ -790,11 +791,11 @@ aborted while it waited for a lane); ``m02`` survived ``tb_mut_done_hold`` and s
 reason; ``m27`` survived ``tb_compress_basic``, ``tb_cmpl_pipelined``, ``tb_compress_dynamic``,
 ``tb_compress_random`` and ``tb_compress_htb_contend`` (its fault needs a checksum beat valid before
 the encoder takes the segment, which only a lane's second context, used by split jobs, can give) and
-has no test yet, so the target fails; ``m10`` was not started and ``m14`` and ``m21`` had run 17
-minutes without ending when this page was written (``not run`` in the table). The baselines of the
-unit benches' tests and of ``tb_queue_order``, ``tb_mut_fetch_tail`` and ``tb_mut_abort_waiting``
-passed on their schema simulators; the other top-level baselines were not run on the schema. The
-three new tests pass on bring-up and were not run on server.
+has no test yet, so the target fails; ``m21`` (``tb_compress_split``) had run 20 minutes without
+ending when this page was written (``not run`` in the table). The baselines of the unit benches'
+tests and of ``tb_queue_order``, ``tb_mut_fetch_tail`` and ``tb_mut_abort_waiting`` passed on their
+schema simulators; the other top-level baselines were not run on the schema. The three new tests
+pass on bring-up and were not run on server.
 
 Not covered yet
 ---------------
