@@ -793,9 +793,12 @@ reason; ``m27`` survived ``tb_compress_basic``, ``tb_cmpl_pipelined``, ``tb_comp
 the encoder takes the segment, which only a lane's second context, used by split jobs, can give) and
 has no test yet, so the target fails; ``m21`` (``tb_compress_split``) had run 20 minutes without
 ending when this page was written (``not run`` in the table). The baselines of the unit benches'
-tests and of ``tb_queue_order``, ``tb_mut_fetch_tail`` and ``tb_mut_abort_waiting`` passed on their
-schema simulators; the other top-level baselines were not run on the schema. The three new tests
-pass on bring-up and were not run on server.
+tests and of ``tb_queue_order``, ``tb_nop_single``, ``tb_regs_basic``, ``tb_dbg_read_range``,
+``tb_compress_basic``, ``tb_compress_overflow``, ``tb_queue_abort``, ``tb_mut_fetch_tail``,
+``tb_mut_done_hold`` and ``tb_mut_abort_waiting`` passed on their schema simulators; the other
+top-level baselines (``tb_compress_latency_dyn``, ``tb_inflate_stateful``,
+``tb_compress_compaction``, ``tb_compress_split``, ``tb_queue_qos_wrr``) were not run on the schema.
+The three new tests pass on bring-up and were not run on server.
 
 Not covered yet
 ---------------
