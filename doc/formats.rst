@@ -534,7 +534,22 @@ the next job, so the next job's first source bit is stream bit ``8 * in_total``.
      - ``hdr_crc``
      - gzip header not finished: CRC-32 of the header bytes read so far; else 0
    * - 0x03C
-     - 36
+     - 2
+     - ``dict_len``
+     - the stream's preset dictionary length loaded into the history (*Preset
+       dictionaries*); 0 without one, and for zlib with FDICT clear; the same in every record
+       of the stream
+   * - 0x03E
+     - 2
+     - reserved
+     - zero
+   * - 0x040
+     - 4
+     - ``dict_id``
+     - the Adler-32 of the dictionary while DICTID is still to be read (phase
+       ``STREAM_HDR``, ``hdr_state`` 11) and ``dict_len`` is not 0; else 0
+   * - 0x044
+     - 28
      - reserved
      - zero
    * - 0x060
@@ -560,8 +575,9 @@ the next job, so the next job's first source bit is stream bit ``8 * in_total``.
    * - 0x200
      - ``h``
      - ``history``
-     - the last ``h = min(out_total, 32768)`` output bytes of the stream, oldest first; the
-       lane writes and reads only these ``h`` bytes
+     - the last ``h = min(out_total + dict_len, 32768)`` bytes of the preset dictionary
+       followed by the stream's output, oldest first; the lane writes and reads only these
+       ``h`` bytes
 
 ``phase``:
 
@@ -606,11 +622,13 @@ the next job, so the next job's first source bit is stream bit ``8 * in_total``.
      - nothing: the stream has ended
 
 In phase ``END`` every field after ``flags`` is 0 (no residue) except the totals, the
-checksums, ``gz_flg`` and the history.
+checksums, ``gz_flg``, ``dict_len`` and the history.
 
 ``hdr_state``: 0 the zlib header's two bytes or the gzip ``ID1``; 1 ``ID2``; 2 ``CM``;
 3 ``FLG``; 4 ``MTIME``, ``XFL``, ``OS``; 5 the low byte of ``XLEN``; 6 its high byte; 7 the
-extra field; 8 the file name; 9 the comment; 10 ``HCRC``; 16 the zlib Adler-32; 17 the gzip
+extra field; 8 the file name; 9 the comment; 10 ``HCRC``; 11 the zlib ``DICTID`` (a job
+whose source ends inside it continues there; a last job so cut ends ``TRUNCATED``); 16 the zlib
+Adler-32; 17 the gzip
 CRC-32; 18 the gzip ``ISIZE``.
 
 Restore checks: ``magic``, ``version`` and ``fmt`` (against the job's ``fmt``) must match and

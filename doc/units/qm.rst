@@ -447,17 +447,21 @@ Descriptor validation
 error code (order and rules of the formats page):
 
 1. ``opcode`` not 0, 1 or 2: ``BAD_OPCODE``. A NOP checks nothing else.
-2. Reserved fields (control bits 15:13 and 31:20, bytes 54..63) not zero: ``RSVD_NONZERO``.
+2. Reserved fields (control bits 15:13 and 31:21; without ``flag_dict`` also ``dict_len`` and
+   ``dict_addr``) not zero: ``RSVD_NONZERO``.
 3. Address bits 63:48 not zero: ``BAD_ADDRESS``. COMPRESS checks ``src_addr``, ``dst_addr``
-   and ``cmpl_addr``; DECOMPRESS also ``ctx_addr``.
+   and ``cmpl_addr``; DECOMPRESS also ``ctx_addr``; with ``flag_dict`` also ``dict_addr``.
 4. ``fmt`` = 3: ``BAD_FORMAT``.
 5. COMPRESS, ``level`` above 2: ``BAD_LEVEL``.
 6. COMPRESS, ``huff`` = 3: ``BAD_HUFF``.
 7. COMPRESS, ``lanes`` not 0, 1, 2 or 4: ``BAD_LANES``.
 8. COMPRESS, ``prime`` above 32768: ``BAD_PRIME``.
 9. ``flag_gather`` with ``gather_cnt = 0`` and ``src_len != 0``: ``BAD_GATHER``.
+10. ``flag_dict`` with ``fmt`` gzip: ``DICT_GZIP``.
+11. ``flag_dict`` with ``dict_len`` 0 or above 32768, or DECOMPRESS without ``flag_first``:
+    ``BAD_DICT``.
 
-All nine checks are evaluated in parallel and a priority encoder picks the first. Fields an
+All eleven checks are evaluated in parallel and a priority encoder picks the first. Fields an
 opcode does not use are not checked (DECOMPRESS: ``level``, ``huff``, ``lanes``, ``prime``;
 COMPRESS: ``ctx_addr``, ``flag_first``, ``flag_last``). A job with a check code completes
 with ``INVALID_DESC`` and that code without being dispatched; a NOP completes with ``OK``.

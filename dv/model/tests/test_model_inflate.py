@@ -225,7 +225,7 @@ def test_zlib_header_errors():
         Status.DATA_ERR, Err.BAD_ZLIB_HDR, 0, 0)
     r = inflate(_zhdr(0x78, fdict=1) + b"\x00\x00\x00\x01" + body, Fmt.ZLIB)
     assert (r.status, r.err, r.err_bit_offset, r.bytes_consumed) == (
-        Status.UNSUPPORTED, Err.UNSUP_FDICT, 8, 1)
+        Status.DATA_ERR, Err.DICT_MISSING, 16, 2)
 
 
 def test_zlib_adler_mismatch():
@@ -928,7 +928,7 @@ def test_restore_checks():
     assert (r.status, r.err) == (Status.UNSUPPORTED, Err.UNSUP_STATEFUL)
     # Reserved bytes are not checked; bits 63:48 of the totals are ignored.
     ok = bytearray(rec)
-    ok[0x3C] = 0x55
+    ok[0x44] = 0x55
     ok[0x0F] = 0x12
     ok[0x17] = 0x34
     r, _ = inflate_job(s[500:], Fmt.ZLIB, first=False, last=True, record=bytes(ok))

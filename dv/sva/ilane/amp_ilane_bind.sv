@@ -63,7 +63,7 @@ bind amp_ilane amp_ilane_chk #(
   .beat_valid    (beat_valid),
   .beat_n        (beat.n),
   .pk_level      (u_out.lvl_q),
-  .in_restore    (state_q == J_RESTORE),
+  .in_restore    ((state_q == J_RESTORE) || (state_q == J_LOAD)),
   .in_save       (state_q == J_SAVE),
   .tbl_we        (w1_we || w2_we),
   .bld_idle      (bld_idle),

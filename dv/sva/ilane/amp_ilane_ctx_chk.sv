@@ -62,8 +62,11 @@ module amp_ilane_ctx_chk
   logic                  sts_fire;
   logic                  busy_q;
   logic                  first_q;
+  logic                  dict_q;  // the job names a preset dictionary (history load)
   logic                  last_q;
   logic [AXI_ADDR_W-1:0] ctx_q;
+  logic [AXI_ADDR_W-1:0] dict_lo_q;
+  logic [  AXI_ADDR_W:0] dict_hi_q;
   logic [           7:0] rd_open_q;  // restore commands taken and not yet ended by their last
   logic                  open_q;
   logic                  closed_q;
@@ -90,6 +93,9 @@ module amp_ilane_ctx_chk
     if (!rst_ni) begin
       busy_q    <= 1'b0;
       first_q   <= 1'b0;
+      dict_q    <= 1'b0;
+      dict_lo_q <= '0;
+      dict_hi_q <= '0;
       last_q    <= 1'b0;
       ctx_q     <= '0;
       rd_open_q <= '0;
@@ -100,6 +106,10 @@ module amp_ilane_ctx_chk
       if (job_fire) begin
         busy_q <= 1'b1;
         first_q <= job_desc.ctrl.flag_first;
+        dict_q <= job_desc.ctrl.flag_dict;
+        dict_lo_q <= job_desc.dict_addr[AXI_ADDR_W-1:0];
+        dict_hi_q <= {1'b0, job_desc.dict_addr[AXI_ADDR_W-1:0]} +
+                     (AXI_ADDR_W + 1)'(job_desc.dict_len);
         last_q <= job_desc.ctrl.flag_last;
         ctx_q <= job_desc.ctx_addr[AXI_ADDR_W-1:0];
         open_q <= 1'b0;
@@ -176,13 +186,17 @@ module amp_ilane_ctx_chk
       sts_err
   ));
 
-  // Restore: continuing jobs only, inside the record, no gather list
+  // Restore: continuing jobs only, inside the record, no gather list. History load of a preset
+  // dictionary (first jobs with flag_dict only): inside the dictionary, no gather list.
   a_ctx_rd_continuing :
   assert property (@(posedge clk_i) disable iff (chk_off)
-    cmd_valid |-> busy_q && !first_q && !job_fire);
+    cmd_valid |-> busy_q && (!first_q || dict_q) && !job_fire);
   a_ctx_rd_in_record :
   assert property (@(posedge clk_i) disable iff (chk_off)
-    cmd_valid |-> !cmd_gather && rd_lo >= {1'b0, ctx_q} && rd_hi <= rec_hi);
+    cmd_valid && !first_q |-> !cmd_gather && rd_lo >= {1'b0, ctx_q} && rd_hi <= rec_hi);
+  a_ctx_rd_in_dict :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+    cmd_valid && first_q |-> !cmd_gather && rd_lo >= {1'b0, dict_lo_q} && rd_hi <= dict_hi_q);
   a_ctx_abort_open :
   assert property (@(posedge clk_i) disable iff (chk_off)
     rd_abort |-> rd_open_q != '0 || rcmd_fire);

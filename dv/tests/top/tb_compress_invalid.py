@@ -19,7 +19,7 @@ from compress_jobs import JobFactory  # noqa: E402
 FAULTS = [
     {"opcode": 5},
     {"opcode": 15},
-    {"rsvd_hi": 0x800},
+    {"rsvd_hi": 0x400},
     {"rsvd_lo": 1},
     {"rsvd": 1 << 40},
     {"src_addr_hi": 1},

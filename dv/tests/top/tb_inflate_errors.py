@@ -150,7 +150,7 @@ def error_streams():
         ("zlib_cinfo", Fmt.ZLIB, bytes([0x88, 0x1C]) + z[2:], E.BAD_ZLIB_HDR),
         ("zlib_fcheck", Fmt.ZLIB, bytes([z[0], z[1] ^ 1]) + z[2:], E.BAD_ZLIB_HDR),
         ("zlib_fdict", Fmt.ZLIB, bytes([0x78, 0xBB]) + b"\x00\x00\x00\x01" + z[2:],
-         E.UNSUP_FDICT),
+         E.DICT_MISSING),
         ("zlib_adler", Fmt.ZLIB, z[:-1] + bytes([z[-1] ^ 0x40]), E.CHECKSUM_MISMATCH),
         ("gzip_id1", Fmt.GZIP, b"\x1e" + g[1:], E.BAD_GZIP_HDR),
         ("gzip_id2", Fmt.GZIP, g[:1] + b"\x8c" + g[2:], E.BAD_GZIP_HDR),

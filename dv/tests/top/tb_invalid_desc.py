@@ -42,7 +42,7 @@ class TbInvalidDesc(AmpBaseTest):
             v.append(comp().copy(opcode=op))
             v.append(comp().copy(opcode=op, rsvd_lo=1, fmt=3, level=3))
         # 2. reserved fields
-        for f, val in (("rsvd_lo", 1), ("rsvd_lo", 4), ("rsvd_hi", 1), ("rsvd_hi", 0x800),
+        for f, val in (("rsvd_lo", 1), ("rsvd_lo", 4), ("rsvd_hi", 1), ("rsvd_hi", 0x400),
                        ("rsvd", 1), ("rsvd", 1 << 79)):
             v.append(comp(**{f: val}))
             v.append(decomp(**{f: val}))
@@ -76,7 +76,7 @@ class TbInvalidDesc(AmpBaseTest):
         # NOPs with garbage everywhere else are valid
         for _ in range(4):
             n = d.nop(qs, irq=1)
-            v.append(n.copy(fmt=3, level=3, huff=3, lanes=7, rsvd_lo=7, rsvd_hi=0xFFF,
+            v.append(n.copy(fmt=3, level=3, huff=3, lanes=7, rsvd_lo=7, rsvd_hi=0x7FF,
                             rsvd=rng.getrandbits(80), src_addr=rng.getrandbits(64),
                             dst_addr=rng.getrandbits(64), ctx_addr=rng.getrandbits(64),
                             prime=rng.getrandbits(32), src_len=rng.getrandbits(32),

@@ -1,11 +1,12 @@
 """Every data error and unsupported case of the decompression semantics page, at several bit
 positions, each followed by normal jobs (the lane recovers): BAD_BLOCK_TYPE, BAD_STORED_LEN,
 BAD_LITLEN_SYM (286, 287), BAD_DIST_SYM (30, 31), DIST_TOO_FAR (one past the bytes produced, and
-the largest legal distance), BAD_ZLIB_HDR (CM, CINFO, FCHECK, a one-byte source), UNSUP_FDICT,
-BAD_GZIP_HDR (ID1, ID2, CM, each reserved FLG bit), GZIP_HCRC, CHECKSUM_MISMATCH (zlib, gzip),
-ISIZE_MISMATCH, TRUNCATED, UNSUP_STATEFUL and bytes after the end of the stream (no error).
-Codes, bit offsets, counts and checksums from the model; UNSUP_STATEFUL from the inflate lane
-page (all counts and the checksum zero, no read, no stream)."""
+the largest legal distance), BAD_ZLIB_HDR (CM, CINFO, FCHECK, a one-byte source), DICT_MISSING
+(FDICT set, no dictionary), BAD_GZIP_HDR (ID1, ID2, CM, each reserved FLG bit), GZIP_HCRC,
+CHECKSUM_MISMATCH (zlib, gzip), ISIZE_MISMATCH, TRUNCATED, UNSUP_STATEFUL and bytes after the
+end of the stream (no error). Codes, bit offsets, counts and checksums from the model;
+UNSUP_STATEFUL from the inflate lane page (all counts and the checksum zero, no read, no
+stream)."""
 
 import zlib
 
