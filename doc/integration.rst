@@ -87,7 +87,8 @@ Clocks and resets
    * - ``reg_rst_ni``
      - register-port reset, active low, asynchronous assertion; released synchronously inside
    * - ``test_en_i``
-     - forces every clock gate open (scan); tie low in mission mode
+     - scan test enable, reserved for the clock gates' override; this release instances no
+       clock gate, so it drives nothing; tie low in mission mode
 
 Each reset is released through ``amp_cdc_rst_sync`` in its domain; all logic resets
 synchronously from the synchronized reset. Each core-clock unit takes its reset from the AND of

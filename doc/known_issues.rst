@@ -18,17 +18,22 @@ Features not built
   (``dv/model/timing``, ``rate_rules.py tail``; segment unit page, "Throughput and the segment
   conveyor") rates that rule below no early close (22.43 against 23.04 B/cycle: it stalls the
   search behind the token buffer's two halves) and zones of 16 KiB counted back from each
-  segment's end at 24.32. That rule was built outside this tree too (23.23 B/cycle on
-  ``tb_compress_throughput`` there), but it is not in this tree: under it two tests that pass
-  here fail on server (``tb_compress_huff_corner``: its Fibonacci-distance data, 29,253 bytes,
-  no longer fits one block; ``tb_compress_htb_contend``: no full block is followed by a short
-  one), and their constructions are not rebuilt yet. The 600-cycle aim is
-  not reachable with two token-buffer halves and the builder's 410 to 830 cycles per table
-  (model and probe); a segment's size taken from its last block's table cost rates at 24.22.
+  segment's end at 24.32. That rule, with the token RAM packed into whole rows, was built
+  outside this tree too, with the two test constructions it broke rebuilt
+  (``tb_compress_huff_corner``, ``tb_compress_htb_contend``; both pass there on both
+  configurations, as does ``tb_compress_zone``), and ``tb_compress_throughput`` gives 23.23
+  B/cycle there; it is not in this tree because it makes ``tb_dbg_overhead`` fail on server:
+  with every counter and both traces on the same job runs at 22.944 B/cycle against 23.231
+  with them off, a loss of 1.24 % against the test's limit of 1 % (22.941 against 22.917,
+  -0.11 %, without the zones). The cause is not analysed. The 600-cycle aim is not reachable
+  with two token-buffer halves and the builder's 410 to 830 cycles per table (model and probe);
+  a segment's size taken from its last block's table cost rates at 24.22.
 - Next release (requirements, "Next release"): Zstandard frame decompression, LZ4 in both
-  directions, software-supplied Huffman tables and preset dictionaries, and compress-and-verify
-  are not built. The high-ratio level (``level = best``) is built; its size target is missed
-  (below).
+  directions, software-supplied Huffman tables and compress-and-verify are not built. Preset
+  dictionaries are built in both directions (formats page, "Preset dictionaries"), but on
+  bring-up a decompress job with a dictionary and more than a few output bytes gets no record
+  (*Failing tests*); their other open points are under *Weaknesses*. The high-ratio level (``level = best``) is built; its size target
+  is missed (below).
 
 Targets not met or not measured
 -------------------------------
@@ -54,22 +59,25 @@ other builds beside it) or ended by the out-of-memory killer (52 minutes, 12.9 G
 started since. Unit by unit (synthesis page, "Unit runs"; ``AMP_UNIT=<unit>`` of ``make
 synth``'s script), setup at the slow corner before placement, raw / buffered:
 
-  - the inflate lane fails: -558.0 ps on 580 end points raw, -889.8 ps on 693 buffered, every
-    failing path starting at the bit reader's bit count (``u_bitrd/vcnt_q``) through the
-    compare with the bits a decode step needs, the decoder's step and consumption, into the
-    window head, the bit buffer and the input buffer; the proposed cut (the bits-present
-    compares registered, computed from the count's next value one cycle earlier) is not built.
-    Before this release's consumption-path changes and 16-byte history rows the unit failed by
-    -112.0 ps on 57 end points.
+  - the inflate lane fails, third attempt: -78.9 ps on 48 end points raw, -253.0 ps on 62
+    buffered (bit count and its bits-present flags now registers formed from the next count;
+    -558.0 / -889.8 ps on 580 / 693 end points before, -112.0 ps on 57 before the consumption-
+    path changes). Every failing path starts at the window head ``u_bitrd/head_q``: the
+    dynamic header decoder's code-length symbol match and consumption, the decoder's OR of the
+    consumptions and the window's late shift (raw), and in the buffered view also into the
+    decoder's state and step flops (-129.3 ps) and the count (-38.4 ps). The next cut, in
+    ``amp_ilane_dhdr`` (the code-length symbol and its length from a 128-entry table indexed by
+    the next 7 bits, or a cycle after the match), is not built.
   - the segment unit meets it: +656.1 / +426.6 ps (the conveyor and the holding buffer in eight
     address groups; -3,290.2 ps raw before them); the match lane +767.7 / +676.5 ps with level
     best, synthesized before its last change (the assembler's held bytes-left field at level
     best); the encoder +436.2 / +523.8 ps and the queue manager +248.5 / +81.0 ps; the register
     unit, read DMA, token buffer, write DMA and debug unit in their last runs (the read DMA's
     and the debug unit's area changes of this release not synthesized).
-  - the table builder has no figure: its runs were ended for memory or time; in a word-level
-    Yosys count of the RTL the 316-cell sort and tree array (``amp_htb_pq``) holds 77 % of the
-    unit's logic, a nine-source priority chain per cell bit (synthesis page).
+  - the table builder (sort and tree array as one-hot AND-OR selects): +662.4 ps raw with no
+    failing end point, 462,276 cells (the 316-cell array 243,675, 48 % of its area); Yosys took
+    1 h 34 min at 3.86 GB, about an hour of it in ABC on the array; buffered view +446.0 ps,
+    no failing end point. It meets the clock.
 - Level best, output size on the 512 KiB mix (lanes 4, prime 8K, huff dynamic): 268,494 bytes,
   108.6 % of zlib level 6 (247,210) and 108.8 % of level 9, against at most 105 % of level 6
   (``tb_compress_best_mix``, server, ``make test``); 94.8 % of this block's default level. The
@@ -108,6 +116,15 @@ failure.
   ``enc_credit``).
 - ``tb_compress_best_mix`` (server): level best's output is 108.6 % of zlib level 6's against at
   most 105 % (above).
+- ``tb_dict_inflate`` and ``tb_dict_invalid`` (bring-up): a decompress job with a preset
+  dictionary and more than a few output bytes never completes (``tb_dict_inflate``: a zlib
+  job with FDICT, a 1,000-byte dictionary and 4,000 bytes out, no record after 79,652 cycles;
+  ``tb_dict_invalid``: a raw job with a 4,000-byte dictionary). A hang, so no release. Not
+  analysed; suspected, not shown: the inflate lane issues its source read while it loads the
+  dictionary through the context read port, which has no reserved read credit on bring-up
+  (8 reads outstanding for nine ports), so the source read's bursts, not consumed while the
+  load runs, can take the whole shared pool. Dictionary jobs of the earlier parts of both tests
+  (0 or 1 output bytes) complete; both tests pass on server.
 
 Sign-off checks not run
 -----------------------
@@ -116,25 +133,31 @@ Sign-off checks not run
 small control blocks, each property with a concurrent twin in the bound checkers, in CI. The
 other sign-off targets exist but have not passed, so CI does not call them:
 
-- ``make coverage`` (test plan, "Coverage") has not run end to end: its one whole-list run was
-  stopped after 21 minutes with the top-level coverage models about a tenth compiled, on a
-  machine shared with other builds (load average 35 to 42 on 8 cores). On the unit benches
-  alone (128 passed on coverage builds) the report gives lines 98.26 % and branches 97.77 % of
-  the files they compile; the top-level tests, 53 module files of ``rtl/`` and the 52 cover
-  points of the top-level checkers have no data, and ``amp_axi4_mgr_chk.c_r_wait`` is not hit
-  by a unit bench, so the target fails on that data. Its run time against ``make test`` is not
-  measured (a coverage build and run of one unit test took 1.24 times the CPU time). The holes
-  of the unit data (inflate lane 63 lines, match lane 13, table builder 4, read DMA 4, common
-  cells 2) have no tests yet; the test plan's cover points that are conditions inside a test
-  are listed in the test plan, "Not covered yet".
+- ``make coverage`` (test plan, "Coverage") has not run end to end. The server coverage model
+  (134.8 MB of generated C++, against 38.8 MB for the plain bring-up model) had 30 of its 206
+  files compiled after 113 minutes on a machine shared with other builds (load average 20 to
+  38), so there is no server data. On bring-up, 61 of its 81 top-level tests and 29 unit tests
+  ran on coverage builds (all passed): lines 97.86 %, branches 97.47 % over ``rtl/``, 215 of 232
+  cover points hit; not the target's figure, and the report fails on that data (the other tests
+  without data, ``amp_seg_pack`` built on server only, 17 cover points missed). A coverage run
+  took 1.37 to 1.45 times the CPU time of a plain run (two bring-up tests). The target can
+  report the data of an instrumented ``make test`` (``COV_TESTS=reuse``) so that CI would run
+  the tests once; CI does not call it while it fails. Known holes: the cycle counter's high
+  half (2^32 cycles), ``amp_top``'s ``len_bin`` body counted 0 by Verilator although
+  ``tb_dbg_counters`` checks its bins, and ``cg_qm_inflate_job``'s format and stream bins, missed
+  although inflate jobs of every format ran (the group samples combinational signals; not
+  analysed).
 - ``make mutants`` (test plan, "Mutants"; 30 faults drawn once with ``shuf`` and the table
-  credit's removal as a 31st) has not run end to end: 21 of the 31 rows were run in parts on
-  bring-up. 18 were killed by the runner, among them the credit removal by the cycle watchdog
-  of ``tb_compress_table_credit_hold`` (the first time that test was shown to hang without the
-  credit); one (m18) by ``tb_ilane_truncate`` run by hand, which its row now names; m02 is
-  waived with its reason; m09 survives ``tb_nop_single`` and ``tb_nop_multi`` with no stronger
-  test yet; ten rows were not run. A mutant took 63 to 2,483 s to build and run on the shared
-  machine, against an aim of 12 minutes for all 31.
+  credit's removal as a 31st) has not run in one invocation. Its runner now builds one copy and
+  one simulator per bench and configuration with every row's fault selectable at run time in
+  that copy (the product is not changed), and checks that each row's old text is on its line
+  (``--check``). Run in parts on bring-up at a load average of 30 to 39: 28 of 31 killed (m05 by
+  the new ``tb_mut_abort_waiting``, m09 by ``tb_mut_fetch_tail``), m02 waived with its reason,
+  m27 (the lane counting the checksum handshake without the encoder's ready) survives five
+  compress tests with no test yet, m21 (``tb_compress_split``) did not finish in 20 minutes, and
+  m18 was killed on its line's earlier text and not run on the line as the decoder now has it.
+  The top-level schema build took about 37 minutes at that load; the aim of about 10 minutes
+  for the table is not shown.
 - ``make pnr`` (synthesis page, "Layout") has laid out one unit of the bring-up configuration,
   the register unit: routed with no DRC violation, no unrouted net and positive setup and hold
   slack at both corners (2,736 cells, 44 % utilisation, WC +904.9 / +64.9 ps, BC +1,054.2 /
@@ -186,7 +209,9 @@ Weaknesses
   or compaction, no table-builder contention between lanes and no block-sized output steps; its
   bring-up figures are optimistic.
 - Table builder: the rank RAM has a four-bank copy for the cost scan and the frequency RAM a
-  second reader; the 316-cell sort and tree array is the unit's largest logic; not synthesized.
+  second reader; the 316-cell sort and tree array is the unit's largest logic (243,675 cells,
+  48 % of its area) and takes about an hour of ABC in synthesis; one kept cell module, mapped
+  once, would shorten that (not built).
 - Token buffer: the histograms are flops (9,480 bits per lane), not RAM: every bin can change
   in every cycle (the unit page argues it).
 - Encoder: a lane whose blocks are all stored runs at about 6 B/cycle (the source re-read),
@@ -194,8 +219,8 @@ Weaknesses
   ``res_ready`` of the table credit depends on the type queue's pop without a register.
 - Inflate lane: the symbol loop's tables (1,024 x 7 and 64 x 6 bits) are flops outside the RAM
   wrappers, read through 11 literal/length and 16 distance ports at once (about 126,000 cells:
-  the lane is 330,506 cells in its unit run, 195,311 before); ``amp_ilane_dec.sv`` (751 lines)
-  and ``amp_ilane.sv`` (841 lines) are past 600 lines in total;
+  the lane is 322,228 cells in its last unit run); ``amp_ilane_dec.sv`` and ``amp_ilane.sv``
+  (about 930 lines, mostly declarations and port maps) are past 600 lines in total;
   codes longer than 10 bits (literal/length) or 6 bits (distance) leave the one-step loop and
   cost 3 cycles each.
 - Inflate lane: the history debug read (IHIST) of the partial row in the assembly register is
@@ -242,8 +267,10 @@ Weaknesses
   register setting depend on the written lengths; the second coding of the rule in
   ``test_model_best`` was written by the model's author.
 - Mutant m02 (the segment scheduler's done register losing a completion when three arrive in
-  one cycle) is caught by no test; m09 (a descriptor fetch size that ignores the descriptors
-  available) survives ``tb_nop_single`` and ``tb_nop_multi``. With the table credit's request
+  one cycle) is caught by no test: ``tb_mut_done_hold`` lines the three dones up through held
+  write responses, but no round of it shows the coincidence. ``tb_mut_fetch_tail``,
+  ``tb_mut_abort_waiting`` and ``tb_mut_done_hold`` were written on bring-up; their server runs
+  are those of ``make test``. With the table credit's request
   gate removed, also removing the encoder's release wait changes the compressed output, so the
   31st row removes the request gate only.
 - The soak (``tb_soak``) resets once per run (in its last round, followed by one clean round),
@@ -258,7 +285,8 @@ Weaknesses
 - Storage (synthesis page, "Storage"): the token buffers use their register-file macros to
   38 % (a packed organisation of 96 macros per lane, in eight row groups with their own
   registered addresses, was built outside this tree with the zone close, synthesized at
-  +889.7 / +836.5 ps raw / buffered and run at the top level on bring-up; not in this tree), the write DMA port buffers (4,608 bits, just over the flop limit) to 11 % of 5
+  +889.7 / +836.5 ps raw / buffered and run at the top level on both configurations; not in
+  this tree, above), the write DMA port buffers (4,608 bits, just over the flop limit) to 11 % of 5
   macros each, the descriptor cache to one eighth. The inflate history is now two RAMs of
   1,024 x 128 bits per lane: 32 macros by the wrapper's rule instead of 256, not confirmed by a
   synthesis run. The segment unit's holding buffer is eight groups of 512 words per lane, each
@@ -273,15 +301,31 @@ Weaknesses
   there.
 - Bring-up: with 8 reads outstanding and nine read ports the descriptor fetch has no reserved
   read credit (the compaction read port takes it) and waits for the pool when it is busy.
-- ``.ci/run`` took 33 min on an 8-core machine (``make test`` 24 min 34 s, 552 passed and 3
-  expected failures; ``make formal`` 12 of 12; 195 CPU minutes of user time for the whole run),
-  measured once on a clean clone, past the requirements' aim of half an hour; lint and elab run
-  first and one after the other (about 13 minutes with the package install); on a 2-core
+- Preset dictionaries: a later segment's prime never reaches into the dictionary under the
+  split rule (later segments start at or past the window), so that rule is covered only by the
+  model's self-test with an explicit segment list; on bring-up a dictionary longer than the
+  4 KiB window is primed whole (up to 4,096 cycles) though only its last 4 KiB can match; the
+  dictionary's prime in a split job shares the checksum engine with the other lanes and its
+  rate there is not measured; DICTID is checked by the top-level tests, not by a bound
+  checker. Inflate: the history load runs at 16 B/cycle by construction (measured outside the
+  suite only); a zlib load starts after FLG, adding one read latency; a first zlib job whose
+  source ends before FLG carries no dictionary to the stream's next job, which then ends with
+  ``DICT_MISSING`` (specified and tested); the Adler-32 accumulator of the load
+  (``amp_ilane_adler``) has not been synthesized. The tests' destination and inflate check
+  (``dv/tests/cases/dict_jobs.py``) repeats that of ``compress_jobs.py`` with the dictionary
+  added, instead of one check serving both.
+- The inflate lane's bit reader checker (``amp_ilane_bitrd_chk``) is the only check of the
+  bits-present flags' exact thresholds: a threshold one low survives ``tb_ilane_smoke``.
+- ``amp_clkgate`` has no instance in either configuration: no idle-lane clock gate is built,
+  and ``test_en_i`` drives nothing (integration page).
+- ``.ci/run`` took 38 min on an 8-core machine (``make test`` 28 min 54 s, 595 passed and 5
+  expected failures; ``make formal`` 12 of 12), measured once on a clean clone with one layout
+  run (two threads) beside it, past the requirements' aim of half an hour; lint and elab run
+  first and one after the other (about 11 minutes with the package install); on a 2-core
   machine the run is estimated at well over 90 minutes, not measured. The longest tests set the
-  wall time: ``tb_compress_table_credit_hold`` on server (930 s, an expected failure that ends
-  on its construction wait), ``tb_queue_qos_wrr`` (619 s server), ``tb_compress_large`` (513 s
-  server, 423 s bring-up), ``tb_compress_size`` and ``tb_compress_random`` (server, about
-  370 s); the first tests' times include the wait for the simulator builds.
+  wall time (``tb_compress_table_credit_hold`` on server, an expected failure that ends on its
+  construction wait, ``tb_queue_qos_wrr``, ``tb_compress_large``, ``tb_compress_size`` and
+  ``tb_compress_random``); the first tests' times include the wait for the simulator builds.
 - Read gather lists with many short entries run below the read DMA's full rate: the walker is
   bound by the list latency, about four entries per read latency.
 - The bring-up configuration's bandwidth is bounded by its 8 reads and 4 writes outstanding.

@@ -199,7 +199,7 @@ unit        cells    macros  raw worst slack   raw       buffered worst slack, f
 ``wdma``    148,271  60      +925.4 ps         0         +796.4 ps, 0
 ``seg``     244,807  640     +656.1 ps         0         +426.6 ps, 0
 ``dbg``     263,765  4       +585.2 ps         0         +328.1 ps, 0
-``htb``     462,276  --      +662.4 ps         0         not ended
+``htb``     462,276  12      +662.4 ps         0         +446.0 ps, 0
 ``ilane``   322,228  51      -78.9 ps          48        -253.0 ps, 62
 ==========  =======  ======  ================  ========  ===================================
 
@@ -217,12 +217,14 @@ modules of the unit before it by then; ABC's mapping of the array (``amp_htb_pq`
 end, 437,188 gates in) ended between 03:18 and 03:27, after 59 to 67 min. The flow's synthesis
 step ended after 1 h 34 min of Yosys at a peak of 3.86 GB (its own log): 462,276 cells for
 ``amp_syn_htb`` (63,384.7 um2), of which the array holds 243,675 (30,346.0 um2, 48 % of the
-area). ``syn/sta.tcl`` at the slow corner, raw view (its output file; ``syn/synth_report.py``
-had not run, as the buffered view had not ended when this was written): worst slack +662.4 ps,
+area), and 12 register-file macros (``fakeregfile_128x64``, the flow's cell statistics).
+``syn/sta.tcl`` at the slow corner (its output file; the run's ``syn/synth_report.py`` summary
+was not read), raw view: worst slack +662.4 ps,
 0 failing end points; the worst path from the cost scan's ``x2_q`` to its ``p_fix_q`` (23
 levels); of the 1,979 worst end points listed, 1,818 are paths from the array's cells to the
 leaf banks of ``u_rank`` (flop arrays), the worst +768.7 ps (25 levels); no path inside the
-array is among them (all above +806.6 ps). Buffered view: not ended, no figure. The
+array is among them (all above +806.6 ps). Buffered view (ended 03:47, 2 h 50 min after the
+start): +446.0 ps, 0 failing end points, the same cost-scan path (34 levels). The
 machine's available memory did not fall below 4.7 GB during the run (sampled every 20 s).
 
 Where the table builder's logic goes, counted on the RTL (Yosys ``read_slang --keep-hierarchy``,

@@ -72,9 +72,9 @@ Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, Python 3.11.
 - `make soak` (not part of CI): the random top-level soak `tb_soak` on more seeds and rounds;
   `make test` runs its one short seed.
 
-A full `.ci/run` took 33 minutes on an 8-core machine (`make test` 24.5 minutes, 552 passed and
-3 expected failures; `make formal` 12 of 12; 195 CPU minutes of user time), measured once on a
-clean clone.
+A full `.ci/run` took 38 minutes on an 8-core machine (`make test` 29 minutes, 595 passed and
+5 expected failures; `make formal` 12 of 12), measured once on a clean clone with one layout
+run beside it.
 
 ## Features in this release
 
@@ -102,7 +102,8 @@ clean clone.
   RAM for extension to length 258 and distance 32768, greedy (fast) and one-position lazy
   (default) selection, and a high-ratio level (best: eight-slot hash chains searched in four
   passes per window at a quarter of the lane's rate, two-position lazy selection, nice and
-  good-enough lengths in BEST_NICE and BEST_GOOD, a chain-depth event); token buffers with per-block histograms (8 tokens per cycle); a shared
+  good-enough lengths in BEST_NICE and BEST_GOOD, a chain-depth event); token buffers with
+  per-block histograms (8 tokens per cycle); a shared
   Huffman table builder (sort, length-limited canonical codes, run-length coded code lengths,
   exact stored/fixed/dynamic costs, `huff=auto` choice); encoders for fixed, dynamic and stored
   blocks with raw, zlib and gzip framing; ordered output of split jobs through per-lane holding
@@ -114,13 +115,20 @@ clean clone.
   32 KiB history, header and trailer checks and every error with its code and bit offset;
   stateful jobs over a stream split at any byte, through a context record saved and restored
   by DMA.
+- Preset dictionaries (descriptor `flag_dict`, `dict_addr`, `dict_len` up to 32 KiB), both
+  directions: compression primes segment 0 with the dictionary and writes zlib's FDICT and
+  DICTID (its Adler-32, computed by the checksum unit); inflate loads it into the history
+  (raw, and zlib with FDICT, whose DICTID is checked: `DICT_MISSING`, `DICT_MISMATCH`);
+  gzip rejects one at validation (`DICT_GZIP`). On bring-up a decompress job with a
+  dictionary and more than a few output bytes does not complete (`doc/known_issues.rst`).
 - Debug and performance unit: 48 64-bit counters (8 in bring-up) with event select over every
   unit's events (bytes, tokens, match-length bins, bank drops, stall causes, AXI read-latency
   bins, errors), snapshot, freeze, clear, load and the counter-overflow interrupt; a job trace
   record per completion to a ring in host memory; a 512-entry on-chip event trace (256 in
   bring-up) with triggers on queue, job ID or error; halt at a job or block boundary, block
   step, and debug reads of hash tables, histograms, code tables and histories while halted.
-- `sw/`: register header and a small driver for the whole map.
+- `sw/`: register header and a small driver for the whole map (with the descriptor's
+  dictionary fields).
 
 Targets not met and tests that fail: `doc/known_issues.rst`.
 
@@ -152,14 +160,14 @@ clock; fixed seeds), or by `make synth`.
 | NOP, doorbell to record, 100-cycle memory | 143 cycles | 149 cycles | - | `tb_nop_latency` |
 | jobs per 1,000 cycles on one queue, 200-cycle write responses: NOP / 4 KiB compress | 37.83 / 4.00 | 10.12 / 0.95 | - | `tb_cmpl_pipelined` |
 | throughput loss with every counter and both traces on: 512 KiB compress / inflate | -0.11 % / 0.08 % | - / 0.22 % | under 1 % | `tb_dbg_overhead` |
-| slow-corner worst slack before placement, unit by unit (core clock), raw / with pre-placement buffer trees: seg, mlane (level best), enc, qm | +656.1 / +426.6, +767.7 / +676.5, +436.2 / +523.8, +248.5 / +81.0 ps | - | >= 0 at 500 MHz | `AMP_UNIT=<unit> make synth` |
+| slow-corner worst slack before placement, unit by unit (core clock), raw / with pre-placement buffer trees: seg, mlane (level best), enc, qm, htb | +656.1 / +426.6, +767.7 / +676.5, +436.2 / +523.8, +248.5 / +81.0, +662.4 / +446.0 ps | - | >= 0 at 500 MHz | `AMP_UNIT=<unit> make synth` |
 | the same, raw view, last runs of csr, rdma, tokbuf, wdma, dbg (rdma and dbg area changes of this tree not synthesized) | +1,102.0, +384.0, +470.1, +925.4, +585.2 ps | - | >= 0 | `AMP_UNIT=<unit> make synth` |
-| the same, failing: ilane (from the bit reader's bit count); htb has no figure | -558.0 / -889.8 ps (580 / 693 end points) | - | >= 0 | `AMP_UNIT=ilane make synth` |
+| the same, failing: ilane (from the window head through the dynamic header decoder's consumption) | -78.9 / -253.0 ps (48 / 62 end points) | - | >= 0 | `AMP_UNIT=ilane make synth` |
 | layout, bring-up, register unit: worst setup / hold slack at the slow and fast corners, DRC, unrouted nets | - | WC +904.9 / +64.9 ps, BC +1,054.2 / +30.7 ps, 0, 0 | >= 0, 0, 0 | `make pnr PNR_UNITS=csr` |
 | register clock, register unit alone | +2,878.0 ps | - | >= 0 at 200 MHz | `AMP_UNIT=csr make synth` |
 
-Cells and RAM bits per unit are on the synthesis page (`doc/synthesis.rst`); the table builder
-has no figure, and the whole design has not been synthesized (its runs ran out of memory, or
+Cells and RAM bits per unit are on the synthesis page (`doc/synthesis.rst`); the whole design
+has not been synthesized (its runs ran out of memory, or
 were stopped by a memory guard, on a machine shared with other builds). The 500 MHz clock
 (inflate lane), the 27 B/cycle compression target and level best's size target are missed,
 and only one unit has been laid out: `doc/known_issues.rst` gives the figures and causes.
