@@ -163,7 +163,9 @@ class JobFactory:
         case.entry.expected = JobResult(status, err, 0, None, None, None, b"")
 
     def check(self, case) -> List[str]:
-        """Destination contents after the record (the record fields are the scoreboard's)."""
+        """Destination contents after the record (the record fields are the scoreboard's). A
+        case with a ``dictionary`` attribute (preset dictionary jobs) is inflated by zlib with
+        that dictionary and must end its stream."""
         out = []
         e = case.entry
         exp = e.expected
@@ -187,14 +189,24 @@ class JobFactory:
             out.append(f"{case.name}: destination written at offset {n + i}, past the "
                        f"{n} bytes produced")
         d = case.desc
+        zdict = getattr(case, "dictionary", None)
         if d.opcode == Opcode.COMPRESS and rec.status == Status.OK:
-            try:
-                plain = zlib.decompress(self.mem.read(case.dst, rec.bytes_produced),
-                                        WBITS[d.fmt])
-                if plain != case.data:
-                    out.append(f"{case.name}: output inflates (zlib) to other bytes")
-            except zlib.error as exc:
-                out.append(f"{case.name}: zlib cannot inflate the output: {exc}")
+            stream = self.mem.read(case.dst, rec.bytes_produced)
+            if zdict is None:
+                try:
+                    plain = zlib.decompress(stream, WBITS[d.fmt])
+                    if plain != case.data:
+                        out.append(f"{case.name}: output inflates (zlib) to other bytes")
+                except zlib.error as exc:
+                    out.append(f"{case.name}: zlib cannot inflate the output: {exc}")
+            else:
+                try:
+                    o = zlib.decompressobj(WBITS[d.fmt], zdict=zdict)
+                    plain = o.decompress(stream) + o.flush()
+                    if plain != case.data or not o.eof:
+                        out.append(f"{case.name}: output inflates (zlib, zdict) to other bytes")
+                except zlib.error as exc:
+                    out.append(f"{case.name}: zlib cannot inflate the output with D: {exc}")
         if d.opcode == Opcode.DECOMPRESS and rec.status == Status.OK and case.plain is not None:
             if self.mem.read(case.dst, rec.bytes_produced) != case.plain:
                 out.append(f"{case.name}: output differs from the zlib-compressed original")

@@ -5,18 +5,16 @@
 (the scoreboard's model reads it there, at ``dict_addr``, as the design does); ``compress`` and
 ``decompress`` make jobs with ``flag_dict``, ``dict_len`` and ``dict_addr``. ``check`` checks a
 finished job's destination: the model's bytes, the guard pattern untouched past them, and for a
-compress job that completed OK, Python's zlib inflating the output with ``zdict=D`` (raw: wbits
--15, zlib: 15) to the source; for a decompress job with known plain bytes, the output equal to
-them. The record fields are the scoreboard's.
+compress job that completed OK, Python's zlib inflating the output with ``zdict=D`` to the
+source; for a decompress job with known plain bytes, the output equal to them. That is
+``JobFactory.check`` (compress_jobs), which reads the case's ``dictionary``; the record fields
+are the scoreboard's.
 """
 
-import zlib
 from typing import List, Optional
 
-from ampmodel.codes import Fmt, Opcode, Status
-from compress_jobs import GUARD, JobCase, guard_byte, guard_pattern
-
-WBITS = {Fmt.RAW: -15, Fmt.ZLIB: 15, Fmt.GZIP: 31}
+from ampmodel.codes import Fmt
+from compress_jobs import JobCase
 
 
 class DictJobs:
@@ -72,48 +70,8 @@ class DictJobs:
         return c
 
     def check(self, case) -> List[str]:
-        out = []
-        e = case.entry
-        exp = e.expected
-        rec = e.record
-        if rec is None:
-            return [f"{case.name}: no record"]
-        if exp.bytes_produced is not None and exp.output is not None:
-            n = exp.bytes_produced
-            got = self.mem.read(case.dst, n)
-            if got != exp.output[:n]:
-                i = next(k for k in range(n) if got[k] != exp.output[k])
-                out.append(f"{case.name}: destination byte {i} of {n} is {got[i]:#04x}, model "
-                           f"{exp.output[i]:#04x}")
-        else:
-            n = min(rec.bytes_produced, case.cap)
-        rest = self.mem.read(case.dst + n, case.cap + GUARD - n)
-        if rest != guard_pattern(case.dst + n, case.cap + GUARD - n):
-            i = next(k for k, b in enumerate(rest) if b != guard_byte(case.dst + n + k))
-            out.append(f"{case.name}: destination written at offset {n + i}, past the "
-                       f"{n} bytes produced")
-        desc = case.desc
-        d = getattr(case, "dictionary", None)
-        if desc.opcode == Opcode.COMPRESS and rec.status == Status.OK:
-            try:
-                o = (zlib.decompressobj(WBITS[desc.fmt], zdict=d) if d is not None
-                     else zlib.decompressobj(WBITS[desc.fmt]))
-                stream = self.mem.read(case.dst, rec.bytes_produced)
-                plain = o.decompress(stream) + o.flush()
-                if plain != case.data or not o.eof:
-                    out.append(f"{case.name}: output inflates (zlib, zdict) to other bytes")
-            except zlib.error as exc:
-                out.append(f"{case.name}: zlib cannot inflate the output with D: {exc}")
-        if (desc.opcode == Opcode.DECOMPRESS and rec.status == Status.OK
-                and case.plain is not None):
-            if self.mem.read(case.dst, rec.bytes_produced) != case.plain:
-                out.append(f"{case.name}: output differs from the zlib-compressed original")
-        return out
+        """Destination contents, inflated with the case's dictionary (``JobFactory.check``)."""
+        return self.jobs.check(case)
 
     def check_all(self, cases):
-        problems = []
-        for c in cases:
-            problems += self.check(c)
-        for p in problems[:20]:
-            self.t.log.error("%s", p)
-        assert not problems, f"{len(problems)} destination problem(s); first: {problems[0]}"
+        self.jobs.check_all(cases)
