@@ -311,9 +311,7 @@ Weaknesses
   suite only); a zlib load starts after FLG, adding one read latency; a first zlib job whose
   source ends before FLG carries no dictionary to the stream's next job, which then ends with
   ``DICT_MISSING`` (specified and tested); the Adler-32 accumulator of the load
-  (``amp_ilane_adler``) has not been synthesized. The tests' destination and inflate check
-  (``dv/tests/cases/dict_jobs.py``) repeats that of ``compress_jobs.py`` with the dictionary
-  added, instead of one check serving both.
+  (``amp_ilane_adler``) has not been synthesized.
 - The inflate lane's bit reader checker (``amp_ilane_bitrd_chk``) is the only check of the
   bits-present flags' exact thresholds: a threshold one low survives ``tb_ilane_smoke``.
 - ``amp_clkgate`` has no instance in either configuration: no idle-lane clock gate is built,
