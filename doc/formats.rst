@@ -69,7 +69,9 @@ Control word (bytes 0..3):
      - 0 NOP, 1 COMPRESS, 2 DECOMPRESS
    * - 5:4
      - ``fmt``
-     - 0 raw Deflate, 1 zlib, 2 gzip
+     - low bits of the format code; with ``fmt_hi`` (bit 13): 0 raw Deflate, 1 zlib, 2 gzip,
+       3 LZ4 block (*LZ4 and Zstandard jobs*), 4 Zstandard frames (decompress only); 5 to 7
+       are invalid
    * - 7:6
      - ``level``
      - 0 fast (greedy), 1 default (one-position lazy), 2 best (eight-slot hash chains,
@@ -80,7 +82,10 @@ Control word (bytes 0..3):
    * - 12:10
      - ``lanes``
      - 0 auto, 1, 2 or 4 lanes
-   * - 15:13
+   * - 13
+     - ``fmt_hi``
+     - high bit of the format code (with ``fmt``)
+   * - 15:14
      - reserved
      - zero
    * - 16
@@ -120,7 +125,9 @@ access:
 3. Bits 63:48 of ``src_addr``, ``dst_addr`` and ``cmpl_addr`` (and of ``ctx_addr`` for
    DECOMPRESS, the only opcode that uses it, and of ``dict_addr`` with ``flag_dict``) are zero,
    else ``BAD_ADDRESS``.
-4. ``fmt`` is at most 2, else ``BAD_FORMAT``.
+4. The format code ``{fmt_hi, fmt}`` is at most 4, and 4 (Zstandard) only with DECOMPRESS,
+   else ``BAD_FORMAT``. A format that the build does not yet decode or encode ends the same
+   way (*LZ4 and Zstandard jobs*).
 5. COMPRESS: ``level`` at most 2, else ``BAD_LEVEL``.
 6. COMPRESS: ``huff`` at most 2, else ``BAD_HUFF``.
 7. COMPRESS: ``lanes`` is 0, 1, 2 or 4, else ``BAD_LANES``.
@@ -129,6 +136,11 @@ access:
 10. ``flag_dict`` with ``fmt`` gzip (which has no field for a dictionary): ``DICT_GZIP``.
 11. ``flag_dict`` with ``dict_len`` 0 or above 32768, or with DECOMPRESS and ``flag_first``
     clear (a dictionary starts a stream): ``BAD_DICT``.
+12. LZ4 (format 3): ``flag_dict``; or ``flag_first`` or ``flag_last`` clear (a stateful
+    stream); or, for COMPRESS, ``lanes`` other than 0 or 1, ``prime`` not zero or ``huff`` not
+    0 (its default): ``LZ4_OPTION``.
+13. Zstandard (format 4): ``flag_dict``, or ``flag_first`` or ``flag_last`` clear:
+    ``ZSTD_OPTION``.
 
 Fields that an opcode does not use are not checked. A record is written for an invalid
 descriptor at its ``cmpl_addr`` (which therefore must be a valid address); when the failing
@@ -168,6 +180,26 @@ Decompress (a job with ``flag_first``; validation, ``BAD_DICT``):
   job runs as without ``flag_dict``.
 - A stateful stream's context record holds the history as it stands, D included where the
   window still reaches it, for the stream's later jobs.
+
+LZ4 and Zstandard jobs
+----------------------
+
+Formats of the next release, decided here so that the model, the RTL and the tests share one
+definition; each section of the unit pages that builds them refers to this one.
+
+- LZ4 (format 3), both directions: the LZ4 block format ("LZ4 Block Format Description"), raw
+  blocks with no frame and no size prefix. A job is a whole block: ``flag_first`` and
+  ``flag_last`` set, no dictionary. Compress runs a job whole on one lane (``lanes`` 0 or 1,
+  no prime); the record's ``checksum`` is the CRC-32 of the input. Decompress accepts offsets
+  1 to 65,535; a match that reaches before the job's first output byte is ``LZ4_OFFSET_FAR``.
+- Zstandard (format 4), decompress only: one or more frames ("Zstandard Compression Format"),
+  skippable frames skipped, dictionary ID zero only, ``Window_Size`` up to 8 MiB. The
+  record's ``checksum`` is the low 32 bits of the XXH64 of the output (over all frames, seed
+  0); a frame's own content checksum, where present, is checked against its frame's output.
+- Both: ``err_bit_offset`` is the bit offset in the source of the first bit of the field that
+  is bad; ``bytes_consumed`` counts the source bytes read up to the end of the last complete
+  block or sequence; output past ``dst_cap`` ends the job with ``OUTPUT_OVERFLOW`` as for
+  Deflate.
 
 Completion record (64 bytes)
 ----------------------------
@@ -275,6 +307,9 @@ Error codes
        ``BAD_PRIME``, ``RSVD_NONZERO``, ``BAD_ADDRESS``, ``BAD_GATHER``, ``BAD_DICT``,
        ``DICT_GZIP``
      - descriptor validation, in code order 0x01 .. 0x0B
+   * - 0x0C, 0x0D
+     - ``LZ4_OPTION``, ``ZSTD_OPTION``
+     - descriptor validation of LZ4 and Zstandard jobs (checks 12 and 13)
    * - 0x10
      - ``UNSUP_HUFF``
      - reserved (no valid ``huff`` value is unsupported)
@@ -312,6 +347,34 @@ Error codes
    * - 0x40
      - ``ABORTED``
      - queue abort
+   * - 0x50
+     - ``LZ4_OFFSET_ZERO``
+     - LZ4 decompress: a match offset of zero
+   * - 0x51
+     - ``LZ4_OFFSET_FAR``
+     - LZ4 decompress: a match offset that reaches before the job's first output byte
+   * - 0x52
+     - ``LZ4_TRUNCATED``
+     - LZ4 decompress: a sequence cut by the end of the input (token, length bytes,
+       literals or offset)
+   * - 0x53
+     - ``LZ4_END_RULE``
+     - LZ4 decompress: a block whose end rules are broken where decoding cannot go on (the
+       inflate lane page lists which)
+   * - 0x54
+     - ``LZ4_LENGTH``
+     - LZ4 decompress: a literal or match length too large for the lane's counters
+   * - 0x60 .. 0x6B
+     - ``ZSTD_MAGIC``, ``ZSTD_RESERVED``, ``ZSTD_DICT_ID``, ``ZSTD_WINDOW``,
+       ``ZSTD_BLOCK_SIZE``, ``ZSTD_FSE``, ``ZSTD_HUFFMAN``, ``ZSTD_BITSTREAM``,
+       ``ZSTD_OFFSET``, ``ZSTD_LIT_COUNT``, ``ZSTD_CONTENT_SIZE``, ``ZSTD_CHECKSUM``
+     - Zstandard decompress data errors, in code order: bad frame magic; a reserved bit or
+       value set; a nonzero dictionary ID; ``Window_Size`` above 8 MiB; a block larger than
+       its ``Block_Maximum_Size``; a corrupt FSE table description; a corrupt Huffman table
+       description; a bitstream read past its start or not consumed to its end; an offset of
+       zero or past the window or the output; literals left over or missing after the
+       sequences; frame content size other than the frame's output; content checksum
+       mismatch. A frame cut by the end of the input is ``TRUNCATED`` (0x39).
 
 Job trace record (64 bytes)
 ---------------------------
