@@ -4,7 +4,7 @@
 #               clock-gate cell's (the only latch driving a net named en_latch), no
 #               combinational loop, no undriven or multiply driven net
 #   make test   self-checking model, unit and top-level tests (pytest over cocotb/Verilator)
-#   make ci     lint, elab, test and formal
+#   make ci     lint, elab, test and formal, side by side (CI_JOBS make jobs, default nproc)
 #   make formal SymbiYosys proofs of dv/formal, one line per proof
 #   make coverage  the tests of make test on coverage builds (Verilator line, branch and user
 #               coverage), merged and checked by dv/coverage/cov_report.py; COV_TESTS=reuse
@@ -37,23 +37,25 @@ export TMPDIR ?= /tmp
 
 all: ci
 
-ci: lint elab test formal
+# The CI targets run side by side (one make job each, the per-configuration lint and elab runs
+# apart), each target's output printed whole when it ends; the tests take most of the wall time.
+CI_JOBS ?= $(shell nproc)
+ci:
+	$(MAKE) --no-print-directory -j $(CI_JOBS) --output-sync=target lint elab test formal
 
 lint: lint-verilator lint-slang lint-format
 
-lint-verilator:
-	@for cfg in $(CONFIGS); do \
-	  echo "== verilator lint ($$cfg)"; \
-	  verilator --lint-only -Wall --top-module $(TOP) $(VLT_FILES) -f $(TOP_F) \
-	    $$( [ $$cfg = bringup ] && echo "-f $(BRINGUP_F)" ); \
-	done
+cfg_args = $(if $(filter bringup,$(1)),-f $(BRINGUP_F))
 
-lint-slang:
-	@for cfg in $(CONFIGS); do \
-	  echo "== slang ($$cfg)"; \
-	  slang --top $(TOP) -f $(TOP_F) $$( [ $$cfg = bringup ] && echo "-f $(BRINGUP_F)" ) \
-	    --error-limit 50; \
-	done
+lint-verilator: $(addprefix lint-verilator-,$(CONFIGS))
+$(addprefix lint-verilator-,$(CONFIGS)): lint-verilator-%:
+	@echo "== verilator lint ($*)"
+	@verilator --lint-only -Wall --top-module $(TOP) $(VLT_FILES) -f $(TOP_F) $(call cfg_args,$*)
+
+lint-slang: $(addprefix lint-slang-,$(CONFIGS))
+$(addprefix lint-slang-,$(CONFIGS)): lint-slang-%:
+	@echo "== slang ($*)"
+	@slang --top $(TOP) -f $(TOP_F) $(call cfg_args,$*) --error-limit 50
 
 lint-format:
 	@echo "== verible format check"
@@ -64,22 +66,20 @@ lint-format:
 
 # Yosys imports undriven variables as driven by 'x, so its check pass cannot see them: slang, the
 # front end Yosys uses, reports never-driven nets and never-assigned variables as errors first.
-elab:
+elab: $(addprefix elab-,$(CONFIGS))
+$(addprefix elab-,$(CONFIGS)): elab-%:
 	@mkdir -p $(BUILD)/elab
-	@for cfg in $(CONFIGS); do \
-	  echo "== slang undriven check ($$cfg)"; \
-	  slang --top $(TOP) -f $(TOP_F) $$( [ $$cfg = bringup ] && echo "-f $(BRINGUP_F)" ) -q \
-	    -Wundriven-net -Wunassigned-variable -Werror=undriven-net \
-	    -Werror=unassigned-variable; \
-	  echo "== yosys elab ($$cfg)"; \
-	  yosys -q -l $(BUILD)/elab/$$cfg.log -p "read_slang --top $(TOP) -f $(TOP_F) \
-	    $$( [ $$cfg = bringup ] && echo "-f $(BRINGUP_F)" ); \
-	    hierarchy -check -top $(TOP); proc; \
-	    select -assert-none t:\$$dlatch t:\$$dlatchsr t:\$$adlatch %u %u \
-	      w:*.en_latch %ci1 t:\$$dlatch %i %d; \
-	    flatten; opt_clean; check -assert" \
-	  || { echo "elab failed ($$cfg): see $(BUILD)/elab/$$cfg.log"; exit 1; }; \
-	done
+	@echo "== slang undriven check ($*)"
+	@slang --top $(TOP) -f $(TOP_F) $(call cfg_args,$*) -q \
+	  -Wundriven-net -Wunassigned-variable -Werror=undriven-net -Werror=unassigned-variable
+	@echo "== yosys elab ($*)"
+	@yosys -q -l $(BUILD)/elab/$*.log -p "read_slang --top $(TOP) -f $(TOP_F) \
+	  $(call cfg_args,$*); \
+	  hierarchy -check -top $(TOP); proc; \
+	  select -assert-none t:\$$dlatch t:\$$dlatchsr t:\$$adlatch %u %u \
+	    w:*.en_latch %ci1 t:\$$dlatch %i %d; \
+	  flatten; opt_clean; check -assert" \
+	  || { echo "elab failed ($*): see $(BUILD)/elab/$*.log"; exit 1; }
 
 # One worker per CPU (PYTEST_JOBS, from nproc, so a smaller machine runs fewer at once). Each
 # worker takes one test at a time from the ordered list (conftest.py: the longest first), so
@@ -110,7 +110,7 @@ COV_BUILD ?= $(or $(AMP_COV_BUILD),$(BUILD)/coverage)
 COV_TESTS ?= run
 export AMP_COV_BUILD := $(COV_BUILD)
 
-.PHONY: coverage
+.PHONY: coverage $(foreach c,$(CONFIGS),elab-$(c) lint-verilator-$(c) lint-slang-$(c))
 coverage:
 	@case "$(COV_TESTS)" in run|reuse) ;; \
 	  *) echo "COV_TESTS=$(COV_TESTS): expected run or reuse"; exit 1 ;; esac

@@ -42,7 +42,10 @@ testbench over Verilator and a Python reference model. The specification is in `
 Tools: Verilator 5.052, slang, Yosys with `read_slang`, Verible, Python 3.11.
 `.ci/run` installs the Python packages (`dv/requirements.txt`) and runs the test command:
 
-    make lint elab test formal
+    make ci
+
+which runs `make lint elab test formal` side by side (`CI_JOBS` make jobs, default `nproc`;
+each target's output is printed whole when it ends).
 
 - `make lint`: Verilator `-Wall` and slang on both configurations (waivers in `lint/*.vlt`,
   each with its reason), Verible format check of every SystemVerilog file.
