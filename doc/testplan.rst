@@ -218,7 +218,11 @@ Queues, descriptors, records and interrupts
        block out, the next block closed and no free table half; completion and outputs
      - ``tb_compress_table_credit_hold``; credit properties of ``dv/sva/tokbuf`` and
        ``dv/sva/enc`` in every top test
-     - the page's state on the dynamic job's segment 1 (asserted)
+     - on every lane of both jobs, after the settle cycles: both stalls, two closed blocks in
+       the token buffer (model block cut against the tokens taken), every request with its
+       result, ``U = 2`` and ``res_ready`` low (asserted); the narrow state (the next block
+       closed with its request withheld) on the tuned segment's lane of the dynamic job
+       (segment 2 on server, 1 on bring-up; asserted)
      - exists
    * - AXI4 manager protocol: VALID held, payload stable, INCR, at most 8 full-width beats, no
        4 KiB crossing, WLAST on the AW length, outstanding limits, AxCACHE/AxPROT/AxQOS of the

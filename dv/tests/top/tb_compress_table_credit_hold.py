@@ -4,19 +4,21 @@ encoder's table halves while its output waits for segment 0, and segment 0 needs
 from the shared builder.
 
 Case. Split jobs of ``lanes = 2``, level fast, zlib, one after the other: a ``huff = dynamic``
-job of incompressible bytes and a ``huff = auto`` job of bytes uniform over 0 .. 127 (the model
-codes every block of it dynamic, so the auto path also uses table halves). The split rule
-(compression page, "Segment split") cuts each into ``SEGS`` segments: four on server, run on
-the four lanes at once (840 KiB: segments of 168 to 256 KiB), two on bring-up (96 KiB). Each
-later segment's output is larger than the lane's output holding buffer (128 KiB server, 16 KiB
-bring-up; output placement page) plus two token-buffer halves of literals, so it must wait with
-a full holding buffer until the segments before it have ended (no provisional room for dynamic
-output: the region starts above twice the earlier bytes), and segment 0 needs further tables
-after the wait. The W channel of the memory is held from the doorbell until every lane has, in
-the same cycle, its token buffer's input (``sel_tok``) and its encoder's output (``enc_wr``)
-stalled for ``HELD`` cycles or more (both halves full: the encoder stopped in a block, the next
-block closed), then for ``SETTLE`` more cycles, longer than a table's latency, so that every
-result the builder can deliver is delivered while nothing drains; then W is let go. Write
+job of incompressible bytes and a ``huff = auto`` job of bytes uniform over 0 .. 223 (about 7.8
+bits per byte: the model codes its blocks dynamic, so the auto path also uses table halves, and
+its output is nearly as large as its input). The split rule (compression page, "Segment split")
+cuts each into ``SEGS`` segments: four on server, run on the four lanes at once (840 KiB:
+segments of 168 to 256 KiB), two on bring-up (96 KiB). Each segment's output is larger than the
+lane's output holding buffer (128 KiB server, 16 KiB bring-up; output placement page) plus two
+token-buffer halves of tokens, so with W held every lane, segment 0's included, fills its
+holding buffer and its token buffer and stalls with tokens still to come; a later segment must
+wait until the segments before it have ended, and segment 0 needs further tables after the wait.
+Bytes of 128 values would make the auto job's output 7/8 of its input; on server segment 0's
+last tokens would then fit into its token buffer, and its lane would never stall at its input.
+The W channel of the memory is held from the doorbell until every lane has, in the same cycle,
+its token buffer's input (``sel_tok``) and its encoder's output (``enc_wr``) stalled for
+``HELD`` cycles or more, then for ``SETTLE`` more cycles, longer than a table's latency, so that
+every result the builder can deliver is delivered while nothing drains; then W is let go. Write
 responses come after 200 cycles (100 on bring-up) with pauses on AW and B.
 
 Why it would hang without the credit: a lane whose encoder is stopped inside block A with
@@ -31,7 +33,13 @@ most two requested blocks per lane not yet released at the encoder's token port,
 half) C is not requested while A and B hold both halves, the builder never waits on a lane,
 and segment 0's tables keep coming.
 
-Checks: the held state was reached on every lane at once (construction); no result beat
+Checks: the held state was reached on every lane at once and held through ``SETTLE``
+(construction), and on every lane it is the state the page's argument needs, asserted from the
+counts at the lane's ports and the model's block cut of its segment: the token buffer holds two
+closed blocks (``closed - drained = 2``: both halves full), every request taken has its result,
+two requested blocks are not released (``U = 2``: the encoder holds both table halves or type
+entries, ``res_ready`` low), and at most one closed block waits for its request (the credit);
+no result beat
 (``res``, ``tbl``, ``hdr``) ever waited on a lane (the page's ``res_valid |-> res_ready`` rules,
 seen from the top); every job completes within ``BOUND`` cycles of the release (the test's
 cycle bound); records against the model (scoreboard); outputs byte for byte against the model
@@ -41,8 +49,9 @@ Printed per lane at the release: the segment, tokens taken and bytes given by th
 blocks whose tokens have all left the token buffer, results taken, the model's stream bits of
 the tokens taken less the bits given (the bits the encoder holds) and of the last two beats,
 and whether the lane is in the narrower state of the page's argument: block A's last token beat
-taken from the token buffer (one result more than blocks out), block C closed (input stalled)
-and no free half (``res_ready`` low).
+taken from the token buffer (one result more than blocks out), block C closed with its request
+withheld by the credit (one closed block more than requests) and no free half (``res_ready``
+low).
 
 Where an encoder stops inside a block is set by the data: the holding buffer fills at a fixed
 output byte, and the encoder then holds a fixed amount of taken tokens (encoder page,
@@ -70,8 +79,8 @@ from ampmodel.codes import Fmt, Huff, Level, Status  # noqa: E402
 from compress_jobs import JobFactory, model_btypes  # noqa: E402
 from compress_split import segment_count  # noqa: E402
 from ampmodel.job import segment_plan  # noqa: E402
-from dvh_credit import (LaneWatch, WriteGate, block_ends, skewed_literals,  # noqa: E402
-                        token_bits)
+from dvh_credit import (LaneWatch, WriteGate, block_ends, closed_blocks,  # noqa: E402
+                        skewed_literals, token_bits)
 
 HOLD = {"server": 128 * 1024, "bringup": 16 * 1024}  # output holding buffer per lane
 # Job lengths: each later segment's output exceeds the holding buffer, two token-buffer halves
@@ -83,7 +92,9 @@ SETTLE = 3000  # further held cycles, above a table's latency under huff=auto (a
 # Cycles from the release to each round's record: about three times the longest round's need
 # on the design (bring-up 32,427 cycles, the dynamic job).
 BOUND = {"server": 200_000, "bringup": 100_000}
-REACH = 400_000  # cycles from the doorbell to the held state on every lane
+# Cycles from the doorbell to the held state on every lane: about four times the need measured
+# on this test's runs (round 0, the dynamic job: server 24,767 cycles, bring-up 11,359).
+REACH = {"server": 100_000, "bringup": 50_000}
 # Zero bytes put at every STEP-th of the first K bytes of the dynamic job's segment SEG: they
 # shorten its first block's code, which moves the end of block BLK of that segment in its output
 # to where the encoder stops when the holding buffer fills. Chosen with the model (block ends of
@@ -148,7 +159,7 @@ class TbCompressTableCreditHold(AmpBaseTest):
                 (c.entry,) = await d.post(self._queue_of(c, specs), [c.desc])
                 self._check_plan(c)
             t0 = now_ps()
-            await d.wait_until(lambda: watch.all_held(HELD), REACH,
+            await d.wait_until(lambda: watch.all_held(HELD), REACH[name],
                                f"round {rnd}: every lane's token buffer input and encoder "
                                f"output stalled for {HELD} cycles with W held")
             await ClockCycles(self.env.dut.core_clk_i, SETTLE)
@@ -161,8 +172,12 @@ class TbCompressTableCreditHold(AmpBaseTest):
             narrow = []
             detail = group[0].entry.expected.detail
             starts = [seg[0] for seg in detail.segments]
+            self._check_state(rnd, watch, detail, starts)
             for l, st in enumerate(watch.st):
-                window = st.res - st.eobs == 1 and not st.res_ready
+                k = starts.index(st.tb_seg_start)
+                closed = closed_blocks(detail, k, st.tok_in)
+                window = (st.res - st.eobs == 1 and not st.res_ready
+                          and closed - st.req_seg == 1)
                 held_bits = "-"
                 if st.seg_start in starts and group[0].desc.huff == Huff.DYNAMIC:
                     k = starts.index(st.seg_start)
@@ -175,11 +190,12 @@ class TbCompressTableCreditHold(AmpBaseTest):
                 if window:
                     narrow.append(st.seg_start)
                 line = (f"round {rnd} lane {l}: segment at {st.seg_start} "
-                        f"(first {st.first_seg}), {st.tokens} tokens taken and "
-                        f"{st.out_bytes} bytes given by the encoder, "
+                        f"(first {st.first_seg}), {st.tok_in} tokens into the token buffer "
+                        f"({closed} blocks closed, {st.req_seg} requested), {st.tokens} tokens "
+                        f"taken and {st.out_bytes} bytes given by the encoder, "
                         f"{st.eobs} blocks out of the token buffer, {st.res} results taken "
-                        f"({st.res_dyn} dynamic), res_ready {st.res_ready}, req_valid "
-                        f"{st.req_valid}, model bits held {held_bits}, "
+                        f"({st.res_dyn} dynamic), U {st.unreleased}, res_ready {st.res_ready}, "
+                        f"req_valid {st.req_valid}, model bits held {held_bits}, "
                         f"page's narrow state {'yes' if window else 'no'}")
                 self.log.info("%s", line)
                 print(f"[{name}] {line}", flush=True)
@@ -207,6 +223,31 @@ class TbCompressTableCreditHold(AmpBaseTest):
         for c in cases:
             assert c.entry.record.status == Status.OK, f"{c.name}: {c.entry.record.status}"
         assert not missed, missed[0]
+
+    @staticmethod
+    def _check_state(rnd, watch, detail, starts):
+        """The held state on every lane, from the counts at the lane's ports and the model's
+        block cut of its segment: the token buffer holds two closed blocks (its input stalls
+        because both halves are full), the encoder's output is stalled, every request taken has
+        had its result, and two requested blocks are not released (``U = 2``: both table halves
+        or type entries of the encoder are held and no result port is ready)."""
+        for l, st in enumerate(watch.st):
+            snap = st.snapshot()
+            assert st.tb_seg_start in starts and st.tb_seg_start == st.seg_start, (
+                f"round {rnd} lane {l}: its token buffer and encoder do not run one of the "
+                f"job's segments: {snap}")
+            k = starts.index(st.tb_seg_start)
+            closed = closed_blocks(detail, k, st.tok_in)
+            assert closed - st.eobs == 2, (
+                f"round {rnd} lane {l}: {closed} blocks closed in the token buffer and "
+                f"{st.eobs} drained: both halves are not full: {snap}")
+            assert st.unreleased == 2 and st.no_result == 0 and not st.res_ready, (
+                f"round {rnd} lane {l}: expected two requested blocks unreleased, every result "
+                f"taken and res_ready low: U {st.unreleased}, P {st.no_result}, res_ready "
+                f"{st.res_ready}: {snap}")
+            assert closed - st.req_seg in (0, 1), (
+                f"round {rnd} lane {l}: {closed} blocks closed and {st.req_seg} requested: "
+                f"{snap}")
 
     @staticmethod
     def _queue_of(case, specs):
