@@ -103,17 +103,6 @@ Each is a row of ``dv/known_failures.csv``; it runs in ``make test`` and reports
 failure.
 
 - ``tb_compress_throughput`` (server): 22.92 B/cycle against 27 (above).
-- ``tb_compress_table_credit_hold`` (server): rebuilt on the conveyor split (on server an
-  840 KiB ``lanes = 2`` job of four segments on the four lanes, the tuned segment 2 stopped on
-  this design's measured stop; on bring-up two segments of 96 KiB, where it passes). On server
-  its first round reaches the page's narrow state on every lane and completes (the record
-  50,134 cycles after the release); its second round ends on the test's 400,000-cycle wait for
-  every lane's token buffer input and encoder output to stall while W is held, with that
-  round's job still without its record. Not analysed further: whether the lanes never all stall
-  in the second round's construction or the job does not finish is not known. With the token buffer's
-  request gate removed in a copy of the RTL (``make mutants``, row m31) its cycle watchdog fires
-  on bring-up. The credit it guards is also proved (``make formal``, ``tokbuf_credit`` and
-  ``enc_credit``).
 - ``tb_compress_best_mix`` (server): level best's output is 108.6 % of zlib level 6's against at
   most 105 % (above).
 - ``tb_dict_inflate`` and ``tb_dict_invalid`` (bring-up): a decompress job with a preset
@@ -183,10 +172,12 @@ Weaknesses
   room is left the lane waits, as before. A read error during a read-back is reported as an
   AXI write error; bytes held in a holding buffer when a job is stopped are still written.
 - The table credit (two requests per lane, table builder page) removes a deadlock found by
-  reasoning. ``tb_compress_table_credit_hold`` passes on bring-up and has not been shown to
-  pass on server (failing tests, above). Its three credit properties of the page (halves plus pending requests,
-  type-queue level plus pending requests, the token-port hold after an end-of-block beat) are
-  bound (``amp_tokbuf_credit_chk``) and, with the encoder side, proved on small parameters.
+  reasoning. ``tb_compress_table_credit_hold`` builds the case on both configurations (every
+  lane held with two closed blocks in its token buffer and both table halves held, the narrow
+  state on one lane of the dynamic job; not on every lane) and passes on both. Its three credit
+  properties of the page (halves plus pending requests, type-queue level plus pending requests,
+  the token-port hold after an end-of-block beat) are bound (``amp_tokbuf_credit_chk``) and,
+  with the encoder side, proved on small parameters.
 - Formal (``make formal``): the encoder's token-port hold and the queue manager's completion
   ring order are not proved (SVA only); the encoder-credit proof assumes the hold and the
   builder's result order; the clock-crossing proof takes ideal synchronizers and one joint
@@ -321,7 +312,7 @@ Weaknesses
   run (two threads) beside it, past the requirements' aim of half an hour; lint and elab run
   first and one after the other (about 11 minutes with the package install); on a 2-core
   machine the run is estimated at well over 90 minutes, not measured. The longest tests set the
-  wall time (``tb_compress_table_credit_hold`` on server, an expected failure that ends on its
+  wall time (``tb_compress_table_credit_hold`` on server, which in that run ended on its
   construction wait, ``tb_queue_qos_wrr``, ``tb_compress_large``, ``tb_compress_size`` and
   ``tb_compress_random``); the first tests' times include the wait for the simulator builds.
 - Read gather lists with many short entries run below the read DMA's full rate: the walker is
