@@ -8,7 +8,7 @@ job of incompressible bytes and a ``huff = auto`` job of bytes uniform over 0 ..
 bits per byte: the model codes its blocks dynamic, so the auto path also uses table halves, and
 its output is nearly as large as its input). The split rule (compression page, "Segment split")
 cuts each into ``SEGS`` segments: four on server, run on the four lanes at once (840 KiB:
-segments of 168 to 256 KiB), two on bring-up (96 KiB). Each segment's output is larger than the
+segments of 168 to 256 KiB), two on bring-up (64 KiB). Each segment's output is larger than the
 lane's output holding buffer (128 KiB server, 16 KiB bring-up; output placement page) plus two
 token-buffer halves of tokens, so with W held every lane, segment 0's included, fills its
 holding buffer and its token buffer and stalls with tokens still to come; a later segment must
@@ -83,17 +83,21 @@ from dvh_credit import (LaneWatch, WriteGate, block_ends, closed_blocks,  # noqa
                         skewed_literals, token_bits)
 
 HOLD = {"server": 128 * 1024, "bringup": 16 * 1024}  # output holding buffer per lane
-# Job lengths: each later segment's output exceeds the holding buffer, two token-buffer halves
-# of literals and two more blocks. Segments per job under the split rule with lanes = 2.
-LEN = {"server": (840 * 1024, 840 * 1024), "bringup": (96 * 1024, 96 * 1024)}
+# Job lengths: each segment's output exceeds the holding buffer and two token-buffer halves of
+# tokens, with about half a server block to spare on segment 0 (the model's block cut against
+# the measured stop: 8,166 to 8,220 tokens past the second block after the one the encoder
+# stops in, both jobs, both configurations), so that every lane stalls at its input; no
+# longer, since the time from the release to the record grows with the segments' tails.
+# Segments per job under the split rule with lanes = 2.
+LEN = {"server": (840 * 1024, 840 * 1024), "bringup": (64 * 1024, 64 * 1024)}
 SEGS = {"server": 4, "bringup": 2}
 HELD = 256  # cycles both stalls must have lasted on every lane
 SETTLE = 3000  # further held cycles, above a table's latency under huff=auto (about 1,220)
-# Cycles from the release to each round's record: about three times the longest round's need
-# on the design (bring-up 32,427 cycles, the dynamic job).
+# Cycles from the release to each round's record: about four times the longest round's need
+# measured on this test's runs (the auto job: server 56,353 cycles, bring-up 26,230).
 BOUND = {"server": 200_000, "bringup": 100_000}
 # Cycles from the doorbell to the held state on every lane: about four times the need measured
-# on this test's runs (round 0, the dynamic job: server 24,767 cycles, bring-up 11,359).
+# on this test's runs (server 24,767 and 25,407 cycles, bring-up 11,359 in both rounds).
 REACH = {"server": 100_000, "bringup": 50_000}
 # Zero bytes put at every STEP-th of the first K bytes of the dynamic job's segment SEG: they
 # shorten its first block's code, which moves the end of block BLK of that segment in its output
