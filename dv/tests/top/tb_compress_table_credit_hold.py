@@ -176,10 +176,12 @@ class TbCompressTableCreditHold(AmpBaseTest):
             narrow = []
             detail = group[0].entry.expected.detail
             starts = [seg[0] for seg in detail.segments]
-            self._check_state(rnd, watch, detail, starts)
+            # Checked after the jobs have completed (like the narrow state below), so that a
+            # design that hangs in this state ends on the cycle bound after the release.
+            missed += self._check_state(rnd, watch, detail, starts)
             for l, st in enumerate(watch.st):
-                k = starts.index(st.tb_seg_start)
-                closed = closed_blocks(detail, k, st.tok_in)
+                closed = (closed_blocks(detail, starts.index(st.tb_seg_start), st.tok_in)
+                          if st.tb_seg_start in starts else -1)
                 window = (st.res - st.eobs == 1 and not st.res_ready
                           and closed - st.req_seg == 1)
                 held_bits = "-"
@@ -226,7 +228,7 @@ class TbCompressTableCreditHold(AmpBaseTest):
         jobs.check_all(cases)
         for c in cases:
             assert c.entry.record.status == Status.OK, f"{c.name}: {c.entry.record.status}"
-        assert not missed, missed[0]
+        assert not missed, "; ".join(missed)
 
     @staticmethod
     def _check_state(rnd, watch, detail, starts):
@@ -234,24 +236,28 @@ class TbCompressTableCreditHold(AmpBaseTest):
         block cut of its segment: the token buffer holds two closed blocks (its input stalls
         because both halves are full), the encoder's output is stalled, every request taken has
         had its result, and two requested blocks are not released (``U = 2``: both table halves
-        or type entries of the encoder are held and no result port is ready)."""
+        or type entries of the encoder are held and no result port is ready). Returns the
+        failures."""
+        errs = []
         for l, st in enumerate(watch.st):
             snap = st.snapshot()
-            assert st.tb_seg_start in starts and st.tb_seg_start == st.seg_start, (
-                f"round {rnd} lane {l}: its token buffer and encoder do not run one of the "
-                f"job's segments: {snap}")
+            if st.tb_seg_start not in starts or st.tb_seg_start != st.seg_start:
+                errs.append(f"round {rnd} lane {l}: its token buffer and encoder do not run one "
+                            f"of the job's segments: {snap}")
+                continue
             k = starts.index(st.tb_seg_start)
             closed = closed_blocks(detail, k, st.tok_in)
-            assert closed - st.eobs == 2, (
-                f"round {rnd} lane {l}: {closed} blocks closed in the token buffer and "
-                f"{st.eobs} drained: both halves are not full: {snap}")
-            assert st.unreleased == 2 and st.no_result == 0 and not st.res_ready, (
-                f"round {rnd} lane {l}: expected two requested blocks unreleased, every result "
-                f"taken and res_ready low: U {st.unreleased}, P {st.no_result}, res_ready "
-                f"{st.res_ready}: {snap}")
-            assert closed - st.req_seg in (0, 1), (
-                f"round {rnd} lane {l}: {closed} blocks closed and {st.req_seg} requested: "
-                f"{snap}")
+            if closed - st.eobs != 2:
+                errs.append(f"round {rnd} lane {l}: {closed} blocks closed in the token buffer "
+                            f"and {st.eobs} drained: both halves are not full: {snap}")
+            if not (st.unreleased == 2 and st.no_result == 0 and not st.res_ready):
+                errs.append(f"round {rnd} lane {l}: expected two requested blocks unreleased, "
+                            f"every result taken and res_ready low: U {st.unreleased}, P "
+                            f"{st.no_result}, res_ready {st.res_ready}: {snap}")
+            if closed - st.req_seg not in (0, 1):
+                errs.append(f"round {rnd} lane {l}: {closed} blocks closed and {st.req_seg} "
+                            f"requested: {snap}")
+        return errs
 
     @staticmethod
     def _queue_of(case, specs):
