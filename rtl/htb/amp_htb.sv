@@ -2,12 +2,13 @@
 // A round-robin arbiter takes one lane's request while the front end (amp_htb_front: histogram,
 // sort, trees, length counts) is idle and one of the three buffers (frequency and rank RAM
 // thirds) is free; the front end reads that lane's histogram and pulses its hist_done. Its
-// results move, in request order, to the cost stage register; a huff = auto request runs the
-// cost stage there (amp_htb_cost: dynamic and fixed costs). The back end (amp_htb_back: type,
-// lengths, codes, run-length coding, code-length code, results) takes them in request order and
-// delivers res, tbl and hdr beats on the requesting lane's port. Front end, cost stage and back
-// end work on three requests at once. evt_block_o pulses for every res beat taken. Latency and
-// rate: see the unit page.
+// results move, in request order, to the cost stage register; every request runs the cost stage
+// (amp_htb_cost: dynamic and fixed costs, code-length code) on a copy of its context. The back
+// end (amp_htb_back: type, lengths, codes, run-length coding, header, results) takes requests in
+// order, huff = auto ones after their cost stage, huff = dynamic ones as it starts, and delivers
+// res, tbl and hdr beats on the requesting lane's port. Front end, cost stage and back end work
+// on up to three requests at once. evt_block_o pulses for every res beat taken. Latency and rate:
+// see the unit page.
 module amp_htb
   import amp_pkg::*;
 #(
@@ -84,9 +85,22 @@ module amp_htb
   logic p_load;
   logic p_valid_q;
   logic p_ready;  // P may go to the back end (cost stage done for huff = auto)
-  logic p_cost_q;  // huff = auto: the cost stage has finished P's request
-  logic c_start_q;
+  logic p_cst_q;  // the cost stage has started P's request
+  logic p_cost_q;  // the cost stage has finished P's request
+  logic c_start;
+  logic c_busy_q;  // the cost stage runs a request
+  logic c_for_p_q;  // that request is still in P (else the back end has it)
   logic c_done;
+  logic b_pre_ok;  // the back end's request has its cost-stage results at its start
+  logic b_pre_done;  // the back end's request gets its cost-stage results now
+  // Cost stage context: a copy of P's, held until its done (P meanwhile takes the next request)
+  logic [1:0] c_buf_q;
+  logic [CNT_W-1:0] c_m_ll_q;
+  logic [CNT_W-1:0] c_m_d_q;
+  logic [HTB_IDX_W-1:0] c_hlit_q;
+  logic [5:0] c_hdist_q;
+  logic [MAX_CODE_LEN-1:1][CNT_W-1:0] c_gt_ll_q;
+  logic [MAX_CODE_LEN-1:1][CNT_W-1:0] c_gt_d_q;
   logic [COST_W-1:0] c_dyn;
   logic [COST_W-1:0] c_fix;
   logic [CL_SYMS-1:0][2:0] c_len_cl;
@@ -211,7 +225,9 @@ module amp_htb
   // also has a length.
   // ---------------------------------------------------------------------------------------------
   assign p_load = pend_q && (!p_valid_q || b_start);
-  assign p_ready = p_valid_q && ((p_huff_q != HUFF_AUTO) || p_cost_q);
+  // huff = auto waits for its costs; huff = dynamic needs only its cost stage started (its
+  // code-length code arrives at the back end later, before the back end's scan ends).
+  assign p_ready = p_valid_q && ((p_huff_q == HUFF_AUTO) ? p_cost_q : (p_cst_q || c_start));
 
   assign hi_ll = ((f_m_ll >= CNT_W'(2)) || ((f_m_ll == CNT_W'(1)) && (f_max_ll != '0))) ?
       f_max_ll : HTB_IDX_W'(1);
@@ -239,20 +255,68 @@ module amp_htb
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       p_valid_q <= 1'b0;
-      p_cost_q  <= 1'b0;
-      c_start_q <= 1'b0;
     end else begin
       if (p_load) begin
         p_valid_q <= 1'b1;
       end else if (b_start) begin
         p_valid_q <= 1'b0;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Cost stage control. The cost stage takes P's request when it is idle. Requests reach the cost
+  // stage and the back end in the same order, and the back end's request needs the cost stage's
+  // results before its end (header, costs), so when the cost stage finishes a request that has
+  // left P, that request is the one in the back end: the back end takes the results then
+  // (b_pre_done); a request still in P takes them at its back-end start (b_pre_ok). A
+  // huff = dynamic request may start the cost stage and the back end in one cycle, and P may be
+  // loaded with the next request in it: the context copy takes P's registers before the load,
+  // and the load clears P's flags.
+  // ---------------------------------------------------------------------------------------------
+  assign c_start = p_valid_q && !p_cst_q && !c_busy_q;
+  assign b_pre_ok = p_cost_q || (c_done && c_for_p_q);
+  assign b_pre_done = c_done && !c_for_p_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      p_cst_q   <= 1'b0;
+      p_cost_q  <= 1'b0;
+      c_busy_q  <= 1'b0;
+      c_for_p_q <= 1'b0;
+    end else begin
+      if (p_load) begin
+        p_cst_q <= 1'b0;
+      end else if (c_start) begin
+        p_cst_q <= 1'b1;
+      end
       if (p_load) begin
         p_cost_q <= 1'b0;
-      end else if (c_done) begin
+      end else if (c_done && c_for_p_q) begin
         p_cost_q <= 1'b1;
       end
-      c_start_q <= p_load && (f_huff_q == HUFF_AUTO);
+      if (c_start) begin
+        c_busy_q <= 1'b1;
+      end else if (c_done) begin
+        c_busy_q <= 1'b0;
+      end
+      if (c_start) begin
+        c_for_p_q <= !b_start;
+      end else if (b_start) begin
+        c_for_p_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c_start) begin
+      c_buf_q   <= p_buf_q;
+      c_m_ll_q  <= p_m_ll_q;
+      c_m_d_q   <= p_m_d_q;
+      c_hlit_q  <= p_hlit_q;
+      c_hdist_q <= p_hdist_q;
+      c_gt_ll_q <= p_gt_ll_q;
+      c_gt_d_q  <= p_gt_d_q;
     end
   end
 
@@ -362,19 +426,30 @@ module amp_htb
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Cost stage (huff = auto)
+  // Cost stage: its context registers are loaded at the start (c_start) and used from the next
+  // cycle, so its start pulse is delayed by one register.
   // ---------------------------------------------------------------------------------------------
+  logic c_start_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      c_start_q <= 1'b0;
+    end else begin
+      c_start_q <= c_start;
+    end
+  end
+
   amp_htb_cost u_cost (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .start_i   (c_start_q),
-    .buf_i     (p_buf_q),
-    .m_ll_i    (p_m_ll_q),
-    .m_d_i     (p_m_d_q),
-    .gt_ll_i   (p_gt_ll_q),
-    .gt_d_i    (p_gt_d_q),
-    .hlit_i    (p_hlit_q),
-    .hdist_i   (p_hdist_q),
+    .buf_i     (c_buf_q),
+    .m_ll_i    (c_m_ll_q),
+    .m_d_i     (c_m_d_q),
+    .gt_ll_i   (c_gt_ll_q),
+    .gt_d_i    (c_gt_d_q),
+    .hlit_i    (c_hlit_q),
+    .hdist_i   (c_hdist_q),
     .done_o    (c_done),
     .cost_dyn_o(c_dyn),
     .cost_fix_o(c_fix),
@@ -418,6 +493,8 @@ module amp_htb
     .pre_len_cl_i (c_len_cl),
     .pre_code_cl_i(c_code_cl),
     .pre_hclen_i  (c_hclen),
+    .pre_ok_i     (b_pre_ok),
+    .pre_done_i   (b_pre_done),
     .busy_o       (b_busy),
     .done_o       (b_done),
     .fq_re_o      (fq_re[1]),

@@ -1,13 +1,14 @@
 // amp_htb_back: back end of the table builder for one request at a time, from the front end's
-// results (copied at start_i). huff = dynamic: the res beat, and from the same cycle one symbol
-// scan that sends the tbl beats (once res is taken) and feeds the run-length coder and the cost
-// sums, then the code-length code (amp_htb_cl), then the header (amp_htb_hdr) beside the costs
-// and pos. huff = auto: the dynamic and fixed costs and the code-length code come with the
-// request (amp_htb_cost ran before); 3 cycles of costs (stored cost, compares, choice), the res
-// beat, and for a dynamic block the same scan and header as under huff = dynamic. Per lane pos
-// register (0 at a segment's first block, then advanced by the chosen type's cost), updated
-// once per request. The result channels are the requesting lane's (lane_o); done_o pulses
-// after the last beat of the request was taken.
+// results (copied at start_i) and the cost stage's (amp_htb_cost: costs and code-length code,
+// copied at start_i when pre_ok_i, else at pre_done_i). huff = dynamic: the res beat, and from
+// the same cycle one symbol scan that sends the tbl beats (once res is taken) and feeds the
+// run-length coder, then the header (amp_htb_hdr) with the cost stage's code-length code,
+// beside the costs and pos; the header waits for the cost stage's results if they are not in
+// yet. huff = auto: the results are in at the start; 3 cycles of costs (stored cost, compares,
+// choice), the res beat, and for a dynamic block the same scan and header. Per lane pos register
+// (0 at a segment's first block, then advanced by the chosen type's cost), updated once per
+// request. The result channels are the requesting lane's (lane_o); done_o pulses after the last
+// beat of the request was taken.
 module amp_htb_back
   import amp_pkg::*;
 #(
@@ -43,6 +44,8 @@ module amp_htb_back
   input  logic [            CL_SYMS-1:0][             2:0] pre_len_cl_i,
   input  logic [            CL_SYMS-1:0][  MAX_CL_LEN-1:0] pre_code_cl_i,
   input  logic [                    4:0]                   pre_hclen_i,
+  input  logic                                             pre_ok_i,       // pre_* valid at start_i
+  input  logic                                             pre_done_i,     // pre_* valid now
   output logic                                             busy_o,
   output logic                                             done_o,
   // Frequency and rank RAM read ports
@@ -73,7 +76,6 @@ module amp_htb_back
     BK_RES,
     BK_SCAN_START,
     BK_SCAN,
-    BK_CL,
     BK_COST0,  // costs
     BK_COST1,  // compares
     BK_COST2,  // choice and pos
@@ -81,50 +83,70 @@ module amp_htb_back
     BK_DONE
   } bk_state_e;
 
-  bk_state_e                                      state_q;
+  bk_state_e state_q;
 
   // ---------------------------------------------------------------------------------------------
   // Request context
   // ---------------------------------------------------------------------------------------------
-  logic      [             1:0]                   buf_q;
-  logic      [      LANE_W-1:0]                   lane_q;
-  logic                                           auto_q;
-  logic                                           first_q;
-  logic      [   HTB_SRC_W-1:0]                   src_bytes_q;
-  logic      [       CNT_W-1:0]                   m_ll_q;
-  logic      [       CNT_W-1:0]                   m_d_q;
-  logic      [MAX_CODE_LEN-1:1][       CNT_W-1:0] gt_ll_q;
-  logic      [  MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] nc_ll_q;
-  logic      [MAX_CODE_LEN-1:1][       CNT_W-1:0] gt_d_q;
-  logic      [  MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] nc_d_q;
-  logic      [   HTB_IDX_W-1:0]                   hlit_q;
-  logic      [             5:0]                   hdist_q;
-  logic      [      COST_W-1:0]                   pre_dyn_q;
-  logic      [      COST_W-1:0]                   pre_fix_q;
-  logic      [     CL_SYMS-1:0][             2:0] pre_len_cl_q;
-  logic      [     CL_SYMS-1:0][  MAX_CL_LEN-1:0] pre_code_cl_q;
-  logic      [             4:0]                   pre_hclen_q;
+  logic [1:0] buf_q;
+  logic [LANE_W-1:0] lane_q;
+  logic auto_q;
+  logic first_q;
+  logic [HTB_SRC_W-1:0] src_bytes_q;
+  logic [CNT_W-1:0] m_ll_q;
+  logic [CNT_W-1:0] m_d_q;
+  logic [MAX_CODE_LEN-1:1][CNT_W-1:0] gt_ll_q;
+  logic [MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] nc_ll_q;
+  logic [MAX_CODE_LEN-1:1][CNT_W-1:0] gt_d_q;
+  logic [MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] nc_d_q;
+  logic [HTB_IDX_W-1:0] hlit_q;
+  logic [5:0] hdist_q;
+  logic [COST_W-1:0] pre_dyn_q;
+  logic [COST_W-1:0] pre_fix_q;
+  logic [CL_SYMS-1:0][2:0] pre_len_cl_q;
+  logic [CL_SYMS-1:0][MAX_CL_LEN-1:0] pre_code_cl_q;
+  logic [4:0] pre_hclen_q;
+
+  logic pre_have_q;  // the cost stage's results are in pre_*_q
+  logic pre_take;
+
+  assign pre_take = start_i || (pre_done_i && !pre_have_q);
 
   always_ff @(posedge clk_i) begin
-    if (start_i) begin
-      buf_q         <= buf_i;
-      lane_q        <= lane_i;
-      auto_q        <= (huff_i == HUFF_AUTO);
-      first_q       <= first_i;
-      src_bytes_q   <= src_bytes_i;
-      m_ll_q        <= m_ll_i;
-      m_d_q         <= m_d_i;
-      gt_ll_q       <= gt_ll_i;
-      nc_ll_q       <= nc_ll_i;
-      gt_d_q        <= gt_d_i;
-      nc_d_q        <= nc_d_i;
-      hlit_q        <= hlit_i;
-      hdist_q       <= hdist_i;
+    if (!rst_ni) begin
+      pre_have_q <= 1'b0;
+    end else if (start_i) begin
+      pre_have_q <= pre_ok_i;
+    end else if (pre_done_i) begin
+      pre_have_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pre_take) begin
       pre_dyn_q     <= pre_dyn_i;
       pre_fix_q     <= pre_fix_i;
       pre_len_cl_q  <= pre_len_cl_i;
       pre_code_cl_q <= pre_code_cl_i;
       pre_hclen_q   <= pre_hclen_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      buf_q       <= buf_i;
+      lane_q      <= lane_i;
+      auto_q      <= (huff_i == HUFF_AUTO);
+      first_q     <= first_i;
+      src_bytes_q <= src_bytes_i;
+      m_ll_q      <= m_ll_i;
+      m_d_q       <= m_d_i;
+      gt_ll_q     <= gt_ll_i;
+      nc_ll_q     <= nc_ll_i;
+      gt_d_q      <= gt_d_i;
+      nc_d_q      <= nc_d_i;
+      hlit_q      <= hlit_i;
+      hdist_q     <= hdist_i;
     end
   end
 
@@ -143,41 +165,24 @@ module amp_htb_back
   logic rle_done;
   logic rle_done_q;
   logic [CNT_W-1:0] n_items;
-  logic [CL_SYMS-1:0][CNT_W-1:0] f_cl;
+  logic [CL_SYMS-1:0][CNT_W-1:0] f_cl;  // not used: the cost stage's code-length code serves
   logic hr_we;
   logic [6:0] hr_addr;
   logic [47:0] hr_wdata;
-  logic [31:0] data_bits;
+  logic [31:0] data_bits;  // not used: the cost stage's costs serve
   logic [31:0] fixed_bits;
-  logic cl_start;
-  logic cl_done;
-  logic [CL_SYMS-1:0][2:0] len_cl;
-  logic [CL_SYMS-1:0][MAX_CL_LEN-1:0] code_cl;
-  logic [4:0] hclen;
-  logic [15:0] cl_bits;
   logic hdr_start;
   logic hdr_done;
   logic tbl_valid;
-
-  logic [4:0] hdr_hclen;
-  logic [CL_SYMS-1:0][2:0] hdr_len_cl;
-  logic [CL_SYMS-1:0][MAX_CL_LEN-1:0] hdr_code_cl;
   logic scan_started_q;  // the scan of the dynamic path runs from the res beat's first cycle
   logic hdr_done_q;
 
   // huff = dynamic: the scan starts with the res beat; huff = auto: after the res beat of a
-  // block that is dynamic. The header starts with the code-length code's result (res is taken
-  // by then: the scan's tbl beats follow it); under huff = auto the cost stage has computed the
-  // same code from the same counts, so the header starts when the scan and the run-length coder
-  // are done.
+  // block that is dynamic. The header starts when the scan and the run-length coder are done
+  // and the cost stage's code-length code (computed from the same counts) is in.
   assign scan_start = (state_q == BK_SCAN_START) ||
       ((state_q == BK_RES) && !auto_q && !scan_started_q);
-  assign cl_start = (state_q == BK_SCAN) && !auto_q && scan_done_q && rle_done_q;
-  assign hdr_start = ((state_q == BK_CL) && cl_done) ||
-      ((state_q == BK_SCAN) && auto_q && scan_done_q && rle_done_q);
-  assign hdr_hclen = auto_q ? pre_hclen_q : hclen;
-  assign hdr_len_cl = auto_q ? pre_len_cl_q : len_cl;
-  assign hdr_code_cl = auto_q ? pre_code_cl_q : code_cl;
+  assign hdr_start = (state_q == BK_SCAN) && scan_done_q && rle_done_q && pre_have_q;
 
   amp_htb_scan u_scan (
     .clk_i       (clk_i),
@@ -233,18 +238,6 @@ module amp_htb_back
     .f_cl_o    (f_cl)
   );
 
-  amp_htb_cl u_cl (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .start_i  (cl_start),
-    .f_cl_i   (f_cl),
-    .done_o   (cl_done),
-    .len_cl_o (len_cl),
-    .code_cl_o(code_cl),
-    .hclen_o  (hclen),
-    .cl_bits_o(cl_bits)
-  );
-
   amp_htb_hdr u_hdr (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -254,9 +247,9 @@ module amp_htb_back
     .start_i    (hdr_start),
     .hlit_i     (hlit_q),
     .hdist_i    (hdist_q),
-    .hclen_i    (hdr_hclen),
-    .len_cl_i   (hdr_len_cl),
-    .code_cl_i  (hdr_code_cl),
+    .hclen_i    (pre_hclen_q),
+    .len_cl_i   (pre_len_cl_q),
+    .code_cl_i  (pre_code_cl_q),
     .n_items_i  (n_items),
     .done_o     (hdr_done),
     .hdr_valid_o(hdr_valid_o),
@@ -319,13 +312,12 @@ module amp_htb_back
   // Zero bits from after the 3 header bits to the byte boundary: (8 - (pos + 3) mod 8) mod 8
   assign sto_pad  = 3'd5 - pos_used;
 
-  // Costs: huff = auto takes the dynamic and fixed costs computed before (amp_htb_cost); under
-  // huff = dynamic they come from this request's scan and code-length code.
+  // Costs: the dynamic and fixed costs come from the cost stage (amp_htb_cost); under
+  // huff = dynamic BK_COST0 follows the header start, so they are in.
   always_ff @(posedge clk_i) begin
     if (state_q == BK_COST0) begin
-      cost_dyn_q <= auto_q ? pre_dyn_q :
-          (COST_W'(17) + COST_W'(3 * hclen) + COST_W'(cl_bits) + data_bits);
-      cost_fix_q <= auto_q ? pre_fix_q : (COST_W'(3) + fixed_bits);
+      cost_dyn_q <= pre_dyn_q;
+      cost_fix_q <= pre_fix_q;
       // 3 header bits, zero bits to the byte boundary, LEN and NLEN, the bytes
       cost_sto_q <= COST_W'(35) + COST_W'(sto_pad) + (COST_W'(src_bytes_q) << 3);
     end
@@ -405,12 +397,7 @@ module amp_htb_back
         end
         BK_SCAN_START: state_q <= BK_SCAN;
         BK_SCAN: begin
-          if (scan_done_q && rle_done_q) begin
-            state_q <= auto_q ? BK_HDR : BK_CL;
-          end
-        end
-        BK_CL: begin
-          if (cl_done) begin
+          if (hdr_start) begin
             state_q <= auto_q ? BK_HDR : BK_COST0;
           end
         end
@@ -430,6 +417,10 @@ module amp_htb_back
       endcase
     end
   end
+
+  // The scan's cost sums and the run-length coder's counts are not used (the cost stage's serve).
+  logic unused_stats;
+  assign unused_stats = ^{data_bits, fixed_bits, f_cl};
 
   assign lane_o = lane_q;
   assign res_valid_o = (state_q == BK_RES);
