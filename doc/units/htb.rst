@@ -210,14 +210,19 @@ Timing
 Figures measured in simulation are in *Measured latency and rate*. The structure:
 
 - The builder holds three requests at once: the front end (histogram, sort, trees, length
-  counts) works on one, the cost stage (``huff = auto`` only: a symbol scan, run-length coding
-  and code-length code for the dynamic and fixed costs) on the previous one, and the back end
-  (block type, symbol scan with ``tbl`` beats, run-length coding, code-length code, header,
-  results) on the one before. A request is taken while the front end is idle, its previous
+  counts) works on one, the cost stage (a symbol scan four symbols per cycle, counts of the
+  run-length coding and the code-length code, giving the dynamic and fixed costs and the
+  code-length code of the header) on the previous one, and the back end (block type, symbol
+  scan with ``tbl`` beats, run-length coding into the header RAM, header, results) on the one
+  before or on the same one. A request is taken while the front end is idle, its previous
   result has moved to the cost stage register and one of the three buffers (frequency and rank
-  RAM thirds) is free; results move front end to cost stage to back end in request order, each
-  when the next stage is free (a ``huff = dynamic`` request passes the cost stage in one
-  cycle).
+  RAM thirds) is free; results move front end to cost stage register to back end in request
+  order. Every request runs the cost stage, which starts as soon as it is idle; a
+  ``huff = auto`` request moves to the back end when its cost stage is done (the choice needs
+  the costs), a ``huff = dynamic`` request in the cycle its cost stage starts, so that the cost
+  stage computes its code-length code while the back end sends its ``tbl`` beats. The cost
+  stage keeps a copy of its request's context, so the register behind it is free for the next
+  request meanwhile.
 - Request to the first histogram read: 1 cycle; the reads run at one per cycle while the data
   queue has room. The non-zero counters enter the sorter four per cycle (a read whose counters
   are all zero costs one cycle).
@@ -228,11 +233,17 @@ Figures measured in simulation are in *Measured latency and rate*. The structure
   counts of the later of the two alphabets: 2 cycles per tree depth, one per length-limit step,
   8 for the length loop (they run beside the other alphabet's merges), then 3 cycles.
 - Back end, ``huff = dynamic``: the ``res`` beat 2 cycles after the front end is done, the
-  first ``tbl`` beat 3 cycles after it, then one ``tbl`` beat per cycle (316), then the
-  code-length code (about 20 cycles for small alphabets, 47 for full ones), then the header:
-  one word of four run-length items per cycle and one 32-bit beat per cycle, about
-  ``8 + ceil(items / 4)`` cycles. A run-length item rate above one per symbol never stalls the
-  ``tbl`` beats (two items leave the coder per cycle).
+  first ``tbl`` beat 3 cycles after it, then one ``tbl`` beat per cycle (316), then the header
+  beats at one per cycle, ``ceil(header bits / 32)`` of them, the first in the cycle after the
+  last ``tbl`` beat. The header is packed while the ``tbl`` beats are sent: its code-length
+  code comes from the cost stage, which started with the back end and takes at most about 135
+  cycles (79 groups, 5 of pipeline, the code-length code, 2); from then the packer takes the
+  run-length coder's words as they are written (one word of four items per cycle) and puts its
+  beats into a 32-beat FIFO, which is sent once the last ``tbl`` beat is taken. A header of up
+  to 32 beats (1,024 bits; full-alphabet headers are about 300 to 700 bits in the unit bench)
+  is therefore complete before the last ``tbl`` beat; a longer one stalls the packer when the
+  FIFO is full and continues as the FIFO drains. A run-length item rate above one per symbol
+  never stalls the ``tbl`` beats (two items leave the coder per cycle).
 - ``huff = auto``: the cost stage takes the cost scan (four symbols per cycle: 79 cycles and
   5 of pipeline), the code-length code and 2 cycles; the back end then takes 3 cycles of
   costs and choice before ``res``, and for a block that ends dynamic the same scan and header
@@ -245,6 +256,55 @@ Figures measured in simulation are in *Measured latency and rate*. The structure
 - Backpressure on ``res``, ``tbl`` or ``hdr`` stalls only the back end; the front end goes on
   with the next request.
 
+Latency budget
+~~~~~~~~~~~~~~
+
+The architecture's budget for this unit (architecture, "Multi-lane output placement and the
+segment conveyor", decision 2, and "Huffman table builder") is 400 cycles from the request to the
+end of the result for full alphabets, under ``huff = dynamic`` and ``huff = auto``, and a table
+every 512 cycles sustained. This builder meets the rate and not the latency (*Measured latency
+and rate*; the known-issues list has the miss). The budget cannot be met behind the present
+result port, and the reasons fix what a design that meets it needs:
+
+- The port sends one ``tbl`` beat per cycle, 316 of them, and the header only after the last
+  one, 32 bits per beat. For full alphabets the header is about 1,000 to 1,300 bits, so the
+  result alone takes about 316 + 40 = 356 cycles after the ``res`` beat, which leaves about 40
+  cycles for everything before it. The histogram read alone is 40 cycles (40 reads of 8
+  counters, the token buffer's port).
+- The literal/length tree of 286 used symbols is 285 merges. At one merge per cycle the front
+  end takes at least 40 + 285 = 325 cycles however the rest is built.
+
+So 400 cycles needs both a wider result port (for example four table entries per ``tbl`` beat,
+79 beats, with the encoder's table loader writing four entries per cycle; a change of
+``amp_htb_if``, ``amp_enc_tbl`` and the unit bench's encoder agent) and a tree of two merges per
+cycle or more. A pipeline that fits, for full alphabets:
+
+=========================================================  ==========  =======================
+stage                                                      cycles      state in this RTL
+=========================================================  ==========  =======================
+request, histogram read and sort, 8 counters per cycle     about 45    4 per cycle (86)
+literal/length tree, two merges per cycle (distance beside) about 143  one per cycle, distance
+                                                                       after (314)
+length counts, limit, first codes                          about 25    about 25
+``res`` beat                                               3           3
+``tbl`` beats, four entries per beat                       79          one per beat (316)
+header beats, run-length items and code-length code
+prepared during the ``tbl`` beats                          about 42    code-length code
+                                                                       prepared (cost stage);
+                                                                       items packed after the
+                                                                       last ``tbl`` beat
+total                                                      about 340   about 780 to 800
+=========================================================  ==========  =======================
+
+The tree of two merges per cycle: the sorted leaves and the internal nodes are two queues; a
+merge takes the two smallest heads, a leaf first on equal weight. Two merges in one cycle select
+among the first four leaves, the first internal nodes and the first merge's new node; the
+compares of the second merge with that node need its sum, so the sums of every candidate pair
+and their compares with the other heads are computed in parallel and the first merge's choice
+selects among them (no add followed by a compare in one cycle). New nodes go to a queue in
+registers and RAM (first in first out, nondecreasing weights), not into the sorted array, so the
+array only sorts and needs no insert of internal nodes; its cells then take leaves only.
+
 Microarchitecture
 -----------------
 
@@ -256,7 +316,7 @@ module                 function
 =====================  ========================================================================
 ``amp_htb``            lane arbiter, request capture, histogram-read and result multiplexers,
                        buffer rotation, cost stage register, frequency and rank RAMs
-``amp_htb_cost``       cost stage of ``huff = auto``: cost scan, code-length code, dynamic and
+``amp_htb_cost``       cost stage of every request: cost scan, code-length code, dynamic and
                        fixed costs
 ``amp_htb_cscan``      cost scan: four symbols per cycle, code lengths, run-length counts of the
                        code-length sequence, data bits in the dynamic and the fixed code
@@ -266,12 +326,14 @@ module                 function
 ``amp_htb_pq``         insertion sorter and Huffman tree in one array of cells (below)
 ``amp_htb_rank``       rank of every used symbol from the sorter's leaf order, into the rank RAM
 ``amp_htb_blc``        leaves per depth from the tree, length limit, canonical first codes
-``amp_htb_back``       sequence of a request's results, costs, block type, per-lane ``pos``
+``amp_htb_back``       sequence of a request's results, stored cost, block type, per-lane ``pos``
 ``amp_htb_scan``       symbol scan: length of every symbol, canonical codes, ``tbl`` beats,
                        code-length sequence, cost sums
 ``amp_htb_rle``        run-length coder of the code-length sequence into the header RAM
-``amp_htb_cl``         code-length code (a 19-cell ``amp_htb_pq`` and ``amp_htb_blc``), HCLEN
-``amp_htb_hdr``        header bit packer into 32-bit ``hdr`` beats
+``amp_htb_cl``         code-length code (a 19-cell ``amp_htb_pq`` and ``amp_htb_blc``), HCLEN;
+                       one instance, in the cost stage
+``amp_htb_hdr``        header bit packer into 32-bit ``hdr`` beats, beat FIFO holding them until
+                       the table is sent
 =====================  ========================================================================
 
 Sort and tree: one array of cells
@@ -352,10 +414,13 @@ Back end
 
 - ``huff = dynamic``: the ``res`` beat, and from its first cycle one scan over the 316 symbols
   that sends the ``tbl`` beats once ``res`` is taken (length from the rank, code from the first
-  code of its length, incremented per symbol), feeds ``len_ll[0 .. HLIT-1]`` and
-  ``len_d[0 .. HDIST-1]`` to the run-length coder and accumulates ``f * (len + extra)`` and the
-  fixed-code cost; then the code-length code; then the header, beside the three cost cycles
-  and the ``pos`` update.
+  code of its length, incremented per symbol) and feeds ``len_ll[0 .. HLIT-1]`` and
+  ``len_d[0 .. HDIST-1]`` to the run-length coder; the header packer starts once the cost
+  stage's code-length code is in and packs the items as the coder writes them (*Timing*); its
+  beats leave after the last ``tbl`` beat, beside the three cost cycles and the ``pos`` update
+  (the dynamic cost from the cost stage). The back end has no code-length code and no cost
+  sums of its own: the cost stage computes them from the same lengths and counts (the scan
+  reads the frequency word only for the used bit).
 - ``huff = auto``: the cost stage (``amp_htb_cost``: ``amp_htb_cscan`` and ``amp_htb_cl``, on
   the second copy of the frequency RAM and the banked copy of the rank RAM) gives the dynamic
   and fixed costs; the back end computes the stored cost from the lane's ``pos``,
@@ -395,8 +460,12 @@ Back end
   block.
 - The header packer takes one word of four items per cycle through a three-stage pipeline
   (RAM data, each item's bits with its code bit-reversed into stream order, the four joined)
-  into a 128-bit accumulator, and sends a 32-bit beat per cycle while it holds more than 32
-  bits.
+  into a 128-bit accumulator, and moves a 32-bit beat per cycle into its beat FIFO (32 x 39
+  bits in flops: bits, count, last flag) while it holds more than 32 bits. It reads a word only
+  after the run-length coder has written it (the coder's word count, registered; a word written
+  in a cycle is read from the next); the coder writes a partial word only as its last, so a
+  word read before the coder is done holds four items. The FIFO's head goes out on ``hdr`` only
+  after the scan has sent the last ``tbl`` beat.
 
 RAMs
 ~~~~
@@ -425,6 +494,32 @@ bit, 19 x 21 bits) are the unit's largest logic; the unit's synthesis is on the 
 
 Measured latency and rate
 ~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Figures of the present structure (*Timing*: every request runs the cost stage, a
+``huff = dynamic`` request's code-length code comes from it, and the header is packed while the
+table is sent), unit bench (``AMP_HTB_BUILD=... pytest dv/tests/units/htb``, Verilator), no
+backpressure, full alphabets, ``tb_htb_rate``:
+
+- The code-length code from the cost stage (commit 1e9b93a, the header still packed after the
+  last ``tbl`` beat; 22 of 22 tests pass on both configurations): request to ``res`` / last
+  ``tbl`` / last ``hdr`` 427 / 745 / 773 to 781 cycles on server and 427 / 745 / 781 to 816 on
+  bring-up (before: 805 to 818 and 814 to 852); sustained 426.0 cycles per table on server
+  (four lanes) and 427.2 on bring-up (two lanes); the ``huff = auto`` request 550 cycles to
+  ``res`` on server (fixed) and 556 / 923 on bring-up (dynamic), one cycle more than before
+  (the cost stage's start waits one cycle for its context copy; removed by the next change).
+- The header packed while the table is sent (beat FIFO) and the cost stage started on P's
+  context in its first cycle: request to ``res`` / last ``tbl`` / last ``hdr`` 427 / 745 / 755
+  to 757 cycles on server and 427 / 745 / 757 to 764 on bring-up, so the header's last beat
+  now comes 10 to 19 cycles after the last ``tbl`` beat (its beats are ready in the FIFO);
+  sustained 426.0 (server) and 426.1 (bring-up) cycles per table; the ``huff = auto`` request
+  549 cycles to ``res`` on server (fixed) and 555 / 890 on bring-up (dynamic; 922 before these
+  changes).
+
+Against the architecture's budget of 400 cycles (*Latency budget*) both miss by about a factor
+of two; the rate (512) is met.
+
+Earlier figures, of the structure before these changes (the cost stage only under
+``huff = auto``, the back end with its own code-length code after the scan):
 
 Measured in simulation (Verilator) of the unit alone, no backpressure, from the request
 handshake to the last beat of the result (last ``hdr`` beat of a dynamic block, the ``res`` beat

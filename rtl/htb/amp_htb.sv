@@ -426,30 +426,36 @@ module amp_htb
   );
 
   // ---------------------------------------------------------------------------------------------
-  // Cost stage: its context registers are loaded at the start (c_start) and used from the next
-  // cycle, so its start pulse is delayed by one register.
+  // Cost stage: its context is P's in the start cycle (c_start) and the copy from the next cycle
+  // on, while P may take the next request.
   // ---------------------------------------------------------------------------------------------
-  logic c_start_q;
+  logic [1:0] c_buf;
+  logic [CNT_W-1:0] c_m_ll;
+  logic [CNT_W-1:0] c_m_d;
+  logic [HTB_IDX_W-1:0] c_hlit;
+  logic [5:0] c_hdist;
+  logic [MAX_CODE_LEN-1:1][CNT_W-1:0] c_gt_ll;
+  logic [MAX_CODE_LEN-1:1][CNT_W-1:0] c_gt_d;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      c_start_q <= 1'b0;
-    end else begin
-      c_start_q <= c_start;
-    end
-  end
+  assign c_buf   = c_start ? p_buf_q : c_buf_q;
+  assign c_m_ll  = c_start ? p_m_ll_q : c_m_ll_q;
+  assign c_m_d   = c_start ? p_m_d_q : c_m_d_q;
+  assign c_hlit  = c_start ? p_hlit_q : c_hlit_q;
+  assign c_hdist = c_start ? p_hdist_q : c_hdist_q;
+  assign c_gt_ll = c_start ? p_gt_ll_q : c_gt_ll_q;
+  assign c_gt_d  = c_start ? p_gt_d_q : c_gt_d_q;
 
   amp_htb_cost u_cost (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
-    .start_i   (c_start_q),
-    .buf_i     (c_buf_q),
-    .m_ll_i    (c_m_ll_q),
-    .m_d_i     (c_m_d_q),
-    .gt_ll_i   (c_gt_ll_q),
-    .gt_d_i    (c_gt_d_q),
-    .hlit_i    (c_hlit_q),
-    .hdist_i   (c_hdist_q),
+    .start_i   (c_start),
+    .buf_i     (c_buf),
+    .m_ll_i    (c_m_ll),
+    .m_d_i     (c_m_d),
+    .gt_ll_i   (c_gt_ll),
+    .gt_d_i    (c_gt_d),
+    .hlit_i    (c_hlit),
+    .hdist_i   (c_hdist),
     .done_o    (c_done),
     .cost_dyn_o(c_dyn),
     .cost_fix_o(c_fix),

@@ -2,9 +2,9 @@
 // results (copied at start_i) and the cost stage's (amp_htb_cost: costs and code-length code,
 // copied at start_i when pre_ok_i, else at pre_done_i). huff = dynamic: the res beat, and from
 // the same cycle one symbol scan that sends the tbl beats (once res is taken) and feeds the
-// run-length coder, then the header (amp_htb_hdr) with the cost stage's code-length code,
-// beside the costs and pos; the header waits for the cost stage's results if they are not in
-// yet. huff = auto: the results are in at the start; 3 cycles of costs (stored cost, compares,
+// run-length coder, and the header (amp_htb_hdr) with the cost stage's code-length code, packed
+// during the scan from when those results are in and sent after the last tbl beat; the costs
+// and pos follow the scan. huff = auto: the results are in at the start; 3 cycles of costs (stored cost, compares,
 // choice), the res beat, and for a dynamic block the same scan and header. Per lane pos register
 // (0 at a segment's first block, then advanced by the chosen type's cost), updated once per
 // request. The result channels are the requesting lane's (lane_o); done_o pulses after the last
@@ -165,59 +165,59 @@ module amp_htb_back
   logic rle_done;
   logic rle_done_q;
   logic [CNT_W-1:0] n_items;
-  logic [CL_SYMS-1:0][CNT_W-1:0] f_cl;  // not used: the cost stage's code-length code serves
+  logic [6:0] hr_words;
   logic hr_we;
   logic [6:0] hr_addr;
   logic [47:0] hr_wdata;
-  logic [31:0] data_bits;  // not used: the cost stage's costs serve
-  logic [31:0] fixed_bits;
   logic hdr_start;
   logic hdr_done;
   logic tbl_valid;
   logic scan_started_q;  // the scan of the dynamic path runs from the res beat's first cycle
+  logic hdr_started_q;  // the header packer runs
+  logic scan_end;  // the scan and the run-length coder are done, the header started
   logic hdr_done_q;
 
   // huff = dynamic: the scan starts with the res beat; huff = auto: after the res beat of a
-  // block that is dynamic. The header starts when the scan and the run-length coder are done
-  // and the cost stage's code-length code (computed from the same counts) is in.
+  // block that is dynamic. The header packer starts during the scan once the cost stage's
+  // code-length code (computed from the same counts) is in; it reads the run-length coder's
+  // words as they are written and holds its beats until the scan has sent the last tbl beat.
   assign scan_start = (state_q == BK_SCAN_START) ||
       ((state_q == BK_RES) && !auto_q && !scan_started_q);
-  assign hdr_start = (state_q == BK_SCAN) && scan_done_q && rle_done_q && pre_have_q;
+  assign hdr_start = (state_q == BK_SCAN) && pre_have_q && !hdr_started_q;
+  assign scan_end = (state_q == BK_SCAN) && scan_done_q && rle_done_q &&
+      (hdr_started_q || hdr_start);
 
   amp_htb_scan u_scan (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .start_i     (scan_start),
-    .tbl_en_i    (1'b1),
-    .tbl_go_i    (res_sent_q),
-    .stat_en_i   (1'b1),
-    .buf_i       (buf_q),
-    .m_ll_i      (m_ll_q),
-    .m_d_i       (m_d_q),
-    .gt_ll_i     (gt_ll_q),
-    .nc_ll_i     (nc_ll_q),
-    .gt_d_i      (gt_d_q),
-    .nc_d_i      (nc_d_q),
-    .hlit_i      (hlit_q),
-    .hdist_i     (hdist_q),
-    .done_o      (scan_done),
-    .fq_re_o     (fq_re_o),
-    .fq_raddr_o  (fq_raddr_o),
-    .fq_rdata_i  (fq_rdata_i),
-    .rk_re_o     (rk_re_o),
-    .rk_raddr_o  (rk_raddr_o),
-    .rk_rdata_i  (rk_rdata_i),
-    .tbl_valid_o (tbl_valid),
-    .tbl_ready_i (tbl_ready_i),
-    .tbl_sym_o   (tbl_sym_o),
-    .tbl_code_o  (tbl_code_o),
-    .tbl_len_o   (tbl_len_o),
-    .rle_valid_o (rle_valid),
-    .rle_ready_i (rle_ready),
-    .rle_len_o   (rle_len),
-    .rle_last_o  (rle_last),
-    .data_bits_o (data_bits),
-    .fixed_bits_o(fixed_bits)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .start_i    (scan_start),
+    .tbl_en_i   (1'b1),
+    .tbl_go_i   (res_sent_q),
+    .buf_i      (buf_q),
+    .m_ll_i     (m_ll_q),
+    .m_d_i      (m_d_q),
+    .gt_ll_i    (gt_ll_q),
+    .nc_ll_i    (nc_ll_q),
+    .gt_d_i     (gt_d_q),
+    .nc_d_i     (nc_d_q),
+    .hlit_i     (hlit_q),
+    .hdist_i    (hdist_q),
+    .done_o     (scan_done),
+    .fq_re_o    (fq_re_o),
+    .fq_raddr_o (fq_raddr_o),
+    .fq_rdata_i (fq_rdata_i),
+    .rk_re_o    (rk_re_o),
+    .rk_raddr_o (rk_raddr_o),
+    .rk_rdata_i (rk_rdata_i),
+    .tbl_valid_o(tbl_valid),
+    .tbl_ready_i(tbl_ready_i),
+    .tbl_sym_o  (tbl_sym_o),
+    .tbl_code_o (tbl_code_o),
+    .tbl_len_o  (tbl_len_o),
+    .rle_valid_o(rle_valid),
+    .rle_ready_i(rle_ready),
+    .rle_len_o  (rle_len),
+    .rle_last_o (rle_last)
   );
 
   assign tbl_valid_o = tbl_valid;
@@ -235,7 +235,7 @@ module amp_htb_back
     .hr_wdata_o(hr_wdata),
     .done_o    (rle_done),
     .n_items_o (n_items),
-    .f_cl_o    (f_cl)
+    .words_o   (hr_words)
   );
 
   amp_htb_hdr u_hdr (
@@ -251,6 +251,9 @@ module amp_htb_back
     .len_cl_i   (pre_len_cl_q),
     .code_cl_i  (pre_code_cl_q),
     .n_items_i  (n_items),
+    .hr_words_i (hr_words),
+    .hr_fin_i   (rle_done_q),
+    .send_i     (scan_done_q),
     .done_o     (hdr_done),
     .hdr_valid_o(hdr_valid_o),
     .hdr_ready_i(hdr_ready_i),
@@ -262,13 +265,18 @@ module amp_htb_back
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       scan_started_q <= 1'b0;
+      hdr_started_q  <= 1'b0;
       hdr_done_q     <= 1'b0;
     end else if (start_i) begin
       scan_started_q <= 1'b0;
+      hdr_started_q  <= 1'b0;
       hdr_done_q     <= 1'b0;
     end else begin
       if (scan_start) begin
         scan_started_q <= 1'b1;
+      end
+      if (hdr_start) begin
+        hdr_started_q <= 1'b1;
       end
       if (hdr_done) begin
         hdr_done_q <= 1'b1;
@@ -397,7 +405,7 @@ module amp_htb_back
         end
         BK_SCAN_START: state_q <= BK_SCAN;
         BK_SCAN: begin
-          if (hdr_start) begin
+          if (scan_end) begin
             state_q <= auto_q ? BK_HDR : BK_COST0;
           end
         end
@@ -417,10 +425,6 @@ module amp_htb_back
       endcase
     end
   end
-
-  // The scan's cost sums and the run-length coder's counts are not used (the cost stage's serve).
-  logic unused_stats;
-  assign unused_stats = ^{data_bits, fixed_bits, f_cl};
 
   assign lane_o = lane_q;
   assign res_valid_o = (state_q == BK_RES);

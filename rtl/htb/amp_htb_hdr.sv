@@ -1,23 +1,28 @@
 // amp_htb_hdr: header bits of a dynamic block after BTYPE, packed into hdr beats of 32 bits
 // (the last beat holds the rest). Owns the header RAM (four run-length items per word, written
-// by amp_htb_rle). After start_i it pushes HLIT - 257, HDIST - 1, HCLEN - 4 (14 bits), the
-// HCLEN code-length code lengths in the permuted order (at most 30 bits per push), then one
-// word of items per push: each item's code from its most significant bit (bit-reversed into
-// stream order) and its extra bits. Words come through a three-stage pipeline (RAM data, the
-// rendered items, the items joined into one value of up to 56 bits). The accumulator holds 128
-// bits: a push is taken while it holds fewer than 64, and a beat leaves while it holds more than
-// 32 (or the rest after the last push), so pushes and beats each run at one per cycle. Beat
-// payloads are stable while hdr_valid_o is high. done_o pulses with the last beat's handshake.
+// by amp_htb_rle). start_i may come while the coder still writes: after it, it pushes
+// HLIT - 257, HDIST - 1, HCLEN - 4 (14 bits), the HCLEN code-length code lengths in the permuted
+// order (at most 30 bits per push), then one word of items per push, a word only once the coder
+// has written it (hr_words_i) and the last one after hr_fin_i: each item's code from its most
+// significant bit (bit-reversed into stream order) and its extra bits. Words come through a
+// three-stage pipeline (RAM data, the rendered items, the items joined into one value of up to
+// 56 bits). The accumulator holds 128 bits: a push is taken while it holds fewer than 64, and a
+// beat leaves while it holds more than 32 (or the rest after the last push) into a beat FIFO of
+// BQ_DEPTH entries, so pushes and beats each run at one per cycle. The FIFO's beats go out on
+// hdr_* only while send_i (the table's beats are all sent), so the header is packed while the
+// table is sent. Beat payloads are stable while hdr_valid_o is high. done_o pulses with the last
+// beat's handshake.
 module amp_htb_hdr
   import amp_pkg::*;
 #(
   localparam int unsigned ITEM_W = 12,
-  localparam int unsigned HR_AW  = 7,
-  localparam int unsigned NPW    = 4,    // items per header RAM word
+  localparam int unsigned HR_AW = 7,
+  localparam int unsigned NPW = 4,  // items per header RAM word
   localparam int unsigned HR_DEPTH = 80,
   localparam int unsigned CNT_W = $clog2(HTB_SYMS + 1),
   localparam int unsigned ACC_W = 128,
-  localparam int unsigned NACC_W = 8
+  localparam int unsigned NACC_W = 8,
+  localparam int unsigned BQ_DEPTH = 32  // beats held before send_i: a full-alphabet header
 ) (
   input  logic                                           clk_i,
   input  logic                                           rst_ni,
@@ -32,7 +37,10 @@ module amp_htb_hdr
   input  logic [                    4:0]                 hclen_i,
   input  logic [            CL_SYMS-1:0][           2:0] len_cl_i,
   input  logic [            CL_SYMS-1:0][MAX_CL_LEN-1:0] code_cl_i,
-  input  logic [              CNT_W-1:0]                 n_items_i,
+  input  logic [              CNT_W-1:0]                 n_items_i,    // items, final at hr_fin_i
+  input  logic [              HR_AW-1:0]                 hr_words_i,   // words written so far
+  input  logic                                           hr_fin_i,     // every word written
+  input  logic                                           send_i,       // beats may leave
   output logic                                           done_o,
   // Header beats
   output logic                                           hdr_valid_o,
@@ -61,6 +69,9 @@ module amp_htb_hdr
   logic      [          5:0] push_n;
   logic                      pop;
   logic      [     NB_W-1:0] pop_n;
+  logic                      pk_valid;  // a beat of the accumulator
+  logic                      pk_ready;  // the beat FIFO has room
+  logic                      pk_last;
 
   // ---------------------------------------------------------------------------------------------
   // Fixed fields and code-length code lengths
@@ -92,7 +103,6 @@ module amp_htb_hdr
   // ---------------------------------------------------------------------------------------------
   localparam int unsigned NI_W = $clog2(NPW + 1);
 
-  logic [     CNT_W-1:0]       n_words;
   logic [     CNT_W-1:0]       rw_q;  // words read
   logic                        rd_issue;
   logic                        dv_q;
@@ -109,11 +119,13 @@ module amp_htb_hdr
   logic                        r2_push;
   logic [     CNT_W-1:0]       items_left;
 
-  assign n_words = (n_items_i + CNT_W'(NPW - 1)) >> $clog2(NPW);
   assign r2_push = (state_q == HP_ITEMS) && r2v_q && push_ok;
   assign r1_to_r2 = r1v_q && (!r2v_q || r2_push);
   assign d_to_r1 = dv_q && (!r1v_q || r1_to_r2);
-  assign rd_issue = (state_q == HP_ITEMS) && (rw_q < n_words) && (!dv_q || d_to_r1);
+  // Only words the coder has written are read (a word written in a cycle is readable from the
+  // next, when hr_words_i counts it). The coder writes a partial word only as its last one,
+  // with hr_fin_i from the next cycle, so every word read before hr_fin_i holds NPW items.
+  assign rd_issue = (state_q == HP_ITEMS) && (rw_q < CNT_W'(hr_words_i)) && (!dv_q || d_to_r1);
   assign items_left = n_items_i - (rw_q << $clog2(NPW));
 
   amp_ram_1r1w #(
@@ -169,7 +181,7 @@ module amp_htb_hdr
 
   always_ff @(posedge clk_i) begin
     if (rd_issue) begin
-      d_n_q <= (items_left >= CNT_W'(NPW)) ? NI_W'(NPW) : NI_W'(items_left);
+      d_n_q <= (!hr_fin_i || (items_left >= CNT_W'(NPW))) ? NI_W'(NPW) : NI_W'(items_left);
     end
   end
 
@@ -275,12 +287,10 @@ module amp_htb_hdr
 
   logic flush;
   assign flush = (state_q == HP_FLUSH);
-  assign hdr_valid_o = (nacc_q > NACC_W'(32)) || (flush && (nacc_q != '0));
-  assign hdr_bits_o = acc_q[HTB_HDR_W-1:0];
+  assign pk_valid = (nacc_q > NACC_W'(32)) || (flush && (nacc_q != '0));
   assign pop_n = (nacc_q >= NACC_W'(32)) ? NB_W'(32) : NB_W'(nacc_q);
-  assign hdr_nbits_o = pop_n;
-  assign hdr_last_o = flush && (nacc_q <= NACC_W'(32));
-  assign pop = hdr_valid_o && hdr_ready_i;
+  assign pk_last = flush && (nacc_q <= NACC_W'(32));
+  assign pop = pk_valid && pk_ready;
 
   logic [ACC_W-1:0] acc_or;
   assign acc_or = push ? (acc_q | (ACC_W'(push_val) << nacc_q)) : acc_q;
@@ -332,12 +342,12 @@ module amp_htb_hdr
           end
         end
         HP_ITEMS: begin
-          if ((rw_q == n_words) && !dv_q && !r1v_q && !r2v_q) begin
+          if (hr_fin_i && (rw_q == CNT_W'(hr_words_i)) && !dv_q && !r1v_q && !r2v_q) begin
             state_q <= HP_FLUSH;
           end
         end
         HP_FLUSH: begin
-          if (pop && hdr_last_o) begin
+          if (pop && pk_last) begin
             state_q <= HP_IDLE;
           end
         end
@@ -346,5 +356,38 @@ module amp_htb_hdr
     end
   end
 
-  assign done_o = flush && pop && hdr_last_o;
+  // ---------------------------------------------------------------------------------------------
+  // Beat FIFO: beats wait here until the table is sent; a full FIFO stalls the packer
+  // ---------------------------------------------------------------------------------------------
+  localparam int unsigned BQ_W = HTB_HDR_W + NB_W + 1;
+
+  logic                          bq_valid;
+  logic                          bq_pop;
+  logic [              BQ_W-1:0] bq_data;
+  logic [$clog2(BQ_DEPTH+1)-1:0] bq_level;
+
+  amp_fifo_sync #(
+    .WIDTH(BQ_W),
+    .DEPTH(BQ_DEPTH)
+  ) u_bq (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(pk_valid),
+    .push_ready_o(pk_ready),
+    .push_data_i ({pk_last, pop_n, acc_q[HTB_HDR_W-1:0]}),
+    .pop_valid_o (bq_valid),
+    .pop_ready_i (bq_pop),
+    .pop_data_o  (bq_data),
+    .level_o     (bq_level)
+  );
+
+  assign hdr_valid_o = bq_valid && send_i;
+  assign bq_pop = hdr_valid_o && hdr_ready_i;
+  assign hdr_bits_o = bq_data[HTB_HDR_W-1:0];
+  assign hdr_nbits_o = bq_data[HTB_HDR_W+:NB_W];
+  assign hdr_last_o = bq_data[BQ_W-1];
+  assign done_o = bq_pop && hdr_last_o;
+
+  logic unused_bq_level;
+  assign unused_bq_level = ^bq_level;
 endmodule : amp_htb_hdr

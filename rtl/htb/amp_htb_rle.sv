@@ -5,7 +5,7 @@
 // rest gives a 16 (3 .. 5 repeats), an 18 (11 .. 137 zeros), a 17 (3 .. 10 zeros) or up to two
 // single lengths. An entry can emit up to three items; they leave up to two per cycle from a
 // four-slot buffer, and in_ready_o is high while at most three items wait, so the coder takes
-// one entry per cycle but after an entry of three items. Items are counted into f_cl and
+// one entry per cycle but after an entry of three items. Items are counted and
 // written four per word to the header RAM (item 0 in the low bits); done_o pulses after the
 // last word is written.
 module amp_htb_rle
@@ -16,22 +16,22 @@ module amp_htb_rle
   localparam int unsigned HR_AW  = 7,
   localparam int unsigned CNT_W = $clog2(HTB_SYMS + 1)
 ) (
-  input  logic                             clk_i,
-  input  logic                             rst_ni,
-  input  logic                             start_i,
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+  input  logic                  start_i,
   // Code-length sequence
-  input  logic                             in_valid_i,
-  output logic                             in_ready_o,
-  input  logic [           3:0]            in_len_i,
-  input  logic                             in_last_i,
+  input  logic                  in_valid_i,
+  output logic                  in_ready_o,
+  input  logic [           3:0] in_len_i,
+  input  logic                  in_last_i,
   // Header RAM write port
-  output logic                             hr_we_o,
-  output logic [     HR_AW-1:0]            hr_addr_o,
-  output logic [NPW*ITEM_W-1:0]            hr_wdata_o,
+  output logic                  hr_we_o,
+  output logic [     HR_AW-1:0] hr_addr_o,
+  output logic [NPW*ITEM_W-1:0] hr_wdata_o,
   // Result
-  output logic                             done_o,
-  output logic [     CNT_W-1:0]            n_items_o,
-  output logic [   CL_SYMS-1:0][CNT_W-1:0] f_cl_o
+  output logic                  done_o,
+  output logic [     CNT_W-1:0] n_items_o,
+  output logic [     HR_AW-1:0] words_o      // words written
 );
   typedef struct packed {
     logic [4:0] sym;
@@ -205,17 +205,16 @@ module amp_htb_rle
   // ---------------------------------------------------------------------------------------------
   // Counts and header RAM words: items collect in a 3-item register until a word is full
   // ---------------------------------------------------------------------------------------------
-  logic                           last_seen_q;  // the last entry was accepted
-  logic  [        1:0]            part_n_q;  // items collected, 0 .. 3
-  item_t                          part_q                                           [  3];
-  item_t                          word                                             [NPW];
-  logic  [        2:0]            tot;  // collected and emitted items of the cycle
-  logic  [  HR_AW-1:0]            waddr_q;
-  logic  [  CNT_W-1:0]            n_items_q;
-  logic  [CL_SYMS-1:0][CNT_W-1:0] f_cl_q;
-  logic                           fin;
-  logic                           fin_q;
-  logic                           wr_full;
+  logic              last_seen_q;  // the last entry was accepted
+  logic  [      1:0] part_n_q;  // items collected, 0 .. 3
+  item_t             part_q                                           [  3];
+  item_t             word                                             [NPW];
+  logic  [      2:0] tot;  // collected and emitted items of the cycle
+  logic  [HR_AW-1:0] waddr_q;
+  logic  [CNT_W-1:0] n_items_q;
+  logic              fin;
+  logic              fin_q;
+  logic              wr_full;
 
   assign fin = last_seen_q && (ecnt_q == 3'd0) && !fin_q;
   assign tot = 3'(part_n_q) + 3'(n_emit);
@@ -271,13 +270,8 @@ module amp_htb_rle
     if (start_i) begin
       waddr_q   <= '0;
       n_items_q <= '0;
-      f_cl_q    <= '0;
     end else begin
       n_items_q <= n_items_q + CNT_W'(n_emit);
-      for (int unsigned s = 0; s < CL_SYMS; s++) begin
-        f_cl_q[s] <= f_cl_q[s] + CNT_W'((n_emit != 2'd0) && (slot_q[0].sym == 5'(s))) +
-            CNT_W'((n_emit == 2'd2) && (slot_q[1].sym == 5'(s)));
-      end
       if (wr_full || (fin && (part_n_q != '0))) begin
         waddr_q <= waddr_q + HR_AW'(1);
       end
@@ -295,5 +289,5 @@ module amp_htb_rle
 
   assign done_o = fin;
   assign n_items_o = n_items_q;
-  assign f_cl_o = f_cl_q;
+  assign words_o = waddr_q;
 endmodule : amp_htb_rle

@@ -3,11 +3,11 @@
 // code length: 1 + #{L : rank < cnt_gt[L]} for a used symbol, the two one-bit codes of an
 // alphabet with fewer than two used symbols; S2 holds the symbol for its consumers: a tbl beat
 // (tbl_en_i, sent once tbl_go_i is high; the canonical code from the first code of its length,
-// incremented per symbol), the
-// run-length coder (stat_en_i; the entries of the code-length sequence, len_ll[0 .. HLIT-1]
-// then len_d[0 .. HDIST-1]) and the cost accumulators (stat_en_i; f * (len + extra) and the
-// fixed-code cost, multiplied in S3, summed in S4). A stage loads when empty or when its symbol
-// moves on; S2 moves when every consumer takes it. done_o pulses after the last symbol's sums.
+// incremented per symbol) and the
+// run-length coder (the entries of the code-length sequence, len_ll[0 .. HLIT-1] then
+// len_d[0 .. HDIST-1]). The frequency word gives the used bit. A stage loads when empty or
+// when its symbol moves on; S2 moves when every consumer takes it. done_o pulses after the last
+// symbol has left S2. The costs are the cost stage's (amp_htb_cost).
 module amp_htb_scan
   import amp_pkg::*;
 #(
@@ -15,8 +15,7 @@ module amp_htb_scan
   localparam int unsigned CNT_W = $clog2(HTB_SYMS + 1),
   localparam int unsigned NRD = (HTB_SYMS + HIST_RD_N - 1) / HIST_RD_N,
   localparam int unsigned FQ_AW = $clog2(NBUF * NRD),
-  localparam int unsigned RK_AW = $clog2(NBUF * HTB_SYMS),
-  localparam int unsigned ACC_W = 32
+  localparam int unsigned RK_AW = $clog2(NBUF * HTB_SYMS)
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -24,7 +23,6 @@ module amp_htb_scan
   input logic start_i,
   input logic tbl_en_i,
   input logic tbl_go_i,  // tbl beats may leave (the res beat was taken)
-  input logic stat_en_i,
   input logic [1:0] buf_i,
   input logic [CNT_W-1:0] m_ll_i,
   input logic [CNT_W-1:0] m_d_i,
@@ -52,12 +50,8 @@ module amp_htb_scan
   output logic rle_valid_o,
   input logic rle_ready_i,
   output logic [3:0] rle_len_o,
-  output logic rle_last_o,
-  // Sums, valid at done_o
-  output logic [ACC_W-1:0] data_bits_o,  // sum f * (len + extra)
-  output logic [ACC_W-1:0] fixed_bits_o  // sum f * (fixed len + extra)
+  output logic rle_last_o
 );
-  localparam int unsigned XB_W = 5;  // len + extra bits, at most 15 + 13
 
   logic                 active_q;
   logic [    CNT_W-1:0] s_q;  // next symbol to issue
@@ -72,17 +66,9 @@ module amp_htb_scan
   logic                 v2_q;
   logic [HTB_IDX_W-1:0] s2_q;
   logic [          3:0] len2_q;
-  logic [   HIST_W-1:0] f2_q;
   logic                 alph2_q;
   logic                 inc2_q;  // entry of the code-length sequence
   logic                 last2_q;  // last entry of the sequence
-  // S3: products
-  logic                 v3_q;
-  logic [    ACC_W-1:0] p_data_q;
-  logic [    ACC_W-1:0] p_fix_q;
-  // Sums
-  logic [    ACC_W-1:0] acc_data_q;
-  logic [    ACC_W-1:0] acc_fix_q;
 
   // ---------------------------------------------------------------------------------------------
   // S0: reads
@@ -193,7 +179,7 @@ module amp_htb_scan
   logic [  MAX_CODE_LEN:1][MAX_CODE_LEN-1:0] nc_d_q;
   logic [MAX_CODE_LEN-1:0]                   code2;
 
-  assign rle_need = stat_en_i && inc2_q;
+  assign rle_need = inc2_q;
   assign tbl_ok = !tbl_en_i || (tbl_go_i && tbl_ready_i);
   assign rle_ok = !rle_need || rle_ready_i;
   assign adv2 = v2_q && tbl_ok && rle_ok;
@@ -215,7 +201,6 @@ module amp_htb_scan
     if (adv1) begin
       s2_q    <= s1_q;
       len2_q  <= len1;
-      f2_q    <= f1;
       alph2_q <= alph1;
       inc2_q  <= inc1;
       last2_q <= last1;
@@ -239,83 +224,13 @@ module amp_htb_scan
   end
 
   assign tbl_valid_o = v2_q && tbl_en_i && tbl_go_i && rle_ok;
-  assign tbl_sym_o   = s2_q;
-  assign tbl_code_o  = code2;
-  assign tbl_len_o   = len2_q;
+  assign tbl_sym_o = s2_q;
+  assign tbl_code_o = code2;
+  assign tbl_len_o = len2_q;
 
   assign rle_valid_o = v2_q && rle_need && tbl_ok;
-  assign rle_len_o   = len2_q;
-  assign rle_last_o  = last2_q;
+  assign rle_len_o = len2_q;
+  assign rle_last_o = last2_q;
 
-  // ---------------------------------------------------------------------------------------------
-  // S3, S4: costs
-  // ---------------------------------------------------------------------------------------------
-  logic [XB_W-1:0] xb2;  // extra bits of the symbol
-  logic [XB_W-1:0] flen2;  // fixed-code length
-  logic [HTB_IDX_W-1:0] x2;
-  logic [XB_W-1:0] nb_data;  // bits per occurrence: code and extra
-  logic [XB_W-1:0] nb_fix;
-  logic [HIST_W+XB_W-1:0] prod_data;  // 15 x 5 bits
-  logic [HIST_W+XB_W-1:0] prod_fix;
-
-  assign x2 = alph2_q ? (s2_q - HTB_IDX_W'(LITLEN_SYMS)) : s2_q;
-
-  always_comb begin
-    xb2 = '0;
-    if (alph2_q) begin
-      if (x2 >= HTB_IDX_W'(4)) begin
-        xb2 = XB_W'((x2 >> 1) - HTB_IDX_W'(1));
-      end
-    end else if ((x2 >= HTB_IDX_W'(265)) && (x2 <= HTB_IDX_W'(284))) begin
-      xb2 = XB_W'((x2 - HTB_IDX_W'(261)) >> 2);
-    end
-  end
-
-  always_comb begin
-    if (alph2_q) begin
-      flen2 = XB_W'(5);
-    end else if (x2 < HTB_IDX_W'(144)) begin
-      flen2 = XB_W'(8);
-    end else if (x2 < HTB_IDX_W'(256)) begin
-      flen2 = XB_W'(9);
-    end else if (x2 < HTB_IDX_W'(280)) begin
-      flen2 = XB_W'(7);
-    end else begin
-      flen2 = XB_W'(8);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      v3_q <= 1'b0;
-    end else begin
-      v3_q <= adv2 && stat_en_i;
-    end
-  end
-
-  assign nb_data = XB_W'(len2_q) + xb2;
-  assign nb_fix = flen2 + xb2;
-  assign prod_data = (HIST_W + XB_W)'(f2_q) * (HIST_W + XB_W)'(nb_data);
-  assign prod_fix = (HIST_W + XB_W)'(f2_q) * (HIST_W + XB_W)'(nb_fix);
-
-  always_ff @(posedge clk_i) begin
-    if (adv2 && stat_en_i) begin
-      p_data_q <= ACC_W'(prod_data);
-      p_fix_q  <= ACC_W'(prod_fix);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (start_i && stat_en_i) begin
-      acc_data_q <= '0;
-      acc_fix_q  <= '0;
-    end else if (v3_q) begin
-      acc_data_q <= acc_data_q + p_data_q;
-      acc_fix_q  <= acc_fix_q + p_fix_q;
-    end
-  end
-
-  assign done_o = active_q && (s_q == CNT_W'(HTB_SYMS)) && !v1_q && !v2_q && !v3_q;
-  assign data_bits_o = acc_data_q;
-  assign fixed_bits_o = acc_fix_q;
+  assign done_o = active_q && (s_q == CNT_W'(HTB_SYMS)) && !v1_q && !v2_q;
 endmodule : amp_htb_scan
