@@ -90,11 +90,18 @@ synth``'s script), setup at the slow corner before placement, raw / buffered:
   2.050 to 2.107 B/cycle over their segments, but segment 0 alone, from its command to its last
   input beat, 1.992; the whole job runs at 6.907 B/cycle from doorbell to record, below the
   8 B/cycle that four lanes at 2 would give.
-- Table builder under ``huff = auto``: a block that ends dynamic takes 922 cycles from request
-  to the end of its result (``tb_htb_rate`` on bring-up, its one auto request; 932 to 943 on both
-  configurations in a modified copy of the test, not committed, in which every auto block ends
-  dynamic) against the architecture's budget of about 900; ``huff = dynamic`` (818 / 852 cycles
-  worst, server / bring-up) is within it, and the requirements' 4 KiB dynamic target is met.
+- Table builder latency: the architecture's budget is 400 cycles from request to the end of the
+  result for full alphabets, under ``huff = dynamic`` and ``huff = auto`` (architecture,
+  "Multi-lane output placement and the segment conveyor", decision 2). Measured (unit
+  ``tb_htb_rate``): ``huff = dynamic`` 757 cycles worst on server and 764 on bring-up (818 and
+  852 before the header was packed during the table), ``huff = auto`` ending dynamic 890 on
+  bring-up (its one auto request; 922 before); the rate, 426.0 and 426.1 cycles per table, meets
+  the 512 budget. The budget cannot be met behind the present result port (one ``tbl`` beat per
+  cycle, 316 of them, then the header) with a tree of one merge per cycle: the table builder
+  page, "Latency budget", gives the figures and the structure that fits (four entries per
+  ``tbl`` beat, a change of ``amp_htb_if``, the encoder's table loader and the unit bench's
+  encoder agent; two tree merges per cycle; eight counters per cycle into the sorter). None of
+  it is built.
 
 Failing tests
 -------------

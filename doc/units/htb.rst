@@ -283,17 +283,16 @@ cycle or more. A pipeline that fits, for full alphabets:
 stage                                                      cycles      state in this RTL
 =========================================================  ==========  =======================
 request, histogram read and sort, 8 counters per cycle     about 45    4 per cycle (86)
-literal/length tree, two merges per cycle (distance beside) about 143  one per cycle, distance
+literal/length tree, 2 merges per cycle, distance beside   about 143   one per cycle, distance
                                                                        after (314)
 length counts, limit, first codes                          about 25    about 25
 ``res`` beat                                               3           3
 ``tbl`` beats, four entries per beat                       79          one per beat (316)
 header beats, run-length items and code-length code
-prepared during the ``tbl`` beats                          about 42    code-length code
-                                                                       prepared (cost stage);
-                                                                       items packed after the
-                                                                       last ``tbl`` beat
-total                                                      about 340   about 780 to 800
+prepared during the ``tbl`` beats                          about 42    as here (up to 32 beats
+                                                                       held; 10 to 19 cycles
+                                                                       in the bench)
+total                                                      about 340   757 to 764 measured
 =========================================================  ==========  =======================
 
 The tree of two merges per cycle: the sorted leaves and the internal nodes are two queues; a

@@ -152,8 +152,8 @@ clock; fixed seeds), or by `make synth`.
 | level best, 512 KiB mix, prime 8K, lanes 4, huff=dynamic, doorbell to record; per lane (its segments' bytes over their cycles) | 6.907 B/cycle; 2.050-2.107 B/cycle | 1.296 B/cycle; segments 0.66-1.00 | per lane 2 / 1 | `tb_compress_best_mix` |
 | level best output size on that job against zlib level 6 / level 9 / this block's default level | 108.6 % / 108.8 % / 94.8 % | 113.3 % of level 6 | at most 105 % of level 6 (server) | `tb_compress_best_mix` |
 | match lane priming (prime bytes per cycle, middle half of the prime) | 16.000 B/cycle (64.0 cycles per KiB) | 8.000 B/cycle (128.0-128.1 cycles per KiB) | twice the search rate | unit `tb_mlane_prime_rate` |
-| table builder, full alphabets, huff=dynamic: latency / sustained | 818 cycles / 426 cycles per table | 852 / 427 | about 900 / 512 | unit `tb_htb_rate` |
-| table builder, huff=auto block that ends dynamic: request to end of result | - | 922 cycles | about 900 | unit `tb_htb_rate` |
+| table builder, full alphabets, huff=dynamic: latency / sustained | 757 cycles / 426.0 cycles per table | 764 / 426.1 | 400 / 512 | unit `tb_htb_rate` |
+| table builder, huff=auto block that ends dynamic: request to end of result | - | 890 cycles | 400 | unit `tb_htb_rate` |
 | inflate, zlib level-6 mix, both lanes busy, 200-cycle memory | 3.21 B/cycle per lane | - | 3 | `tb_inflate_throughput` |
 | inflate lane alone: level-6 text / binary | 5.40 / 3.60 B/cycle | same | - | unit `tb_ilane_rate_dynamic` |
 | read DMA, one requester, 200-cycle latency | 32.00 B/cycle | - | 95 % of 32 | unit `tb_rdma_throughput` |
