@@ -512,7 +512,17 @@ backpressure, full alphabets, ``tb_htb_rate``:
   now comes 10 to 19 cycles after the last ``tbl`` beat (its beats are ready in the FIFO);
   sustained 426.0 (server) and 426.1 (bring-up) cycles per table; the ``huff = auto`` request
   549 cycles to ``res`` on server (fixed) and 555 / 890 on bring-up (dynamic; 922 before these
-  changes).
+  changes). All 22 tests of the bench pass on both configurations (commit 6b0f5e1, with the
+  cost stage hand-over checker bound); ``tb_htb_auto`` (real inputs, backpressure) delivers 15
+  results in 5,779 cycles on server and 37 in 14,354 on bring-up (6,037 and 15,059 before).
+- Top level, bring-up only (a build of commit 6b0f5e1; ``pytest dv/tests/top/test_top.py -k
+  "bringup and (compress_dynamic or compress_htb_contend or compress_huff_corner or
+  compress_latency)"``): ``tb_compress_dynamic``, ``_htb_contend``, ``_huff_corner``,
+  ``_latency`` and ``_latency_dyn`` pass. ``_latency_dyn``: 2,521, 2,900 and 3,311 cycles from
+  doorbell to record (text, binary, mixed; 2,582, 2,992 and 3,382 before); ``_latency``
+  (``huff = fixed``) 1,463 to 1,627, as before; ``_htb_contend`` 2 of 2 lanes requesting in one
+  cycle in both rounds. The server configuration was not built or run at the top level with
+  these changes.
 
 Against the architecture's budget of 400 cycles (*Latency budget*) both miss by about a factor
 of two; the rate (512) is met.
