@@ -234,7 +234,7 @@ Figures measured in simulation are in *Measured latency and rate*. The structure
   8 for the length loop (they run beside the other alphabet's merges), then 3 cycles.
 - Back end, ``huff = dynamic``: the ``res`` beat 2 cycles after the front end is done, the
   first ``tbl`` beat 3 cycles after it, then one ``tbl`` beat per cycle (316), then the header
-  beats at one per cycle, ``ceil(header bits / 32)`` of them, the first in the cycle after the
+  beats at one per cycle, ``ceil(header bits / 32)`` of them, the first two cycles after the
   last ``tbl`` beat. The header is packed while the ``tbl`` beats are sent: its code-length
   code comes from the cost stage, which started with the back end and takes at most about 135
   cycles (79 groups, 5 of pipeline, the code-length code, 2); from then the packer takes the
@@ -426,7 +426,7 @@ Back end
   chooses the type, advances ``pos``, sends ``res`` and, for a dynamic block, runs the scan
   and the header as under ``huff = dynamic`` (without a second ``pos`` update), the header
   with the cost stage's code-length code (``len_cl``, codes and ``HCLEN``, 195 bits copied
-  with the request), so the header follows the scan at once.
+  with the request), so the header is packed during the scan as under ``huff = dynamic``.
 - The run-length coder emits greedily as the specification's loop does, from the runs of the
   sequence: a run of a non-zero value sends the value first and a ``16`` at every 6 repeats, a
   run of zeros an ``18`` at every 138; at the end of a run the rest gives one ``16``, ``17`` or
