@@ -127,7 +127,8 @@ access:
    else ``BAD_ADDRESS``.
 4. The format code ``{fmt_hi, fmt}`` is at most 4, and 4 (Zstandard) only with DECOMPRESS,
    else ``BAD_FORMAT``. A format that the build does not yet decode or encode ends the same
-   way (*LZ4 and Zstandard jobs*).
+   way (*LZ4 and Zstandard jobs*): in this release LZ4 COMPRESS (no LZ4 encoder) and every
+   Zstandard job (no Zstandard decoder) are ``BAD_FORMAT``; LZ4 DECOMPRESS is accepted.
 5. COMPRESS: ``level`` at most 2, else ``BAD_LEVEL``.
 6. COMPRESS: ``huff`` at most 2, else ``BAD_HUFF``.
 7. COMPRESS: ``lanes`` is 0, 1, 2 or 4, else ``BAD_LANES``.
@@ -191,7 +192,19 @@ definition; each section of the unit pages that builds them refers to this one.
   blocks with no frame and no size prefix. A job is a whole block: ``flag_first`` and
   ``flag_last`` set, no dictionary. Compress runs a job whole on one lane (``lanes`` 0 or 1,
   no prime); the record's ``checksum`` is the CRC-32 of the input. Decompress accepts offsets
-  1 to 65,535; a match that reaches before the job's first output byte is ``LZ4_OFFSET_FAR``.
+  1 to 65,535; a match that reaches before the job's first output byte is ``LZ4_OFFSET_FAR``;
+  the record's ``checksum`` is the CRC-32 of the output. The inflate lane page (*LZ4 decoder*)
+  lists each error's condition and the field whose first bit ``err_bit_offset`` gives: the
+  offset field for ``LZ4_OFFSET_ZERO`` and ``LZ4_OFFSET_FAR``; for ``LZ4_TRUNCATED`` the field
+  the source ends in (the literal run, the offset, a missing length byte; 0 for an empty
+  source); the end of the source for ``LZ4_END_RULE`` (the source ends after a match: end
+  condition 1 of the block format; conditions 2 and 3 are not checked, as decoding can go on);
+  the length byte that passes ``2^24 - 1`` for ``LZ4_LENGTH``. On a data error
+  ``bytes_consumed`` is the position of the failing sequence's token, and the bytes of the
+  sequences before it (and the literals present of a cut literal run) are written and counted
+  in ``bytes_produced``. In this release an offset above 32,768 that does not reach before the
+  output (it needs far history, not built) ends the job with ``UNSUPPORTED`` /
+  ``LZ4_OFFSET_FAR`` at the offset field.
 - Zstandard (format 4), decompress only: one or more frames ("Zstandard Compression Format"),
   skippable frames skipped, dictionary ID zero only, ``Window_Size`` up to 8 MiB. The
   record's ``checksum`` is the low 32 bits of the XXH64 of the output (over all frames, seed

@@ -477,6 +477,20 @@ Rows of the formats page's *Preset dictionaries* and validation checks 2, 3, 10 
        jobs whose first job carries D, cut inside DICTID and before FLG, with the context
        record against the model (``dict_len``, ``dict_id``, the history with D)
      - exists
+   * - LZ4 block decompress (formats page, *LZ4 and Zstandard jobs*; inflate lane page, *LZ4
+       decoder*): lz4-package blocks, default and high-compression modes, 0 to 32,768 bytes;
+       overlapping copies at offsets 1 to 15; long literal and match lengths; every LZ4 error
+       on a hand-written block with the queue going on; LZ4 validation (``LZ4_OPTION``,
+       ``BAD_FORMAT``); LZ4 and zlib jobs on both lanes at once; the rate on 32 KiB jobs
+     - ``tb_lz4_inflate``
+     - outputs against the lz4 package's input, checksum against ``zlib.crc32``; checker
+       ``amp_ilane_lz4_chk`` cover points (a copy part of a long match, each error code)
+     - exists
+   * - LZ4 far history: offsets 32,769 to 65,535, 40 KiB to 512 KiB blocks, a far read waiting
+       for its B responses, the 6 B/cycle rate target on the 512 KiB mix
+     - ``tb_lz4_far``
+     - fails: far history is not built (known issues)
+     - exists
    * - Invalid dictionary descriptors and read errors on D
      - ``tb_dict_invalid``; model ``test_model_dict``
      - ``dict_len`` 0, 32769, 65535 and a decompress without ``flag_first`` (BAD_DICT), gzip

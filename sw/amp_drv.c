@@ -29,8 +29,9 @@ int amp_queue_init(struct amp_queue *q, struct amp_dev *dev, unsigned qid, struc
 
 int amp_desc_dict(struct amp_desc *d, uint64_t dict_iova, uint32_t dict_len) {
   uint32_t op = d->ctrl & 0xFu;
-  uint32_t fmt = (d->ctrl >> 4) & 0x3u;
-  if ((op != AMP_OP_COMPRESS && op != AMP_OP_DECOMPRESS) || fmt == AMP_FMT_GZIP ||
+  uint32_t fmt = AMP_CTRL_FMT(d->ctrl);
+  /* gzip has no field for a dictionary; LZ4 and Zstandard jobs take none. */
+  if ((op != AMP_OP_COMPRESS && op != AMP_OP_DECOMPRESS) || fmt >= AMP_FMT_GZIP ||
       dict_len == 0 || dict_len > AMP_DICT_MAX || (dict_iova >> 48) != 0 ||
       (op == AMP_OP_DECOMPRESS && (d->ctrl & AMP_FLAG_FIRST) == 0)) {
     return -1;

@@ -28,8 +28,9 @@ int amp_queue_init(struct amp_queue *q, struct amp_dev *dev, unsigned qid, struc
                    uint64_t ring_iova, unsigned log2_size, uint64_t msi_addr, uint32_t msi_data);
 int amp_post(struct amp_queue *q, const struct amp_desc *descs, size_t count);
 /* Names a preset dictionary in a COMPRESS or DECOMPRESS descriptor (ctrl already set): fails for
- * gzip, a length outside 1 .. AMP_DICT_MAX, an address past 48 bits, or a DECOMPRESS without
- * AMP_FLAG_FIRST (the checks the device makes, formats page "Descriptor validation"). */
+ * gzip, LZ4 or Zstandard, a length outside 1 .. AMP_DICT_MAX, an address past 48 bits, or a
+ * DECOMPRESS without AMP_FLAG_FIRST (the checks the device makes, formats page "Descriptor
+ * validation"). */
 int amp_desc_dict(struct amp_desc *d, uint64_t dict_iova, uint32_t dict_len);
 uint32_t amp_head(const struct amp_queue *q);
 int amp_cmpl_done(const volatile struct amp_cmpl *c);

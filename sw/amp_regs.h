@@ -169,15 +169,21 @@
 #define AMP_FMT_RAW         0u
 #define AMP_FMT_ZLIB        1u
 #define AMP_FMT_GZIP        2u
+#define AMP_FMT_LZ4         3u /* LZ4 block, no frame: a whole block per job, first and last */
+#define AMP_FMT_ZSTD        4u /* Zstandard frames, decompress only (not yet decoded: BAD_FORMAT) */
 #define AMP_LEVEL_FAST      0u
 #define AMP_LEVEL_DEFAULT   1u
 #define AMP_LEVEL_BEST      2u
 #define AMP_HUFF_FIXED      0u
 #define AMP_HUFF_DYNAMIC    1u
 #define AMP_HUFF_AUTO       2u
+/* fmt is the format code (AMP_FMT_*): its low two bits go to bits 5:4, its bit 2 to fmt_hi
+ * (bit 13). */
 #define AMP_CTRL(op, fmt, level, huff, lanes)                                        \
-  ((uint32_t)(op) | ((uint32_t)(fmt) << 4) | ((uint32_t)(level) << 6) |              \
-   ((uint32_t)(huff) << 8) | ((uint32_t)(lanes) << 10))
+  ((uint32_t)(op) | (((uint32_t)(fmt) & 0x3u) << 4) | ((uint32_t)(level) << 6) |     \
+   ((uint32_t)(huff) << 8) | ((uint32_t)(lanes) << 10) |                             \
+   ((((uint32_t)(fmt) >> 2) & 0x1u) << 13))
+#define AMP_CTRL_FMT(ctrl)  ((((ctrl) >> 4) & 0x3u) | ((((ctrl) >> 13) & 0x1u) << 2))
 #define AMP_FLAG_FIRST      (1u << 16)
 #define AMP_FLAG_LAST       (1u << 17)
 #define AMP_FLAG_IRQ        (1u << 18)
@@ -251,6 +257,14 @@ struct amp_jtrace_rec {
 #define AMP_ST_OUTPUT_OVERFLOW 0x05u
 #define AMP_ST_ABORTED         0x06u
 #define AMP_ST_DATA_ERR        0x07u
+
+/* Error codes of LZ4 jobs (the others: formats page, "Error codes") */
+#define AMP_ERR_LZ4_OPTION      0x0Cu /* validation: dictionary, stateful, or compress options */
+#define AMP_ERR_LZ4_OFFSET_ZERO 0x50u
+#define AMP_ERR_LZ4_OFFSET_FAR  0x51u
+#define AMP_ERR_LZ4_TRUNCATED   0x52u
+#define AMP_ERR_LZ4_END_RULE    0x53u
+#define AMP_ERR_LZ4_LENGTH      0x54u
 
 _Static_assert(sizeof(struct amp_desc) == 64, "descriptor is 64 bytes");
 _Static_assert(sizeof(struct amp_cmpl) == 64, "completion record is 64 bytes");

@@ -9,7 +9,8 @@ fixed by the decompression semantics page; this page describes how the lane does
 
 Release scope: stored, fixed-Huffman and dynamic-Huffman blocks; stateless and stateful jobs
 (context record restore and save through the lane's own read and write DMA ports); preset
-dictionaries (the history load below, through the context read port).
+dictionaries (the history load below, through the context read port); LZ4 blocks with offsets
+up to 32,768 (section "LZ4 decoder"; far history, for offsets up to 65,535, is not built).
 
 Ports and parameters
 --------------------
@@ -626,6 +627,162 @@ the job's CRC; Adler-32 takes ``len mod 65521`` by a bit-serial remainder (32 cy
 conditional subtraction per bit), its product with the low half (16 cycles), then the sums with
 conditional subtractions. At most 4 x 33 + 2 cycles. The trailer compares and the record use
 the combined values; ISIZE compares with ``out_total + bytes_produced`` modulo ``2^32``.
+
+LZ4 decoder (``amp_ilane_lz4``)
+-------------------------------
+
+Format: the LZ4 block of the formats page (*LZ4 and Zstandard jobs*; "LZ4 Block Format
+Description", sections "Compressed block format" and "End of block conditions"). An LZ4 job
+(format code 3, ``flag_first`` and ``flag_last``) runs ``amp_ilane_lz4`` in place of the
+Deflate decoder: the lane registers the format at the job's start (``lz4_q``), holds the
+Deflate decoder cleared through the job (and the LZ4 parser through every other job), and
+joins the two decoders' consumptions and command pushes by an OR, so the bit reader's late
+path gains no select. Job control, input buffer, bit reader, command FIFO, copy engine,
+history, output stage, checksum and result are those of a Deflate job; the job has no context
+restore, history load or save. The record's checksum is the CRC-32 of the output (the lane's
+``cks`` selects Adler-32 only for zlib).
+
+Fields. The source starts at a byte boundary and every field is whole bytes, so the window
+holds ``nb = bcnt / 8`` bytes. One field per cycle, each taken when its bytes are in the
+window:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - state
+     - step
+   * - ``L_TOK``
+     - the token (literal nibble, match nibble). With no literals and three bytes present the
+       offset behind it is taken in the same cycle (24 bits late); else 8 bits late, to
+       ``L_LLEN`` (nibble 15), ``L_LIT`` or ``L_OFF`` (no literals).
+   * - ``L_LLEN``
+     - one literal-length byte (8 bits late); 255 stays.
+   * - ``L_LIT``
+     - ``min(left, nb, 16)`` literals as one literal command, consumed as whole bytes known
+       from registers (the early part, as the stored-block copy). When the run ends with the
+       offset's two bytes in the window behind it (at most 14 literals left), the offset is
+       taken in the same cycle (the offset bytes selected by the registered count); else
+       ``L_OFF`` follows.
+   * - ``L_OFF``
+     - the offset (16 bits late); or, with no byte left at the end of the source, the end of
+       the block (the last sequence has no match).
+   * - ``L_MLEN``
+     - one match-length byte (8 bits late); 255 stays.
+   * - ``L_MCPY``
+     - a match longer than 258 bytes: copy commands of 256 bytes at the same distance while
+       more than 258 are left, then the rest (3 to 258), one a cycle.
+   * - ``L_END``
+     - the end command, after the pending copy; then nothing until the job ends.
+
+Every decision starts from registers: the window (the bit reader's head and buffer), the count
+``bcnt``, the FIFO level, the run's remaining count. The late consumption is 8, 16 or 24 bits
+(``cons_late2``; ``cons_late1`` is 0), the early one the literal run's bytes with the two offset
+bytes when they are taken with it (at most 16 bytes); the two are never both non-zero.
+
+Pending copy. A match of at most 258 bytes whose last field has been parsed is held for one
+cycle in the pending register (length, offset, the offset field's bit position, its sequence's
+token position) and pushed in the next cycle (later when the FIFO is full) beside the parse of
+the next field: the token of the next sequence, a length byte or an offset. A state that pushes
+(``L_LIT``, ``L_MCPY``, ``L_END``) waits while a copy is pending, so the commands stay in
+stream order, and a field that would set a new pending copy waits until the register is free.
+A sequence of up to 14 literals and a match of up to 18 bytes thus takes two cycles (``L_TOK``,
+``L_LIT``), and one without literals one cycle.
+
+Offset checks, at the push of a copy (the pending one, or each part in ``L_MCPY``) against
+``prod``, the bytes pushed before it (a 17-bit count saturating at 65,536), in this order:
+offset 0 is ``LZ4_OFFSET_ZERO``; an offset above ``prod`` (reaching before the job's first
+output byte) is ``LZ4_OFFSET_FAR``, both ``DATA_ERR`` at the offset field's first bit; an
+offset above 32,768 that does not reach before the output needs far history (section "Far
+history"), which is not built: the job ends with ``UNSUPPORTED`` / ``LZ4_OFFSET_FAR`` at the
+offset field's first bit. The copy engine's own distance check (``DIST_TOO_FAR``) therefore
+never fires for LZ4. A copy command is pushed only with a distance of 1 to 32,768 and a length
+of 3 to 258; overlapping copies (offsets 1 to 15, and any offset below the length) are the copy
+engine's replicated and recent-register copies, as for Deflate.
+
+Errors. A failing field pushes the end command in place of its own command; the command FIFO
+and the copy engine put the bytes of every earlier command out first. A pending copy's bad
+offset precedes any error of a later field parsed beside it. Codes, offsets (bits of the
+source) and ``bytes_consumed`` (the position of the failing sequence's token: the source up to
+the end of the last complete sequence):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - error
+     - when
+     - ``err_bit_offset``
+   * - ``LZ4_OFFSET_ZERO``
+     - an offset of 0
+     - the offset field's first bit
+   * - ``LZ4_OFFSET_FAR``
+     - an offset above the bytes produced before the match
+     - the offset field's first bit
+   * - ``LZ4_TRUNCATED``
+     - the source ends inside a sequence: inside the literal run, inside the offset, or where
+       a literal-length or match-length byte must follow (after a 255 or a nibble of 15); an
+       empty source (no token)
+     - the literal run's first byte; the offset's first byte; the missing length byte (each
+       length byte is a field); 0
+   * - ``LZ4_END_RULE``
+     - the source ends after a sequence's match, where a token would start (the last sequence
+       is not literals only: end condition 1)
+     - the end of the source (``8 * src_len``); ``bytes_consumed`` ``src_len``
+   * - ``LZ4_LENGTH``
+     - a literal or match length that would pass ``2^24 - 1`` (the lane's 24-bit counters;
+       the block format sets no limit and recommends at least 4 MB)
+     - the length byte that would pass it
+   * - ``OUTPUT_OVERFLOW``
+     - output past ``dst_cap`` (the output stage, as for Deflate)
+     - 0
+
+End conditions 2 and 3 of the block format (the last five bytes are literals; the last match
+starts at least twelve bytes before the end) are not checked: decoding can go on where they are
+broken, and the output is defined by the sequences alone. A last sequence whose token has a
+match nibble other than 0 is accepted (the nibble is not used). A truncation on a source read
+that ended with an AXI error is ``AXI_RD_ERR`` as for Deflate. On an error the literals and
+copies before the failing field are written (for a cut literal run, the literals present);
+``bytes_produced`` counts them.
+
+Rate, by construction (read and write ports at full rate): the parser gives a sequence with up
+to 14 literals and a match of 4 to 18 bytes in two cycles, a sequence without literals in one,
+a longer literal run 16 bytes per cycle, one cycle per length byte; the copy engine spends one
+cycle on each literal command and ``ceil(length / 16)`` on each copy command, which is the limit
+on typical blocks (a sequence of ``l`` literals and an ``m``-byte match costs it ``1 +
+ceil(m / 16)`` cycles for ``l + m`` output bytes). Measured: ``tb_lz4_inflate`` prints the rate
+on 32 KiB jobs (below, "Timing and rates").
+
+Halt: an LZ4 block has no block boundary; the halt request does not stop an LZ4 job (the lane
+is stopped only when idle).
+
+Far history
+-----------
+
+Not built in this release: an LZ4 match whose offset is above 32,768 and not above the bytes
+produced ends the job with ``UNSUPPORTED`` / ``LZ4_OFFSET_FAR`` (section "LZ4 decoder"). The
+design below is the one to build (architecture, "Far history").
+
+- Port: one far-history read port of the read DMA per inflate lane (``RD_FAR<l>``, after the
+  other ports in the top's port map, with a reserved minimum of at least one burst and its
+  reorder-buffer share, read DMA page), commands of 1 to 258 bytes at ``dst_addr + p - offset``
+  (``p`` the output position of the match), no gather list.
+- Durable offset: the write DMA reports per open stream the number of its first bytes whose B
+  responses have all returned (write DMA page, "Durable offset"). A far read of bytes ``[a, a +
+  n)`` of the output is issued only when ``a + n`` is at most the durable offset; a
+  read-after-write hazard is never left to the memory. A checker bound on the port asserts it.
+- Decode ahead: the parser pushes into a far command queue (a RAM of ``FAR_DEPTH`` commands in
+  stream order) instead of the 4-entry FIFO; a far copy issues its read when it enters the
+  queue (once durable) and its returned bytes wait in a far data buffer; the copy engine takes
+  commands from the queue head, a far copy's bytes from the data buffer as literal beats. The
+  queue must hold, ahead of a far copy, the copy engine's work for one read latency and the
+  read DMA's own cycles (about 250 cycles at 200-cycle memory); every command takes the copy
+  engine at least one cycle, so 256 entries hide the latency even for a run of one-cycle
+  commands, provided the parser has run that far ahead (it parses faster than the copy engine
+  executes on typical blocks: two cycles per sequence against ``1 + ceil(m / 16)``). Depth 256
+  (``FAR_DEPTH``), a RAM behind ``amp_ram_1r1w`` of about 256 x 200 bits.
+- Bytes 32,768 or more back have been written at least ``32768 / 16`` cycles of output earlier
+  and are normally durable; a far copy that is not yet durable waits at the queue head.
 
 Pipeline and timing
 -------------------

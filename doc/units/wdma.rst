@@ -294,6 +294,28 @@ with the first failing response, a *closed* flag and a count of its bursts not y
 taken). The status of the oldest slot is valid when it is closed and the count is zero. The ID
 table maps each outstanding ID to its port and slot.
 
+Durable offset (for far history)
+--------------------------------
+
+Specified for the inflate lanes' far history (inflate lane page, "Far history"; architecture,
+"Far history"); not built in this release, and no port has the output yet.
+
+Each data writer port gains an output ``dur_bytes`` (``LEN_W`` bits) with ``dur_valid``: for
+the port's oldest stream that is open or awaiting its status, the number of its first bytes
+whose B responses have all returned. It counts in whole bursts, in issue order: a burst's bytes
+(the stream's bytes in its block) are added when its B response has returned and every earlier
+burst of the stream has been added, so a burst answered out of order waits for the older ones
+(the port's bursts go out under several IDs, whose B responses return in any order). Kept per
+stream slot beside the burst count of *Status tracking*: a ring of the port's issued bursts in
+issue order (``DESC_DEPTH`` plus the port's IDs outstanding, at most 32 entries), each with its
+byte count and a done bit set by its B response; the ring's head retires one done burst per
+cycle into ``dur_bytes``. ``dur_bytes`` only grows within a stream, never exceeds the bytes
+written so far, and equals ``sts_bytes`` when the status is presented. A reader of the
+destination (the lane's far-history port) may read bytes ``[0, dur_bytes)`` of the stream
+without a read-after-write hazard. A checker (``dv/sva/wdma``) is to assert that ``dur_bytes``
+is monotonic in a stream, at most the bytes whose B responses were counted, and that a burst is
+added only after its B response.
+
 Pipeline and latency
 --------------------
 

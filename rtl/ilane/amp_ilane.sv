@@ -1,6 +1,6 @@
 // amp_ilane: inflate lane. Runs one decompress job at a time (raw, zlib, gzip; stored, fixed
-// and dynamic Huffman blocks; stateless or stateful; preset dictionaries) as the decompression
-// semantics page defines it: a context restore for a job without flag_first, a history load of
+// and dynamic Huffman blocks; stateless or stateful; preset dictionaries; LZ4 blocks through
+// amp_ilane_lz4 in place of amp_ilane_dec) as the decompression semantics page defines it: a context restore for a job without flag_first, a history load of
 // the preset dictionary, one read command for the source, one write stream for the output, a
 // context save for a job without flag_last that completes with OK, and one result on done
 // after every write status returned. Data path: amp_ilane_inbuf -> amp_ilane_bitrd ->
@@ -92,6 +92,7 @@ module amp_ilane
   logic        [     LEN_W-1:0]               dst_cap_q;
   logic        [AXI_ADDR_W-1:0]               ctx_addr_q;
   logic        [           1:0]               fmt_q;
+  logic                                       lz4_q;
   logic                                       gather_q;
   logic        [          15:0]               gather_cnt_q;
   logic                                       first_q;
@@ -131,6 +132,23 @@ module amp_ilane
   logic        [    LATE_W-1:0]               cons_late;
   logic        [   LATE1_W-1:0]               cons_late1;
   logic        [   LATE2_W-1:0]               cons_late2;
+  // Deflate decoder and LZ4 parser: one runs per job, the other is held cleared
+  logic        [    CONS_W-1:0]               dfl_cons;
+  logic        [    CONS_W-1:0]               dfl_cons_lb;
+  logic        [    LATE_W-1:0]               dfl_cons_late;
+  logic        [   LATE1_W-1:0]               dfl_cons_late1;
+  logic        [   LATE2_W-1:0]               dfl_cons_late2;
+  logic        [    CONS_W-1:0]               lz4_cons;
+  logic        [    CONS_W-1:0]               lz4_cons_lb;
+  logic        [    LATE_W-1:0]               lz4_cons_late;
+  logic        [   LATE1_W-1:0]               lz4_cons_late1;
+  logic        [   LATE2_W-1:0]               lz4_cons_late2;
+  logic                                       dfl_push;
+  cmd_t                                       dfl_cmd;
+  dec_end_t                                   dfl_end;
+  logic                                       lz4_push;
+  cmd_t                                       lz4_cmd;
+  dec_end_t                                   lz4_end;
   logic        [    LANE_W-1:0]               bb;
   logic        [    BCNT_W-1:0]               bcnt;
   logic                                       bcnt_ge_loop;
@@ -412,6 +430,16 @@ module amp_ilane
       if (wr.sts_valid && wr.sts_ready) begin
         sts_seen_q <= 1'b1;
       end
+    end
+  end
+
+  // The job's decoder: the LZ4 parser for format code LZ4, else the Deflate decoder. Control
+  // (it holds one of them cleared), so reset.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lz4_q <= 1'b0;
+    end else if (job_fire) begin
+      lz4_q <= ({job.desc.ctrl.fmt_hi, job.desc.ctrl.fmt} == FMTC_LZ4);
     end
   end
 
@@ -701,11 +729,14 @@ module amp_ilane
     .d2_ent_o  (d2_ent)
   );
 
+  // The Deflate decoder is held cleared through an LZ4 job (and the LZ4 parser through any
+  // other job), so the outputs of the idle one are zero: the consumptions and pushes are joined
+  // by an OR (no select on the bit reader's late path), the end record by the job's format.
   amp_ilane_dec u_dec (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .clr_i       (clr),
-    .start_i     (start_q),
+    .clr_i       (clr | lz4_q),
+    .start_i     (start_q & ~lz4_q),
     .fmt_i       (fmt_q),
     .last_i      (last_q),
     .rs_valid_i  (~first_q),
@@ -722,11 +753,11 @@ module amp_ilane
     .err_i       (in_err),
     .resp_i      (in_resp),
     .pos_i       (pos),
-    .cons_o      (cons),
-    .cons_lb_o   (cons_lb),
-    .cons_late_o (cons_late),
-    .cons_late1_o(cons_late1),
-    .cons_late2_o(cons_late2),
+    .cons_o      (dfl_cons),
+    .cons_lb_o   (dfl_cons_lb),
+    .cons_late_o (dfl_cons_late),
+    .cons_late1_o(dfl_cons_late1),
+    .cons_late2_o(dfl_cons_late2),
     .fix_valid_i (fix_valid),
     .req_fix_o   (req_fix),
     .req_dyn_o   (req_dyn),
@@ -762,12 +793,43 @@ module amp_ilane
     .ll2_ent_i   (ll2_ent),
     .d2_ent_i    (d2_ent),
     .cmd_level_i (cmd_level),
-    .cmd_valid_o (dec_push),
-    .cmd_o       (dec_cmd),
-    .end_rec_o   (dec_end),
+    .cmd_valid_o (dfl_push),
+    .cmd_o       (dfl_cmd),
+    .end_rec_o   (dfl_end),
     .sav_o       (dec_sav),
     .pos_o       (dec_pos)
   );
+
+  amp_ilane_lz4 u_lz4 (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .clr_i       (clr | ~lz4_q),
+    .start_i     (start_q & lz4_q),
+    .bb_i        (bb),
+    .bcnt_i      (bcnt),
+    .end_i       (in_end),
+    .err_i       (in_err),
+    .resp_i      (in_resp),
+    .pos_i       (pos),
+    .cons_o      (lz4_cons),
+    .cons_lb_o   (lz4_cons_lb),
+    .cons_late_o (lz4_cons_late),
+    .cons_late1_o(lz4_cons_late1),
+    .cons_late2_o(lz4_cons_late2),
+    .cmd_level_i (cmd_level),
+    .cmd_valid_o (lz4_push),
+    .cmd_o       (lz4_cmd),
+    .end_rec_o   (lz4_end)
+  );
+
+  assign cons = dfl_cons | lz4_cons;
+  assign cons_lb = dfl_cons_lb | lz4_cons_lb;
+  assign cons_late = dfl_cons_late | lz4_cons_late;
+  assign cons_late1 = dfl_cons_late1 | lz4_cons_late1;
+  assign cons_late2 = dfl_cons_late2 | lz4_cons_late2;
+  assign dec_push = dfl_push | lz4_push;
+  assign dec_cmd = lz4_q ? lz4_cmd : dfl_cmd;
+  assign dec_end = lz4_q ? lz4_end : dfl_end;
 
   // The decoder pushes in RUN, the context unit in RESTORE and SAVE, each only while the
   // registered level shows room; outside those states the FIFO drains.

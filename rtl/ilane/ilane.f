@@ -9,6 +9,7 @@ rtl/ilane/amp_ilane_loop.sv
 rtl/ilane/amp_ilane_l2rank.sv
 rtl/ilane/amp_ilane_dsav.sv
 rtl/ilane/amp_ilane_dec.sv
+rtl/ilane/amp_ilane_lz4.sv
 rtl/ilane/amp_ilane_copy.sv
 rtl/ilane/amp_ilane_out.sv
 rtl/ilane/amp_ilane_ckcomb.sv

@@ -88,6 +88,16 @@ package amp_pkg;
     FMT_GZIP = 2'd2
   } fmt_e;
 
+  // Format code {fmt_hi, fmt} (formats page, control word): fmt_e in the low two bits; LZ4 block
+  // and Zstandard frames are the codes of the next release's formats. 5 to 7 are invalid.
+  typedef enum logic [2:0] {
+    FMTC_RAW  = 3'd0,
+    FMTC_ZLIB = 3'd1,
+    FMTC_GZIP = 3'd2,
+    FMTC_LZ4  = 3'd3,
+    FMTC_ZSTD = 3'd4
+  } fmt_code_e;
+
   typedef enum logic [1:0] {
     LVL_FAST    = 2'd0,  // greedy selection
     LVL_DEFAULT = 2'd1,  // one-position lazy evaluation
@@ -114,7 +124,8 @@ package amp_pkg;
     logic        flag_irq;     // [18] issue the queue's MSI write after the record
     logic        flag_last;    // [17] last job of a stream (decompress)
     logic        flag_first;   // [16] first job of a stream (decompress)
-    logic [2:0]  rsvd_lo;      // [15:13] must be zero
+    logic [1:0]  rsvd_lo;      // [15:14] must be zero
+    logic        fmt_hi;       // [13] high bit of the format code (fmt_code_e)
     logic [2:0]  lanes;        // [12:10] LANES_*
     logic [1:0]  huff;         // [9:8] huff_e
     logic [1:0]  level;        // [7:6] level_e
@@ -172,6 +183,7 @@ package amp_pkg;
     ERR_BAD_GATHER        = 8'h09,
     ERR_BAD_DICT          = 8'h0A,
     ERR_DICT_GZIP         = 8'h0B,
+    ERR_LZ4_OPTION        = 8'h0C,
     // ST_UNSUPPORTED
     ERR_UNSUP_HUFF        = 8'h10,
     ERR_UNSUP_DYN_BLOCK   = 8'h11,
@@ -201,7 +213,13 @@ package amp_pkg;
     ERR_DICT_MISSING      = 8'h3E,
     ERR_DICT_MISMATCH     = 8'h3F,
     // ST_ABORTED
-    ERR_ABORTED           = 8'h40
+    ERR_ABORTED           = 8'h40,
+    // ST_DATA_ERR, LZ4 decompress
+    ERR_LZ4_OFFSET_ZERO   = 8'h50,
+    ERR_LZ4_OFFSET_FAR    = 8'h51,
+    ERR_LZ4_TRUNCATED     = 8'h52,
+    ERR_LZ4_END_RULE      = 8'h53,
+    ERR_LZ4_LENGTH        = 8'h54
   } err_e;
 
   // ---------------------------------------------------------------------------------------------

@@ -1,9 +1,10 @@
 // amp_qm_desc_check: descriptor validation of the queue manager.
 // All checks are evaluated in parallel; a priority encoder returns the code of the first failing
 // check in the specification's order (opcode, reserved fields, address bits 63:48, format, then
-// for COMPRESS level, huff, lanes, prime, then the gather list, and last the preset dictionary:
-// gzip, then its length and, for DECOMPRESS, flag_first), or ERR_NONE. A NOP checks only its
-// opcode. Fields that the opcode does not use are not checked; without flag_dict the dictionary
+// for COMPRESS level, huff, lanes, prime, then the gather list, the preset dictionary: gzip,
+// then its length and, for DECOMPRESS, flag_first; last the options of an LZ4 job), or ERR_NONE.
+// The format code is {fmt_hi, fmt}: LZ4 (3) is accepted for DECOMPRESS only and Zstandard (4)
+// not at all while the lane has no encoder or decoder for them. A NOP checks only its opcode. Fields that the opcode does not use are not checked; without flag_dict the dictionary
 // fields are reserved.
 // Combinational, no handshake; the caller registers the result.
 module amp_qm_desc_check
@@ -35,6 +36,10 @@ module amp_qm_desc_check
   logic addr_hi_data;
   logic addr_hi_ctx;
   logic addr_hi_dict;
+  logic [2:0] fmt_code;
+  logic is_lz4;
+  logic fmt_built;
+  logic lz4_option;
 
   assign is_nop = (desc_i.ctrl.opcode == OP_NOP);
   assign is_comp = (desc_i.ctrl.opcode == OP_COMPRESS);
@@ -57,7 +62,13 @@ module amp_qm_desc_check
                                  (~desc_i.ctrl.flag_dict & dict_fields));
   assign bad_address = uses_data & (addr_hi_data | (is_decomp & addr_hi_ctx) |
                                     (desc_i.ctrl.flag_dict & addr_hi_dict));
-  assign bad_format = uses_data & (desc_i.ctrl.fmt == 2'd3);
+  // Format codes this build decodes or encodes: Deflate formats both ways, LZ4 blocks decompress
+  // only (the LZ4 encoder is not built); Zstandard (4) is a legal code without a decoder yet.
+  assign fmt_code = {desc_i.ctrl.fmt_hi, desc_i.ctrl.fmt};
+  assign is_lz4 = (fmt_code == FMTC_LZ4);
+  assign fmt_built = (fmt_code == FMTC_RAW) | (fmt_code == FMTC_ZLIB) | (fmt_code == FMTC_GZIP) |
+                     (is_lz4 & is_decomp);
+  assign bad_format = uses_data & ~fmt_built;
   assign bad_level = is_comp & (desc_i.ctrl.level > LVL_BEST);
   assign bad_huff = is_comp & (desc_i.ctrl.huff == 2'd3);
   assign bad_lanes = is_comp & (desc_i.ctrl.lanes != LANES_AUTO) &
@@ -68,10 +79,17 @@ module amp_qm_desc_check
   assign bad_gather = uses_data & desc_i.ctrl.flag_gather & (desc_i.gather_cnt == '0) &
                       (desc_i.src_len != '0);
   // gzip has no field for a dictionary; a dictionary is 1 .. DICT_MAX bytes and starts a stream.
-  assign dict_gzip = uses_data & desc_i.ctrl.flag_dict & (desc_i.ctrl.fmt == FMT_GZIP);
+  assign dict_gzip = uses_data & desc_i.ctrl.flag_dict & (fmt_code == FMTC_GZIP);
   assign bad_dict = uses_data & desc_i.ctrl.flag_dict &
                     ((desc_i.dict_len == '0) | (32'(desc_i.dict_len) > 32'(DICT_MAX)) |
                      (is_decomp & ~desc_i.ctrl.flag_first));
+  // An LZ4 job is a whole block: no dictionary, not a stateful stream; a compress job runs whole
+  // on one lane with no prime and huff at its default.
+  assign lz4_option = uses_data & is_lz4 &
+                      (desc_i.ctrl.flag_dict | ~desc_i.ctrl.flag_first | ~desc_i.ctrl.flag_last |
+                       (is_comp & (((desc_i.ctrl.lanes != LANES_AUTO) &
+                                    (desc_i.ctrl.lanes != LANES_1)) |
+                                   (desc_i.prime != '0) | (desc_i.ctrl.huff != HUFF_FIXED))));
 
   // First failing check in the specified order
   always_comb begin
@@ -98,6 +116,8 @@ module amp_qm_desc_check
       err_o = ERR_DICT_GZIP;
     end else if (bad_dict) begin
       err_o = ERR_BAD_DICT;
+    end else if (lz4_option) begin
+      err_o = ERR_LZ4_OPTION;
     end
   end
 endmodule : amp_qm_desc_check

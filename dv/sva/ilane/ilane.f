@@ -6,3 +6,5 @@ dv/sva/ilane/amp_ilane_bitrd_chk.sv
 dv/sva/ilane/amp_ilane_bitrd_bind.sv
 dv/sva/ilane/amp_ilane_cov.sv
 dv/sva/ilane/amp_ilane_cov_bind.sv
+dv/sva/ilane/amp_ilane_lz4_chk.sv
+dv/sva/ilane/amp_ilane_lz4_bind.sv

@@ -115,6 +115,9 @@ run beside it.
   32 KiB history, header and trailer checks and every error with its code and bit offset;
   stateful jobs over a stream split at any byte, through a context record saved and restored
   by DMA.
+- LZ4 block decompression (format code 3 with the descriptor's `fmt_hi`): a sequence parser
+  beside the Deflate decoder on the inflate lanes, offsets up to 32,768 (far history, for
+  offsets to 65,535, and LZ4 compression are not built: `doc/known_issues.rst`).
 - Preset dictionaries (descriptor `flag_dict`, `dict_addr`, `dict_len` up to 32 KiB), both
   directions: compression primes segment 0 with the dictionary and writes zlib's FDICT and
   DICTID (its Adler-32, computed by the checksum unit); inflate loads it into the history
