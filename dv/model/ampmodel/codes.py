@@ -32,6 +32,7 @@ class Err(IntEnum):
     BAD_GATHER = 0x09
     BAD_DICT = 0x0A
     DICT_GZIP = 0x0B
+    LZ4_OPTION = 0x0C
     # Status.UNSUPPORTED
     UNSUP_HUFF = 0x10
     UNSUP_DYN_BLOCK = 0x11
@@ -62,6 +63,12 @@ class Err(IntEnum):
     DICT_MISMATCH = 0x3F
     # Status.ABORTED
     ABORTED = 0x40
+    # Status.DATA_ERR (LZ4 decompress; formats page, "Error codes")
+    LZ4_OFFSET_ZERO = 0x50
+    LZ4_OFFSET_FAR = 0x51
+    LZ4_TRUNCATED = 0x52
+    LZ4_END_RULE = 0x53
+    LZ4_LENGTH = 0x54
 
 
 class Opcode(IntEnum):
