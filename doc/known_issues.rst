@@ -28,8 +28,16 @@ Features not built
   -0.11 %, without the zones). The cause is not analysed. The 600-cycle aim is not reachable
   with two token-buffer halves and the builder's 410 to 830 cycles per table (model and probe);
   a segment's size taken from its last block's table cost rates at 24.22.
-- Next release (requirements, "Next release"): Zstandard frame decompression, LZ4 in both
-  directions, software-supplied Huffman tables and compress-and-verify are not built. Preset
+- Next release (requirements, "Next release"): Zstandard frame decompression, LZ4
+  compression, software-supplied Huffman tables and compress-and-verify are not built. LZ4
+  decompression is built (inflate lane page, "LZ4 decoder") except far history: a match whose
+  offset is above 32,768 and within the output ends its job with ``UNSUPPORTED`` /
+  ``LZ4_OFFSET_FAR`` (lz4 blocks of inputs above 32 KiB usually have such matches). Far history
+  (the read DMA's far-history port per inflate lane, the write DMA's durable offset, the
+  decode-ahead command queue and its checker) is specified on the inflate lane and write DMA
+  pages and not built; LZ4 COMPRESS and every Zstandard job are ``BAD_FORMAT`` at validation.
+  The reference model does not decode LZ4 yet: the LZ4 tests take their expected records from
+  the ``lz4`` package and ``zlib.crc32``. Preset
   dictionaries are built in both directions (formats page, "Preset dictionaries"), but on
   bring-up a decompress job with a dictionary and more than a few output bytes gets no record
   (*Failing tests*); their other open points are under *Weaknesses*. The high-ratio level (``level = best``) is built; its size target
@@ -96,6 +104,16 @@ synth``'s script), setup at the slow corner before placement, raw / buffered:
   dynamic) against the architecture's budget of about 900; ``huff = dynamic`` (818 / 852 cycles
   worst, server / bring-up) is within it, and the requirements' 4 KiB dynamic target is met.
 
+- LZ4 decompression, at least 6 output bytes per cycle per inflate lane with both lanes busy
+  on the 512 KiB mix (architecture, "Performance budgets"): not measured, as that mix's lz4
+  block has matches past 32 KiB (far history is not built; ``tb_lz4_far`` fails). On 32 KiB
+  jobs, whose matches stay inside the history, ``tb_lz4_inflate`` prints the rate (figures in
+  the inflate lane page, "Timing and rates"). The construction's limit on this mix: its lz4
+  sequences average 11.8 output bytes, and the lane takes two commands (a literal run and a
+  copy) per sequence through a command FIFO of one push per cycle into a copy engine of one
+  command per cycle, so about 5.9 B/cycle at best on sequences with literals; meeting 6 needs
+  a literal run and a short copy in one copy-engine beat.
+
 Failing tests
 -------------
 
@@ -125,6 +143,9 @@ failure.
   (8 reads outstanding for nine ports), so the source read's bursts, not consumed while the
   load runs, can take the whole shared pool. Dictionary jobs of the earlier parts of both tests
   (0 or 1 output bytes) complete; both tests pass on server.
+
+- ``tb_lz4_far`` (both configurations): far history is not built, so the first LZ4 match past
+  32 KiB ends its job with ``UNSUPPORTED`` / ``LZ4_OFFSET_FAR`` instead of the data (above).
 
 Sign-off checks not run
 -----------------------

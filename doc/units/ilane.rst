@@ -1065,6 +1065,16 @@ unit never push in the same cycle, only history commands in ``LOAD`` and no deco
 the Adler-32 result stable while done. Cover points: a load of 32,768 bytes, a load ended by a
 read error, a zlib job with a dictionary and ``FDICT`` clear (no load).
 
+Checker ``amp_ilane_lz4_chk`` (``dv/sva/ilane/amp_ilane_lz4_chk.sv``, bound into every
+``amp_ilane_lz4`` by ``amp_ilane_lz4_bind.sv``, file list ``ilane.f``), the LZ4 parser:
+consumption in whole bytes, at most the window, never an early and a late part together, none
+while idle or after the end command; pushes only with room in the command FIFO; a copy command
+only with a distance of 1 to 32,768 that is not above the bytes produced before it, and a length
+of 3 to 258; literal commands of 1 to 16 bytes; only literal, copy and end commands, no command
+after the end; while a copy is pending the only push is that copy (or the end command that
+replaces it). Cover points: a part of a match longer than a copy command, a pending copy pushed
+beside a token's parse, each LZ4 error code.
+
 Two rules of the checkers above predate the history load and reject it: the context-port
 checker's restore rules (a context read only for a job without ``flag_first``, inside its
 record) and the lane checker's ``a_cmd_hist_restore`` (history commands only in ``RESTORE``,
