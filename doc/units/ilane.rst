@@ -1003,6 +1003,13 @@ consumptions and the header decoder's match without a priority chain), it prints
 B/cycle per lane (131,072 bytes in 20,413 cycles), and the unit bench prints the same
 ``tb_ilane_rate_dynamic`` cycle counts.
 
+LZ4 blocks (``tb_lz4_inflate``, read latency 200, one 32 KiB job of the text-and-binary mix
+per lane, lz4 default mode, first doorbell to last record): bring-up 2.69 output B/cycle (32,768
+bytes in 12,204 cycles, one lane; its 8 reads outstanding of 128 bytes in a 200-cycle round
+trip bound the source read to about 5 B/cycle for all requesters, and the block is 64 % of its
+input); server not yet measured. The 6 B/cycle target on the 512 KiB mix is not measured (far
+history, known issues).
+
 Limits of this release
 ----------------------
 
