@@ -145,18 +145,21 @@ failure.
   (0 or 1 output bytes) complete; both tests pass on server.
 
 - ``tb_lz4_far`` (both configurations): far history is not built, so the first LZ4 match past
-  32 KiB ends its job with ``UNSUPPORTED`` / ``LZ4_OFFSET_FAR`` instead of the data (above).
+  32 KiB ends its job with ``UNSUPPORTED`` / ``LZ4_OFFSET_FAR`` instead of the data (above; on
+  bring-up its first batch gives six records with status 0x02; server not run).
 
 - ``tb_invalid_desc`` (both configurations), ``tb_compress_invalid`` and ``tb_dma_backpressure``
   (both), ``tb_dict_invalid`` (server): their invalid descriptors and the model's validation
   (``Descriptor.validate``) predate the formats page's format code (``fmt_hi``, bit 13, out of
   the former reserved bits) and its checks 4 and 12, which the queue manager implements: a
   DECOMPRESS with ``fmt`` 3 is now an LZ4 job (``tb_invalid_desc`` on bring-up: its job reads
-  a source outside every readable region, 8 errors; run), ``rsvd_lo = 1`` sets ``fmt_hi``
-  (format code 4, ``BAD_FORMAT``, not ``RSVD_NONZERO``), an LZ4 DECOMPRESS without
-  ``flag_first`` or with ``flag_dict`` is ``LZ4_OPTION`` (not ``BAD_FORMAT``). The tests and
-  the model's validation follow the page once the model's LZ4 part is written; the last three
-  were not run on this tree, their failure is read from their descriptors.
+  a source outside every readable region, 8 errors), ``rsvd_lo = 1`` sets ``fmt_hi``
+  (format code 4, ``BAD_FORMAT``, not ``RSVD_NONZERO``: ``tb_compress_invalid`` on bring-up),
+  an LZ4 DECOMPRESS without ``flag_first`` or with ``flag_dict`` is ``LZ4_OPTION`` (not
+  ``BAD_FORMAT``: ``tb_dma_backpressure`` on bring-up, err 0x0C where 0x02 is expected). The
+  tests and the model's validation follow the page once the model's LZ4 part is written. Run on
+  bring-up only; the server runs and ``tb_dict_invalid`` on server are read from their
+  descriptors, not run.
 
 Sign-off checks not run
 -----------------------
