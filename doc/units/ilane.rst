@@ -1008,7 +1008,10 @@ per lane, lz4 default mode, first doorbell to last record): bring-up 2.69 output
 bytes in 12,204 cycles, one lane; its 8 reads outstanding of 128 bytes in a 200-cycle round
 trip bound the source read to about 5 B/cycle for all requesters, and the block is 64 % of its
 input); server not yet measured. The 6 B/cycle target on the 512 KiB mix is not measured (far
-history, known issues).
+history, known issues). With the LZ4 parser in the lane, run on bring-up only: the unit bench
+(20 tests, passed), ``tb_lz4_inflate`` and the top-level inflate tests (``tb_inflate_zlib``,
+``tb_inflate_gzip``, ``tb_inflate_errors``, ``tb_inflate_lanes``, ``tb_inflate_stateful``,
+``tb_inflate_stateful_err``; passed); the server configuration was not run.
 
 Limits of this release
 ----------------------
