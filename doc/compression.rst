@@ -535,3 +535,128 @@ Completion of a compress job
   job may stop before it has read all of ``S``). A job of one segment writes exactly the first
   ``dst_cap`` bytes of its stream; for a split job the content below ``dst + dst_cap`` is not
   defined.
+
+LZ4 compression
+---------------
+
+A COMPRESS job with the format code 3 (formats page, *LZ4 and Zstandard jobs*) produces one LZ4
+block ("LZ4 Block Format Description", sections "Compressed block format" and "End of block
+conditions"): no frame, no size prefix. Validation (check 12) leaves ``lanes`` 0 or 1, ``prime``
+0, ``huff`` 0 and no dictionary, so the job runs whole as one segment (``seg_start = 0``,
+``seg_end = N``, ``prime_len = 0``) on one lane, and ``huff`` selects nothing: there are no
+Deflate blocks, no Huffman codes and no bit stream. Everything of the sections *Windows* to
+*Level best* holds at each level (fast greedy, default one-position lazy, best), with the changes
+below and no other; ``MINM = 4`` and ``R = N - p`` (bytes left from ``p``).
+
+Matches
+~~~~~~~
+
+The search is unchanged: hashes, bank arbitration, drops, the hash and chain tables, the usable
+candidates, the compare lengths ``L8`` (levels fast and default) and ``LB`` (level best) over
+``min(8, R)`` and ``min(SB, R)`` bytes, and the choice of the candidate. Then:
+
+1. **Minimum match.** A position ``p`` *has a match* when the chosen candidate's compare length
+   is at least ``MINM = 4`` (``L8 >= 4``; at level best ``LB >= 4``) **and** ``R >= 12``. A
+   compare length of 3 is not a match. At level best the scan's stop value is
+   ``NICE' = max(NICE, 4)`` and the lazy bound ``GOOD' = max(GOOD, 4)``, so that a scan never
+   stops on a compare length of 3.
+2. **Length limit.** The length limit is ``min(258, R - 5)`` in place of ``min(258, R)``:
+
+   - levels fast and default: ``L(p) = min(L8(p), R - 5)`` when ``L8(p) < 8``; otherwise the
+     longest common prefix of ``S[p ..]`` and ``S[p - d ..]``, at most ``min(258, R - 5)``;
+   - level best: ``L(p) = min(LB(p), R - 5)`` when ``LB(p) < min(SB, R)``; otherwise the longest
+     common prefix, at most ``min(258, R - 5)``.
+
+   A position with a match has ``R >= 12``, so ``R - 5 >= 7 >= MINM``: the limit shortens a
+   match, never below 4 bytes, and never removes one.
+3. **Selection.** The selection loops of the sections *Selection* and *Selection at level best*
+   run unchanged with "has a match" of rule 1 and the lengths of rule 2. The lazy tests compare
+   the compare lengths ``L8`` and ``LB`` as for Deflate, never the limited lengths, and a position
+   with ``R < 12`` has no match there either (it neither is taken nor defers the match at
+   ``q``).
+
+Near the end of the job, position by position (``N >= 13``):
+
+- ``p <= N - 12`` (``R >= 12``): matches as elsewhere; a match taken at ``p`` covers
+  ``[p, p + L)`` with ``p + L <= N - 5``. Where the search found a longer one the match is cut at
+  ``N - 5`` (it ends at byte ``N - 6``).
+- ``N - 11 <= p <= N - 1``: no match; the cursor emits a literal at each such position that no
+  earlier match covers (a match covers at most up to ``N - 6``).
+- Hence the last match starts at or before ``N - 12`` (end condition 3), and the bytes
+  ``N - 5 .. N - 1`` are always literals (end condition 2).
+
+Short inputs: with ``N <= 12`` the only position with ``R >= 12`` is ``p = 0`` (for ``N = 12``),
+which has no usable candidate (the table is empty at the segment start), so an input under 13
+bytes is all literals. ``N = 0`` gives no token.
+
+The match selector in the lane (match lane page, *Selector*) follows these rules with two
+per-position flags from the record's ``rem``: ``R >= 12`` joins the "has a match" flag that the
+take and lazy decisions use, and the length limit uses ``R - 5``. A taken match is *open* when
+its stored-byte compare length ``LS`` is ``SB`` and ``R - 5 > SB``; otherwise its length is known,
+``min(LS, R - 5)``. An open match ends at its first mismatch or at the offset where
+``min(258, R - 5)`` ends it, so the last window of the job never holds an open match (an open
+match has more than ``SB + 5`` bytes left at its start). The token stream keeps its format
+(lengths 4 .. 258, distances 1 .. ``WIN``). An early end after a source read error ends the job
+with ``AXI_RD_ERR``; its output is not defined.
+
+Sequence formatter
+~~~~~~~~~~~~~~~~~~
+
+The encoder turns the token sequence of the job into the block in two steps.
+
+1. **Merge.** The tokens are taken in order. A match token that directly follows a match token
+   (no literal between them) with the same distance ``d`` is merged into it: the two become one
+   match of distance ``d`` whose length is the sum of theirs, and the result is merged again
+   with a next match of distance ``d`` that directly follows, and so on. Matches with different
+   distances, or with a literal between them, are not merged. The merged match starts where
+   its first part starts, covers exactly the bytes of its parts (a copy of ``L1`` bytes at
+   distance ``d`` followed by one of ``L2`` bytes at distance ``d`` is the copy of ``L1 + L2``
+   bytes at ``d``) and ends where its last part ends, so the end rules still hold. It is how a
+   repeat longer than 258 bytes becomes one LZ4 match: the lane finds at most 258 bytes per match
+   and the next match of the run may take the same distance. (A match that ends before 258
+   bytes and before the length limit ends at a mismatch, so a match of the same distance cannot
+   follow it; in practice the merged parts are 258 bytes long but for the last.) A merged length
+   is not bounded by 258.
+2. **Sequences.** Each match with the literals directly before it (possibly none) is one
+   sequence; the literals after the last match (all the tokens when there is no match, none for
+   ``N = 0``) form the last sequence. With ``LL`` the sequence's literal count and ``ML`` its
+   match length, a sequence is written as:
+
+   - the token ``(min(LL, 15) << 4) | min(ML - 4, 15)`` (last sequence: ``min(LL, 15) << 4``);
+   - when ``LL >= 15``, the literal-length bytes of ``LL - 15``;
+   - the ``LL`` literal bytes;
+   - except in the last sequence: the offset ``d`` in two bytes, least significant first, and,
+     when ``ML >= 19``, the match-length bytes of ``ML - 19``.
+
+   The length bytes of a value ``v``: one byte 255 for every whole 255 in ``v`` (while the
+   value left is 255 or more, the byte 255 and 255 less), then the value left (0 .. 254), so
+   ``v = 255`` gives ``FF 00`` and ``v = 0`` gives ``00``. The hardware keeps a down-counter
+   with a compare against 255; no divide is used.
+
+Consequences: the last sequence has only literals, at least five when ``N >= 5`` (every match
+ends at or before ``N - 5``) and all ``N`` bytes when ``N < 13``; empty input is the single byte
+``00`` (a last sequence without literals). Offsets are 1 .. ``WIN`` (at most 32768), never 0.
+
+Output size and completion
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block is never longer than ``N + floor(N / 255) + 16`` bytes. A match sequence's token,
+offset and match-length bytes take at most ``ML - 1`` bytes (3 for ``ML`` 4 .. 18, at most
+``4 + floor((ML - 19) / 255)`` above), so each match saves at least one byte against its
+``ML`` source bytes. The literal-length bytes of a sequence are ``1 + floor((LL - 15) / 255)``
+when ``LL >= 15`` (else none), in all at most ``floor(N / 255)`` plus one per sequence, and
+there is one sequence per match plus the last one. So the block takes at most
+``N - M + floor(N / 255) + M + 1 + 1 = N + floor(N / 255) + 2`` bytes for ``M`` matches (the last
+``1`` is the last sequence's token).
+
+- ``bytes_consumed = N``; ``bytes_produced`` = the block's length; ``checksum`` the CRC-32 of
+  ``S``.
+- Output longer than ``dst_cap``: as for Deflate (section *Completion of a compress job*, one
+  segment): exactly the first ``dst_cap`` bytes of the block are written, status
+  ``OUTPUT_OVERFLOW`` with ``OUTPUT_FULL``, ``bytes_produced = dst_cap``,
+  ``bytes_consumed = N``, ``checksum`` not defined.
+- Source read and destination write errors as for Deflate.
+
+The model (``dv/model/ampmodel/lz4.py``) implements this section and the block decoder of the
+inflate lane page (*LZ4 decoder*); its self-tests (``dv/model/tests/test_model_lz4.py``) check
+the blocks with the ``lz4`` package's decoder.

@@ -115,3 +115,20 @@ IHIST_BYTES = 32768
 DESC_BYTES = 64
 CMPL_BYTES = 64
 GATHER_ENTRY_BYTES = 16
+
+# Format codes {fmt_hi, fmt} of the formats page beside the Deflate formats of Fmt.
+FMT_CODE_LZ4 = 3  # LZ4 block, both directions
+FMT_CODE_ZSTD = 4  # Zstandard frames, decompress only
+
+
+class Lz4Err(IntEnum):
+    """Error codes of LZ4 jobs (formats page, "Error codes"). They are not yet in Err, which
+    mirrors amp_pkg::err_e and gains them when the package declares them; as IntEnum values
+    they compare equal to the Err members of the same code."""
+
+    LZ4_OPTION = 0x0C  # Status.INVALID_DESC, validation check 12
+    LZ4_OFFSET_ZERO = 0x50  # Status.DATA_ERR from here on
+    LZ4_OFFSET_FAR = 0x51  # also Status.UNSUPPORTED: an offset past the build's history
+    LZ4_TRUNCATED = 0x52
+    LZ4_END_RULE = 0x53
+    LZ4_LENGTH = 0x54

@@ -14,6 +14,12 @@ at most 258 bytes when ``L8 = 8``. Selection is greedy (level fast) or one-posit
 ``L8`` (level default). Level best (eight-slot chains, two-position lazy selection) is in
 ``compress_best``; ``tokenize`` hands such segments to it.
 
+Three parameters carry the LZ4 rules (compression algorithm page, "LZ4 compression") and leave
+the Deflate tokens unchanged at their defaults: ``min_match`` (a match needs a compare length of
+at least this, 3 for Deflate, 4 for LZ4), ``start_margin`` (a position ``p`` has a match only
+when ``seg_end - p >= start_margin``; 0: always) and ``tail_literals`` (the length limit is
+``min(258, seg_end - p - tail_literals)``).
+
 A token is ``('L', byte)`` or ``('M', length, distance)``.
 """
 
@@ -88,7 +94,8 @@ class SegmentTrace:
 def tokenize(src: bytes, cfg: Config, level: int = Level.FAST, seg_start: int = 0,
              seg_end: Optional[int] = None, prime_len: int = 0,
              trace: Optional[SegmentTrace] = None,
-             best: Optional["compress_best.BestLengths"] = None) -> Tuple[List[Token], int]:
+             best: Optional["compress_best.BestLengths"] = None, min_match: int = MIN_MATCH,
+             start_margin: int = 0, tail_literals: int = 0) -> Tuple[List[Token], int]:
     """Tokens and drop count of the segment ``[seg_start, seg_end)`` with ``prime_len`` bytes.
 
     ``src`` is the job's source; the lane sees ``src[P0 .. seg_end-1]`` with
@@ -96,7 +103,8 @@ def tokenize(src: bytes, cfg: Config, level: int = Level.FAST, seg_start: int = 
     prime (no token). Returns ``(tokens, drops)``. ``level`` 3, which descriptor validation
     rejects, selects one-position lazy evaluation as the lane does. At level best ``best``
     gives ``BEST_NICE`` and ``BEST_GOOD`` (their reset values when None) and ``trace`` also
-    takes the chain depth.
+    takes the chain depth. ``min_match``, ``start_margin`` and ``tail_literals``: the LZ4
+    rules of the module docstring (their defaults give the Deflate tokens).
     """
     src = bytes(src)
     if seg_end is None:
@@ -104,7 +112,8 @@ def tokenize(src: bytes, cfg: Config, level: int = Level.FAST, seg_start: int = 
     if level == Level.BEST:
         toks, drops, depth = compress_best.tokenize_best(
             src, cfg, seg_start, seg_end, prime_len,
-            best if best is not None else compress_best.BestLengths(), trace)
+            best if best is not None else compress_best.BestLengths(), trace,
+            min_match, start_margin, tail_literals)
         if trace is not None:
             trace.chain_depth = depth
         return toks, drops
@@ -170,7 +179,7 @@ def tokenize(src: bytes, cfg: Config, level: int = Level.FAST, seg_start: int = 
                         l8 += 1
                 if choice is None or l8 > choice[0]:
                     choice = (l8, p - c)
-            if choice is not None and choice[0] >= MIN_MATCH:
+            if choice is not None and choice[0] >= min_match and rem >= start_margin:
                 best[p] = choice
         # Update after every read of the window: one read-modify-write per bank.
         for h, old0, _, wpos in winners.values():
@@ -193,10 +202,11 @@ def tokenize(src: bytes, cfg: Config, level: int = Level.FAST, seg_start: int = 
                 q += 1
                 continue
         l8, dist = m
+        limit = min(MAX_MATCH, seg_end - q - tail_literals)
         if l8 < L8_BYTES:
-            length = l8
+            length = min(l8, limit)
         else:
-            length = common_prefix(s, q, q - dist, min(MAX_MATCH, seg_end - q))
+            length = common_prefix(s, q, q - dist, limit)
         tokens.append(("M", length, dist))
         q += length
     return tokens, drops

@@ -148,12 +148,14 @@ def chain_candidates(src: bytes, cfg: Config, seg_start: int, seg_end: int, prim
 
 
 def pick_candidate(cl: List[Tuple[int, int]], nice: int,
-                   events: Optional[Dict[str, int]] = None) -> Optional[Tuple[int, int]]:
+                   events: Optional[Dict[str, int]] = None,
+                   min_match: int = MIN_MATCH) -> Optional[Tuple[int, int]]:
     """The scan of the usable slots: (LB, distance) of the candidate, or None without one.
 
     ``events`` counts ``nice_stop`` (the scan stopped with a strictly longer compare length
-    among the slots left) and ``tie`` (a later slot with the chosen compare length)."""
-    nice_c = max(nice, MIN_MATCH)
+    among the slots left) and ``tie`` (a later slot with the chosen compare length).
+    ``min_match`` (4 for LZ4) raises the stop value to ``max(NICE, min_match)``."""
+    nice_c = max(nice, min_match)
     best = None
     for j, c in enumerate(cl):
         if best is None or c[0] > best[0]:
@@ -162,7 +164,7 @@ def pick_candidate(cl: List[Tuple[int, int]], nice: int,
             if events is not None and any(x[0] > best[0] for x in cl[j + 1:]):
                 events["nice_stop"] = events.get("nice_stop", 0) + 1
             break
-    if events is not None and best is not None and best[0] >= MIN_MATCH:
+    if events is not None and best is not None and best[0] >= min_match:
         if sum(1 for x in cl if x[0] == best[0]) > 1:
             events["slot_tie"] = events.get("slot_tie", 0) + 1
     return best
@@ -170,7 +172,8 @@ def pick_candidate(cl: List[Tuple[int, int]], nice: int,
 
 def select_best(scan: ChainScan, src: bytes, seg_start: int, seg_end: int,
                 lengths: BestLengths = BestLengths(),
-                events: Optional[Dict[str, int]] = None) -> list:
+                events: Optional[Dict[str, int]] = None, min_match: int = MIN_MATCH,
+                start_margin: int = 0, tail_literals: int = 0) -> list:
     """Tokens of the segment from its chain scan with ``NICE`` and ``GOOD``.
 
     ``events`` (for the tests' coverage checks) counts the cases of the scan and of the
@@ -178,21 +181,22 @@ def select_best(scan: ChainScan, src: bytes, seg_start: int, seg_end: int,
     ``slot_tie``, ``defer1`` / ``defer2`` (a literal because of a longer match at q + 1 / only
     at q + 2), ``lazy_tie`` (a match taken with an equal compare length at q + 1 or q + 2),
     ``good_skip`` (a match taken at LB >= GOOD' with a longer one at q + 1 or q + 2) and
-    ``long`` (matches extended past SB)."""
+    ``long`` (matches extended past SB). ``min_match``, ``start_margin`` and
+    ``tail_literals`` are the LZ4 rules of ``compress.tokenize`` (their defaults: Deflate)."""
     s = bytes(src[:seg_end])
     match: Dict[int, Tuple[int, int]] = {}
     for p, cl in scan.cands.items():
         if events is not None:
             key = f"depth{len(cl)}"
             events[key] = events.get(key, 0) + 1
-        b = pick_candidate(cl, lengths.nice, events)
-        if b is not None and b[0] >= MIN_MATCH:
+        b = pick_candidate(cl, lengths.nice, events, min_match)
+        if b is not None and b[0] >= min_match and seg_end - p >= start_margin:
             match[p] = b
 
     def count(name):
         if events is not None:
             events[name] = events.get(name, 0) + 1
-    good_c = max(lengths.good, MIN_MATCH)
+    good_c = max(lengths.good, min_match)
     tokens = []
     q = seg_start
     while q < seg_end:
@@ -215,11 +219,12 @@ def select_best(scan: ChainScan, src: bytes, seg_start: int, seg_end: int,
             count("good_skip")
         elif (m1 is not None and m1[0] == lb) or (m2 is not None and m2[0] == lb):
             count("lazy_tie")
-        limit = min(MAX_MATCH, seg_end - q)
+        limit = min(MAX_MATCH, seg_end - q - tail_literals)
         if lb < min(scan.sb, seg_end - q):
-            length = lb
+            length = min(lb, limit)
         else:
-            length = lb + _common_from(s, q, q - dist, lb, limit)
+            known = min(lb, limit)  # lb > limit only under the LZ4 length limit
+            length = known + _common_from(s, q, q - dist, known, limit)
             if length > scan.sb:
                 count("long")
         tokens.append(("M", length, dist))
@@ -240,7 +245,10 @@ def _common_from(s: bytes, a: int, b: int, start: int, limit: int) -> int:
 
 
 def tokenize_best(src: bytes, cfg: Config, seg_start: int, seg_end: int, prime_len: int,
-                  lengths: BestLengths = BestLengths(), trace=None):
+                  lengths: BestLengths = BestLengths(), trace=None, min_match: int = MIN_MATCH,
+                  start_margin: int = 0, tail_literals: int = 0):
     """Tokens, drop count and chain depth of a segment at level best."""
     scan = chain_candidates(src, cfg, seg_start, seg_end, prime_len, trace)
-    return select_best(scan, src, seg_start, seg_end, lengths), scan.drops, scan.chain_depth
+    toks = select_best(scan, src, seg_start, seg_end, lengths, None, min_match, start_margin,
+                       tail_literals)
+    return toks, scan.drops, scan.chain_depth

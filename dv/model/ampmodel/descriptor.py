@@ -6,14 +6,18 @@ gives the code:
 
 1. opcode: NOP, COMPRESS or DECOMPRESS, else BAD_OPCODE. A NOP is checked for its opcode only
    and is otherwise always valid.
-2. reserved: ``rsvd_hi`` (word 0 bits 31:21) and ``rsvd_lo`` (word 0 bits 15:13) zero, and,
+2. reserved: ``rsvd_hi`` (word 0 bits 31:21) and ``rsvd_lo`` (word 0 bits 15:14) zero, and,
    without ``flag_dict``, ``dict_len`` and ``dict_addr`` (bytes 54..63) zero, else
    RSVD_NONZERO.
 3. address: bits 63:48 zero in ``src_addr``, ``dst_addr``, ``cmpl_addr``, in ``ctx_addr``
    for DECOMPRESS and in ``dict_addr`` with ``flag_dict``
    (COMPRESS and DECOMPRESS alike, as the descriptor validation list of the formats page gives
    it without an opcode condition), else BAD_ADDRESS.
-4. format: ``fmt <= 2`` (raw, zlib, gzip), else BAD_FORMAT.
+4. format: the format code ``{fmt_hi, fmt}`` (bit 13 and bits 5:4) is at most 4, and 4
+   (Zstandard) only with DECOMPRESS, else BAD_FORMAT; a code that the build does not encode
+   (COMPRESS) or decode (DECOMPRESS) is BAD_FORMAT too. ``validate(formats=...)`` names the
+   build's pairs ``(opcode, format code)``; the default ``FORMATS_DEFLATE`` is the Deflate
+   formats both ways, ``FORMATS_LZ4`` adds LZ4 both ways.
 5. level (COMPRESS only): ``level <= 2`` (fast, default, best), else BAD_LEVEL.
 6. huff (COMPRESS only): ``huff <= 2``, else BAD_HUFF.
 7. lanes (COMPRESS only): 0, 1, 2 or 4, else BAD_LANES.
@@ -22,9 +26,13 @@ gives the code:
 10. ``flag_dict`` with ``fmt`` gzip: DICT_GZIP.
 11. ``flag_dict`` with ``dict_len`` 0 or above 32768, or with DECOMPRESS and ``flag_first``
     clear: BAD_DICT.
+12. LZ4 (format code 3): ``flag_dict``, or ``flag_first`` or ``flag_last`` clear, or, for
+    COMPRESS, ``lanes`` other than 0 or 1, ``prime`` not 0 or ``huff`` not 0: LZ4_OPTION.
+
+Check 13 (Zstandard options) is not modelled: no build pair set here accepts format code 4.
 
 Fields irrelevant to the opcode are ignored: level, huff, lanes and prime for DECOMPRESS; the
-first/last flags for COMPRESS; gather_cnt when flag_gather is clear. The
+first/last flags for COMPRESS (but for the LZ4 check 12); gather_cnt when flag_gather is clear. The
 configuration does not narrow these limits: a lanes or prime value above what the configuration
 has is accepted (the segment scheduler clamps it).
 
@@ -43,7 +51,10 @@ from .codes import (
     DICT_MAX,
     LANES_LEGAL,
     PRIME_MAX,
+    FMT_CODE_LZ4,
+    FMT_CODE_ZSTD,
     Err,
+    Lz4Err,
     Fmt,
     Huff,
     Level,
@@ -58,7 +69,8 @@ DESC_LAYOUT = (
     ("level", 6, 2),
     ("huff", 8, 2),
     ("lanes", 10, 3),
-    ("rsvd_lo", 13, 3),
+    ("fmt_hi", 13, 1),
+    ("rsvd_lo", 14, 2),
     ("flag_first", 16, 1),
     ("flag_last", 17, 1),
     ("flag_irq", 18, 1),
@@ -77,6 +89,12 @@ DESC_LAYOUT = (
     ("dict_len", 432, 16),
     ("dict_addr", 448, 64),
 )
+
+# (opcode, format code) pairs a build encodes or decodes (validation check 4).
+FORMATS_DEFLATE = frozenset((op, f) for op in (Opcode.COMPRESS, Opcode.DECOMPRESS)
+                            for f in (Fmt.RAW, Fmt.ZLIB, Fmt.GZIP))
+FORMATS_LZ4 = FORMATS_DEFLATE | {(Opcode.COMPRESS, FMT_CODE_LZ4),
+                                 (Opcode.DECOMPRESS, FMT_CODE_LZ4)}
 
 DICT_LEN_BITS = 16  # dict_len: the low 16 bits of the former reserved bytes 54..63
 
@@ -101,6 +119,7 @@ class Descriptor:
     level: int = Level.FAST
     huff: int = Huff.FIXED
     lanes: int = 0
+    fmt_hi: int = 0
     rsvd_lo: int = 0
     flag_first: int = 0
     flag_last: int = 0
@@ -121,6 +140,11 @@ class Descriptor:
     dict_addr: int = 0
 
     @property
+    def format_code(self) -> int:
+        """``{fmt_hi, fmt}``: 0 raw, 1 zlib, 2 gzip, 3 LZ4 block, 4 Zstandard frames."""
+        return self.fmt_hi << 2 | self.fmt
+
+    @property
     def rsvd(self) -> int:
         """Bytes 54..63 as one value (``dict_len | dict_addr << 16``)."""
         return self.dict_len | self.dict_addr << DICT_LEN_BITS
@@ -133,10 +157,11 @@ class Descriptor:
     def unpack(cls, data: bytes) -> "Descriptor":
         return cls(**unpack_fields(DESC_LAYOUT, data, DESC_BYTES))
 
-    def validate(self, cfg=None) -> Tuple[Status, Err]:
+    def validate(self, cfg=None, formats=FORMATS_DEFLATE) -> Tuple[Status, Err]:
         """Validity check; see the module docstring for the rules and their order.
 
         ``cfg`` is accepted for interface stability; no rule depends on it in this release.
+        ``formats``: the (opcode, format code) pairs of the build (check 4).
         """
         del cfg
         invalid = Status.INVALID_DESC
@@ -155,7 +180,9 @@ class Descriptor:
             addrs.append(self.dict_addr)
         if any(a >> ADDR_BITS for a in addrs):
             return invalid, Err.BAD_ADDRESS
-        if self.fmt > Fmt.GZIP:
+        code = self.format_code
+        if (code > FMT_CODE_ZSTD or (code == FMT_CODE_ZSTD and self.opcode != Opcode.DECOMPRESS)
+                or (self.opcode, code) not in formats):
             return invalid, Err.BAD_FORMAT
         if self.opcode == Opcode.COMPRESS:
             if self.level > Level.BEST:
@@ -173,6 +200,11 @@ class Descriptor:
         if self.flag_dict and (not 1 <= self.dict_len <= DICT_MAX or
                                (self.opcode == Opcode.DECOMPRESS and not self.flag_first)):
             return invalid, Err.BAD_DICT
+        if code == FMT_CODE_LZ4 and (
+                self.flag_dict or not self.flag_first or not self.flag_last or
+                (self.opcode == Opcode.COMPRESS and
+                 (self.lanes not in (0, 1) or self.prime != 0 or self.huff != Huff.FIXED))):
+            return invalid, Lz4Err.LZ4_OPTION
         return Status.OK, Err.NONE
 
     def copy(self, **changes) -> "Descriptor":
