@@ -594,8 +594,9 @@ per-position flags from the record's ``rem``: ``R >= 12`` joins the "has a match
 take and lazy decisions use, and the length limit uses ``R - 5``. A taken match is *open* when
 its stored-byte compare length ``LS`` is ``SB`` and ``R - 5 > SB``; otherwise its length is known,
 ``min(LS, R - 5)``. An open match ends at its first mismatch or at the offset where
-``min(258, R - 5)`` ends it, so the last window of the job never holds an open match (an open
-match has more than ``SB + 5`` bytes left at its start). The token stream keeps its format
+``min(258, R - 5)`` ends it, so it ends at or before ``N - 5``, in the job's last window at the
+latest; that window is never one that the match's stored bytes cover (an open match has more
+than ``SB + 5`` bytes left at its start). The token stream keeps its format
 (lengths 4 .. 258, distances 1 .. ``WIN``). An early end after a source read error ends the job
 with ``AXI_RD_ERR``; its output is not defined.
 
