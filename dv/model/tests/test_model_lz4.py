@@ -470,3 +470,19 @@ def test_error_output_overflow():
     r = L.expected_lz4(_desc(Opcode.DECOMPRESS, src_len=len(block), dst_cap=100), block,
                        CFGS["server"])
     assert (r.status, r.output) == (Status.OUTPUT_OVERFLOW, d[:100])
+
+
+def test_best_registers_floor_at_four():
+    """Level best: NICE and GOOD below 4 act as 4 (NICE' = max(NICE, 4), GOOD' = max(GOOD,
+    4)), so a scan never stops on a compare length of 3; the blocks still decode."""
+    from ampmodel.compress_best import BestLengths
+    for name, cfg in CFGS.items():
+        data = casegen.mixed(17, 16 * KIB)
+        four, _ = L.lz4_tokens(data, cfg, Level.BEST, BestLengths(nice=4, good=4))
+        for nice, good in ((0, 0), (3, 3), (3, 4), (4, 3)):
+            toks, _ = L.lz4_tokens(data, cfg, Level.BEST, BestLengths(nice=nice, good=good))
+            assert toks == four, (name, nice, good)
+        other, _ = L.lz4_tokens(data, cfg, Level.BEST, BestLengths(nice=5, good=5))
+        assert other != four  # the registers do take part
+        block = L.format_block(L.merge_matches(four))
+        assert lz4.block.decompress(block, uncompressed_size=len(data)) == data
