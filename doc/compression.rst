@@ -47,7 +47,7 @@ configurations: ``SEG_MIN = 32768`` (no segment is shorter) and ``WGT_SHIFT = 10
 
       COUNTS[1] = ()
       COUNTS[2] = ((5, 2, 4), (4, 2, 3), (2, 1, 2))
-      COUNTS[4] = ((15, 8, 8), (13, 8, 6), (11, 7, 5), (5, 2, 4), (4, 2, 3), (2, 1, 2))
+      COUNTS[4] = ((15, 8, 8), (12, 7, 6), (11, 7, 5), (5, 2, 4), (4, 2, 3), (2, 1, 2))
 
    The ``B * p`` term keeps every segment at least ``SEG_MIN`` long for every prime: a
    segment's own bytes are its work minus ``p``, so a larger prime needs a longer job.
@@ -62,7 +62,7 @@ configurations: ``SEG_MIN = 32768`` (no segment is shorter) and ``WGT_SHIFT = 10
       w[3] = (280, 330, 414)
       w[4] = (205, 236, 271, 312)
       w[5] = (186, 213, 244, 279, 102)
-      w[6] = (170, 194, 223, 256, 98, 83)
+      w[6] = (126, 194, 217, 250, 147, 90)
       w[8] = (158, 141, 175, 197, 100, 93, 87, 73)
 
       T          = N + (n - 1) * p                     total work (own bytes and primes)
@@ -82,10 +82,15 @@ configurations: ``SEG_MIN = 32768`` (no segment is shorter) and ``WGT_SHIFT = 10
    final block and the trailer). Segments are issued in order ``k = 0 .. n - 1``; any free lane
    takes the next pending segment.
 
-Example (server, ``N = 524288``, ``lanes = 4``, ``prime = 8192``): the row ``(13, 8, 6)`` holds
-(``524288 >= 425984 + 65536``), ``T = 565248``, ``seg_len = (93840, 98896, 114904, 133120,
-45904, 37624)``: four segments that start together and end in order, then two short ones on
-the lanes that free up first.
+Example (server, ``N = 524288``, ``lanes = 4``, ``prime = 8192``): the row ``(15, 8, 8)``
+needs 557,056 bytes, the row ``(12, 7, 6)`` holds (``524288 >= 393216 + 57344``),
+``T = 565248``, ``seg_len = (69552, 98896, 111592, 129808, 72952, 41488)``: four segments that
+start together and end in order, then two on the lanes that free up first (lanes 0 and 1).
+
+The weights and count rows were chosen on the conveyor timing model with the block taper
+("Blocks") and prime forwarding (segment unit page, *Throughput and the segment conveyor*,
+which gives their figures). Prime forwarding changes which bytes are read twice, never the
+bytes a lane sees, so it does not enter this page.
 
 The hash table of a lane is logically empty at the start of each segment.
 
@@ -353,10 +358,38 @@ Blocks
 ------
 
 The token sequence of a segment is cut into blocks greedily: a block takes tokens in order and
-closes before a token that would make it hold more than ``TB`` tokens or cover more than
-65535 source bytes (a literal covers 1 byte, a match ``L`` bytes). A segment of zero bytes has no
-block. The cut does not depend on ``huff``. Because a block covers at most 65535 source bytes,
-a stored block never needs splitting: one Deflate block of any type codes one block of tokens.
+closes before a token that would make it hold more than ``TB`` tokens, cover more than 65535
+source bytes (a literal covers 1 byte, a match ``L`` bytes), or lie in another taper zone than
+the block's tokens. A segment of zero bytes has no block. The cut does not depend on ``huff``
+or ``level``. Because a block covers at most 65535 source bytes, a stored block never needs
+splitting: one Deflate block of any type codes one block of tokens.
+
+**Taper zones.** The zones are counted back from the segment's end, so that the segment's last
+blocks are short (its last block covers at most its last 8 KiB) while every earlier block is
+long enough for its table and encode to end before the next block closes (segment unit page,
+*Throughput and the segment conveyor*). For a token whose first byte is at offset ``q`` of the
+segment (``q`` = the source bytes of the segment's tokens before it, ``0 <= q < seg_len``), let
+``u = seg_len - 1 - q`` (its distance from the segment's last byte). Its zone is
+
+.. code-block:: text
+
+   zone(u) = 0                              for u <  8192     (the last 8 KiB)
+             1                              for u < 24576     (the 16 KiB before)
+             2                              for u < 49152     (the 24 KiB before)
+             3 + ((u - 49152) >> 15)        otherwise         (32 KiB zones back to the start)
+
+with ``TAPER_Z0 = 8192``, ``TAPER_Z1 = 24576``, ``TAPER_Z2 = 49152`` and ``TAPER_SHIFT = 15``
+(both configurations). The zone of a segment's tokens never increases along the segment; a
+block closes before the first token whose zone differs from that of the block's tokens. A match
+belongs to the zone of its first byte, also when it runs into the next zone. ``seg_len`` is the
+segment command's length, also for a segment that ends early on a read error (whose output is
+not defined). Examples: a segment of 40,000 bytes has zones of 15,424, 16,384 and 8,192 bytes;
+one of 93,840 bytes zones of 11,920, 32,768, 24,576, 16,384 and 8,192 bytes. A zone holds one
+block unless it has more than ``TB`` tokens or 65535 bytes.
+
+Count of blocks: a block closed by the ``TB`` or 65535-byte limit covers at least ``TB >=
+4096`` bytes, and a segment of ``L`` bytes has at most ``(L >> 15) + 3`` zones, so it has at
+most ``(L >> 12) + (L >> 15) + 3`` blocks.
 
 Block type
 ~~~~~~~~~~

@@ -418,234 +418,206 @@ No modulo or divide operator is used.
 Throughput and the segment conveyor
 -----------------------------------
 
-This section gives the requirements' compression target job (512 KiB text-and-binary mix,
+This section gives, for the requirements' compression target job (512 KiB text-and-binary mix,
 level fast, ``huff = dynamic``, prime 8K, lanes 4, server, 200-cycle memory: at least 27 input
-bytes per cycle from doorbell to completion), the split rule of the conveyor (compression page,
-"Segment split") and the timing model it was chosen on. The figures of the rule are model
-figures; measured ones come from ``tb_compress_throughput`` once the conveyor's RTL (two
-segments per lane in flight, the feeder queueing the next segment's reads, priming at twice
-the search rate, the short last block) is in the build.
+bytes per cycle from doorbell to completion), the rules the conveyor is built to: the split
+(compression page, "Segment split"), the block taper (compression page, "Blocks"), prime
+forwarding and the holding buffer's size (below), and the timing model they were chosen on.
+Figures of the rules are model figures (``dv/model/timing``, ``rate_rules.py``); measured ones
+come from ``tb_compress_throughput`` once the forwarding, the table builder within its budget
+and the taper are in the build.
 
-**Split of the target job.** ``N = 524288``, ``p = 8192``: row ``(13, 8, 6)`` of ``COUNTS[4]``,
-``T = 565248``, six segments of 93,840, 98,896, 114,904, 133,120, 45,904 and 37,624 bytes.
-Segments 0 to 3 start together on the four lanes and end in stream order about 1,700 to 2,300
-cycles apart, so each one's held output drains while the next one still searches; segments 4
-and 5 are short and run on the lanes that free up first (lanes 0 and 1), so the output still
-held when the second-to-last size is final is small.
+**Split of the target job** (compression page, "Segment split"): ``N = 524288``,
+``p = 8192``: row ``(12, 7, 6)`` of ``COUNTS[4]``, ``T = 565248``, six segments of 69,552,
+98,896, 111,592, 129,808, 72,952 and 41,488 bytes; segments 0 to 3 start together on lanes 0 to
+3, segments 4 and 5 on lanes 0 and 1 when their first segments' searches end. The former row
+``(13, 8, 6)`` with weights ``(170, 194, 223, 256, 98, 83)`` gave 93,840, 98,896, 114,904,
+133,120, 45,904 and 37,624 bytes (the measured runs below).
+
+Prime forwarding
+~~~~~~~~~~~~~~~~
+
+Segment ``k >= 1`` is primed with the ``prime_len = p`` bytes before it, which are the last
+``p`` bytes of segment ``k - 1`` (``p <= WIN <= SEG_MIN <= seg_len``). Of these, the last
+``F_k = min(prime_len, FWD_BYTES)`` bytes, ``FWD_BYTES = 8192`` in both configurations, cross
+the read port once per job: whichever of the two lanes needs them first (segment ``k``'s prime
+or segment ``k - 1``'s search) has them read, and the other takes them from the segment unit's
+prime buffer. The older ``prime_len - F_k`` bytes of a prime are read again for it. The bytes
+each lane sees, and so every output bit, are unchanged. So the bytes a compress job of ``n``
+segments reads from its source (``src_addr`` or its gather list) are
+
+.. code-block:: text
+
+   N + sum over k = 1 .. n-1 of (prime_len_k - F_k)  =  N + (n - 1) * max(0, p - 8192)
+
+for a job that completes with ``OK`` (a stopped job reads less). A preset dictionary is read
+from ``dict_addr`` besides (compression page, *Preset dictionary*): it is segment 0's prime,
+not part of another segment, and is not forwarded. Target job: 524,288 bytes (40,960 fewer
+than with every prime re-read); with prime 32K and six segments, 524,288 + 5 x 24,576 =
+647,168 bytes. The prime buffer's organisation (it holds the forwarded part of every prime the
+split can leave open at once, up to ``2 * NUM_CLANES - 1`` of them) is the feeder's.
+
+Block taper
+~~~~~~~~~~~
+
+The token buffer closes blocks on taper zones counted back from each segment's end
+(compression page, "Blocks"): the segment's last 8 KiB, the 16 KiB and the 24 KiB before them,
+then zones of 32 KiB back to its start. So the last block covers at most 8 KiB (about 3,500
+tokens on the target data: a table and an encode of about 880 cycles after the last search
+cycle), each block before it is long enough for its table and encode to end while the next one
+fills (the next block's search of ``b`` bytes takes ``b / 8`` cycles; a block of ``t`` tokens
+needs its table, 400 cycles, and ``40 + t / 8`` cycles of encode), and the 32 KiB zones stay
+below ``TB`` tokens on this data (about 14,000), so ``TB`` rarely cuts a zone into a long block
+and a short one (a short block lets the next block's fill wait for the long one's encode).
+On the target job the zones make 27 blocks instead of 16, and the output (the model's block
+costs) is 289,852 bytes against 289,874 without them: the shorter blocks' codes fit their data
+better than the extra headers cost.
 
 Timing model
 ~~~~~~~~~~~~
 
-``dv/model/timing/conveyor.py`` is a fluid model of the design's timing, stepped in cycles; it
-predicts the cycles from doorbell to record of one split job from its segment list. It models:
+``dv/model/timing/conveyor.py``, ``simulate_blocks``: a model of the design's timing, stepped
+in cycles, with the blocks of every segment (from the reference model's tokens and the table
+builder's exact costs, ``blockrate.py``). It models:
 
-- the first segment start 250 cycles after the doorbell (descriptor fetch, split); a lane's
-  first data 200 cycles after it takes its first segment; a later segment's data when the
-  lane's previous search ends (``gap`` 0: the feeder queues the next segment's reads) or one
-  read latency later (``gap`` 200);
-- one shared read channel of 31.9 B/cycle (``tb_rd_throughput``), shared max-min fair by the
-  lanes, each asking the priming rate (8, 16 or 32 B/cycle) while it primes and 8 B/cycle
-  while it searches; every segment after the first re-reads its prime;
+- the first segment start 250 cycles after the doorbell; a lane's first data 200 cycles after it
+  takes its first segment, a later segment's data when the lane's previous search ends (the
+  feeder queues the next segment's reads; ``gap`` 0);
+- one read channel of 31.9 B/cycle (``tb_rd_throughput``), shared max-min fair by the lanes,
+  each asking 16 B/cycle while it primes and 8 B/cycle while it searches; prime forwarding as
+  above (the forwarded bytes are read once, by whichever lane reaches them first; the other lane
+  takes them at its own rate without the read channel); compaction read-back on the same
+  channel;
 - segments issued in order, each to the lowest lane whose search side is free and that has
-  fewer than two segments not yet done (the next segment's feed and search overlap the
-  previous one's last block, drain and write tail); for the chosen split this is the same as
-  the scheduler's assignment of segment ``k`` to lane ``k mod NUM_CLANES`` (option
-  ``fixed_lanes``);
-- output at the job's ratio (55 %) of each searched byte, produced a last-block delay after it
-  is searched (table and encode after the last search cycle); the segment's size is final at
-  its search end plus that delay;
-- the write channel at 32 B/cycle, shared max-min fair by the lanes whose oldest unwritten
-  segment has a known offset (segments ``0 .. k-1`` final); each lane writes its segments in
-  order and holds the rest (the largest held amount per lane is reported);
-- a write tail of 220 cycles from a segment's last byte to its done (last B), the record 9
-  cycles after the last done.
+  fewer than two segments not done (for these splits, segment ``k`` on lane ``k mod 4``);
+- per lane the token buffer's two halves: block ``j`` of the lane (over its segments in order)
+  fills only after block ``j - 2``'s encode has ended (the search stalls meanwhile), and its
+  table request goes at its last search cycle;
+- one table builder for all lanes, round robin between the lanes with a request: a table's
+  result (to its last header beat) 400 cycles after it starts, the next table 512 cycles after
+  it (the architecture's budgets);
+- per lane the encoder: block ``j`` after its table and after block ``j - 1``'s encode, 40 cycles
+  plus 8 tokens per cycle, its output bytes spread evenly over that time; a lane's next segment
+  produces only after its previous segment's stream has ended (the placement channel takes one
+  segment at a time);
+- the placement: a segment's size is final at its last encode end (and after the read-back of
+  its provisional bytes); its offset is known when segments ``0 .. k-1`` are final; until then
+  its output is held in the lane's holding buffer, past which it is written provisionally
+  (write channel) and read back once the offset is known; the write channel of 32 B/cycle is
+  shared max-min fair by the streams and the provisional writes;
+- a segment done 220 cycles after its last byte (last B response), the record 9 cycles after
+  the last done.
 
-It does not model the holding buffer's capacity (a lane never waits on it and nothing is
-written provisionally), the table builder's arbitration between lanes, or output produced in
-block-sized steps.
-
-**Calibration.** With the former rule (four segments of 112,640, 120,832, 137,216 and 153,600
-bytes, priming at 8 B/cycle, a 2,800-cycle last-block delay, one segment per lane, ``gap``
-200) the model gives 24,715 cycles (21.21 B/cycle) against the 24,685 cycles (21.24) that
-``tb_compress_throughput`` measured on that rule; its search ends (14,324, 16,372, 18,420,
-20,468 cycles after the first segment's start) are within 85 cycles of the measured ones
-(table below).
-
-A second point: the conveyor split on the RTL with priming at 8 B/cycle and the former last
-block (two segments per lane, the feeder queueing the next segment's reads; one run of
-``tb_compress_throughput`` on a build of that state) measured 22,873 cycles (22.92 B/cycle);
-the model with priming 8, a 2,800-cycle delay and ``gap`` 0 gives 22,666 cycles (23.13), 0.9 %
-optimistic, with search ends within 122 cycles of the measured ones (measured 12,193, 13,892,
-15,943, 18,284, 18,979, 19,642; model 12,217, 13,878, 15,885, 18,162, 18,990, 19,611 cycles
-after the doorbell).
-
-**Running it.** ``python3 dv/model/timing/rate_rules.py calib`` prints the calibration,
-``... table`` the table of rated rules and the chosen rule's timeline and held amounts,
-``... lengths`` the rule over job lengths and primes, ``... tune N`` tunes the weights of ``N``
-segments (coordinate descent over moves of 48 down to 1 units of 1/1024 between any two
-segments). A rule is rated in about 0.2 s (4-cycle steps); the figures below use 1-cycle steps.
-
-Rated rules
-~~~~~~~~~~~
-
-Weights tuned at the design point (priming 16 B/cycle, last-block delay 600, ``gap`` 0, 55 %
-output) for each segment count, the target job, input B/cycle from doorbell to record
-(``rate_rules.py table``):
+**Calibration** (``rate_rules.py calib``): the model with the design of the two measured runs
+(priming at 8 B/cycle, no forwarding, no taper, the builder of ``tb_htb_rate``: 818 cycles to
+the last header beat, 426 cycles per table sustained) against ``tb_compress_throughput`` on
+server:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 12 12 12 12 12
+   :widths: 30 16 16 38
+
+   * - run
+     - measured (cycles)
+     - model (cycles)
+     - detail
+   * - former rule (four segments, one per lane, ``gap`` 200)
+     - 24,685 (21.24 B/cycle)
+     - 24,653 (21.27)
+     - search ends 14,325, 16,375, 18,423, 20,471 after the first start (measured 14,292,
+       16,374, 18,461, 20,544), sizes final 17,055, 18,928, 20,321, 23,257 (measured 17,082,
+       18,975, 20,417, 23,395)
+   * - conveyor split above, priming 8, no taper
+     - 22,873 (22.92 B/cycle)
+     - 22,773 (23.02)
+     - search ends 12,218, 13,880, 15,888, 18,165, 18,994, 19,615 after the doorbell
+       (measured 12,193, 13,892, 15,943, 18,284, 18,979, 19,642); last search to record 3,158
+       (measured 3,231)
+   * - the same, ``huff = fixed`` (cut-through, ``tb_compress_throughput_fixed``)
+     - 21,004 (24.96 B/cycle)
+     - 20,995 (24.97)
+     - no table; output as searched
+
+The model is 0.4 % optimistic on the conveyor run, 0.1 % on the former rule and on the
+``huff = fixed`` run; the figures below carry that optimism (the architecture allows about 1 %).
+``dv/model/tests/test_timing_calib.py`` keeps all three within 2 % and the search ends within
+1 %. The builder at its budget, forwarding and the taper are not in any measured run: their
+effect is the model's alone.
+
+The rated rule
+~~~~~~~~~~~~~~
+
+Design point: the split above, the taper, prime forwarding of 8 KiB, the builder at its
+budgets (400 cycles, one table per 512), round robin, 64 KiB holding buffers
+(``rate_rules.py table``; data seed 401 of ``tb_compress_throughput``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 14 14 28
 
    * - scenario
-     - n = 4
-     - n = 5
-     - n = 6 (chosen)
-     - n = 7
-     - n = 8
-   * - design point
-     - 22.92
-     - 24.75
-     - 25.62
-     - 25.40
-     - 25.57
-   * - priming 8 or 32 B/cycle
-     - 22.92
-     - 24.75
-     - 25.62
-     - 25.40
-     - 25.57
-   * - last-block delay 900
-     - 22.62
-     - 24.41
-     - 25.25
-     - 25.03
-     - 25.20
-   * - last-block delay 1,400
-     - 22.14
-     - 23.85
-     - 24.65
-     - 24.45
-     - 24.61
-   * - last-block delay 2,800
-     - 20.91
-     - 22.42
-     - 23.13
-     - 22.95
-     - 23.09
-   * - ``gap`` 200
-     - 22.92
-     - 24.52
-     - 25.37
-     - 25.20
-     - 25.32
-   * - output 40 %
-     - 23.61
-     - 24.75
-     - 25.65
-     - 25.47
-     - 25.57
-   * - output 70 %
-     - 21.15
-     - 22.63
-     - 23.34
-     - 24.43
-     - 23.79
-   * - output 100 % (incompressible)
-     - 18.32
-     - 19.32
-     - 19.79
-     - 21.89
-     - 20.08
-   * - priming 8, delay 2,800, ``gap`` 200
-     - 20.91
-     - 22.23
-     - 22.93
-     - 22.79
-     - 22.89
-
-Weights of the alternatives: ``n = 4`` (217, 249, 286, 272), ``n = 5`` (185, 212, 241, 279,
-107), ``n = 7`` (101, 148, 186, 233, 150, 117, 89); ``n = 6`` and ``n = 8`` are the rule's rows.
-Six segments are best at the design point and within 0.1 B/cycle of the best at every scenario
-with a compressible output; seven are better on poorly compressible data (70 % and more),
-where the write channel, not the read channel, sets the end. The priming rate changes nothing
-for this job: whenever a segment primes the read channel is saturated (four lanes at 8 B/cycle
-ask for the channel's full rate), so a faster prime only takes read bandwidth from the other
-lanes, and each prime costs ``p / 31.9`` cycles of the read channel whatever its rate.
-
-**Last blocks.** The design point's 600-cycle last-block delay is the architecture's aim. The
-model's block pipeline (``conveyor.block_pipeline``: per block, search at 8 B/cycle, the lane's
-two token-buffer halves so that block ``i`` fills only after block ``i - 2``'s encode has ended,
-two table credits so that block ``i``'s table request also waits for that, a table of 410 to 820
-cycles by the number of symbols used, an encode of 40 cycles plus 8 tokens per cycle after its
-table and after block ``i - 1``'s encode; no contention for the shared table builder) gives, on
-the model's tokens of the target job (``huff = dynamic``) with the chosen split, the delay from
-each segment's search end (at 8 B/cycle) to its last encode end, search stalls included, and
-the conveyor's figure with these per-segment delays (``rate_rules.py tail``):
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 38 10 12
-
-   * - early-close tails (bytes)
-     - delay per segment 0 .. 5 (cycles)
+     - cycles
      - B/cycle
-     - size at table
-   * - (49152, 24576, 8192)
-     - 3,255, 2,890, 1,332, 3,551, 1,186, 1,314
-     - 22.43
-     - 22.85
-   * - none
-     - 1,777, 1,947, 2,884, 1,838, 2,404, 2,917
-     - 23.04
-     - 23.04
-   * - (61440, 43008, 27648, 13312)
-     - 1,801, 2,163, 2,464, 1,777, 1,479, 1,552
-     - 23.51
-     - 24.22
-   * - (81920, 61440, 43008, 27648, 13312)
-     - 1,466, 1,636, 1,626, 2,874, 1,479, 1,552
-     - 23.10
-     - 23.79
-   * - (24576, 12288, 4096)
-     - 1,955, 2,208, 2,649, 1,984, 1,515, 1,527
-     - 23.32
-     - 23.57
-   * - every 24,576 from the end, and 8,192
-     - 1,327, 1,391, 1,332, 1,357, 1,186, 1,314
-     - 24.74
-     - 24.78
-   * - every 16,384 from the end
-     - 1,641, 1,753, 1,695, 1,696, 1,644, 1,713
-     - 24.32
-     - 24.32
+     - last search to record (cycles)
+   * - design point
+     - 21,121
+     - 24.82
+     - 1,263
+   * - builder at 426 cycles per table (``tb_htb_rate`` today)
+     - 21,103
+     - 24.84
+     - 1,245
+   * - builder latency 600
+     - 21,402
+     - 24.50
+     - 1,542
+   * - builder latency 818, 426 per table (today's builder)
+     - 21,840
+     - 24.01
+     - 1,827
+   * - builder serves the lowest segment first
+     - 21,121
+     - 24.82
+     - 1,263
+   * - no prime forwarding
+     - 21,360
+     - 24.55
+     - 1,263
+   * - priming 8 B/cycle
+     - 21,350
+     - 24.56
+     - 1,263
+   * - feeder gap 200 (no read-ahead)
+     - 21,458
+     - 24.43
+     - 1,501
+   * - holding buffers of 128 KiB
+     - 21,121
+     - 24.82
+     - 1,263
+   * - holding buffers of 32 KiB (41,437 bytes written provisionally)
+     - 22,616
+     - 23.18
+     - 2,751
+   * - no taper (blocks at ``TB`` tokens only)
+     - 22,797
+     - 23.00
+     - 2,940
 
-The block cut of this release (compression page, "Blocks") has no early close: the figure it
-gets is the "none" row. The zones counted back from the segment's end are the rated next step
-(known issues). The last column has the segment's size final at its last block's table result (the table
-builder's exact cost gives the block's size) instead of at its last encode end; the output
-still reaches the write channel at the encode. The weights of ``n = 6`` tuned at a uniform
-delay of 1,400 cycles are the rule's own (no better weights found), 24.65 B/cycle.
+On two other data seeds of the same mix (402, 403) the design point gives 24.78 and 24.77
+B/cycle, 24.80 and 24.79 with the builder at 426 cycles per table. The former weights rate
+24.38 at the design point (24.51, 24.38 on the other seeds) but 24.99 with the builder at 426
+(25.07, 25.03): they lose more when the builder is at its budget, the new ones are nearly
+independent of it. The weights are the best of a random search on the model (``rate_rules.py
+search 6``, quick blocks from the whole job's tokens, which rate within 0.03 B/cycle of the
+exact blocks here); the same searches of five, seven and eight segments found weights of at
+most 24.0, 24.2 and 24.4 B/cycle in the quick rating.
 
-With the tails (49152, 24576, 8192) the search stalls up to 2,250 cycles in a segment: the first
-zone's greedy cut at 16K tokens leaves a short block before the first threshold, and the block
-after it cannot fill its half until the 16K-token block's table and encode are done. Zones
-counted back from the segment's end over the whole segment ("every 24,576": thresholds at
-``seg_len - 24576 * k`` for every ``k >= 1``) leave no such short block; the search then stalls
-at most 76 cycles. A block's
-table and encode fit in the next block's search only when each block is at least about
-``0.55 * B + 5.6`` KB for a previous block of ``B`` KB (0.55 tokens per byte on this data), which
-converges to about 12 KB, so the last block's delay stays above about 1,400 cycles in this
-model; the figure of the conveyor is therefore about 22.4 to 24.8 B/cycle with the present token
-buffer, table builder and encoder rates, by the early-close rule, not the 25.62 of the design
-point. The model lets a
-stalled lane take its next segment at its unstalled search end, so these figures are optimistic.
-
-**The chosen rule at the design point** (``rate_rules.py table``): 20,466 cycles, 25.62 input
-B/cycle. Cycles after the doorbell:
+Timeline at the design point (cycles after the doorbell; blocks in source bytes):
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 14 14 14 14
+   :widths: 20 9 11 11 11 11 27
 
    * - segment (lane)
      - start
@@ -653,114 +625,135 @@ B/cycle. Cycles after the doorbell:
      - size final
      - offset known
      - last byte written
-   * - 0 (0), 93,840 B
+     - blocks
+   * - 0 (0), 69,552 B
      - 250
-     - 12,217
-     - 12,817
+     - 9,170
+     - 10,271
      - 250
-     - 12,817
+     - 10,271
+     - 20,400, 24,605, 16,358, 8,189
    * - 1 (1), 98,896 B
      - 250
-     - 13,878
-     - 14,478
-     - 12,816
-     - 14,555
-   * - 2 (2), 114,904 B
+     - 13,875
+     - 14,733
+     - 10,270
+     - 14,734
+     - 16,981, 32,763, 24,576, 16,386, 8,190
+   * - 2 (2), 111,592 B
      - 250
-     - 15,885
-     - 16,485
-     - 14,477
-     - 16,497
-   * - 3 (3), 133,120 B
+     - 15,463
+     - 16,303
+     - 14,733
+     - 17,061
+     - 29,673, 32,767, 24,576, 16,384, 8,192
+   * - 3 (3), 129,808 B
      - 250
-     - 18,162
-     - 18,762
-     - 16,485
-     - 18,796
-   * - 4 (0), 45,904 B
-     - 12,217
-     - 18,990
-     - 19,590
-     - 18,762
-     - 19,591
-   * - 5 (1), 37,624 B
-     - 13,878
-     - 19,611
-     - 20,211
-     - 19,590
-     - 20,237
+     - 17,741
+     - 18,604
+     - 16,302
+     - 19,227
+     - 15,120, 32,771, 32,765, 24,576, 16,385, 8,191
+   * - 4 (0), 72,952 B
+     - 9,170
+     - 19,328
+     - 20,160
+     - 18,604
+     - 20,161
+     - 23,800, 24,577, 16,383, 8,192
+   * - 5 (1), 41,488 B
+     - 13,875
+     - 19,858
+     - 20,769
+     - 19,328
+     - 20,892
+     - 16,912, 16,384, 8,192
 
-The record follows 229 cycles after the last byte.
+The record follows 229 cycles after the last byte. Block sizes are within a few bytes of the
+zones because a match belongs to the zone of its first byte (segment 0's first block is the
+20,400 bytes left of a 32 KiB zone at its start).
 
-**Why 27 B/cycle is not reached.** The requirements' figure needs 19,418 cycles. The reads
-alone (``N + (n - 1) p`` bytes at 31.9 B/cycle) take 17,720 cycles for six segments (18,233 for
-eight), to which the first data (450 cycles), the last segment's last block (600) and its write
-tail and record (229) add 1,279: 18,999 cycles (27.6 B/cycle) if the read channel were busy to
-the end. It is not: the four lanes together search exactly at the read rate, so every lane that
-has ended its last segment leaves read bandwidth unused, and the segments must end in order and
-apart, because the last segment's output held until the second-to-last size is final has to
-cross the write channel after that (the chosen rule leaves lanes 2 and 3 without work for the
-last 3,700 and 1,400 cycles). Under this model no weights of this form found by the search do
-better than 25.62 at the design point; with no last-block delay at all the best is 26.33, with a
-64 B/cycle write channel 26.25. The shortfall is a missed target (known issues).
+**The taper** (``rate_rules.py tapers``, the same split, input B/cycle with the builder at 512
+and at 426 cycles per table, last search to record in brackets): the chosen zones 24.82 (1,263)
+/ 24.84; none 23.00 (2,940) / 23.09; 8K, 16K, then 32K zones 24.09 / 24.43 (the search stalls
+2,159 cycles: the 16 KiB block cannot fill while the 32 KiB block before the one before it is
+still encoded); 8K, then 32K 22.87 / 22.96; 8K, 16K, 24K, then 48K 22.93 / 23.32 (48 KiB zones
+pass ``TB`` tokens and leave short blocks). The last search to record, 1,263 cycles, is the
+last segment's last block (8,192 bytes: its wait at the builder, its table and its encode) and
+the write tail and record; an unqueued 8 KiB last block of 3,500 tokens would take 400 + 40 +
+3,500 / 8 + 229 = 1,107 (the architecture's budget is 1,200).
 
-**Holding buffer.** Largest held amount per lane (``rate_rules.py table``), lanes 0 to 3: 21.6,
-47.1, 54.4 and 63.2 KB for the target job at the design point; 39.3, 85.6, 98.9 and 114.9 KB on
-incompressible data (100 % output). The 128 KiB per lane of the server configuration
-(``HOLD_WORDS = 4096``) holds both, so the model's assumption of no provisional writes holds for
-these jobs.
+**The chosen rule rates 24.82 B/cycle** at the design point (24.01 to 24.84 under the
+scenarios above), against the 28 asked of the model.
 
-**Other lengths and primes** (``rate_rules.py lengths``, design point, 4-cycle steps; segment
-count and input B/cycle):
+**27 and 28 B/cycle are not reached in this model.** The required 27 B/cycle allow 19,418
+cycles and the 28 B/cycle that the architecture asks of the model (for its 1 % optimism) 18,724.
+A lower bound of any split of this form (``rate_rules.py bound``): the lanes' work, the search
+of ``N`` bytes at 8 B/cycle and ``n - 1`` primes of 8 KiB at 16 B/cycle, spread evenly over four
+lanes, plus the first data (450 cycles) and the shortest tail (an 8 KiB last block's table and
+encode and the write tail and record, 1,130):
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 10 10 10 10 10 10 10
+   :widths: 20 16 16 16 16 16
 
-   * - server, lanes 4
-     - 64 KiB
-     - 128 KiB
-     - 256 KiB
-     - 512 KiB
-     - 1 MiB
-     - 2 MiB
-     - 4 MiB
-   * - prime 0
-     - 2: 11.04
-     - 3: 16.58
-     - 4: 22.86
-     - 8: 27.53
-     - 8: 28.49
-     - 8: 28.99
-     - 8: 29.25
-   * - prime 8K
-     - 1: 6.92
-     - 2: 11.87
-     - 4: 21.44
-     - 6: 25.61
-     - 8: 27.45
-     - 8: 28.50
-     - 8: 29.05
-   * - prime 32K
-     - 1: 6.92
-     - 2: 10.60
-     - 4: 17.43
-     - 4: 20.93
-     - 8: 24.09
-     - 8: 26.82
-     - 8: 28.16
+   * - segments ``n``
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - lane work per lane (cycles)
+     - 16,768
+     - 16,896
+     - 17,024
+     - 17,152
+     - 17,280
+   * - bound (cycles)
+     - 18,348
+     - 18,476
+     - 18,604
+     - 18,732
+     - 18,860
+   * - at most (B/cycle)
+     - 28.57
+     - 28.38
+     - 28.18
+     - 27.99
+     - 27.80
 
-A job of ``lanes = 2`` uses the rows of ``COUNTS[2]`` (up to four segments) and runs on at most
-two lanes at once; rated so, it gives 14.18 B/cycle at 512 KiB with prime 8K (two segments: 13.45).
+So 28 B/cycle needs a split that keeps all four lanes busy to within about 120 to 380 cycles of
+each other up to the end, with no builder queue. The conveyor cannot: segments must become
+final in order and each one's held output crosses the 32 B/cycle write port only after the
+previous one is final, so lanes that end their last segment early idle (at the design point
+lanes 2, 3 and 0 end 4,395, 2,117 and 530 cycles before the last search ends, about 1,760 cycles
+of the four lanes' time), besides the first segments' primes, which run at about 8 B/cycle
+while the read channel is shared by four lanes. With forwarding the read channel is no longer
+the limit (the lanes' 17,024 cycles exceed the 16,435 cycles of 512 KiB at 31.9 B/cycle), which
+is why forwarding gains only 0.27 B/cycle in the model (24.55 to 24.82). The shortfall is a
+missed target (known issues); the levers left are outside the split and the taper: a segment's
+size final at its last table result (the builder's exact cost gives it) so that the next
+segment's output drains sooner, priming faster than 16 B/cycle, and a write port above 32
+B/cycle for the drain.
+
+**Holding buffer.** The largest amounts held per lane at the design point are 26.9, 27.1,
+48.8 and 54.3 KB (lanes 0 to 3); over the scenarios above and the two other data seeds the
+largest is 56.2 KB (today's builder). The server holding buffer is 64 KiB per lane
+(``HOLD_WORDS = 2048`` words of 32 bytes): 17 % above the largest held amount of the target job
+found (56.2 KB), 21 % above the design point's. A job that holds more writes provisionally and
+reads back (place page), which costs time, not bytes: 32 KiB writes 41,437 bytes provisionally on
+the target job and rates 23.18 B/cycle, and 128 KiB rates the same as 64 KiB. With ``huff =
+fixed`` (cut-through, more output) the same job holds up to 71.4 KB per lane: 64 KiB writes
+5,984 bytes provisionally and rates 24.53 B/cycle against 24.74 with 96 or 128 KiB. (On the
+former split with the measured design the model gives 20,995 cycles for that job against the
+21,004 that ``tb_compress_throughput_fixed`` measured, a third calibration point.) Bring-up
+keeps 16 KiB per lane (``HOLD_WORDS = 1024`` words of 16 bytes): its large split jobs are bound
+by the read port (below) and write provisionally.
 
 **Bring-up** (model: two 4 B/cycle lanes; 8 reads outstanding of 128-byte bursts, of which the
 two feeders hold five together and one feeder at most four, at about 213 cycles per burst:
-3.0 B/cycle for both, 2.4 for one; 16 B/cycle writes). The bring-up configuration is bound by
-its reads, so the conveyor adds little: 512 KiB with prime 8K (clamped to 4K) runs as four
-segments at 2.86 B/cycle (two segments of 512/512 weights 2.82, the whole job 2.39), with the
-largest held amounts 6.7 and 66.9 KB per lane (two segments: 143 KB on lane 1). Bring-up holds
-16 KiB per lane, so these jobs write provisionally and read back, which the model leaves out:
-its bring-up figures are optimistic.
+3.0 B/cycle for both, 2.4 for one; 16 B/cycle writes; 16 KiB holding buffers). The bring-up
+configuration is bound by its reads.
 
 Measured on the former rule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -33,7 +33,7 @@ signal           dir     width / type        function
 ===============  ======  ==================  ====================================================
 ``clk_i``        in      1                   core clock
 ``rst_ni``       in      1                   synchronous reset, active low
-``seg``          --      ``amp_seg_if.dst``  segment command; only ``huff`` is used
+``seg``          --      ``amp_seg_if.dst``  segment command; ``huff`` and ``seg_len`` are used
 ``tok_in``       --      ``amp_tok_if.dst``  ``N_TOK`` wide: the segment's tokens from the match
                                              selector
 ``tok_out``      --      ``amp_tok_if.src``  ``N_TOK`` wide: the same tokens, with block ends, to
@@ -71,9 +71,18 @@ Output tokens and block ends
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - The same tokens in the same order, in slots ``0 .. count-1`` of each beat.
-- Blocks: the tokens are cut greedily as the compression algorithm page says: a block closes
-  before a token that would make it hold more than ``DEPTH`` tokens or cover more than 65535
-  source bytes (a literal covers one byte, a match its length).
+- Blocks: the tokens are cut greedily as the compression algorithm page says ("Blocks"): a
+  block closes before a token that would make it hold more than ``DEPTH`` tokens or cover more
+  than 65535 source bytes (a literal covers one byte, a match its length), or whose taper zone
+  differs from the block's. The zone of a token is counted back from the segment's end:
+  ``zone(u)`` of that page with ``u = seg_len - 1 - q``, where ``q`` is the bytes of the
+  segment's tokens before it and ``seg_len`` the segment command's length (so the unit uses the
+  command's ``seg_len`` besides its ``huff``, also on the cut-through path, and also when the
+  segment ends early). The zone only falls along a segment; its boundaries lie 8192, 24576,
+  49152 and ``49152 + 32768 m`` bytes before the segment's end (a token whose ``u`` is below
+  a boundary and whose predecessor's is not starts a zone), at least 8192 bytes apart, so an
+  input beat (at most ``N_TOK * 258`` bytes) crosses at most one of them; one beat can still
+  hold a zone boundary and a ``DEPTH`` or 65535-byte boundary, and then ends two blocks.
 - ``eob`` is set on the beat whose last token is the last token of a block; such a beat holds
   only tokens of that block. Every block therefore ends on a beat with ``eob``, and a beat that
   contains a block boundary is split into two beats (the second starts the next block in

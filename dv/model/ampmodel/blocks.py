@@ -1,8 +1,8 @@
 """Blocks of a segment (compression algorithm page, "Blocks" to "Block bit costs").
 
 ``cut_blocks``: a block takes tokens in order and closes before a token that would make it hold
-more than ``TB`` tokens or cover more than 65535 source bytes. A segment of zero bytes has no
-block. (An optional set of early-close thresholds serves the timing model's ratings only.)
+more than ``TB`` tokens, cover more than 65535 source bytes or lie in another taper zone (zones
+counted back from the segment's end: ``taper_zone``). A segment of zero bytes has no block.
 
 ``plan_block``: for one block's histograms (``f_ll`` with the end-of-block count, ``f_d``), its
 source byte count, the Huffman mode and the bit position ``pos`` of its header, everything the
@@ -41,16 +41,63 @@ BT_DYNAMIC = 2
 BTYPE_NAMES = {BT_STORED: "stored", BT_FIXED: "fixed", BT_DYNAMIC: "dynamic"}
 
 
-# Early-close zones of blocks are not part of the rule: a block closes only at TB tokens or
-# 65535 source bytes. ``tail`` lets the timing model rate candidate rules (dv/model/timing):
-# a set of distances from the segment's end, each of whose thresholds starts a new block.
-def cut_blocks(tokens: Sequence[Token], tb: int,
-               tail: Sequence[int] = ()) -> List[List[Token]]:
-    """Blocks of a segment's tokens (greedy cut). A candidate set ``tail`` of distances from
-    the segment's end (rating only) adds thresholds ``seg_len - tail[j]``: a token belongs to
-    the zone of its start and no block holds tokens of two zones."""
-    seg_len = sum(token_bytes(t) for t in tokens)
-    thresholds = sorted(seg_len - t for t in tail if seg_len > t)
+# Taper zones (compression page, "Blocks"): counted back from the segment's last byte, the
+# last 8 KiB, the 16 KiB and the 24 KiB before it, then zones of 32 KiB back to the start.
+TAPER_Z0 = 8192
+TAPER_Z1 = 24576
+TAPER_Z2 = 49152
+TAPER_SHIFT = 15
+
+
+def taper_zone(u: int) -> int:
+    """Zone of a token whose first byte lies ``u`` bytes before the segment's last byte."""
+    if u < TAPER_Z0:
+        return 0
+    if u < TAPER_Z1:
+        return 1
+    if u < TAPER_Z2:
+        return 2
+    return 3 + ((u - TAPER_Z2) >> TAPER_SHIFT)
+
+
+def taper_bounds(seg_len: int) -> List[int]:
+    """Lengths of a segment's taper zones in stream order (first zone first)."""
+    if seg_len <= 0:
+        return []
+    out = []
+    u = seg_len - 1
+    while u >= 0:
+        z = taper_zone(u)
+        lo = u  # lowest distance of zone z
+        if z == 0:
+            lo = 0
+        elif z == 1:
+            lo = TAPER_Z0
+        elif z == 2:
+            lo = TAPER_Z1
+        else:
+            lo = TAPER_Z2 + ((z - 3) << TAPER_SHIFT)
+        out.append(u - lo + 1)
+        u = lo - 1
+    return out
+
+
+def cut_blocks(tokens: Sequence[Token], tb: int, seg_len: Optional[int] = None,
+               bounds: Optional[Sequence[int]] = None) -> List[List[Token]]:
+    """Blocks of a segment's tokens: a block closes before a token that would make it hold
+    more than ``tb`` tokens or cover more than 65535 source bytes, or whose taper zone differs
+    from the block's. ``seg_len`` (the segment command's length) defaults to the bytes the
+    tokens cover; ``bounds`` (zone lengths in stream order) replaces the taper zones for the
+    timing model's ratings of other zone sets."""
+    if seg_len is None:
+        seg_len = sum(token_bytes(t) for t in tokens)
+    if bounds is None:
+        bounds = taper_bounds(seg_len)
+    ends = []
+    acc = 0
+    for b in bounds:
+        acc += b
+        ends.append(acc)
     blocks: List[List[Token]] = []
     cur: List[Token] = []
     covered = 0
@@ -59,7 +106,7 @@ def cut_blocks(tokens: Sequence[Token], tb: int,
     for t in tokens:
         n = token_bytes(t)
         z = zone
-        while z < len(thresholds) and start >= thresholds[z]:
+        while z < len(ends) - 1 and start >= ends[z]:
             z += 1
         if cur and (len(cur) + 1 > tb or covered + n > STORED_MAX or z != zone):
             blocks.append(cur)
