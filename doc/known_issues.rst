@@ -10,24 +10,17 @@ release has none of the first three kinds.
 Features not built
 ------------------
 
-- The short last block of a segment (architecture, "Multi-lane output placement and the segment
-  conveyor"): the token buffer closes a block only at ``TB`` tokens or 65,535 source bytes. An
-  early close at three tail thresholds was built outside this tree and measured (about 1,320 to
-  1,450 cycles from a segment's last search cycle to its size being final on server, against
-  1,950 to 2,850 without it and the architecture's 600), but the conveyor's timing model
-  (``dv/model/timing``, ``rate_rules.py tail``; segment unit page, "Throughput and the segment
-  conveyor") rates that rule below no early close (22.43 against 23.04 B/cycle: it stalls the
-  search behind the token buffer's two halves) and zones of 16 KiB counted back from each
-  segment's end at 24.32. That rule, with the token RAM packed into whole rows, was built
-  outside this tree too, with the two test constructions it broke rebuilt
-  (``tb_compress_huff_corner``, ``tb_compress_htb_contend``; both pass there on both
-  configurations, as does ``tb_compress_zone``), and ``tb_compress_throughput`` gives 23.23
-  B/cycle there; it is not in this tree because it makes ``tb_dbg_overhead`` fail on server:
-  with every counter and both traces on the same job runs at 22.944 B/cycle against 23.231
-  with them off, a loss of 1.24 % against the test's limit of 1 % (22.941 against 22.917,
-  -0.11 %, without the zones). The cause is not analysed. The 600-cycle aim is not reachable
-  with two token-buffer halves and the builder's 410 to 830 cycles per table (model and probe);
-  a segment's size taken from its last block's table cost rates at 24.22.
+- The conveyor's three decisions are specified but not built in this tree: prime forwarding
+  (segment unit page, "Throughput and the segment conveyor", *Prime forwarding*), the table
+  builder within 400 cycles and one table per 512 (table builder page), the block taper and the
+  new six-segment weights (compression page, "Blocks" and "Segment split"), the lane limit of
+  ``lanes`` and the 64 KiB server holding buffers. The reference model already closes blocks on
+  the taper zones and uses the new weights, so in this tree every compress job with a segment
+  longer than 8 KiB, and every job split six ways, differs from this RTL's output until the
+  token buffer's taper and the split tables are built. An earlier early close at three tail
+  thresholds and one by 16 KiB zones were built outside this tree (the latter made
+  ``tb_dbg_overhead`` fail on server: 1.24 % loss against 1 %, cause not analysed); the
+  timing model rates both below the specified taper.
 - Next release (requirements, "Next release"): Zstandard frame decompression, LZ4 in both
   directions, software-supplied Huffman tables and compress-and-verify are not built. Preset
   dictionaries are built in both directions (formats page, "Preset dictionaries"), but on
@@ -40,19 +33,15 @@ Targets not met or not measured
 
 - 27 input bytes per cycle on 512 KiB, level fast, huff dynamic, prime 8K, lanes 4, 200-cycle
   memory: 22.92 B/cycle (``tb_compress_throughput``, server, ``make test``; 21.24 before the
-  segment conveyor). Third attempt, the first with the conveyor: the job runs as six segments
-  of the split rule (compression page, "Segment split"), two per lane, each lane's second
-  segment starting 21 cycles after its first one's last input (feeder read-ahead); the last
-  search input is 3,231 cycles before the record, mostly the last blocks' tables and encodes.
-  The conveyor's timing model, calibrated on two runs of the test within 1 % (segment unit
-  page, "Throughput and the segment conveyor"), rates the best split of this form at 25.62
-  B/cycle with a 600-cycle last block and at 24.65 with 1,400 cycles; every later segment
-  re-reads its prime (552 KiB of reads at 31.9 B/cycle is 17,720 cycles of the 19,418 that
-  27 B/cycle allows) and four lanes at 8 B/cycle equal the read rate, so lanes that end early
-  leave the read channel idle. Priming at 16 B/cycle (this release's match lane) changes
-  nothing in the model for this job, since the read channel is saturated whenever a segment
-  primes. Next levers: the early close by 16 KiB zones (model 24.32) and a segment's size from
-  its last block's table cost (with it, 24.22 to 24.78).
+  segment conveyor), on the former split without forwarding, taper or the faster builder. The
+  conveyor's block-level timing model, calibrated on three runs within 0.4 % (segment unit
+  page, "Throughput and the segment conveyor"), rates the specified rules (taper, forwarding,
+  the builder at its budget, the new weights) at 24.82 B/cycle, not the 28 the architecture
+  asks of the model: a split of this form cannot reach 28 there, since the lanes' own work
+  (search at 8 B/cycle, primes at 16) with the first data and an 8 KiB last block bounds six
+  segments at 28.18 and eight at 27.80, and segments that must end in order leave lanes idle at
+  the end. Levers left outside the split and taper: a segment's size from its last block's
+  table cost, priming faster than 16 B/cycle, a faster write port.
 - 500 MHz on ASAP7 (``make synth``): no whole-design figure. The last whole runs were stopped
 by a memory guard (57 minutes, 7.2 GB of Yosys, with the machine's free memory under 2 GB and
 other builds beside it) or ended by the out-of-memory killer (52 minutes, 12.9 GB); none was
@@ -103,6 +92,13 @@ Each is a row of ``dv/known_failures.csv``; it runs in ``make test`` and reports
 failure.
 
 - ``tb_compress_throughput`` (server): 22.92 B/cycle against 27 (above).
+- ``tb_htb_rate`` (both configurations): it asserts the builder's budget of 400 cycles from
+  request to the end of the result (full alphabets, ``huff = dynamic`` and ``auto``) and 512
+  cycles per table sustained; this builder ends its result 805 to 852 cycles after the request.
+- ``tb_compress_conveyor`` (both configurations): its forwarding round checks each split job's
+  source reads against ``N`` plus the prime parts that are not forwarded, and this design
+  re-reads every later segment's whole prime; its jobs also expect the model's taper and
+  weights (above).
 - ``tb_compress_table_credit_hold`` (server): rebuilt on the conveyor split (on server an
   840 KiB ``lanes = 2`` job of four segments on the four lanes, the tuned segment 2 stopped on
   this design's measured stop; on bring-up two segments of 96 KiB, where it passes). On server

@@ -430,7 +430,10 @@ and the taper are in the build.
 **Split of the target job** (compression page, "Segment split"): ``N = 524288``,
 ``p = 8192``: row ``(12, 7, 6)`` of ``COUNTS[4]``, ``T = 565248``, six segments of 69,552,
 98,896, 111,592, 129,808, 72,952 and 41,488 bytes; segments 0 to 3 start together on lanes 0 to
-3, segments 4 and 5 on lanes 0 and 1 when their first segments' searches end. The former row
+3, segments 4 and 5 on lanes 0 and 1 when their first segments' searches end. A job holds at
+most ``r`` lanes at once (``r`` of the split's step 1: the ``lanes`` field, or ``NUM_CLANES``
+for auto, clamped to ``NUM_CLANES``): a job of ``lanes = 2`` runs its segments on at most two
+lanes at a time, whatever lanes are free; the model rates it so. The former row
 ``(13, 8, 6)`` with weights ``(170, 194, 223, 256, 98, 83)`` gave 93,840, 98,896, 114,904,
 133,120, 45,904 and 37,624 bytes (the measured runs below).
 

@@ -128,8 +128,11 @@ def simulate_blocks(segs: Segments, blocks: Sequence[Sequence[Block]], dm: Desig
     """Cycles from doorbell to record of a job split into ``segs`` whose segment ``k`` has the
     blocks ``blocks[k]`` (in order, covering its bytes).
 
-    - Issue as ``simulate``; a lane takes its next segment once its search side is free and
-      it has fewer than ``max_inflight`` segments not done.
+    - Issue: segments in order, each to the lowest lane (with ``fixed_lanes`` segment ``k`` to
+      lane ``k mod lanes``) whose search side is free and that has fewer than ``max_inflight``
+      segments not done; ``lanes`` is the job's lane limit. A lane's first data comes
+      ``rd_latency`` cycles after it takes its first segment, a later segment's ``gap`` cycles
+      after the lane's previous search ends; the first segment starts at ``first_start``.
     - Reads: the read channel is shared max-min fair by the lanes that read; a priming lane
       asks ``prime_rate``, a searching lane ``search_rate``. Prime forwarding: the last
       ``min(prime_len[k+1], fwd_bytes)`` bytes of segment ``k`` are also the last bytes of
@@ -139,9 +142,10 @@ def simulate_blocks(segs: Segments, blocks: Sequence[Sequence[Block]], dm: Desig
       after block ``j - 2``'s encode has ended; the search stalls meanwhile. The block's table
       request goes at its last searched byte (the credit rule then always holds).
     - Table builder, one for all lanes: round robin among the lanes with a request waiting
-      (each lane's requests in order); a table starts when the builder is free, its result comes ``table_lat`` cycles later (by the symbols used, from
-      ``table_lat_min`` to ``table_lat_full``) and the next table starts ``table_interval``
-      cycles after it (the next table may start before this result).
+      (each lane's requests in order); a table starts when the builder is free, its result
+      comes ``table_lat`` cycles later (by the symbols used, from ``table_lat_min`` to
+      ``table_lat_full``) and the next table starts ``table_interval`` cycles after it (the next
+      table may start before this result).
     - Encoder per lane: block ``j`` after its table and after block ``j - 1``'s encode, for
       ``encode_fixed + tokens / encode_rate`` cycles; its output bytes come out evenly over it.
       Cut-through (``huff = fixed``): output as searched, ``cut_delay`` cycles later.

@@ -7,7 +7,10 @@ the QTAIL write on AXI4-Lite) to the record's last W beat, in input bytes per co
 Printed with it: the model's segments (count, and start, length and prime of each: the split is
 the model's, not the design's), and from the lanes' inputs at the top level (``FeedWatch``) the
 cycle each segment's last byte entered its match lane (counted from the doorbell) and the cycles
-from the job's last such beat, the end of its last search, to the record. For
+from the job's last such beat, the end of its last search, to the record; and the bytes read
+from the job's source (host memory's read bursts, clipped to the source) against the segment
+unit page's rule ("Prime forwarding": ``N`` plus the prime parts that are not forwarded), with
+the forwarded bytes the rule gives and the bytes read more than once. For
 information the compression ratio of the output is printed beside Python's zlib at levels 1
 and 6 on the same bytes (raw Deflate, 32 KiB window). The record is checked against the model
 and the output byte for byte and by zlib.
@@ -16,8 +19,10 @@ and the output byte for byte and by zlib.
 import zlib
 
 import casegen
+from ampenv.dvq_queues import now_ps
 from ampmodel.codes import Fmt, Level, Status
 from compress_feed_watch import FeedWatch
+from compress_fwd import edge_slack, expected_reads, forwarded, source_reads
 from compress_jobs import JobFactory
 
 JOB_BYTES = 512 * 1024
@@ -42,6 +47,7 @@ async def run(test, huff, target) -> None:
     data = casegen.text_binary(DATA_SEED, JOB_BYTES)
     c = jobs.compress(qs, data, Fmt.RAW, Level.FAST, huff=huff, lanes=4, prime=8192,
                       name=f"throughput/{huff.name}")
+    t_post = now_ps()
     await jobs.post(qs, [c])
     await d.wait_idle([qs], timeout_cycles=400_000)
     jobs.check_all([c])
@@ -78,6 +84,14 @@ async def run(test, huff, target) -> None:
             if len(ends) == len(segs) else "unknown")
     line = (f"lane inputs, huff={mode} (cycles after the doorbell): " + "; ".join(parts)
             + f"; last search input to record {tail} cycles")
+    test.log.info("%s", line)
+    print(f"[{cfg.name}] {line}", flush=True)
+    got, again = source_reads(test.mem, c.src, c.src + JOB_BYTES, t_post)
+    want = expected_reads(JOB_BYTES, segs)
+    line = (f"source reads, huff={mode}: {got} bytes read, {again} of them read more than "
+            f"once; the forwarding rule gives {want} ({forwarded(segs)} prime bytes forwarded, "
+            f"{want - JOB_BYTES} re-read; one AXI beat per read-range end allowed: "
+            f"{edge_slack(segs, cfg.axi_data_bytes)})")
     test.log.info("%s", line)
     print(f"[{cfg.name}] {line}", flush=True)
     z = {lvl: len(zlib.compress(data, lvl, wbits=-15)) for lvl in (1, 6)}

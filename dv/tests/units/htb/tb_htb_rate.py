@@ -1,9 +1,10 @@
-"""Latency and sustained rate for full alphabets (every symbol used, huff = dynamic), no
-backpressure. Latency: one request at a time on one lane, cycles from the request handshake to
-the res beat, to the last tbl beat and to the last hdr beat; the architecture budget is about
-900 cycles from histogram to table, asserted on the whole result (last hdr beat). Rate: every
-lane keeps two requests posted; the interval between result ends over the middle half must be
-at most 512 cycles per table."""
+"""Latency and sustained rate for full alphabets (every symbol used), no backpressure.
+Latency: one request at a time on one lane, cycles from the request handshake to the res beat,
+to the last tbl beat and to the last hdr beat (the end of the result), for huff = dynamic and
+huff = auto; the architecture's budget (table builder; the segment conveyor's short segment end)
+is at most 400 cycles from request to result for full alphabets, asserted on the end of the
+result in both modes. Rate: every lane keeps two requests posted (huff = dynamic); the interval
+between result ends over the middle half must be at most 512 cycles per table."""
 
 import pyuvm
 
@@ -12,7 +13,7 @@ from ampmodel.codes import Huff
 from htb_base import HtbBaseTest
 from htb_env import Timing
 
-LATENCY_BUDGET = 900
+LATENCY_BUDGET = 400
 RATE_BUDGET = 512
 
 
@@ -29,14 +30,18 @@ class HtbRateTest(HtbBaseTest):
             r = env.submit(0, htb_cases.full_alphabet(self.rng, tb), Huff.DYNAMIC, name="lat")
             await env.wait_idle(20000, "latency")
             lat.append((r.t_res - r.t_req, r.t_tbl - r.t_req, r.t_end - r.t_req))
-        for huff in (Huff.AUTO,):
-            r = env.submit(0, htb_cases.full_alphabet(self.rng, tb), huff, name="lat auto")
+        lat_auto = []
+        for k in range(2):
+            r = env.submit(0, htb_cases.full_alphabet(self.rng, tb), Huff.AUTO, name="lat auto")
             await env.wait_idle(20000, "latency")
+            lat_auto.append(r.t_end - r.t_req)
             self.record(f"full alphabet, huff auto ({r.btype}): request to res "
                         f"{r.t_res - r.t_req}, to end {r.t_end - r.t_req} cycles")
         worst = max(x[2] for x in lat)
+        worst_auto = max(lat_auto)
         self.record(f"full alphabet, huff dynamic, request to res / last tbl / last hdr: "
-                    f"{lat} cycles; worst {worst} (budget {LATENCY_BUDGET})")
+                    f"{lat} cycles; worst {worst}, huff auto worst {worst_auto} (budget "
+                    f"{LATENCY_BUDGET})")
         env.timing.max_outstanding = 2
         nreq = 10 * self.n
         for k in range(nreq):
@@ -48,5 +53,8 @@ class HtbRateTest(HtbBaseTest):
         interval = (ends[hi] - ends[lo]) / (hi - lo)
         self.record(f"full alphabets, {self.n} lanes requesting: {interval:.1f} cycles per "
                     f"table sustained (budget {RATE_BUDGET})")
-        assert worst <= LATENCY_BUDGET, f"latency {worst} cycles over {LATENCY_BUDGET}"
+        assert worst <= LATENCY_BUDGET, (f"huff dynamic: latency {worst} cycles over "
+                                         f"{LATENCY_BUDGET}")
+        assert worst_auto <= LATENCY_BUDGET, (f"huff auto: latency {worst_auto} cycles over "
+                                              f"{LATENCY_BUDGET}")
         assert interval <= RATE_BUDGET, f"{interval:.1f} cycles per table over {RATE_BUDGET}"
