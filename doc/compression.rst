@@ -47,7 +47,7 @@ configurations: ``SEG_MIN = 32768`` (no segment is shorter) and ``WGT_SHIFT = 10
 
       COUNTS[1] = ()
       COUNTS[2] = ((5, 2, 4), (4, 2, 3), (2, 1, 2))
-      COUNTS[4] = ((15, 8, 8), (12, 7, 6), (11, 7, 5), (5, 2, 4), (4, 2, 3), (2, 1, 2))
+      COUNTS[4] = ((19, 4, 8), (12, 7, 6), (11, 7, 5), (5, 2, 4), (4, 2, 3), (2, 1, 2))
 
    The ``B * p`` term keeps every segment at least ``SEG_MIN`` long for every prime: a
    segment's own bytes are its work minus ``p``, so a larger prime needs a longer job.
@@ -63,7 +63,7 @@ configurations: ``SEG_MIN = 32768`` (no segment is shorter) and ``WGT_SHIFT = 10
       w[4] = (205, 236, 271, 312)
       w[5] = (186, 213, 244, 279, 102)
       w[6] = (126, 194, 217, 250, 147, 90)
-      w[8] = (158, 141, 175, 197, 100, 93, 87, 73)
+      w[8] = (109, 130, 118, 197, 106, 138, 143, 83)
 
       T          = N + (n - 1) * p                     total work (own bytes and primes)
       work[k]    = (T * w[n][k]) >> WGT_SHIFT           for 0 <= k < n - 1
@@ -82,8 +82,8 @@ configurations: ``SEG_MIN = 32768`` (no segment is shorter) and ``WGT_SHIFT = 10
    final block and the trailer). Segments are issued in order ``k = 0 .. n - 1``; any free lane
    takes the next pending segment.
 
-Example (server, ``N = 524288``, ``lanes = 4``, ``prime = 8192``): the row ``(15, 8, 8)``
-needs 557,056 bytes, the row ``(12, 7, 6)`` holds (``524288 >= 393216 + 57344``),
+Example (server, ``N = 524288``, ``lanes = 4``, ``prime = 8192``): the row ``(19, 4, 8)``
+needs 655,360 bytes, the row ``(12, 7, 6)`` holds (``524288 >= 393216 + 57344``),
 ``T = 565248``, ``seg_len = (69552, 98896, 111592, 129808, 72952, 41488)``: four segments that
 start together and end in order, then two on the lanes that free up first (lanes 0 and 1).
 

@@ -689,6 +689,46 @@ the write tail and record; an unqueued 8 KiB last block of 3,500 tokens would ta
 **The chosen rule rates 24.82 B/cycle** at the design point (24.01 to 24.84 under the
 scenarios above), against the 28 asked of the model.
 
+**Other lengths** (quick blocks from each whole job's tokens, the same mix, design point, input
+B/cycle; ``rate_rules.py lengths`` rates the rule over lengths, primes and lanes). The row
+``(19, 4, 8)`` and the eight-segment weights ``(109, 130, 118, 197, 106, 138, 143, 83)`` (from
+the same search at 512 KiB) replace ``(15, 8, 8)`` and ``(158, 141, 175, 197, 100, 93, 87, 73)``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - job (prime)
+     - six segments (``w[6]``)
+     - eight, former weights
+     - eight, new weights
+   * - 512 KiB (0)
+     - 25.80
+     - 21.45
+     - 24.47
+   * - 576 KiB (0 / 8K)
+     - 25.58 / 24.65
+     - \-
+     - 24.51 / 23.77
+   * - 640 KiB (0 / 8K)
+     - 25.26 / 24.82
+     - \-
+     - 25.44 / 24.85
+   * - 768 KiB (0 / 8K)
+     - 24.86 / 24.37
+     - 25.05 / 24.48
+     - 26.15 / 24.73
+   * - 1 MiB (0 / 8K)
+     - 23.46 / 23.39
+     - 22.97 / 22.86
+     - 26.64 / 25.92
+
+So eight segments start at 622,592 bytes without a prime and 655,360 with 8K (near where they
+overtake six), and 753,664 with 32K (at 704 KiB six segments still rate 22.53 against 21.09).
+The former ``(15, 8, 8)`` gave 512 KiB without a prime eight segments (21.45). With ``lanes = 2``
+(at most four segments on two lanes) 512 KiB rates 14.06 (prime 8K) to 14.19 (prime 0), about
+the two lanes' 16 B/cycle.
+
 **27 and 28 B/cycle are not reached in this model.** The required 27 B/cycle allow 19,418
 cycles and the 28 B/cycle that the architecture asks of the model (for its 1 % optimism) 18,724.
 A lower bound of any split of this form (``rate_rules.py bound``): the lanes' work, the search

@@ -284,7 +284,7 @@ def test_segment_split_hand():
     # T = 163840, work[0] = 163840 * 512 >> 10 = 81920.
     segs = segments.segment_plan(131072, 4, 32768, SRV)
     assert [tuple(s) for s in segs] == [(0, 81920, 0), (81920, 49152, 32768)]
-    # The target job: N = 524288, lanes 4, p = 8192: (15, 8, 8) needs 557056, (12, 7, 6)
+    # The target job: N = 524288, lanes 4, p = 8192: (19, 4, 8) needs 655360, (12, 7, 6)
     # holds (393216 + 57344), T = 565248; work = 565248 * (126, 194, 217, 250, 147) >> 10 =
     # 69552, 107088, 119784, 138000, 81144; the last segment the rest (41488).
     segs = segments.segment_plan(524288, 4, 8192, SRV)
@@ -305,7 +305,9 @@ def test_segment_count_rule():
     assert cnt(131071, 0, 0, SRV) == 2 and cnt(131072, 0, 0, SRV) == 3
     assert cnt(163840, 0, 0, SRV) == 4 and cnt(163840, 2, 0, SRV) == 4
     assert cnt(360448, 4, 0, SRV) == 5 and cnt(360447, 4, 0, SRV) == 4
-    assert cnt(425984, 4, 0, SRV) == 6 and cnt(491520, 4, 0, SRV) == 8
+    assert cnt(393216, 4, 0, SRV) == 6 and cnt(393215, 4, 0, SRV) == 5
+    assert cnt(622592, 4, 0, SRV) == 8 and cnt(622591, 4, 0, SRV) == 6
+    assert cnt(655359, 4, 8192, SRV) == 6 and cnt(655360, 4, 8192, SRV) == 8
     assert cnt(491520, 2, 0, SRV) == 4 and cnt(1 << 20, 1, 0, SRV) == 1
     assert cnt(1 << 20, 4, 0, BU) == 4 and cnt(1 << 20, 0, 32768, BU) == 4
     # The prime term: 512 KiB with a 32 KiB prime gets four segments, not six.
