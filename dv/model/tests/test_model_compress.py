@@ -160,16 +160,48 @@ def test_token_word_roundtrip():
 
 
 def test_block_cut():
+    # The TB and 65535-byte limits alone (one zone over the whole segment).
     toks = [("L", 1)] * 10 + [("M", 258, 1)] * 300
-    blocks = cut_blocks(toks, 16)
+    blocks = cut_blocks(toks, 16, bounds=[10 + 300 * 258])
     assert [len(b) for b in blocks] == [16] * 19 + [6]
     toks = [("M", 258, 1)] * 600
-    blocks = cut_blocks(toks, 16384)
+    blocks = cut_blocks(toks, 16384, bounds=[600 * 258])
     # 65535 // 258 = 254 matches per block (254 * 258 = 65532).
     assert [len(b) for b in blocks] == [254, 254, 92]
     toks = [("L", 0)] * 65535 + [("L", 1)]
-    assert [len(b) for b in cut_blocks(toks, 1 << 20)] == [65535, 1]
+    assert [len(b) for b in cut_blocks(toks, 1 << 20, bounds=[65536])] == [65535, 1]
+    # With the taper zones (compression page, "Blocks"): 65536 bytes are zones of 16384 (the
+    # part of a 32 KiB zone), 24576, 16384 and 8192 bytes counted back from the end.
+    assert [len(b) for b in cut_blocks(toks, 1 << 20)] == [16384, 24576, 16384, 8192]
+    # TB inside the zones: 10 literals and 300 matches of 258 (77,410 bytes) with TB = 16.
+    toks = [("L", 1)] * 10 + [("M", 258, 1)] * 300
+    bl = cut_blocks(toks, 16)
+    assert all(len(b) <= 16 for b in bl) and [t for b in bl for t in b] == toks
+    assert [len(b) for b in bl] == _zone_token_blocks(toks, 16)
     assert cut_blocks([], 16) == []
+
+
+def _zone_token_blocks(tokens, tb):
+    """Expected token counts of the blocks of a segment whose TB tokens stay under 65535 bytes:
+    per taper zone, the tokens starting in it in runs of TB and the rest."""
+    seg_len = sum(compress.token_bytes(t) for t in tokens)
+    ends = []
+    acc = 0
+    for z in blocks.taper_bounds(seg_len):
+        acc += z
+        ends.append(acc)
+    counts = [0] * len(ends)
+    pos = 0
+    zi = 0
+    for t in tokens:
+        while pos >= ends[zi]:
+            zi += 1
+        counts[zi] += 1
+        pos += compress.token_bytes(t)
+    out = []
+    for c in counts:
+        out += [tb] * (c // tb) + ([c % tb] if c % tb else [])
+    return out
 
 
 @pytest.mark.parametrize("cfg", CFGS)
@@ -179,7 +211,8 @@ def test_many_blocks_inflate(cfg):
     stream, toks, _ = compress_bytes(data, cfg, Fmt.RAW)
     ntok = len(toks[0])
     assert ntok > 2 * cfg.tokbuf_depth
-    assert len(cut_blocks(toks[0], cfg.tokbuf_depth)) == -(-ntok // cfg.tokbuf_depth)
+    assert ([len(b) for b in cut_blocks(toks[0], cfg.tokbuf_depth)]
+            == _zone_token_blocks(toks[0], cfg.tokbuf_depth))
     assert zlib.decompress(stream, -15) == data
 
 
@@ -410,7 +443,10 @@ def test_fibonacci_literals_15_bit_limit():
     # Literal counts 1, 2, 3, 5, ... with the end-of-block's 1 make Fibonacci weights, a chain
     # of depth 18; the limited code is used. (Bring-up cannot reach the limit with real blocks:
     # depth 16 needs 17 symbols of total weight F(19) - 1 = 4180 > 4096 tokens + end-of-block.)
+    # A block lies in one taper zone (compression page, "Blocks"): the tokens under test are
+    # followed by 49152 literal bytes, so that they fill the segment's 32 KiB zone 3 alone.
     cfg = SRV
+    tail = [("L", 0)] * blocks.TAPER_Z2
     counts = [0] * 256
     fb = [1, 2]
     while len(fb) < 18:
@@ -418,22 +454,25 @@ def test_fibonacci_literals_15_bit_limit():
     for i, c in enumerate(fb):
         counts[3 * i + 1] = c
     toks = _literal_tokens(counts, 1)
-    assert len(toks) < cfg.tokbuf_depth
-    blks = _encode_tokens(toks, cfg, Huff.DYNAMIC)
-    assert len(blks) == 1
+    assert len(toks) < cfg.tokbuf_depth and len(toks) <= 32768
+    blks = _encode_tokens(toks + tail, cfg, Huff.DYNAMIC)
+    assert len(blks[0].tokens) == len(toks)
     p = blks[0].plan
     tree = huffman.tree_bl_count(p.f_ll, huffman.sort_symbols(p.f_ll))
     assert len(tree) - 1 == 18 and max(p.len_ll) == 15
-    # Distance codes too: Fibonacci counts over 19 distance symbols.
+    # Distance codes too: Fibonacci counts over 17 distance symbols (depth 16), after 8192
+    # literals: 12372 tokens and 20732 bytes, one block in zone 3.
     fd = [1, 1]
-    while len(fd) < 19:
+    while len(fd) < 17:
         fd.append(fd[-1] + fd[-2])
-    lits = [("L", b) for b in casegen.incompressible(2, 32768)]
+    lits = [("L", b) for b in casegen.incompressible(2, 8192)]
     matches = [("M", 3, DIST_BASE[s]) for s, c in enumerate(fd) for _ in range(c)]
     random.Random(3).shuffle(matches)
     toks = lits + matches
-    blks = _encode_tokens(toks, cfg, Huff.DYNAMIC)
-    p = [b for b in blks if sum(b.plan.f_d)][-1].plan
+    blks = _encode_tokens(toks + tail, cfg, Huff.DYNAMIC)
+    assert len(blks[0].tokens) == len(toks)
+    p = blks[0].plan
+    assert sum(p.f_d) == sum(fd)
     assert max(p.len_d) == 15
     assert len(huffman.tree_bl_count(p.f_d, huffman.sort_symbols(p.f_d))) - 1 > 15
 
@@ -495,12 +534,15 @@ def test_degenerate_histograms(cfg, huff):
 
 @pytest.mark.parametrize("cfg", CFGS, ids=lambda c: c.name)
 def test_full_token_blocks(cfg):
-    # Random bytes: every token a literal, so blocks are full TB-token halves.
+    # Random bytes: every token a literal, so each taper zone is cut into TB-token halves and
+    # its rest (compression page, "Blocks").
     tb = cfg.tokbuf_depth
     data = casegen.incompressible(4, 2 * tb + 100)
     for huff in HUFFS:
         d = check_job(data, cfg, Fmt.ZLIB, Level.FAST, huff)
-        assert [len(b.tokens) for b in d.blocks[0]][:2] == [tb, tb] and len(d.blocks[0]) == 3
+        want_len = _zone_token_blocks(d.tokens[0], tb)
+        assert len(want_len) == 3
+        assert [len(b.tokens) for b in d.blocks[0]] == want_len
         want = BT_DYNAMIC if huff == Huff.DYNAMIC else BT_STORED
         assert [b.btype for b in d.blocks[0]] == [want] * 3
         # Stored blocks start at pos 0, end byte aligned: every pos is 0.
@@ -510,13 +552,17 @@ def test_full_token_blocks(cfg):
 
 def test_auto_choices():
     cfg = SRV
+    # 12000 random bytes: two taper zones (3808 and 8192 bytes), both stored.
     d = check_job(casegen.incompressible(5, 12000), cfg, Fmt.RAW, Level.FAST, Huff.AUTO)
-    assert [b.btype for b in d.blocks[0]] == [BT_STORED]
+    assert [b.btype for b in d.blocks[0]] == [BT_STORED, BT_STORED]
     for data in (b"a", b"hello", b"abcabcabc", b"hello, hello, hello"):
         d = check_job(data, cfg, Fmt.RAW, Level.FAST, Huff.AUTO)
         assert [b.btype for b in d.blocks[0]] == [BT_FIXED], data
+    # 50000 bytes of text: zones of 808, 24576, 16384 and 8192 bytes; the three long ones are
+    # dynamic (the short first one may be any type its costs give).
     d = check_job(casegen.text(6, 50000), cfg, Fmt.RAW, Level.FAST, Huff.AUTO)
-    assert [b.btype for b in d.blocks[0]] == [BT_DYNAMIC]
+    assert len(d.blocks[0]) == 4
+    assert [b.btype for b in d.blocks[0]][1:] == [BT_DYNAMIC] * 3
     # pos follows the chosen types: a fixed block then a stored block in one segment.
     toks = [("L", 0x61)] * 10 + [("L", b) for b in casegen.incompressible(7, cfg.tokbuf_depth)]
     blks = _encode_tokens(toks, cfg, Huff.AUTO)
