@@ -97,8 +97,9 @@ The hash table of a lane is logically empty at the start of each segment.
 **Early end of a segment.** When a source read of the job fails, the feeder ends the lane's
 byte stream early: its last beat (possibly empty) comes after ``D`` bytes with
 ``D < seg_end - P0``. The lane then ends the segment at the bytes it received: everything below
-holds with ``seg_end`` replaced by ``P0 + D``, the lane's token stream ends as usual, and the
-token buffer and encoder close the segment as for any other. The job completes with
+holds with ``seg_end`` replaced by ``P0 + D`` (but for the taper zones of "Blocks", which count
+from the command's ``seg_len``), the lane's token stream ends as usual, and the token buffer and
+encoder close the segment as for any other. The job completes with
 ``AXI_RD_ERR``; the content of its output is not defined.
 
 Windows
