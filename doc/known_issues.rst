@@ -38,6 +38,19 @@ Features not built
   pages and not built; LZ4 COMPRESS and every Zstandard job are ``BAD_FORMAT`` at validation.
   The reference model does not decode LZ4 yet: the LZ4 tests take their expected records from
   the ``lz4`` package and ``zlib.crc32``. Preset
+- The conveyor's three decisions are specified but not built in this tree: prime forwarding
+  (segment unit page, "Throughput and the segment conveyor", *Prime forwarding*), the table
+  builder within 400 cycles and one table per 512 (table builder page), the block taper and the
+  new six-segment weights (compression page, "Blocks" and "Segment split"), the lane limit of
+  ``lanes`` and the 64 KiB server holding buffers. The reference model already closes blocks on
+  the taper zones and uses the new weights, so in this tree every compress job with a segment
+  longer than 8 KiB, and every job split six ways, differs from this RTL's output until the
+  token buffer's taper and the split tables are built. An earlier early close at three tail
+  thresholds and one by 16 KiB zones were built outside this tree (the latter made
+  ``tb_dbg_overhead`` fail on server: 1.24 % loss against 1 %, cause not analysed); the
+  timing model rates both below the specified taper.
+- Next release (requirements, "Next release"): Zstandard frame decompression, LZ4 in both
+  directions, software-supplied Huffman tables and compress-and-verify are not built. Preset
   dictionaries are built in both directions (formats page, "Preset dictionaries"), but on
   bring-up a decompress job with a dictionary and more than a few output bytes gets no record
   (*Failing tests*); their other open points are under *Weaknesses*. The high-ratio level (``level = best``) is built; its size target
@@ -48,19 +61,15 @@ Targets not met or not measured
 
 - 27 input bytes per cycle on 512 KiB, level fast, huff dynamic, prime 8K, lanes 4, 200-cycle
   memory: 22.92 B/cycle (``tb_compress_throughput``, server, ``make test``; 21.24 before the
-  segment conveyor). Third attempt, the first with the conveyor: the job runs as six segments
-  of the split rule (compression page, "Segment split"), two per lane, each lane's second
-  segment starting 21 cycles after its first one's last input (feeder read-ahead); the last
-  search input is 3,231 cycles before the record, mostly the last blocks' tables and encodes.
-  The conveyor's timing model, calibrated on two runs of the test within 1 % (segment unit
-  page, "Throughput and the segment conveyor"), rates the best split of this form at 25.62
-  B/cycle with a 600-cycle last block and at 24.65 with 1,400 cycles; every later segment
-  re-reads its prime (552 KiB of reads at 31.9 B/cycle is 17,720 cycles of the 19,418 that
-  27 B/cycle allows) and four lanes at 8 B/cycle equal the read rate, so lanes that end early
-  leave the read channel idle. Priming at 16 B/cycle (this release's match lane) changes
-  nothing in the model for this job, since the read channel is saturated whenever a segment
-  primes. Next levers: the early close by 16 KiB zones (model 24.32) and a segment's size from
-  its last block's table cost (with it, 24.22 to 24.78).
+  segment conveyor), on the former split without forwarding, taper or the faster builder. The
+  conveyor's block-level timing model, calibrated on three runs within 0.4 % (segment unit
+  page, "Throughput and the segment conveyor"), rates the specified rules (taper, forwarding,
+  the builder at its budget, the new weights) at 24.82 B/cycle, not the 28 the architecture
+  asks of the model: a split of this form cannot reach 28 there, since the lanes' own work
+  (search at 8 B/cycle, primes at 16) with the first data and an 8 KiB last block bounds six
+  segments at 28.18 and eight at 27.80, and segments that must end in order leave lanes idle at
+  the end. Levers left outside the split and taper: a segment's size from its last block's
+  table cost, priming faster than 16 B/cycle, a faster write port.
 - 500 MHz on ASAP7 (``make synth``): no whole-design figure. The last whole runs were stopped
 by a memory guard (57 minutes, 7.2 GB of Yosys, with the machine's free memory under 2 GB and
 other builds beside it) or ended by the out-of-memory killer (52 minutes, 12.9 GB); none was
@@ -128,6 +137,24 @@ Each is a row of ``dv/known_failures.csv``; it runs in ``make test`` and reports
 failure.
 
 - ``tb_compress_throughput`` (server): 22.92 B/cycle against 27 (above).
+- ``tb_htb_rate`` (both configurations): it asserts the builder's budget of 400 cycles from
+  request to the end of the result (full alphabets, ``huff = dynamic`` and ``auto``) and 512
+  cycles per table sustained; this builder ends its result 805 to 852 cycles after the request.
+- ``tb_compress_conveyor`` (both configurations): its forwarding round checks each split job's
+  source reads against ``N`` plus the prime parts that are not forwarded, and this design
+  re-reads every later segment's whole prime; its jobs also expect the model's taper and
+  weights (above).
+- ``tb_compress_table_credit_hold`` (server): rebuilt on the conveyor split (on server an
+  840 KiB ``lanes = 2`` job of four segments on the four lanes, the tuned segment 2 stopped on
+  this design's measured stop; on bring-up two segments of 96 KiB, where it passes). On server
+  its first round reaches the page's narrow state on every lane and completes (the record
+  50,134 cycles after the release); its second round ends on the test's 400,000-cycle wait for
+  every lane's token buffer input and encoder output to stall while W is held, with that
+  round's job still without its record. Not analysed further: whether the lanes never all stall
+  in the second round's construction or the job does not finish is not known. With the token buffer's
+  request gate removed in a copy of the RTL (``make mutants``, row m31) its cycle watchdog fires
+  on bring-up. The credit it guards is also proved (``make formal``, ``tokbuf_credit`` and
+  ``enc_credit``).
 - ``tb_compress_best_mix`` (server): level best's output is 108.6 % of zlib level 6's against at
   most 105 % (above).
 - ``tb_dict_inflate`` and ``tb_dict_invalid`` (bring-up): a decompress job with a preset
