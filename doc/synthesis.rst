@@ -86,8 +86,8 @@ output), and the macros that the
 wrappers' mapping rule (*Flow*) gives for each: ``fakeram7_256x34`` for the hash table copies
 (``amp_ram_1p``), the ``fakeregfile_128x64`` register file for every ``amp_ram_1r1w`` over
 4,096 bits; "flops" for an array of at most 4,096 bits. The macro counts agree with the unit
-runs below (match lane 324, read DMA 16, token buffer 256, encoder 41, queue manager 10,
-write DMA 60, segment unit 640, debug unit 4). Array bits are the wrappers'
+runs below (match lane 324, read DMA 16, token buffer 256 before its packed rows, encoder 41,
+queue manager 10, write DMA 60, segment unit 640, debug unit 4). Array bits are the wrappers'
 ``DEPTH x WIDTH``; macro bits the capacity of the macros that hold them.
 
 Per compression lane (four lanes):
@@ -100,8 +100,8 @@ hash table (``mlane``)      32 x 256 x 275 (two copies of    2,252,800   288 x 2
                             12,288 flops (newest, live,
                             epoch parity)
 history (``mlane``)         4 x 1,032 x 64                   264,192     36 (294,912)
-token buffer (``tokbuf``)   8 x 4,096 x 24 (eight token      786,432     256 (2,097,152)
-                            banks, both halves of 16K)
+token buffer (``tokbuf``)   4,096 x 192 (rows of eight       786,432     96 (786,432)
+                            tokens, both halves of 16K)
 code tables (``enc``)       literal/length 8 x 572 x 19      86,944      40 (327,680)
                             (a double-buffered table per
                             token slot); distance
@@ -109,7 +109,7 @@ code tables (``enc``)       literal/length 8 x 572 x 19      86,944      40 (327
                             header 128 x 64                  8,192       1 (8,192)
 holding buffer (``seg``,    4,096 x 263 (32 data bytes,      1,077,248   160 (1,310,720)
 placement, per lane)        count, last)
-lane total                                                   4,475,808   781 (6,545,408)
+lane total                                                   4,475,808   621 (5,234,688)
 ==========================  ===============================  ==========  ===================
 
 Per inflate lane (two lanes):
@@ -154,14 +154,18 @@ table builder               frequencies 2 x 120 x 120,       28,800      4 (32,7
 event trace (``dbg``)       512 x 64                         32,768      4 (32,768)
 ==========================  ===============================  ==========  ===================
 
-Whole design, by the wrapper rule: 4 x 781 + 2 x 51 + 110 = 3,336 macros (3,784 with the
-inflate history's former 16 byte-wide banks, 256 macros per lane at an eighth of their bits).
+Whole design, by the wrapper rule: 4 x 621 + 2 x 51 + 110 = 2,696 macros (3,336 with the
+token buffer's former eight 4,096 x 24 banks per lane, 256 macros at 38 % of their bits, and
+3,784 with the inflate history's former 16 byte-wide banks, 256 macros per lane at an eighth of
+their bits). The token buffer's row of eight 24-bit tokens is exactly three 64-bit columns of
+the register file: 32 rows of tiles x 3 columns = 96 macros per lane, every bit used (bring-up:
+2,048 x 96, 16 x 2 = 32 macros per lane at 75 %, against 64 for its four 2,048 x 24 banks);
+counted from the wrapper's rule, not confirmed by a synthesis run.
 The segment unit's holding buffer is now eight groups of 512 x 263 per lane with their own
 address registers (segment unit page), 160 macros per lane as before by the same rule, which
 the segment unit's run of commit 9e669f3 confirms (640 macros, *Unit runs*); the whole-design
 count is not confirmed by a synthesis run of this tree. The register-file macro is 128 x 64,
-so narrow or shallow arrays fill a fraction of their macros: the token buffer's 24-bit banks
-use 38 % of theirs (1.31 Mbit of macro capacity unused per lane), the write DMA's 16-entry port
+so narrow or shallow arrays fill a fraction of their macros: the write DMA's 16-entry port
 buffers 11 % (4,608 bits,
 just over the 4,096-bit limit, in five macros each), the descriptor cache's 16 rows an eighth.
 The match lane's page gives the hash table's layout and why each field
@@ -379,7 +383,8 @@ worst paths                  ``u_sel/m_cap_q`` (open match) to the history RAM's
 run                          15 min 29 s, 1.1 GB; the buffered view 3 min 40 s
 ===========================  ==================================================================
 
-Token buffer (``AMP_UNIT=tokbuf``, commit b64823f; one lane):
+Token buffer (``AMP_UNIT=tokbuf``, commit b64823f, the eight 24-bit token banks before the
+packed rows and the taper zones; one lane; not run since):
 
 ===========================  ==================================================================
 cells, boundary registers    135,660; 965

@@ -33,7 +33,8 @@ signal           dir     width / type        function
 ===============  ======  ==================  ====================================================
 ``clk_i``        in      1                   core clock
 ``rst_ni``       in      1                   synchronous reset, active low
-``seg``          --      ``amp_seg_if.dst``  segment command; only ``huff`` is used
+``seg``          --      ``amp_seg_if.dst``  segment command; ``huff`` and ``seg_len`` are
+                                             used
 ``tok_in``       --      ``amp_tok_if.dst``  ``N_TOK`` wide: the segment's tokens from the match
                                              selector
 ``tok_out``      --      ``amp_tok_if.src``  ``N_TOK`` wide: the same tokens, with block ends, to
@@ -148,11 +149,13 @@ Timing
   cycle ``max(c + 5, c' + 4)`` without stalls, where ``c'`` is the cycle the next beat of the
   segment is taken (the end of a block is only known from the next token, see *Look-ahead*),
   or ``c + 5`` for the segment's final beat.
-- Buffered: a block is drained after its last token has been written; one output beat of
-  ``N_TOK`` tokens per cycle. One half fills while the other drains, so input and output each
+- Buffered: a block is drained after its last row has been written (at most two cycles after
+  its last beat was taken, through the write queue); one output beat of ``N_TOK`` tokens per
+  cycle. One half fills while the other drains, so input and output each
   run at ``N_TOK`` tokens per cycle while the blocks alternate; the input stalls when the half
   it would fill still holds a block that has not been drained or a histogram that has not been
-  released (``hist_done``).
+  released (``hist_done``), and for one cycle after a close that queued two rows when the next
+  beat writes a row (write queue, below).
 - Histograms are counted at the fill rate, ``N_TOK`` tokens per cycle whatever the data (a run
   of identical tokens included); the request is presented 3 cycles after the block's last beat
   was written. Clearing a half's histogram costs no cycle.
@@ -189,18 +192,40 @@ Block cut
 
 The running state of the open block is kept as what it may still take: ``rem_bytes``
 (``65535 -`` bytes covered, 16 bits) and ``rem_tok`` (``DEPTH -`` tokens held). For the beat in
-``S2``, slot ``i < count`` starts a new block when ``P[i] > rem_bytes`` or ``rem_tok <= i``;
-``k`` is the lowest such slot. Next state: with a cut, ``rem_bytes = 65535 - Q[k]`` (the bitwise
-complement of ``Q[k]`` in 16 bits) and ``rem_tok = DEPTH - (count - k)``; without one,
-``rem_bytes - P[count-1]`` and ``rem_tok - count``; after a beat with ``last``, the initial
-values ``65535`` and ``DEPTH``. The loop is therefore a set of parallel 16-bit compares, a
-priority pick and a multiplexer, with the sums precomputed in ``S2``.
+``S2``, slot ``i < count`` has a size cut when ``P[i] > rem_bytes`` or ``rem_tok <= i``;
+``k`` is the lowest such slot. A block started inside a beat holds fewer than ``N_TOK`` of its
+tokens and at most ``7 * 258`` bytes, so only the beat's first part can have a size cut.
 
-A beat has at most one cut: after a cut the new block holds at most ``N_TOK - 1`` tokens of the
-beat, fewer than ``DEPTH``, covering at most ``7 * 258`` bytes. When ``k > 0`` the beat leaves
-``S2`` in two cycles: first slots ``0 .. k-1`` (``sob = 0``, no ``last``), then slots
-``k .. count-1`` moved down to slot 0 (``sob = 1``, ``last`` of the beat). The state is
-updated in the first of the two cycles. With ``k = 0`` the beat leaves whole with ``sob = 1``.
+Taper zones (the thresholds of the compression algorithm page, "Blocks"; the distances ``D[j]``
+are the constants ``TAPER_DIST`` of ``amp_tokbuf_pkg``, descending): ``amp_tokbuf_taper`` takes
+the segment's ``seg_len`` at its command and gives, four cycles later, its first threshold
+``seg_len - D[j0]`` (``j0`` the first ``j`` with ``D[j] < seg_len``: a compare per table entry
+against a constant, a priority pick, one subtract), whether there is one, and the gaps
+``D[j0] - D[j0+1]`` and ``D[j0+1] - D[j0+2]``. The input takes no token before that (the lane's
+first token comes a read latency later). These values travel with each beat through ``S1`` and
+``S2`` and are used on the segment's first beat; afterwards the cut keeps the next threshold
+as a signed distance from the next beat's start (``LEN_W + 2`` bits), its index and its gap.
+Slot ``i`` starts ``E[i] = P[i-1]`` bytes after the beat's start (``E[0] = 0``); it is past the
+threshold when ``E[i] >= distance``. ``z`` is the lowest such slot; it is a zone cut unless the
+block is empty there (``z = 0`` with ``rem_tok = DEPTH``, the segment's first token). Consecutive
+thresholds are more than ``2 x N_TOK x 258`` bytes apart (checked at elaboration), so a beat
+passes at most one and the gap register, loaded from a multiplexer of the table by the index
+register, has a cycle to follow the index. Next state: after the beat the distance is
+``distance + gap - P[count-1]`` when it passed the threshold (index + 1, the next gap), else
+``distance - P[count-1]``; both are formed from registers beside the compares.
+
+Cuts of the beat: a zone cut at or before the size cut replaces it (the block it starts is too
+small for a size cut); a zone cut after a size cut is a second cut. Next block state from the
+last cut ``c``: ``rem_bytes = 65535 - Q[c]`` (the bitwise complement of ``Q[c]`` in 16 bits) and
+``rem_tok = DEPTH - (count - c)``; without a cut, ``rem_bytes - P[count-1]`` and ``rem_tok -
+count``; after a beat with ``last``, the initial values ``65535`` and ``DEPTH`` and the next
+segment's first threshold. The loop is therefore a set of parallel compares, priority picks and
+multiplexers, with the sums and both next distances formed in parallel.
+
+A beat leaves ``S2`` in one part per block it touches, at most three: first slots ``0 .. a-1``
+(``sob = 0``, no ``last``), then ``a .. b-1`` and ``b .. count-1`` moved down to slot 0 (``sob =
+1``, ``last`` of the beat on the final part), where ``a`` and ``b`` are its cut slots above 0. The
+state is updated in the first of the cycles. A cut at slot 0 only sets ``sob`` on the first part.
 
 Look-ahead
 ~~~~~~~~~~
@@ -219,32 +244,48 @@ This costs one beat of latency on the cut-through path and nothing in throughput
 Ping-pong token RAM (buffered path)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``N_TOK`` banks of ``amp_ram_1r1w``, each ``2 * DEPTH / N_TOK`` words of 24 bits (one
-``token_t``): server 8 x 4096 x 24, bring-up 4 x 2048 x 24, in all ``2 x DEPTH x 24`` bits.
-Address bit ``MSB`` selects the half, the rest the row. Token ``j`` of a block is at bank
-``j mod N_TOK``, row ``j div N_TOK`` of its half.
+One ``amp_ram_1r1w`` of ``2 * DEPTH / N_TOK`` rows of ``N_TOK`` tokens (``N_TOK x 24`` bits):
+server 4096 x 192, bring-up 2048 x 96, in all ``2 x DEPTH x 24`` bits. Address bit ``MSB``
+selects the half, the rest the row. Token ``j`` of a block is at position ``j mod N_TOK`` of
+row ``j div N_TOK`` of its half. A server row is exactly three 64-bit register-file columns,
+so the wrapper's tiles are full (*Storage* of the synthesis page).
 
-- Fill (from ``H``): a beat of ``count`` tokens at block position ``wp`` writes token ``i`` to
-  bank ``(wp + i) mod N_TOK`` (a rotation of the beat by ``wp mod N_TOK``, bank-indexed:
-  each bank takes the one slot that maps to it), row ``wp div N_TOK`` or the next row for banks
-  below ``wp mod N_TOK``. So every bank has at most one write per cycle.
-- When the beat with ``eob`` or ``last`` has been written, the half is closed: its descriptor
+- Fill (from ``H``): an assembly register holds the open row of the half being filled, the
+  ``wp mod N_TOK`` tokens already in it (``wp`` the block position). A beat of ``count``
+  tokens is rotated by ``wp mod N_TOK`` (position ``p`` takes slot ``(p - wp) mod N_TOK``);
+  positions below ``wp mod N_TOK`` keep the open row's tokens. When ``wp mod N_TOK + count >=
+  N_TOK`` the row is complete and is written; the beat's remainder (the rotated beat) becomes
+  the open row. A beat with ``eob`` or ``last`` also writes the partial row it leaves (the
+  remainder, or the open row with the beat). So a beat writes at most two rows, and only its
+  close can write two.
+- Write queue: the rows go through a two-entry queue of flops whose head drives the RAM's
+  write port (address, data and enable from flops), one row per cycle. The fill takes a beat
+  only when the entries left after the cycle's write plus the beat's rows are at most two; in
+  steady state a row is pushed and one written every cycle, so the fill stalls only for one
+  cycle after a close that pushed two rows, when the next beat also writes one.
+- When the beat with ``eob`` or ``last`` has been taken, the half is closed: its descriptor
   (last row, tokens in the last row, ``eob``, ``last``, empty) is stored, the half is marked
   full, and filling moves to the other half. A segment of zero bytes closes a half with no
   token. The fill stalls (``H`` does not leave) while the half it would write is full.
-- Drain: the oldest full half is read one row per cycle (all banks, the same row), which gives
-  ``N_TOK`` tokens in slot order; the read data enter a three-entry queue (``amp_fifo_sync``)
-  whose head drives ``tok_out``. A read is issued only while the queue has room for it and for
-  the read in flight, so the queue never overflows and full rate needs no combinational path
-  from ``tok_out.ready`` to the RAM. The half is marked empty when its last read is issued.
-- Hazards: a bank's read and write in one cycle always address different halves (the fill
-  never writes a full half, the drain reads only a full one); a half freed by the drain is
-  written at the earliest one cycle after its last read was issued, and the RAM returns the old
-  data of an address read and written in the same cycle anyway. No RAM output feeds another
-  RAM in the same cycle.
+- Drain: the oldest full half is read one row per cycle once none of its rows waits in the
+  write queue, which gives ``N_TOK`` tokens in slot order; the read data enter a three-entry
+  queue (``amp_fifo_sync``) whose head drives ``tok_out``. A read is issued only while the
+  queue has room for it and for the read in flight, so the queue never overflows and full
+  rate needs no combinational path from ``tok_out.ready`` to the RAM. The half is marked
+  empty when its last read is issued.
+- Hazards: a read and a write in one cycle always address different halves: the drain reads
+  only a full half with no queued row, and every queued row belongs to the half being filled
+  or to a closed half whose last rows are still queued (which the drain waits for). A half
+  freed by the drain is written at the earliest one cycle after its last read was issued, and
+  the RAM returns the old data of an address read and written in the same cycle anyway. No RAM
+  output feeds another RAM in the same cycle.
 - Order: the drain follows the fill from half to half, so blocks leave in order. A cut-through
-  beat leaves only when both halves are empty and the drain queue and read are idle, so a
-  cut-through segment never overtakes a buffered one.
+  beat leaves only when both halves are empty, the write queue is empty and the drain queue
+  and read are idle, so a cut-through segment never overtakes a buffered one.
+- Macros (the wrapper's rule, synthesis page *Flow*: 128 x 64 register-file tiles, rows of
+  tiles by the high address bits): server 32 rows x 3 columns = 96 per lane (256 with the
+  former eight 4096 x 24 banks: 8 x 32 x 1, a 24-bit word in a 64-bit column); bring-up 16 x 2
+  = 32 per lane (64 before: 4 x 16 x 1), 96 of the 128 bits of a row used.
 
 Histograms
 ~~~~~~~~~~
@@ -297,11 +338,13 @@ Reset
 ~~~~~
 
 ``rst_ni`` resets the valid bits of every stage, the segment and split flags, the block state,
-the ping-pong state (full flags, fill and drain halves, pointers), the drain queue, the
-histogram pipeline's valid bits, the ``fresh`` and ``hist_held`` flags, the first-block flag,
-both request queues, the table-credit count and its release flag (an ``eob`` beat of a
+the taper unit's step count and the zone flags (first beat of a segment, threshold ahead),
+the ping-pong state (full flags, fill and drain halves, pointers, write queue valid bits), the
+drain queue, the histogram pipeline's valid bits, the ``fresh`` and ``hist_held`` flags, the
+first-block flag, both request queues, the table-credit count and its release flag (an ``eob`` beat of a
 requested block has been taken), the debug response valid and the last-closed-block flags.
-Token registers, sums, counters and RAM contents are not reset and are never read before
+Token registers, sums, the assembly register, the write queue's entries, the zone distances,
+the taper unit's results, counters and RAM contents are not reset and are never read before
 written (a counter is written by its set's first update before any read; a debug read before
 the first close answers 0).
 
@@ -310,8 +353,10 @@ Modules
 
 - ``amp_tokbuf``: top, parameter checks, input skid buffer, segment command, RAMs, output
   multiplexer.
-- ``amp_tokbuf_cut``: ``S1`` to ``H``: byte counts, prefix and suffix sums, block cut, split and
-  look-ahead.
+- ``amp_tokbuf_pkg``: the taper distances (``TAPER_DIST``) and their constant functions.
+- ``amp_tokbuf_taper``: a segment's first taper threshold from its ``seg_len``.
+- ``amp_tokbuf_cut``: ``S1`` to ``H``: byte counts, prefix and suffix sums, block cut (size and
+  zone), split and look-ahead.
 - ``amp_tokbuf_pp``: ping-pong control: fill writes, half descriptors, drain reads and the
   drain queue; the fill waits for a half whose histogram is held.
 - ``amp_tokbuf_hist``: histogram pipeline ``C1`` to ``C3``, the two counter sets, requests,
@@ -328,14 +373,16 @@ Assertions (``dv/sva/tokbuf/``)
 - ``count <= N_TOK`` on both token ports; on ``tok_in``, ``count = 0`` only with ``last``; on
   ``tok_out``, ``count = 0`` only with ``last`` and without ``eob``, and a final beat with
   tokens has ``eob``;
-- the block rule on ``tok_out``, from the stream alone: every block holds at most ``DEPTH``
-  tokens and 65535 bytes, and a block that ends before the segment does was closed because its
-  next token would not fit (``DEPTH`` tokens held, or the next token's bytes pass 65535);
+- the block rule on ``tok_out``, from the stream and the commands' ``seg_len``: every block holds
+  at most ``DEPTH`` tokens and 65535 bytes, its tokens start in one taper zone, and a block that
+  ends before the segment does was closed because its next token would not fit (``DEPTH``
+  tokens held, or the next token's bytes pass 65535) or starts in the next zone;
 - tokens conserved: each segment's token count on ``tok_out`` equals that on ``tok_in``;
-- RAM port use: each bank has one write and one read port, so one write and one read per cycle
-  by construction; the checker checks that writes go into the fill half only and never into a
-  full half, reads come from the full drain half only, and a bank's read and write in one cycle
-  are in different halves;
+- RAM port use: the RAM has one write and one read port, so one write and one read per cycle
+  by construction; the checker checks that a row is written into the fill half (not full) or
+  into a full half whose last rows wait in the write queue, reads come from the full drain half
+  only and never from a half with a queued row, and a read and a write in one cycle are in
+  different halves;
 - ping-pong state: fill and drain point at different halves exactly when one half is full (the
   drain's), at the same half otherwise; drain queue level plus the read in flight at most
   three, and the queue has room for every read.

@@ -23,8 +23,10 @@ tokbuf_credit.f
 ../../rtl/common/amp_skid_buffer.sv
 ../../rtl/common/amp_ram_1r1w.sv
 ../../rtl/common/amp_ram_1p.sv
+../../rtl/tokbuf/amp_tokbuf_pkg.sv
 ../../rtl/tokbuf/amp_tokbuf_sym.sv
 ../../rtl/tokbuf/amp_tokbuf_hist.sv
+../../rtl/tokbuf/amp_tokbuf_taper.sv
 ../../rtl/tokbuf/amp_tokbuf_cut.sv
 ../../rtl/tokbuf/amp_tokbuf_pp.sv
 ../../rtl/tokbuf/amp_tokbuf.sv

@@ -2,8 +2,8 @@
 // Cuts the segment's tokens into blocks (at most DEPTH tokens and 65535 source bytes each, cut
 // greedily before the token that would not fit) and sets eob on the beat that ends a block,
 // splitting a beat at a block boundary. huff = fixed: the beats pass through (cut-through).
-// Other modes: each block is written into one half of a ping-pong token RAM (N_TOK banks of
-// amp_ram_1r1w, 2 * DEPTH / N_TOK x 24 bits) and drained from there, one half filling while the
+// Other modes: each block is written into one half of a ping-pong token RAM (one amp_ram_1r1w of
+// 2 * DEPTH / N_TOK rows of N_TOK tokens) and drained from there, one half filling while the
 // other drains; its literal/length and distance histograms are counted beside the fill, and
 // the block is requested from the table builder on htb (histogram reads until hist_done).
 // Table credit: a block is requested only while fewer than two of this lane's requested blocks
@@ -18,6 +18,7 @@
 // next beat of its segment is taken, whichever is later.
 module amp_tokbuf
   import amp_pkg::*;
+  import amp_tokbuf_pkg::*;
 #(
   parameter int unsigned N_TOK = SRV_CLANE_BYTES,  // tokens per beat (CLANE_BYTES)
   parameter int unsigned DEPTH = SRV_TOKBUF_DEPTH  // tokens per ping-pong half (TOKBUF_DEPTH)
@@ -55,46 +56,49 @@ module amp_tokbuf
   end
 
   // Segment command and input
-  logic                              seg_open_q;  // a segment is open at the input
-  logic     [       1:0]             seg_huff_q;  // its huff mode (fixed: cut-through)
-  logic                              in_valid;
-  logic                              in_ready;
-  logic     [  IN_W-1:0]             in_data;
-  token_t   [ N_TOK-1:0]             in_tok;
-  logic     [ CNT_W-1:0]             in_count;
-  logic                              in_last;
-  logic                              cut_ready;
-  logic                              in_fire;
+  logic                     seg_open_q;  // a segment is open at the input
+  logic                     seg_load;  // the segment command is taken
+  logic                     zinit_ready;  // its first taper threshold is known
+  taper_init_t              zinit;
+  logic        [       1:0] seg_huff_q;  // its huff mode (fixed: cut-through)
+  logic                     in_valid;
+  logic                     in_ready;
+  logic        [  IN_W-1:0] in_data;
+  token_t      [ N_TOK-1:0] in_tok;
+  logic        [ CNT_W-1:0] in_count;
+  logic                     in_last;
+  logic                     cut_ready;
+  logic                     in_fire;
   // Look-ahead register
-  logic                              h_valid;
-  logic                              h_ready;
-  token_t   [ N_TOK-1:0]             h_tok;
-  logic     [ CNT_W-1:0]             h_count;
-  logic                              h_eob;
-  logic                              h_last;
-  logic                              h_buf;
-  logic     [       1:0]             h_huff;
+  logic                     h_valid;
+  logic                     h_ready;
+  token_t      [ N_TOK-1:0] h_tok;
+  logic        [ CNT_W-1:0] h_count;
+  logic                     h_eob;
+  logic                     h_last;
+  logic                     h_buf;
+  logic        [       1:0] h_huff;
   // Ping-pong path
-  logic                              f_ready;
-  logic                              f_fire;
-  logic                              f_close;
-  logic                              f_half;
-  logic     [       1:0]             hist_held;
-  logic     [ N_TOK-1:0]             ram_we;
-  logic     [ N_TOK-1:0][RAM_AW-1:0] ram_waddr;
-  token_t   [ N_TOK-1:0]             ram_wdata;
-  logic                              ram_re;
-  logic     [RAM_AW-1:0]             ram_raddr;
-  token_t   [ N_TOK-1:0]             ram_rdata;
-  logic                              dq_valid;
-  token_t   [ N_TOK-1:0]             dq_tok;
-  logic     [ CNT_W-1:0]             dq_count;
-  logic                              dq_eob;
-  logic                              dq_last;
-  logic                              pp_idle;
-  logic                              ct_valid;
-  seg_cmd_t                          seg_cmd;
-  logic                              in_eob;
+  logic                     f_ready;
+  logic                     f_fire;
+  logic                     f_close;
+  logic                     f_half;
+  logic        [       1:0] hist_held;
+  logic                     ram_we;
+  logic        [RAM_AW-1:0] ram_waddr;
+  token_t      [ N_TOK-1:0] ram_wdata;
+  logic                     ram_re;
+  logic        [RAM_AW-1:0] ram_raddr;
+  token_t      [ N_TOK-1:0] ram_rdata;
+  logic                     dq_valid;
+  token_t      [ N_TOK-1:0] dq_tok;
+  logic        [ CNT_W-1:0] dq_count;
+  logic                     dq_eob;
+  logic                     dq_last;
+  logic                     pp_idle;
+  logic                     ct_valid;
+  seg_cmd_t                 seg_cmd;
+  logic                     in_eob;
   // Table credit
   localparam int unsigned TBL_CREDITS = 2;  // table halves of the encoder
   logic       out_fire;
@@ -109,13 +113,16 @@ module amp_tokbuf
   // ---------------------------------------------------------------------------------------------
   assign seg_cmd   = seg.cmd;
   assign seg.ready = !seg_open_q;
+  assign seg_load  = seg.valid && !seg_open_q;
   assign in_fire   = in_valid && in_ready;
-  assign in_ready  = seg_open_q && cut_ready;
+  // The segment's first taper threshold is ready a few cycles after its command, long before
+  // its first token (the lane reads and searches first); the input waits for it.
+  assign in_ready  = seg_open_q && cut_ready && zinit_ready;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       seg_open_q <= 1'b0;
-    end else if (seg.valid && !seg_open_q) begin
+    end else if (seg_load) begin
       seg_open_q <= 1'b1;
     end else if (in_fire && in_last) begin
       seg_open_q <= 1'b0;
@@ -123,10 +130,22 @@ module amp_tokbuf
   end
 
   always_ff @(posedge clk_i) begin
-    if (seg.valid && !seg_open_q) begin
+    if (seg_load) begin
       seg_huff_q <= seg_cmd.huff;
     end
   end
+
+  // ---------------------------------------------------------------------------------------------
+  // Block-close taper: the segment's first threshold, from its length
+  // ---------------------------------------------------------------------------------------------
+  amp_tokbuf_taper u_taper (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .load_i (seg_load),
+    .len_i  (seg_cmd.seg_len),
+    .ready_o(zinit_ready),
+    .init_o (zinit)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Input skid buffer (registered ready towards the match selector)
@@ -163,6 +182,7 @@ module amp_tokbuf
     .in_count_i(in_count),
     .in_last_i (in_last),
     .in_huff_i (seg_huff_q),
+    .in_zinit_i(zinit),
     .h_valid_o (h_valid),
     .h_ready_i (h_ready),
     .h_tok_o   (h_tok),
@@ -213,22 +233,22 @@ module amp_tokbuf
     .idle_o     (pp_idle)
   );
 
-  for (genvar b = 0; b < N_TOK; b++) begin : g_bank
-    amp_ram_1r1w #(
-      .DEPTH(2 * ROWS),
-      .WIDTH(TOKEN_W)
-    ) u_ram (
-      .clk_i     (clk_i),
-      .we_i      (ram_we[b]),
-      .waddr_i   (ram_waddr[b]),
-      .wdata_i   (ram_wdata[b]),
-      .re_i      (ram_re),
-      .raddr_i   (ram_raddr),
-      .rdata_o   (ram_rdata[b]),
-      .dbg_req_i (1'b0),
-      .dbg_addr_i('0)
-    );
-  end
+  // One RAM of rows of N_TOK tokens (N_TOK x 24 bits: 192 on server, three full 64-bit
+  // register-file columns), both halves.
+  amp_ram_1r1w #(
+    .DEPTH(2 * ROWS),
+    .WIDTH(N_TOK * TOKEN_W)
+  ) u_ram (
+    .clk_i     (clk_i),
+    .we_i      (ram_we),
+    .waddr_i   (ram_waddr),
+    .wdata_i   (ram_wdata),
+    .re_i      (ram_re),
+    .raddr_i   (ram_raddr),
+    .rdata_o   (ram_rdata),
+    .dbg_req_i (1'b0),
+    .dbg_addr_i('0)
+  );
 
   // ---------------------------------------------------------------------------------------------
   // Histograms and table-builder requests of the buffered blocks

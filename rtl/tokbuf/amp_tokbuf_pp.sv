@@ -1,14 +1,17 @@
-// amp_tokbuf_pp: ping-pong control of the token RAMs (buffered path of the token buffer).
-// Fill: beats with block ends are written N_TOK tokens per cycle into the half being filled,
-// token j of a block at bank j mod N_TOK, row j div N_TOK; the beat with eob or last closes the
-// half (descriptor stored, half marked full) and filling moves to the other half. Drain: the
-// oldest full half is read one row per cycle (all banks), the data enter a three-entry queue
-// whose head is the output; a read is issued only when the queue has room for it and for the
-// read in flight. The fill never writes a full half and the drain reads only a full one, so a
-// bank's read and write in one cycle are in different halves. The fill also waits while the
-// half's histogram is held for the table builder (hist_held_i).
+// amp_tokbuf_pp: ping-pong control of the token RAM (buffered path of the token buffer).
+// The RAM has rows of N_TOK tokens (N_TOK x 24 bits), ROWS rows per half. Fill: a beat at block
+// position wp is rotated by wp mod N_TOK into an assembly register that holds the open row;
+// a row is written when it is complete, and the block's last partial row when the block closes
+// (eob or last), through a two-entry write queue whose head drives the RAM write port from
+// flops (at most one row is written per cycle; a beat completes at most one row, its close at
+// most one more). The close marks the half full and filling moves to the other half. Drain:
+// the oldest full half is read one row per cycle once none of its rows waits in the write
+// queue; the data enter a three-entry queue whose head is the output; a read is issued only
+// when the queue has room for it and for the read in flight. The fill never writes a full
+// half, a queued write never goes to the half being read, and the fill waits while the half's
+// histogram is held for the table builder (hist_held_i).
 // Handshakes: f_valid_i/f_ready_o; dq_valid_o/dq_ready_i. RAM read latency one cycle.
-// Latency: first beat of a block two cycles after its half is closed.
+// Latency: first beat of a block three cycles after its half is closed (write queue, read).
 module amp_tokbuf_pp
   import amp_pkg::*;
 #(
@@ -19,76 +22,96 @@ module amp_tokbuf_pp
   localparam int unsigned ROW_W = $clog2(ROWS),
   localparam int unsigned RAM_AW = ROW_W + 1  // half, row
 ) (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
+  input  logic                clk_i,
+  input  logic                rst_ni,
   // Fill beats (from the look-ahead register of the cut stage)
-  input  logic                            f_valid_i,
-  output logic                            f_ready_o,
-  input  token_t [ N_TOK-1:0]             f_tok_i,
-  input  logic   [ CNT_W-1:0]             f_count_i,
-  input  logic                            f_eob_i,
-  input  logic                            f_last_i,
+  input  logic                f_valid_i,
+  output logic                f_ready_o,
+  input  token_t [ N_TOK-1:0] f_tok_i,
+  input  logic   [ CNT_W-1:0] f_count_i,
+  input  logic                f_eob_i,
+  input  logic                f_last_i,
   // Half holds a histogram not yet released by the table builder
-  input  logic   [       1:0]             hist_held_i,
+  input  logic   [       1:0] hist_held_i,
   // Fill state towards the histograms: a beat is written, it closes the half, the half
-  output logic                            f_fire_o,
-  output logic                            f_close_o,
-  output logic                            f_half_o,
-  // RAM banks: write ports
-  output logic   [ N_TOK-1:0]             ram_we_o,
-  output logic   [ N_TOK-1:0][RAM_AW-1:0] ram_waddr_o,
-  output token_t [ N_TOK-1:0]             ram_wdata_o,
-  // RAM banks: read port (the same row of every bank)
-  output logic                            ram_re_o,
-  output logic   [RAM_AW-1:0]             ram_raddr_o,
-  input  token_t [ N_TOK-1:0]             ram_rdata_i,
+  output logic                f_fire_o,
+  output logic                f_close_o,
+  output logic                f_half_o,
+  // RAM: write port (one row of N_TOK tokens), from the write queue head
+  output logic                ram_we_o,
+  output logic   [RAM_AW-1:0] ram_waddr_o,
+  output token_t [ N_TOK-1:0] ram_wdata_o,
+  // RAM: read port (one row)
+  output logic                ram_re_o,
+  output logic   [RAM_AW-1:0] ram_raddr_o,
+  input  token_t [ N_TOK-1:0] ram_rdata_i,
   // Drained beats
-  output logic                            dq_valid_o,
-  input  logic                            dq_ready_i,
-  output token_t [ N_TOK-1:0]             dq_tok_o,
-  output logic   [ CNT_W-1:0]             dq_count_o,
-  output logic                            dq_eob_o,
-  output logic                            dq_last_o,
-  // Nothing held: both halves empty, no read in flight, drain queue empty
-  output logic                            idle_o
+  output logic                dq_valid_o,
+  input  logic                dq_ready_i,
+  output token_t [ N_TOK-1:0] dq_tok_o,
+  output logic   [ CNT_W-1:0] dq_count_o,
+  output logic                dq_eob_o,
+  output logic                dq_last_o,
+  // Nothing held: both halves empty, no write queued, no read in flight, drain queue empty
+  output logic                idle_o
 );
   localparam int unsigned LN = $clog2(N_TOK);
   localparam int unsigned WP_W = $clog2(DEPTH) + 1;  // token position in a half, 0 .. DEPTH
   localparam int unsigned DQ_DEPTH = 3;
   localparam int unsigned DQ_W = N_TOK * TOKEN_W + CNT_W + 2;
   localparam int unsigned DQ_LVL_W = $clog2(DQ_DEPTH + 1);
+  localparam int unsigned WQ_DEPTH = 2;  // write queue entries
+  localparam int unsigned WQ_LVL_W = 2;  // 0 .. 2
 
   // Ping-pong state
-  logic [         1:0] full_q;  // half holds a closed block not yet drained
-  logic                fill_half_q;
-  logic                drain_half_q;
-  logic [    WP_W-1:0] wp_q;  // tokens written into the fill half
+  logic   [         1:0] full_q;  // half holds a closed block not yet drained
+  logic                  fill_half_q;
+  logic                  drain_half_q;
+  logic   [    WP_W-1:0] wp_q;  // tokens written into the fill half
+  token_t [   N_TOK-1:0] asm_q;  // assembly register: the open row, slots < wp mod N
   // Half descriptors (written when the half is closed)
-  logic [   ROW_W-1:0] d_last_row_q                                         [2];
-  logic [   CNT_W-1:0] d_last_cnt_q                                         [2];
-  logic                d_eob_q                                              [2];
-  logic                d_last_q                                             [2];
-  logic                d_empty_q                                            [2];
+  logic   [   ROW_W-1:0] d_last_row_q                                                 [       2];
+  logic   [   CNT_W-1:0] d_last_cnt_q                                                 [       2];
+  logic                  d_eob_q                                                      [       2];
+  logic                  d_last_q                                                     [       2];
+  logic                  d_empty_q                                                    [       2];
   // Fill
-  logic                f_fire;
-  logic                f_close;
-  logic [    WP_W-1:0] f_end;  // block position after the beat
-  logic [    WP_W-2:0] f_end_m1;  // last token's position
-  logic [      LN-1:0] wp_lo;
-  logic [   ROW_W-1:0] wp_row;
+  logic                  f_fire;
+  logic                  f_close;
+  logic   [    WP_W-1:0] f_end;  // block position after the beat
+  logic   [    WP_W-2:0] f_end_m1;  // last token's position
+  logic   [      LN-1:0] wp_lo;
+  logic   [   ROW_W-1:0] wp_row;
+  logic   [        LN:0] row_fill;  // tokens of the open row with the beat, 0 .. 2N-1
+  logic                  row_done;  // the beat completes the open row
+  logic                  part_row;  // the close leaves a partial row to write
+  token_t [   N_TOK-1:0] rot;  // the beat rotated to its row positions
+  token_t [   N_TOK-1:0] merged;  // the open row with the beat
+  // Write queue (flops): entry 0 is the head, written to the RAM in the cycle it is valid
+  logic   [WQ_DEPTH-1:0] wq_valid_q;
+  logic   [  RAM_AW-1:0] wq_addr_q                                                    [WQ_DEPTH];
+  token_t [   N_TOK-1:0] wq_data_q                                                    [WQ_DEPTH];
+  logic   [WQ_LVL_W-1:0] wq_level;
+  logic   [WQ_LVL_W-1:0] wq_kept;  // entries left after this cycle's write
+  logic   [WQ_LVL_W-1:0] wq_push_n;  // rows the beat pushes, 0 .. 2
+  logic   [         1:0] wq_pend;  // a queued row of the half waits for its write
+  logic                  push_a;  // first pushed row: the completed or partial row
+  logic                  push_b;  // second pushed row: the remainder after a row
+  logic   [  RAM_AW-1:0] push_a_addr;
+  logic   [  RAM_AW-1:0] push_b_addr;
   // Drain
-  logic [   ROW_W-1:0] dr_row_q;
-  logic                dr_issue;
-  logic                dr_last_row;
-  logic [   CNT_W-1:0] dr_count;
-  logic                rd_valid_q;
-  logic [   CNT_W-1:0] rd_count_q;
-  logic                rd_eob_q;
-  logic                rd_last_q;
-  logic [    DQ_W-1:0] dq_push_data;
-  logic [    DQ_W-1:0] dq_pop_data;
-  logic [DQ_LVL_W-1:0] dq_level;
-  logic                dq_push_ready;
+  logic   [   ROW_W-1:0] dr_row_q;
+  logic                  dr_issue;
+  logic                  dr_last_row;
+  logic   [   CNT_W-1:0] dr_count;
+  logic                  rd_valid_q;
+  logic   [   CNT_W-1:0] rd_count_q;
+  logic                  rd_eob_q;
+  logic                  rd_last_q;
+  logic   [    DQ_W-1:0] dq_push_data;
+  logic   [    DQ_W-1:0] dq_pop_data;
+  logic   [DQ_LVL_W-1:0] dq_level;
+  logic                  dq_push_ready;
 
   // Parameter checks
   if ((N_TOK != 4) && (N_TOK != 8)) begin : g_check_ntok
@@ -99,30 +122,50 @@ module amp_tokbuf_pp
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Fill
+  // Fill: rotation into the open row
   // ---------------------------------------------------------------------------------------------
-  assign f_ready_o = !full_q[fill_half_q] && !hist_held_i[fill_half_q];
-  assign f_fire = f_valid_i && f_ready_o;
-  assign f_close = f_fire && (f_eob_i || f_last_i);
-  assign f_end = wp_q + WP_W'(f_count_i);
-  assign f_end_m1 = (WP_W - 1)'(f_end - WP_W'(1));
   assign wp_lo = wp_q[LN-1:0];
   assign wp_row = wp_q[LN+:ROW_W];
+  assign f_end = wp_q + WP_W'(f_count_i);
+  assign f_end_m1 = (WP_W - 1)'(f_end - WP_W'(1));
+  assign row_fill = (LN + 1)'(wp_lo) + (LN + 1)'(f_count_i);
+  assign row_done = row_fill[LN];
+  assign part_row = (f_eob_i || f_last_i) && (row_fill[LN-1:0] != '0);
+
+  // Row position p takes slot (p - wp) mod N_TOK of the beat; positions below wp mod N_TOK keep
+  // the open row's tokens. After a completed row the positions below the new wp mod N_TOK hold
+  // the beat's remainder, which is the rotated beat itself.
+  always_comb begin
+    for (int unsigned p = 0; p < N_TOK; p++) begin
+      logic [LN-1:0] slot;
+      slot = LN'(p) - wp_lo;
+      rot[p] = f_tok_i[slot];
+      merged[p] = (LN'(p) < wp_lo) ? asm_q[p] : rot[p];
+    end
+  end
+
+  // Rows pushed by a beat: the completed row (merged), then on a close the partial row that is
+  // left (the remainder after a completed row, or the merged open row).
+  assign push_a = f_fire && (row_done || part_row);
+  assign push_b = f_fire && row_done && part_row;
+  assign push_a_addr = {fill_half_q, wp_row};
+  assign push_b_addr = {fill_half_q, wp_row + ROW_W'(1)};
+  assign wq_push_n = WQ_LVL_W'(row_done || part_row) + WQ_LVL_W'(row_done && part_row);
+
+  // ---------------------------------------------------------------------------------------------
+  // Fill handshake and state
+  // ---------------------------------------------------------------------------------------------
+  assign wq_level = WQ_LVL_W'(wq_valid_q[0]) + WQ_LVL_W'(wq_valid_q[1]);
+  assign wq_kept = wq_valid_q[1] ? WQ_LVL_W'(1) : WQ_LVL_W'(0);
+  // The queue writes its head every cycle, so a beat fits when the entries left after this
+  // cycle's write and its own rows are at most two.
+  assign f_ready_o = !full_q[fill_half_q] && !hist_held_i[fill_half_q] &&
+                     (32'(wq_kept) + 32'(wq_push_n) <= WQ_DEPTH);
+  assign f_fire = f_valid_i && f_ready_o;
+  assign f_close = f_fire && (f_eob_i || f_last_i);
   assign f_fire_o = f_fire;
   assign f_close_o = f_close;
   assign f_half_o = fill_half_q;
-
-  // Bank-indexed rotation: bank b takes slot (b - wp) mod N_TOK, in the next row when b is below
-  // the first bank written.
-  always_comb begin
-    for (int unsigned b = 0; b < N_TOK; b++) begin
-      logic [LN-1:0] slot;
-      slot = LN'(b) - wp_lo;
-      ram_we_o[b] = f_fire && (CNT_W'(slot) < f_count_i);
-      ram_wdata_o[b] = f_tok_i[slot];
-      ram_waddr_o[b] = {fill_half_q, wp_row + ROW_W'(LN'(b) < wp_lo)};
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -133,6 +176,16 @@ module amp_tokbuf_pp
       fill_half_q <= !fill_half_q;
     end else if (f_fire) begin
       wp_q <= f_end;
+    end
+  end
+
+  // The open row after the beat; after a close the next block starts a new row (wp = 0), so
+  // the register's content is not used.
+  always_ff @(posedge clk_i) begin
+    if (f_fire) begin
+      for (int unsigned p = 0; p < N_TOK; p++) begin
+        asm_q[p] <= row_done ? rot[p] : merged[p];
+      end
     end
   end
 
@@ -147,10 +200,52 @@ module amp_tokbuf_pp
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Drain: a closed half drains at once; the encoder holds a block's tokens (tok_out.ready low)
-  // until it has the block's type and code table.
+  // Write queue: two entries in flops, shifted toward the head. The head is written in every
+  // cycle it is valid; pushed rows go behind the entry that is kept.
   // ---------------------------------------------------------------------------------------------
-  assign dr_issue = full_q[drain_half_q] && (32'(dq_level) + 32'(rd_valid_q) < DQ_DEPTH);
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wq_valid_q <= '0;
+    end else begin
+      wq_valid_q[0] <= wq_valid_q[1] || push_a;
+      wq_valid_q[1] <= (wq_valid_q[1] && push_a) || push_b;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wq_valid_q[1]) begin
+      wq_addr_q[0] <= wq_addr_q[1];
+      wq_data_q[0] <= wq_data_q[1];
+    end else if (push_a) begin
+      wq_addr_q[0] <= push_a_addr;
+      wq_data_q[0] <= merged;
+    end
+    if (wq_valid_q[1] && push_a) begin
+      wq_addr_q[1] <= push_a_addr;
+      wq_data_q[1] <= merged;
+    end else if (push_b) begin
+      wq_addr_q[1] <= push_b_addr;
+      wq_data_q[1] <= rot;
+    end
+  end
+
+  assign ram_we_o = wq_valid_q[0];
+  assign ram_waddr_o = wq_addr_q[0];
+  assign ram_wdata_o = wq_data_q[0];
+
+  always_comb begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      wq_pend[h] = (wq_valid_q[0] && (wq_addr_q[0][RAM_AW-1] == h[0])) ||
+                   (wq_valid_q[1] && (wq_addr_q[1][RAM_AW-1] == h[0]));
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Drain: a closed half drains once its rows are written; the encoder holds a block's tokens
+  // (tok_out.ready low) until it has the block's type and code table.
+  // ---------------------------------------------------------------------------------------------
+  assign dr_issue = full_q[drain_half_q] && !wq_pend[drain_half_q] &&
+                    (32'(dq_level) + 32'(rd_valid_q) < DQ_DEPTH);
   assign dr_last_row = d_empty_q[drain_half_q] || (dr_row_q == d_last_row_q[drain_half_q]);
 
   always_comb begin
@@ -227,5 +322,5 @@ module amp_tokbuf_pp
   );
 
   assign {dq_last_o, dq_eob_o, dq_count_o, dq_tok_o} = dq_pop_data;
-  assign idle_o = (full_q == '0) && !rd_valid_q && (dq_level == '0);
+  assign idle_o = (full_q == '0) && (wq_level == '0) && !rd_valid_q && (dq_level == '0);
 endmodule : amp_tokbuf_pp

@@ -24,12 +24,13 @@ bind amp_tokbuf amp_tokbuf_chk #(
   .ram_waddr    (ram_waddr),
   .ram_re       (ram_re),
   .ram_raddr    (ram_raddr),
+  .wq_pend      (u_pp.wq_pend),
   .full         (u_pp.full_q),
   .fill_half    (u_pp.fill_half_q),
   .drain_half   (u_pp.drain_half_q),
   .rd_valid     (u_pp.rd_valid_q),
   .dq_level     (u_pp.dq_level),
   .dq_push_ready(u_pp.dq_push_ready),
-  .split        (u_cut.x_load && u_cut.split && !u_cut.part2_q),
+  .split        (u_cut.x_load && u_cut.split && !u_cut.part_q),
   .merge        (u_cut.merge)
 );
