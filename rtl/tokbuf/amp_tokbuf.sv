@@ -176,7 +176,7 @@ module amp_tokbuf
   ) u_cut (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
-    .in_valid_i(in_valid && seg_open_q),
+    .in_valid_i(in_valid && seg_open_q && zinit_ready),
     .in_ready_o(cut_ready),
     .in_tok_i  (in_tok),
     .in_count_i(in_count),
