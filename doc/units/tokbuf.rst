@@ -33,8 +33,7 @@ signal           dir     width / type        function
 ===============  ======  ==================  ====================================================
 ``clk_i``        in      1                   core clock
 ``rst_ni``       in      1                   synchronous reset, active low
-``seg``          --      ``amp_seg_if.dst``  segment command; ``huff`` and ``seg_len`` are
-                                             used
+``seg``          --      ``amp_seg_if.dst``  segment command; ``huff`` and ``seg_len`` are used
 ``tok_in``       --      ``amp_tok_if.dst``  ``N_TOK`` wide: the segment's tokens from the match
                                              selector
 ``tok_out``      --      ``amp_tok_if.src``  ``N_TOK`` wide: the same tokens, with block ends, to

@@ -18,8 +18,8 @@ package amp_seg_pkg;
   // the rows of 4, r = 2 and 3 the rows of 2, r = 1 is always whole. Both configurations.
   localparam int unsigned SEG_ROWS4 = 6;
   localparam int unsigned SEG_ROWS2 = 3;
-  localparam int unsigned SEG_ROW4_A[SEG_ROWS4] = '{15, 13, 11, 5, 4, 2};
-  localparam int unsigned SEG_ROW4_B[SEG_ROWS4] = '{8, 8, 7, 2, 2, 1};
+  localparam int unsigned SEG_ROW4_A[SEG_ROWS4] = '{19, 12, 11, 5, 4, 2};
+  localparam int unsigned SEG_ROW4_B[SEG_ROWS4] = '{4, 7, 7, 2, 2, 1};
   localparam int unsigned SEG_ROW4_N[SEG_ROWS4] = '{8, 6, 5, 4, 3, 2};
   localparam int unsigned SEG_ROW2_A[SEG_ROWS2] = '{5, 4, 2};
   localparam int unsigned SEG_ROW2_B[SEG_ROWS2] = '{2, 2, 1};
@@ -35,9 +35,9 @@ package amp_seg_pkg;
       '{280, 330, 414, 0, 0, 0, 0, 0},
       '{205, 236, 271, 312, 0, 0, 0, 0},
       '{186, 213, 244, 279, 102, 0, 0, 0},
-      '{170, 194, 223, 256, 98, 83, 0, 0},
+      '{126, 194, 217, 250, 147, 90, 0, 0},
       '{0, 0, 0, 0, 0, 0, 0, 0},
-      '{158, 141, 175, 197, 100, 93, 87, 73}
+      '{109, 130, 118, 197, 106, 138, 143, 83}
   };
 
   // Weight of segment k of n (a mux of constants).

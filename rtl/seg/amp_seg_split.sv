@@ -56,21 +56,24 @@ module amp_seg_split
   localparam int unsigned HALF_W = T_W - 16;  // high half of T
   localparam int unsigned PROD_W = T_W + WGT_W;
   localparam logic [LEN_W-1:0] WIN = LEN_W'(CWIN_BYTES);
-  localparam int unsigned THR_W = LEN_W + 4;  // A * SEG_MIN + B * p, A and B below 16
+  localparam int unsigned THR_W = LEN_W + 4;  // A * SEG_MIN + B * p: below 2^21 (A, B < 32)
 
   if (2 * NUM_CLANES > SEG_MAX_ALL) begin : g_bad_lanes
     $error("amp_seg_split: 2 * NUM_CLANES segments exceed SEG_MAX_ALL");
   end
-  // Every selectable row: at most 2 * r segments, weights summing to 2^WGT_SHIFT.
+  // Every selectable row: A and B below 32 (THR_W), at most 2 * r segments, weights summing to
+  // 2^WGT_SHIFT.
   for (genvar i = 0; i < SEG_ROWS4; i++) begin : g_chk4
-    if (SEG_ROW4_N[i] > 8 || SEG_ROW4_N[i] < 2 || seg_weight_sum(
+    if (SEG_ROW4_A[i] >= 32 || SEG_ROW4_B[i] >= 32 || SEG_ROW4_N[i] > 8 || SEG_ROW4_N[i] < 2 ||
+        seg_weight_sum(
             SEG_CNT_W'(SEG_ROW4_N[i])
         ) != 1024) begin : g_bad_row
       $error("amp_seg_split: count row of r = 4 out of range or its weights do not sum to 1024");
     end
   end
   for (genvar i = 0; i < SEG_ROWS2; i++) begin : g_chk2
-    if (SEG_ROW2_N[i] > 4 || SEG_ROW2_N[i] < 2 || seg_weight_sum(
+    if (SEG_ROW2_A[i] >= 32 || SEG_ROW2_B[i] >= 32 || SEG_ROW2_N[i] > 4 || SEG_ROW2_N[i] < 2 ||
+        seg_weight_sum(
             SEG_CNT_W'(SEG_ROW2_N[i])
         ) != 1024) begin : g_bad_row
       $error("amp_seg_split: count row of r = 2 out of range or its weights do not sum to 1024");
