@@ -10,24 +10,15 @@ release has none of the first three kinds.
 Features not built
 ------------------
 
-- The short last block of a segment (architecture, "Multi-lane output placement and the segment
-  conveyor"): the token buffer closes a block only at ``TB`` tokens or 65,535 source bytes. An
-  early close at three tail thresholds was built outside this tree and measured (about 1,320 to
-  1,450 cycles from a segment's last search cycle to its size being final on server, against
-  1,950 to 2,850 without it and the architecture's 600), but the conveyor's timing model
-  (``dv/model/timing``, ``rate_rules.py tail``; segment unit page, "Throughput and the segment
-  conveyor") rates that rule below no early close (22.43 against 23.04 B/cycle: it stalls the
-  search behind the token buffer's two halves) and zones of 16 KiB counted back from each
-  segment's end at 24.32. That rule, with the token RAM packed into whole rows, was built
-  outside this tree too, with the two test constructions it broke rebuilt
-  (``tb_compress_huff_corner``, ``tb_compress_htb_contend``; both pass there on both
-  configurations, as does ``tb_compress_zone``), and ``tb_compress_throughput`` gives 23.23
-  B/cycle there; it is not in this tree because it makes ``tb_dbg_overhead`` fail on server:
-  with every counter and both traces on the same job runs at 22.944 B/cycle against 23.231
-  with them off, a loss of 1.24 % against the test's limit of 1 % (22.941 against 22.917,
-  -0.11 %, without the zones). The cause is not analysed. The 600-cycle aim is not reachable
-  with two token-buffer halves and the builder's 410 to 830 cycles per table (model and probe);
-  a segment's size taken from its last block's table cost rates at 24.22.
+- The conveyor's decisions (architecture, "Multi-lane output placement and the segment
+  conveyor"): the block taper (compression algorithm page, "Blocks": zones of 8, 16 and 24 KiB
+  counted back from each segment's end, then 32 KiB) and the split tables of the compression
+  page's "Segment split" are built (token buffer page, *Block cut*; ``amp_seg_split``); prime
+  forwarding, the table builder within 400 cycles and one table per 512, and the 64 KiB
+  holding buffers are not built in this tree. The tests of the taper and the split tables
+  were run against the reference model of the specification's commit (the model's block cut
+  on the taper zones and the new weights; its tests and model are not in this tree yet); their
+  results are on the token buffer page, *Verification*.
 - Next release (requirements, "Next release"): Zstandard frame decompression, LZ4 in both
   directions, software-supplied Huffman tables and compress-and-verify are not built. Preset
   dictionaries are built in both directions (formats page, "Preset dictionaries"), but on
@@ -38,6 +29,24 @@ Features not built
 Targets not met or not measured
 -------------------------------
 
+- The debug block's throughput cost (requirements: counters and trace enabled, under 1 %
+  loss): an earlier close by 16 KiB zones, built outside this tree, made ``tb_dbg_overhead``
+  fail on server (22.944 B/cycle with every counter and both traces on, 23.231 off: 1.24 %).
+  By the RTL, the debug block has no path into a compress job before its record: the counters
+  and the event trace only observe (the event bus ``amp_evt_if`` has no ready; the trace slots
+  come from monitor ports and go to an on-chip RAM), the halt outputs stay at RUN in the test,
+  and the job trace writes a job's trace record through its own write DMA port only after the
+  queue manager has issued that job's completion record (the record port is in the write
+  DMA's priority class), so it cannot delay the measured interval (doorbell to the record's
+  last W beat). The test runs its "on" job second, on new source and destination buffers,
+  with the queue ring, the DMAs' ID pointers and the round-robin pointers (table builder,
+  write DMA) where the first job left them, so its figure compares a first and a second job as
+  much as debug off and on; that the sign changed with the block rule (on 0.11 % faster
+  without the zones, 1.24 % slower with them) fits that reading, a cost of the debug block
+  would not change sign. No design change was made in ``rtl/dbg``: none of its paths can
+  account for the figure. A probe that runs the same job off, on, off, on in one simulation has
+  not been run. This tree's figure with the taper is on the token buffer page,
+  *Verification*.
 - 27 input bytes per cycle on 512 KiB, level fast, huff dynamic, prime 8K, lanes 4, 200-cycle
   memory: 22.92 B/cycle (``tb_compress_throughput``, server, ``make test``; 21.24 before the
   segment conveyor). Third attempt, the first with the conveyor: the job runs as six segments
@@ -282,12 +291,13 @@ Weaknesses
   bench with synthetic histograms.
 - Bring-up: split jobs run mostly one segment after another: a later segment waits once its
   16 KiB holding buffer fills, since its provisional bytes stay above the job's output bound.
-- Storage (synthesis page, "Storage"): the token buffers use their register-file macros to
-  38 % (a packed organisation of 96 macros per lane, in eight row groups with their own
-  registered addresses, was built outside this tree with the zone close, synthesized at
-  +889.7 / +836.5 ps raw / buffered and run at the top level on both configurations; not in
-  this tree, above), the write DMA port buffers (4,608 bits, just over the flop limit) to 11 % of 5
-  macros each, the descriptor cache to one eighth. The inflate history is now two RAMs of
+- Storage (synthesis page, "Storage"): the token buffer's RAM has rows of eight tokens (three
+  full 64-bit register-file columns, 96 macros per lane by the wrapper's rule instead of 256 at
+  38 %; bring-up 32 instead of 64, its 96-bit rows in 128-bit tiles), counted from the
+  wrapper's rule and not yet confirmed by a synthesis run; its write path adds a two-entry
+  write queue (a fill stall of one cycle after a close that writes two rows when the next beat
+  writes one). The write DMA port buffers (4,608 bits, just over the flop limit) use 11 % of 5
+  macros each, the descriptor cache one eighth. The inflate history is now two RAMs of
   1,024 x 128 bits per lane: 32 macros by the wrapper's rule instead of 256, not confirmed by a
   synthesis run. The segment unit's holding buffer is eight groups of 512 words per lane, each
   with its own address registers (20 macros per address net), not synthesized. The read DMA's

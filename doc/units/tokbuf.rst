@@ -411,6 +411,17 @@ Verification
   lane's ports); ``tb_compress_htb_contend`` passes on server and fails on bring-up (1 of 2
   lanes requesting at once).
 
+- The taper zones and the packed token RAM (and the new split tables of the segment unit),
+  run against the reference model with the taper and the new weights (the specification's
+  commit; the model is not in this tree yet), on simulators built with ``-O0`` from this tree
+  (the bound checkers on): ``tb_compress_basic`` passes on bring-up (33 jobs to 70,000 bytes,
+  ``huff = fixed``, so zones on the cut-through path). ``tb_compress_throughput`` and
+  ``tb_dbg_overhead`` on server were started and had not ended when this was written; the other
+  compress tests of the change (``tb_compress_dynamic``, ``_large``, ``_split``,
+  ``_conveyor``, ``_huff_corner``, ``_htb_contend``, ``_table_credit``) have not been run on
+  this RTL.
+  ``make formal``'s ``tokbuf_credit`` proof (SymbiYosys, k-induction) passes on this RTL.
+
 Limits
 ------
 
