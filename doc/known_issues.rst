@@ -48,8 +48,12 @@ Targets not met or not measured
   not been run. This tree's figure with the taper is on the token buffer page,
   *Verification*.
 - 27 input bytes per cycle on 512 KiB, level fast, huff dynamic, prime 8K, lanes 4, 200-cycle
-  memory: 22.92 B/cycle (``tb_compress_throughput``, server, ``make test``; 21.24 before the
-  segment conveyor). Third attempt, the first with the conveyor: the job runs as six segments
+  memory: 23.97 B/cycle with the block taper and the new six-segment weights
+  (``tb_compress_throughput``, server, 21,874 cycles from doorbell to record, 1,762 of them
+  after the last search input; run on a ``-O0`` simulator of this tree against the
+  specification's model, output equal to the model's; without prime forwarding, which reads
+  41,216 bytes more than once, and with the builder of 818 cycles per table); 22.92 before the
+  taper (``make test``), 21.24 before the segment conveyor. Third attempt, the first with the conveyor: the job runs as six segments
   of the split rule (compression page, "Segment split"), two per lane, each lane's second
   segment starting 21 cycles after its first one's last input (feeder read-ahead); the last
   search input is 3,231 cycles before the record, mostly the last blocks' tables and encodes.
@@ -111,7 +115,7 @@ Failing tests
 Each is a row of ``dv/known_failures.csv``; it runs in ``make test`` and reports as an expected
 failure.
 
-- ``tb_compress_throughput`` (server): 22.92 B/cycle against 27 (above).
+- ``tb_compress_throughput`` (server): 23.97 B/cycle against 27 (above).
 - ``tb_compress_table_credit_hold`` (server): rebuilt on the conveyor split (on server an
   840 KiB ``lanes = 2`` job of four segments on the four lanes, the tuned segment 2 stopped on
   this design's measured stop; on bring-up two segments of 96 KiB, where it passes). On server

@@ -415,8 +415,10 @@ Verification
   run against the reference model with the taper and the new weights (the specification's
   commit; the model is not in this tree yet), on simulators built with ``-O0`` from this tree
   (the bound checkers on): ``tb_compress_basic`` passes on bring-up (33 jobs to 70,000 bytes,
-  ``huff = fixed``, so zones on the cut-through path). ``tb_compress_throughput`` and
-  ``tb_dbg_overhead`` on server were started and had not ended when this was written; the other
+  ``huff = fixed``, so zones on the cut-through path); ``tb_compress_throughput`` on server
+  gives the model's output byte for byte and 23.97 B/cycle (21,874 cycles; 1,762 from the last
+  search input to the record, 3,231 before the taper), below the target 27 (known issues).
+  ``tb_dbg_overhead`` on server had not ended when this was written; the other
   compress tests of the change (``tb_compress_dynamic``, ``_large``, ``_split``,
   ``_conveyor``, ``_huff_corner``, ``_htb_contend``, ``_table_credit``) have not been run on
   this RTL.
