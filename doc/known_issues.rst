@@ -30,23 +30,25 @@ Targets not met or not measured
 -------------------------------
 
 - The debug block's throughput cost (requirements: counters and trace enabled, under 1 %
-  loss): an earlier close by 16 KiB zones, built outside this tree, made ``tb_dbg_overhead``
-  fail on server (22.944 B/cycle with every counter and both traces on, 23.231 off: 1.24 %).
-  By the RTL, the debug block has no path into a compress job before its record: the counters
-  and the event trace only observe (the event bus ``amp_evt_if`` has no ready; the trace slots
-  come from monitor ports and go to an on-chip RAM), the halt outputs stay at RUN in the test,
-  and the job trace writes a job's trace record through its own write DMA port only after the
-  queue manager has issued that job's completion record (the record port is in the write
-  DMA's priority class), so it cannot delay the measured interval (doorbell to the record's
-  last W beat). The test runs its "on" job second, on new source and destination buffers,
-  with the queue ring, the DMAs' ID pointers and the round-robin pointers (table builder,
-  write DMA) where the first job left them, so its figure compares a first and a second job as
-  much as debug off and on; that the sign changed with the block rule (on 0.11 % faster
-  without the zones, 1.24 % slower with them) fits that reading, a cost of the debug block
-  would not change sign. No design change was made in ``rtl/dbg``: none of its paths can
-  account for the figure. A probe that runs the same job off, on, off, on in one simulation has
-  not been run. This tree's figure with the taper is on the token buffer page,
-  *Verification*.
+  loss) with the taper of this tree: ``tb_dbg_overhead`` passes on server (512 KiB compress job:
+  23.968 input B/cycle with the debug block idle, 23.979 with every counter and both traces on,
+  a loss of -0.05 %; two 16 KiB inflate jobs 2.644 and 2.642 output B/cycle per lane, 0.08 %;
+  run on a ``-O0`` simulator of this tree against the specification's model). An earlier close
+  by 16 KiB zones, built outside this tree, had failed it (22.944 on, 23.231 off: 1.24 %). By
+  the RTL the debug block has no path into a compress job before its record: the counters and
+  the event trace only observe (the event bus ``amp_evt_if`` has no ready; the trace slots come
+  from monitor ports and go to an on-chip RAM), the halt outputs stay at RUN in the test, and
+  the job trace writes a job's trace record through its own write DMA port only after the
+  queue manager has issued that job's completion record (the record port is in the write DMA's
+  priority class), so it cannot delay the measured interval (doorbell to the record's last W
+  beat). The test runs its "on" job second, on new source and destination buffers, with the
+  queue ring, the DMAs' ID pointers and the round-robin pointers (table builder, write DMA)
+  where the first job left them, so its figure also compares a first and a second job; the
+  sign of the difference changed with the block rule (-0.11 % without zones, +1.24 % with the
+  16 KiB zones, -0.05 % with this taper), which a cost of the debug block would not do. No
+  change was made in ``rtl/dbg``. Not shown: which of those states moved the 16 KiB-zone run
+  (a probe running the same job off, on, off, on in one simulation has not been run), and the
+  test's figure stays sensitive to them.
 - 27 input bytes per cycle on 512 KiB, level fast, huff dynamic, prime 8K, lanes 4, 200-cycle
   memory: 23.97 B/cycle with the block taper and the new six-segment weights
   (``tb_compress_throughput``, server, 21,874 cycles from doorbell to record, 1,762 of them

@@ -418,10 +418,10 @@ Verification
   ``huff = fixed``, so zones on the cut-through path); ``tb_compress_throughput`` on server
   gives the model's output byte for byte and 23.97 B/cycle (21,874 cycles; 1,762 from the last
   search input to the record, 3,231 before the taper), below the target 27 (known issues).
-  ``tb_dbg_overhead`` on server had not ended when this was written; the other
-  compress tests of the change (``tb_compress_dynamic``, ``_large``, ``_split``,
-  ``_conveyor``, ``_huff_corner``, ``_htb_contend``, ``_table_credit``) have not been run on
-  this RTL.
+  ``tb_dbg_overhead`` passes on server (compress loss -0.05 %, inflate 0.08 %);
+  ``tb_compress_split`` and ``tb_compress_huff_corner`` pass on bring-up. Not run on this RTL:
+  ``tb_compress_dynamic``, ``tb_compress_large`` and ``tb_compress_conveyor`` on either
+  configuration, and the other listed compress tests on server.
   ``make formal``'s ``tokbuf_credit`` proof (SymbiYosys, k-induction) passes on this RTL.
 
 Limits
