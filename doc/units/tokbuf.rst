@@ -419,8 +419,8 @@ Verification
   gives the model's output byte for byte and 23.97 B/cycle (21,874 cycles; 1,762 from the last
   search input to the record, 3,231 before the taper), below the target 27 (known issues).
   ``tb_dbg_overhead`` passes on server (compress loss -0.05 %, inflate 0.08 %);
-  ``tb_compress_split``, ``tb_compress_huff_corner`` and ``tb_compress_htb_contend`` pass on
-  bring-up (``tb_compress_htb_contend``: 2 of 2 lanes requesting at once in both rounds, against
+  ``tb_compress_split``, ``tb_compress_huff_corner``, ``tb_compress_table_credit`` and
+  ``tb_compress_htb_contend`` pass on bring-up (``tb_compress_htb_contend``: 2 of 2 lanes requesting at once in both rounds, against
   1 of 2 before the taper, below). Not run on this RTL:
   ``tb_compress_dynamic``, ``tb_compress_large`` and ``tb_compress_conveyor`` on either
   configuration, and the other listed compress tests on server.
