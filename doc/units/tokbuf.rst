@@ -420,10 +420,13 @@ Verification
   search input to the record, 3,231 before the taper), below the target 27 (known issues).
   ``tb_dbg_overhead`` passes on server (compress loss -0.05 %, inflate 0.08 %);
   ``tb_compress_split``, ``tb_compress_huff_corner``, ``tb_compress_table_credit`` and
-  ``tb_compress_htb_contend`` pass on bring-up (``tb_compress_htb_contend``: 2 of 2 lanes requesting at once in both rounds, against
+  ``tb_compress_htb_contend`` pass on bring-up, and so does ``tb_compress_conveyor`` as it
+  stands in this tree (its forwarding, lane-limit, read-error and abort rounds of the
+  specification's commit, which need prime forwarding, were not run) (``tb_compress_htb_contend``: 2 of 2 lanes requesting at once in both rounds, against
   1 of 2 before the taper, below). Not run on this RTL:
-  ``tb_compress_dynamic``, ``tb_compress_large`` and ``tb_compress_conveyor`` on either
-  configuration, and the other listed compress tests on server.
+  ``tb_compress_dynamic`` and ``tb_compress_large`` on either configuration, and
+  ``tb_compress_basic``, ``_split``, ``_conveyor``, ``_huff_corner``, ``_htb_contend`` and
+  ``_table_credit`` on server.
   ``make formal``'s ``tokbuf_credit`` proof (SymbiYosys, k-induction) passes on this RTL.
 
 Limits
