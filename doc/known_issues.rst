@@ -49,6 +49,15 @@ Features not built
   thresholds and one by 16 KiB zones were built outside this tree (the latter made
   ``tb_dbg_overhead`` fail on server: 1.24 % loss against 1 %, cause not analysed); the
   timing model rates both below the specified taper.
+- The conveyor's decisions (architecture, "Multi-lane output placement and the segment
+  conveyor"): the block taper (compression algorithm page, "Blocks": zones of 8, 16 and 24 KiB
+  counted back from each segment's end, then 32 KiB) and the split tables of the compression
+  page's "Segment split" are built (token buffer page, *Block cut*; ``amp_seg_split``); prime
+  forwarding, the table builder within 400 cycles and one table per 512, and the 64 KiB
+  holding buffers are not built in this tree. The tests of the taper and the split tables
+  were run against the reference model of the specification's commit (the model's block cut
+  on the taper zones and the new weights; its tests and model are not in this tree yet); their
+  results are on the token buffer page, *Verification*.
 - Next release (requirements, "Next release"): Zstandard frame decompression, LZ4 in both
   directions, software-supplied Huffman tables and compress-and-verify are not built. Preset
   dictionaries are built in both directions (formats page, "Preset dictionaries"), but on
@@ -59,6 +68,26 @@ Features not built
 Targets not met or not measured
 -------------------------------
 
+- The debug block's throughput cost (requirements: counters and trace enabled, under 1 %
+  loss) with the taper of this tree: ``tb_dbg_overhead`` passes on server (512 KiB compress job:
+  23.968 input B/cycle with the debug block idle, 23.979 with every counter and both traces on,
+  a loss of -0.05 %; two 16 KiB inflate jobs 2.644 and 2.642 output B/cycle per lane, 0.08 %;
+  run on a ``-O0`` simulator of this tree against the specification's model). An earlier close
+  by 16 KiB zones, built outside this tree, had failed it (22.944 on, 23.231 off: 1.24 %). By
+  the RTL the debug block has no path into a compress job before its record: the counters and
+  the event trace only observe (the event bus ``amp_evt_if`` has no ready; the trace slots come
+  from monitor ports and go to an on-chip RAM), the halt outputs stay at RUN in the test, and
+  the job trace writes a job's trace record through its own write DMA port only after the
+  queue manager has issued that job's completion record (the record port is in the write DMA's
+  priority class), so it cannot delay the measured interval (doorbell to the record's last W
+  beat). The test runs its "on" job second, on new source and destination buffers, with the
+  queue ring, the DMAs' ID pointers and the round-robin pointers (table builder, write DMA)
+  where the first job left them, so its figure also compares a first and a second job; the
+  sign of the difference changed with the block rule (-0.11 % without zones, +1.24 % with the
+  16 KiB zones, -0.05 % with this taper), which a cost of the debug block would not do. No
+  change was made in ``rtl/dbg``. Not shown: which of those states moved the 16 KiB-zone run
+  (a probe running the same job off, on, off, on in one simulation has not been run), and the
+  test's figure stays sensitive to them.
 - 27 input bytes per cycle on 512 KiB, level fast, huff dynamic, prime 8K, lanes 4, 200-cycle
   memory: 22.92 B/cycle (``tb_compress_throughput``, server, ``make test``; 21.24 before the
   segment conveyor), on the former split without forwarding, taper or the faster builder. The
@@ -70,6 +99,24 @@ Targets not met or not measured
   segments at 28.18 and eight at 27.80, and segments that must end in order leave lanes idle at
   the end. Levers left outside the split and taper: a segment's size from its last block's
   table cost, priming faster than 16 B/cycle, a faster write port.
+  memory: 23.97 B/cycle with the block taper and the new six-segment weights
+  (``tb_compress_throughput``, server, 21,874 cycles from doorbell to record, 1,762 of them
+  after the last search input; run on a ``-O0`` simulator of this tree against the
+  specification's model, output equal to the model's; without prime forwarding, which reads
+  41,216 bytes more than once, and with the builder of 818 cycles per table); 22.92 before the
+  taper (``make test``), 21.24 before the segment conveyor. Third attempt, the first with the conveyor: the job runs as six segments
+  of the split rule (compression page, "Segment split"), two per lane, each lane's second
+  segment starting 21 cycles after its first one's last input (feeder read-ahead); the last
+  search input is 3,231 cycles before the record, mostly the last blocks' tables and encodes.
+  The conveyor's timing model, calibrated on two runs of the test within 1 % (segment unit
+  page, "Throughput and the segment conveyor"), rates the best split of this form at 25.62
+  B/cycle with a 600-cycle last block and at 24.65 with 1,400 cycles; every later segment
+  re-reads its prime (552 KiB of reads at 31.9 B/cycle is 17,720 cycles of the 19,418 that
+  27 B/cycle allows) and four lanes at 8 B/cycle equal the read rate, so lanes that end early
+  leave the read channel idle. Priming at 16 B/cycle (this release's match lane) changes
+  nothing in the model for this job, since the read channel is saturated whenever a segment
+  primes. Next levers: the early close by 16 KiB zones (model 24.32) and a segment's size from
+  its last block's table cost (with it, 24.22 to 24.78).
 - 500 MHz on ASAP7 (``make synth``): no whole-design figure. The last whole runs were stopped
 by a memory guard (57 minutes, 7.2 GB of Yosys, with the machine's free memory under 2 GB and
 other builds beside it) or ended by the out-of-memory killer (52 minutes, 12.9 GB); none was
@@ -144,6 +191,7 @@ failure.
   source reads against ``N`` plus the prime parts that are not forwarded, and this design
   re-reads every later segment's whole prime; its jobs also expect the model's taper and
   weights (above).
+- ``tb_compress_throughput`` (server): 23.97 B/cycle against 27 (above).
 - ``tb_compress_table_credit_hold`` (server): rebuilt on the conveyor split (on server an
   840 KiB ``lanes = 2`` job of four segments on the four lanes, the tuned segment 2 stopped on
   this design's measured stop; on bring-up two segments of 96 KiB, where it passes). On server
@@ -342,12 +390,13 @@ Weaknesses
   bench with synthetic histograms.
 - Bring-up: split jobs run mostly one segment after another: a later segment waits once its
   16 KiB holding buffer fills, since its provisional bytes stay above the job's output bound.
-- Storage (synthesis page, "Storage"): the token buffers use their register-file macros to
-  38 % (a packed organisation of 96 macros per lane, in eight row groups with their own
-  registered addresses, was built outside this tree with the zone close, synthesized at
-  +889.7 / +836.5 ps raw / buffered and run at the top level on both configurations; not in
-  this tree, above), the write DMA port buffers (4,608 bits, just over the flop limit) to 11 % of 5
-  macros each, the descriptor cache to one eighth. The inflate history is now two RAMs of
+- Storage (synthesis page, "Storage"): the token buffer's RAM has rows of eight tokens (three
+  full 64-bit register-file columns, 96 macros per lane by the wrapper's rule instead of 256 at
+  38 %; bring-up 32 instead of 64, its 96-bit rows in 128-bit tiles), counted from the
+  wrapper's rule and not yet confirmed by a synthesis run; its write path adds a two-entry
+  write queue (a fill stall of one cycle after a close that writes two rows when the next beat
+  writes one). The write DMA port buffers (4,608 bits, just over the flop limit) use 11 % of 5
+  macros each, the descriptor cache one eighth. The inflate history is now two RAMs of
   1,024 x 128 bits per lane: 32 macros by the wrapper's rule instead of 256, not confirmed by a
   synthesis run. The segment unit's holding buffer is eight groups of 512 words per lane, each
   with its own address registers (20 macros per address net), not synthesized. The read DMA's
