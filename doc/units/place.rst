@@ -52,7 +52,7 @@ Ports
      - ``amp_rd_if.req``
      - the compaction engine's read port (read-back; top-level port ``RD_COMP``)
 
-Parameters: ``NUM_CLANES``, ``DATA_BYTES``, ``JOB_SLOTS`` (``NUM_CLANES``), ``HOLD_WORDS``
+Parameters: ``NUM_CLANES``, ``DATA_BYTES``, ``JOB_SLOTS`` (``2 * NUM_CLANES``), ``HOLD_WORDS``
 (holding-buffer words per lane, a power of two). The top level gives
 ``HOLD_WORDS = 4 * CWIN_BYTES / DATA_BYTES``: 4096 words on server (128 KiB per lane), 1024 on
 bring-up (16 KiB per lane).

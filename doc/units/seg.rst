@@ -102,6 +102,9 @@ Structure
 - ``amp_seg_cks``, ``amp_seg_cks_fin``: the checksum engine (unchanged from the previous
   release; below). It also computes the Adler-32 of a preset dictionary (the zlib ``DICTID``)
   from the feeder's prime beats of segment 0, as one more stream of the lane.
+- ``amp_seg_pbuf``: the prime buffer (prime forwarding, below): its entries, the open and
+  decision of each boundary, the entries' write and read ports; ``amp_seg_pbuf_rd`` (one per
+  feeder) reads a forwarded tail from it.
 - ``amp_seg_comb``: combines the segment checksums of a job slot in any arrival order.
 - ``amp_seg_pack``: the lane packer of a feeder.
 - ``amp_seg_place``, ``amp_seg_place_ch``, ``amp_seg_place_rule``, ``amp_seg_hold``,
@@ -116,12 +119,17 @@ Scheduler (amp_seg_sched)
 Job slots
 ~~~~~~~~~
 
-A job in flight holds one of ``JOB_SLOTS = NUM_CLANES`` slots from the cycle it is taken to the
-cycle its result enters the ``done`` register. A slot holds the job tag, format, source length
+A job in flight holds one of ``JOB_SLOTS = 2 * NUM_CLANES`` slots (8 on server, 4 on bring-up)
+from the cycle it is taken to the cycle its result enters the ``done`` register. Every lane runs up
+to two segments (lane control, below), so ``2 * NUM_CLANES`` segments of as many different jobs
+can run at once; with ``2 * NUM_CLANES`` slots a lane that frees up for its second segment never
+waits for a slot while a job whose segment it could take is queued behind ones that hold all the
+slots (small jobs whole on the lanes a large job leaves free). A slot holds the job tag, format, source length
 ``N``, segment count ``n``, the count of segments issued and of segments done, the stop flag with
 its cause, the sum of the segments' written bytes, and the checksum accumulators
 (``amp_seg_comb``). A job is taken (``job.ready``) when a slot is free and the split pipeline is
-empty.
+empty. The slot also holds the job's lane limit ``r`` (below) and its forwarding length ``F``
+(prime forwarding, below), both registered two cycles after the job is taken.
 
 Every Huffman mode a valid descriptor names (fixed, dynamic, auto) runs on the lanes; the
 queue manager answers any other ``huff`` value as ``BAD_HUFF`` before the job reaches the unit,
@@ -155,10 +163,25 @@ checksum combine); the offer. ``seg_start`` advances by the length when the segm
 Segment 0 is offered ten cycles after the job is taken, each next one five cycles after the
 previous one was taken. No divide or modulo is used.
 
-The next pending segment goes, one segment per cycle at most, to the lowest-indexed lane with no
-segment (``empty_o``), else to the lowest-indexed lane that is free for one more (``idle_o``:
-lane control, below). A job never waits for ``n`` lanes at once. With every lane empty, a job's
-segment ``k`` therefore runs on lane ``k mod NUM_CLANES``, segments ``NUM_CLANES`` and up
+Lane limit. A job holds a lane while one of the lane's two contexts holds a segment of the job
+(from its start pulse to its result). ``r`` of the job is ``NUM_CLANES`` for ``lanes = 0``
+(auto), else the descriptor's ``lanes`` clamped to ``NUM_CLANES`` (a job of ``lanes = 3`` on
+server may hold three lanes, though its split uses the rows of ``r = 2``). Per lane the
+scheduler compares the slots of the lane's valid contexts (``ctx_valid_o``, ``ctx_slot_o`` of
+lane control) with the current job's slot; ``held`` is the number of lanes that match (a
+population count of ``NUM_CLANES`` bits, registered). A lane is *eligible* for the current job's
+next segment when it is free for one (``idle_o``) and either already holds the job or
+``held < r``. Since segments of a job are offered at least five cycles apart and a start enters
+the lane's context in the next cycle, ``held`` always counts the job's previous segment.
+
+The next pending segment goes, one segment per cycle at most, to the lowest-indexed eligible lane
+with no segment (``empty_o``), else to the lowest-indexed eligible lane that is free for one more
+(``idle_o``: lane control, below). A job never waits for ``n`` lanes at once; a job of
+``lanes = 2`` split into four segments runs segments 0 and 1 on two lanes and segments 2 and 3
+behind them on the same two lanes, never on a third lane (with all lanes empty: lanes 0, 1, 0,
+1). A segment that finds no eligible lane waits; the lanes the job holds free up for it as their
+older segments end. With every lane empty and ``r = NUM_CLANES``, a
+job's segment ``k`` therefore runs on lane ``k mod NUM_CLANES``, segments ``NUM_CLANES`` and up
 behind the lane's first segment (the lane is free for a second one as soon as its first has
 started).
 After the job's last segment is issued the scheduler takes the next job, so whole small jobs run
@@ -175,7 +198,8 @@ Preset dictionary (compression page, *Preset dictionary*): with ``flag_dict``, s
 dictionary, whatever ``prime``); every other segment, and every segment without
 ``flag_dict``, has ``dict = 0`` and ``dict_addr = 0``. The split does not see ``flag_dict``.
 ``dict_id`` is 0 in the scheduler's command; the lane control fills it in for the encoder
-(below).
+(below). With the command the start carries the job's forwarding length ``F`` (``start_fwd_o``;
+prime forwarding, below), the same for every segment of the job.
 
 Stop
 ~~~~
@@ -252,6 +276,10 @@ ended (placement page), the feeder whenever one of its two contexts is free. The
 stream and the checksum engine's result come in segment order per lane, so they are credited to
 the context their pointer names.
 
+Every context's valid bit and job slot leave the lane (``ctx_valid_o``, ``ctx_slot_o``) for the
+scheduler's lane limit. The feeder's start carries, besides the command, the context's job slot,
+its segment index ``k`` and the job's ``F`` (``feed_slot_o``, ``feed_seg_o``, ``feed_fwd_o``).
+
 The lane is *free* (``idle_o``) when a context is free and the other context, if busy, has had
 its feeder start and its match-search and token-buffer commands taken (on an empty lane this
 takes one cycle); ``empty_o`` is high when both contexts are free. The second segment's reads
@@ -298,6 +326,12 @@ Two contexts, filled alternately and freed oldest first at the end of a stream; 
 whenever a context is free. Each context records the lane's context index (for its stop line)
 and whether its prime and segment read commands have been taken.
 
+- Parts: a segment's reads are up to four commands, ``P1``, ``P2`` (the prime), ``S1``, ``S2``
+  (the segment's own bytes), split where prime forwarding (below) needs it; the split changes no
+  beat, and without forwarding (``F = 0``) ``P1`` is the prime and ``S1`` the segment, as
+  described here. The context holds the part lengths, computed at its start from the command
+  and ``F`` (``T`` and ``s`` with a 5-bit and a 14-bit subtraction), the boundary's decision and
+  entry.
 - Command side (the contexts in order): the prime command (``prime_len > 0``): ``cmd_addr`` =
   source or gather-list address, ``cmd_skip = seg_start - prime_len``, ``cmd_len = prime_len``;
   for a segment with ``dict`` (its prime is the preset dictionary) ``cmd_addr = dict_addr``,
@@ -311,7 +345,12 @@ and whether its prime and segment read commands have been taken.
   of zero bytes issues no segment command; its prime, if any, is read (only a zero-byte job with a
   preset dictionary has one), so its stream is the prime alone.
 - Data side (the oldest context; states ``DAT_IDLE``, ``DAT_TAKE``, ``DAT_END``,
-  ``DAT_DRAIN``): the returned beats enter a two-entry beat FIFO, each marked as a prime or a
+  ``DAT_DRAIN``): a part counter follows the parts of the oldest context (the last beat of each
+  part moves it to the next part with bytes; the last beat of the last one is the stream's
+  final beat, the last beat of the prime's last part makes later beats segment beats); the
+  beats of a forwarded ``S2`` come from the buffer reader, every other beat from the read DMA.
+  A writer's data side leaves ``DAT_IDLE`` only once its open is answered. The returned beats
+  enter a two-entry beat FIFO, each marked as a prime or a
   segment beat. Segment beats also go to the checksum engine in the same cycle (request/grant);
   prime beats do not, so the checksums cover the segment's own bytes only. A beat is taken from
   the DMA only when the FIFO holds fewer than two entries (registered condition) and, for a
@@ -366,6 +405,186 @@ without the early close): the target job runs as six segments, lane ``l`` taking
 and ``l + 4``; the second segment's first lane input follows the first segment's last input by
 21 cycles on lanes 0 and 1 (no read latency between them). Doorbell to record: 22,873 cycles
 (22.92 input B/cycle) with ``huff = dynamic`` and 21,004 cycles (24.96) with ``huff = fixed``.
+
+Prime forwarding (amp_seg_pbuf)
+-------------------------------
+
+Segment ``k + 1`` of a split job (``k >= 0``) primes with the ``p`` bytes before its start, which
+are the last ``p`` bytes of segment ``k`` (``seg_len >= SEG_MIN = 32768 >= p``: the prime lies
+inside segment ``k``). Both segments read them. The prime buffer keeps the last bytes of the prime
+of ``k + 1``, written as its feeder takes them from the read DMA, and the feeder of segment ``k``
+takes the same bytes from the buffer when its stream reaches them, instead of reading them
+again. The pair ``(k, k + 1)`` is the *boundary* ``k`` of the job; segment ``k`` is its
+*reader*, segment ``k + 1`` its *writer*. The beats each lane receives (data, byte counts,
+``last``) are the same whether a range comes from the buffer or from the read DMA, so the
+output does not change; only the number of source bytes read changes.
+
+Sizes and ranges
+~~~~~~~~~~~~~~~~
+
+``D = DATA_BYTES`` (32 server, 16 bring-up). ``PBUF_BYTES = min(8192, CWIN_BYTES)`` (8192 server,
+4096 bring-up) is the size of one entry; ``PBUF_WORDS = PBUF_BYTES / D = 256`` words of ``D``
+bytes in both configurations. The job's forwarding length ``F``, from its clamped prime
+``p = min(prime, CWIN_BYTES)`` (scheduler, registered two cycles after the job is taken):
+
+.. code-block:: text
+
+   F = 0                                   when p < D        (no boundary is forwarded)
+   F = p                                   when D <= p <= PBUF_BYTES
+   F = PBUF_BYTES - ((D - p mod D) mod D)  when p > PBUF_BYTES
+
+so ``p - F`` is a multiple of ``D`` (``0`` or ``p - PBUF_BYTES`` rounded up to a multiple of
+``D``) and ``PBUF_BYTES - D < F <= PBUF_BYTES`` for long primes. Server, ``p = 8192``: ``F = 8192``;
+``p = 32768``: ``F = 8192`` (24,576 bytes re-read); ``p = 10000``: ``F = 8176``. With
+``X = seg_start[k + 1]`` (the end of segment ``k``) the boundary's forwarded range is
+``[X - F, X)``: entry byte ``i`` is job byte ``X - F + i``, entry word ``w`` holds entry bytes
+``w * D .. w * D + D - 1``, ``W = ceil(F / D)`` words.
+
+Reads of a segment, each a read DMA command realigned to byte 0, in this order (a part of zero
+bytes issues no command):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 36 54
+
+   * - part
+     - bytes (job offsets)
+     - when
+   * - ``P1``
+     - ``[seg_start - p, seg_start - F)``
+     - the prime of a writer (segment ``k + 1 >= 1``, no preset dictionary, ``F > 0``); the whole
+       prime (``[seg_start - prime_len, seg_start)``, or the dictionary) otherwise
+   * - ``P2``
+     - ``[seg_start - F, seg_start)``
+     - a writer only: the forwarded range of boundary ``k``, from the read DMA, written into the
+       entry when the boundary is forwarded
+   * - ``S1``
+     - ``[seg_start, seg_end - T)``
+     - the segment's own bytes; all of them (``T = 0``) for the job's last segment or ``F = 0``
+   * - ``S2``
+     - ``[seg_end - T, seg_end)``
+     - a reader only (not the last segment, ``F > 0``): the tail, from the buffer (forwarded)
+       or from the read DMA
+
+with ``s = (F - seg_len) mod D`` (the low ``log2(D)`` bits of ``F - seg_len``) and ``T = F - s``
+(``1 <= T <= F``). ``P1``'s length ``p - F`` and ``S1``'s length ``seg_len - T`` are multiples of
+``D``, so the beats of ``P1`` then ``P2`` are those of one command of the whole prime, and the beats
+of ``S1`` then ``S2`` those of one command of the whole segment: the split into parts changes no
+beat. The tail starts at entry byte ``s``: its beat ``j`` (``min(D, T - j * D)`` bytes) is entry
+bytes ``s + j * D`` onwards, the upper ``D - s`` bytes of word ``j`` and the lower ``s`` bytes of
+word ``j + 1``. A prime longer than ``PBUF_BYTES`` is re-read only in ``P1``, its older part.
+
+The buffer
+~~~~~~~~~~
+
+``PBUF_ENTRIES = NUM_CLANES`` entries, each one ``amp_ram_1p`` of ``PBUF_WORDS x 8 * D`` bits:
+server 4 entries of 256 x 256 bits (8 KiB each, 32 KiB), four ``fakeram7_256x256`` macros;
+bring-up 2 entries of 256 x 128 bits (4 KiB each, 8 KiB), two ``fakeram_256x128`` macros. An entry
+has one writer and one reader at a time, so entries are separate RAMs with no arbitration between
+lanes: the write and read requests of entry ``e`` come from the lanes its allocation names. Per
+entry, in flops: busy, writer lane, reader lane and context, the written word count ``wcnt``
+(0 .. 256), the writer's end (with error and response) and the reader's end.
+
+Why ``NUM_CLANES`` entries. An entry is held from its writer's open (below) to the later of the
+end of its reader's stream and the end of its writer's ``P2``. On a job whose segment ``k`` runs
+on lane ``k mod NUM_CLANES`` (the conveyor on empty lanes with ``r = NUM_CLANES``: every lane
+streams its segments in order), let ``m`` be the lowest segment whose stream has not ended.
+Boundary ``k`` holds an entry only when segment ``k + 1`` has started its stream, so segment
+``k + 1 - NUM_CLANES`` on the same lane has ended (``k <= m + NUM_CLANES - 2``), and either its
+reader ``k`` has not ended (``k >= m``) or its writer ``k + 1`` is still in ``P2`` and so has not
+ended its stream (``k >= m - 1``). So at most ``NUM_CLANES`` entries are held at once: every
+boundary of such a job is forwarded, unless a lane's later segment reaches its deadline first
+(below). The requirements' target job (six segments, lanes 0 to 3 taking segments 0 to 3 and
+lanes 0 and 1 segments 4 and 5) is such a job. Boundaries of two split jobs at once, or a job
+whose lanes were not empty, may want more; a boundary that finds no free entry is read twice:
+the number of entries limits forwarding, never correctness.
+
+Source selection
+~~~~~~~~~~~~~~~~
+
+Each boundary is decided once, *forwarded* or *read*, by the first of two events:
+
+- *Open*: a writer's context becomes the oldest of its feeder and its data side is about to
+  start (``DAT_IDLE`` with the context valid). The feeder requests an open with the key
+  ``(slot, k)`` (its job slot, its segment index minus one) and its data side waits for the
+  answer. The buffer serves one open per cycle, the lowest-indexed requesting lane first, and
+  answers it in the same cycle. Every feeder context that holds a reader with its boundary
+  undecided is a *row* with the key ``(slot, k)`` of its own segment (``2 * NUM_CLANES`` rows).
+  If a row matches the key and an entry is free (the lowest-indexed), the entry is allocated
+  (writer lane, reader lane and context), the row is decided forwarded with the entry, and the
+  writer is told to write it. Otherwise the writer writes nothing; its reads are the same.
+- *Deadline*: a row whose feeder context is the oldest, in ``S1``, with fewer than
+  ``PFWD_LEAD = 4096`` bytes of ``S1`` left to take, is decided read in that cycle, and an open
+  of the same cycle does not see it. ``PFWD_LEAD`` is 512 cycles of the lane's search on server
+  (1,024 on bring-up), more than the read latency: the ``S2`` beats read from the read DMA are
+  back before the lane needs them.
+
+The command side holds a reader's ``S2`` until its boundary is decided; a read one issues ``S2``
+to the read DMA, a forwarded one skips it, and the command side goes on to the next context
+(the port returns its commands in order, so nothing of the next segment is issued before a held
+``S2``). The data side takes the tail of a forwarded boundary from the buffer and every other
+part from the read DMA.
+
+Which boundaries are forwarded depends on timing; what each lane receives does not. A boundary
+is decided forwarded only when its writer's stream has started, so a waiting reader never waits
+for a segment that has not started: the writer is the oldest segment of its feeder and its prime
+produces no tokens, so it needs nothing of the reader. A writer that runs on its reader's own
+lane starts its stream only after the reader's stream has ended, past the reader's deadline, so
+such a boundary is read. Every reader reaches its deadline (it is the oldest of its feeder when
+its stream runs, and ``S1`` is longer than ``SEG_MIN - PBUF_BYTES``).
+
+Ordering
+~~~~~~~~
+
+- Write: each ``P2`` beat that a writer with an entry takes from the read DMA (not an error
+  beat) is registered and written one cycle later into word ``wcnt`` of the entry, and ``wcnt``
+  counts it. Words are written in order, each once, only between the entry's allocation and its
+  writer's end.
+- Read: the feeder's buffer reader reads word ``w`` only when ``w < wcnt``, that is when the word
+  was written in an earlier cycle, so the reader never passes a word that is not yet written. A
+  read and a write of the same entry share its one port; the write goes first and the read waits
+  one cycle.
+- Free: the entry is free in the cycle after both its writer and its reader have ended. It is
+  allocated again only then, so no word is overwritten before its last read.
+
+Buffer reader (in the feeder): words ``0 .. W - 1`` in order, one every other cycle (read,
+capture): a register holds word ``j``; with word ``j + 1`` it forms tail beat ``j`` by a byte
+shift of ``s``; the last beat comes from the last word alone when that word holds all its bytes.
+``D / 2`` bytes per cycle (16 server, 8 bring-up), twice the lane's search rate. The beat goes to
+the data side like a returned beat (checksum engine, beat FIFO), the last one with ``rsp_last``.
+
+Errors and aborts
+~~~~~~~~~~~~~~~~~
+
+- A read error in a writer's prime or earlier: the writer's stream ends as on any read error
+  (its lane reports ``AXI_RD_ERR`` with the response), and its entry is ended with the error and
+  the response. The reader, at the first word it needs that was not written, takes an error
+  beat with that response in its place, so its stream ends the same way and its lane reports
+  ``AXI_RD_ERR`` too: the forwarded range ends both segments, each with its status. The job's
+  stop (the writer's read error) may end the reader first.
+- A writer that ends its stream early without an error (its job's stop) ends its entry without
+  an error; its reader, of the same job, waits at the first word not written until its own stop
+  ends its stream.
+- A reader that ends its stream before or inside its tail (read error, stop) ends its side of the
+  entry; the writer goes on to the end of ``P2`` or of its stream, and the entry is then free.
+- Abort: every segment of the aborted job stops, so every stream of the job ends, the writer's
+  and the reader's side of each of its entries end, and the entries are free before the job's
+  segments are done. A row still undecided when its context's stream ends is dropped.
+- An abort of a feeder's read port (early end or read error of its oldest segment) drops the
+  younger context's commands; they are issued again with their decision: a forwarded ``S2`` is
+  not issued, an undecided one is held again.
+
+The unit exposes no count of forwarded or re-read bytes (no event bus line of its own).
+
+Checker
+~~~~~~~
+
+``amp_seg_pbuf_chk`` (bound at ``amp_seg_pbuf``): an open is allocated only to a free entry, and
+the row it decides has the open's key; every write of an entry is to a busy entry, by its writer
+lane, at the address ``wcnt`` counted since its allocation (in order), and never after its
+writer's end; every read is of a busy entry, by its reader lane, at an address below ``wcnt``, and
+never after its reader's end; an entry becomes free only after both ends; at most one decision
+per row (a row is never decided forwarded and read).
 
 Checksum engine (amp_seg_cks)
 -----------------------------
@@ -864,7 +1083,9 @@ Resets and errors
 -----------------
 
 ``rst_ni`` resets every control flop (slot and lane states, counters, flags, FIFOs, valid bits
-of the checksum and combine pipelines and the contexts); datapath registers are not reset. Every
+of the checksum and combine pipelines and the contexts, the prime buffer's entry states and the
+buffer readers' states); datapath registers and the buffer's RAMs are not reset (a word is read
+only after it was written). Every
 segment ends with ``last`` on its byte stream and a done from its encoder, also after a read
 error or a stop, so no unit is left waiting.
 
@@ -887,6 +1108,8 @@ until ready; at most one checksum grant per cycle and never to the lane granted 
 cycle; the read return ``rsp_nbytes`` at most ``DATA_BYTES``; segments of a job issued in order
 (``seg_start`` increasing, the first with ``first_seg``, the last with ``last_seg``, lengths
 adding up to ``src_len``, at most ``2 * NUM_CLANES`` of them); a job slot's combine count at
-most its segment count; a feeder read command only after the previous segment's commands were
+most its segment count; per job slot, the lanes holding a segment of the slot at most the
+slot's lane limit ``r``, and a start only to a lane that holds the job or with fewer than ``r``
+lanes held; the prime buffer's properties (prime forwarding, *Checker*); a feeder read command only after the previous segment's commands were
 taken and, after an abort, only once ``rd.idle`` has been seen; no beat of a segment before its
 previous segment's final beat.
