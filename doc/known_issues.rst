@@ -194,13 +194,16 @@ Weaknesses
   simulation only); six harness invariants have no SVA twin; the new SVA twins have not been
   shown to fail in simulation; the token buffer's request-gate fault is caught only with a base
   case of 16 (its proof runs at depth 4).
-- Segment conveyor: four job slots while the lanes hold up to eight segments; lane ``l`` always
-  runs segments ``l`` and ``l + NUM_CLANES`` of a job (the order the split makes them end in),
-  even when another lane is idle by then; a stop of a lane's second segment takes effect when it
-  becomes the lane's oldest; stops with two segments queued on a lane are exercised only by the
-  top-level tests. The descriptor's ``lanes`` field selects the split's count row (up to ``2 r``
-  segments for ``lanes = r``), not a lane limit: a ``lanes = 2`` job of four segments may run on
-  four lanes at once when they are free.
+- Segment conveyor: on empty lanes lane ``l`` runs segments ``l`` and ``l + NUM_CLANES`` of a
+  job (the order the split makes them end in), even when another lane is idle by then; a stop of
+  a lane's second segment takes effect when it becomes the lane's oldest; stops with two segments
+  queued on a lane are exercised only by the top-level tests.
+- Prime forwarding: a boundary whose writer starts its stream after its reader's deadline, or
+  that finds no free prime-buffer entry, is read twice (the number of entries covers one job's
+  conveyor on empty lanes; segment unit page). The unit exposes no count of forwarded or re-read
+  bytes, so no test prints one. The buffer's own tests (forwarded ranges, a read error in a
+  forwarded range, an abort with entries held) are not in this tree yet; the top-level tests
+  listed on the segment unit page run with forwarding on.
 - Priming at 2W positions per cycle inserts at most one position per bank per prime window:
   about 38 % of the prime positions of text are dropped and counted (12,510 of 32,768 in
   ``tb_mlane_prime_rate``, server); the output size effect was below 0.1 % in a model estimate

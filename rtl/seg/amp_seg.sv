@@ -57,8 +57,16 @@ module amp_seg
 );
   localparam int unsigned LANE_W = (NUM_CLANES > 1) ? $clog2(NUM_CLANES) : 1;
   localparam int unsigned CNT_W = $clog2(DATA_BYTES + 1);
-  localparam int unsigned JOB_SLOTS = NUM_CLANES;
+  localparam int unsigned JOB_SLOTS = 2 * NUM_CLANES;
   localparam int unsigned SLOT_W = (JOB_SLOTS > 1) ? $clog2(JOB_SLOTS) : 1;
+  localparam int unsigned LIM_W = $clog2(NUM_CLANES + 1);
+  // Prime buffer: NUM_CLANES entries of min(8 KiB, window) (segment unit page)
+  localparam int unsigned PB_ENT_N = NUM_CLANES;
+  localparam int unsigned PB_ENT_W = (PB_ENT_N > 1) ? $clog2(PB_ENT_N) : 1;
+  localparam int unsigned PB_BYTES = (CWIN_BYTES < PFWD_MAX_BYTES) ? CWIN_BYTES : PFWD_MAX_BYTES;
+  localparam int unsigned PB_WORDS = PB_BYTES / DATA_BYTES;
+  localparam int unsigned PB_WADDR_W = $clog2(PB_WORDS);
+  localparam int unsigned PB_WCNT_W = $clog2(PB_WORDS + 1);
 
   // Elaboration-time checks.
   localparam bit NUM_CLANES_OK = (NUM_CLANES >= 1) && (NUM_CLANES <= SEG_LANES_MAX);
@@ -88,35 +96,39 @@ module amp_seg
   // -------------------------------------------------------------------------------------------
   // Scheduler
   // -------------------------------------------------------------------------------------------
-  logic        [NUM_CLANES-1:0]                lane_idle;
-  logic        [NUM_CLANES-1:0]                lane_empty;
-  logic        [NUM_CLANES-1:0]                lane_start;
-  seg_cmd_t                                    start_cmd;
-  logic        [    SLOT_W-1:0]                start_slot;
-  logic        [     LEN_W-1:0]                start_after;
-  logic        [ SEG_IDX_W-1:0]                start_seg;
-  logic        [NUM_CLANES-1:0]                lane_res_valid;
-  logic        [NUM_CLANES-1:0]                lane_res_ready;
-  logic        [NUM_CLANES-1:0][   SLOT_W-1:0] lane_res_slot;
-  logic        [NUM_CLANES-1:0][   SLOT_W-1:0] lane_rderr_slot;
-  logic        [NUM_CLANES-1:0][   SLOT_W-1:0] lane_pc_slot;
-  logic        [NUM_CLANES-1:0][   SLOT_W-1:0] lane_cks_slot;
-  logic        [NUM_CLANES-1:0][   SLOT_W-1:0] lane_comb_slot;
-  logic        [NUM_CLANES-1:0][    TAG_W-1:0] lane_res_tag;
-  job_result_t [NUM_CLANES-1:0]                lane_res;
-  logic        [NUM_CLANES-1:0][    LEN_W-1:0] lane_res_bytes;
-  logic        [NUM_CLANES-1:0][          7:0] lane_res_status;
-  logic        [NUM_CLANES-1:0][          7:0] lane_res_err;
-  logic        [NUM_CLANES-1:0]                lane_rderr;
-  logic        [NUM_CLANES-1:0][          1:0] lane_rderr_resp;
-  logic        [ JOB_SLOTS-1:0]                slot_start;
-  logic        [ SEG_CNT_W-1:0]                slot_seg_cnt;
-  logic        [ JOB_SLOTS-1:0]                slot_stop;
-  logic        [ JOB_SLOTS-1:0]                slot_full;
-  logic        [ JOB_SLOTS-1:0]                comb_done;
-  logic        [ JOB_SLOTS-1:0][SEG_CNT_W-1:0] comb_cnt;
-  logic        [ JOB_SLOTS-1:0][         31:0] comb_crc32;
-  logic        [ JOB_SLOTS-1:0][         31:0] comb_adler32;
+  logic        [NUM_CLANES-1:0]                            lane_idle;
+  logic        [NUM_CLANES-1:0]                            lane_empty;
+  logic        [NUM_CLANES-1:0]                            lane_start;
+  seg_cmd_t                                                start_cmd;
+  logic        [    SLOT_W-1:0]                            start_slot;
+  logic        [     LEN_W-1:0]                            start_after;
+  logic        [ SEG_IDX_W-1:0]                            start_seg;
+  logic        [PFWD_LEN_W-1:0]                            start_fwd;
+  logic        [NUM_CLANES-1:0][          1:0]             lane_ctx_valid;
+  logic        [NUM_CLANES-1:0][          1:0][SLOT_W-1:0] lane_ctx_slot;
+  logic        [ JOB_SLOTS-1:0][    LIM_W-1:0]             slot_lim;
+  logic        [NUM_CLANES-1:0]                            lane_res_valid;
+  logic        [NUM_CLANES-1:0]                            lane_res_ready;
+  logic        [NUM_CLANES-1:0][   SLOT_W-1:0]             lane_res_slot;
+  logic        [NUM_CLANES-1:0][   SLOT_W-1:0]             lane_rderr_slot;
+  logic        [NUM_CLANES-1:0][   SLOT_W-1:0]             lane_pc_slot;
+  logic        [NUM_CLANES-1:0][   SLOT_W-1:0]             lane_cks_slot;
+  logic        [NUM_CLANES-1:0][   SLOT_W-1:0]             lane_comb_slot;
+  logic        [NUM_CLANES-1:0][    TAG_W-1:0]             lane_res_tag;
+  job_result_t [NUM_CLANES-1:0]                            lane_res;
+  logic        [NUM_CLANES-1:0][    LEN_W-1:0]             lane_res_bytes;
+  logic        [NUM_CLANES-1:0][          7:0]             lane_res_status;
+  logic        [NUM_CLANES-1:0][          7:0]             lane_res_err;
+  logic        [NUM_CLANES-1:0]                            lane_rderr;
+  logic        [NUM_CLANES-1:0][          1:0]             lane_rderr_resp;
+  logic        [ JOB_SLOTS-1:0]                            slot_start;
+  logic        [ SEG_CNT_W-1:0]                            slot_seg_cnt;
+  logic        [ JOB_SLOTS-1:0]                            slot_stop;
+  logic        [ JOB_SLOTS-1:0]                            slot_full;
+  logic        [ JOB_SLOTS-1:0]                            comb_done;
+  logic        [ JOB_SLOTS-1:0][SEG_CNT_W-1:0]             comb_cnt;
+  logic        [ JOB_SLOTS-1:0][         31:0]             comb_crc32;
+  logic        [ JOB_SLOTS-1:0][         31:0]             comb_adler32;
 
   for (genvar l = 0; l < NUM_CLANES; l++) begin : g_res
     assign lane_res_bytes[l]  = lane_res[l].bytes_produced;
@@ -126,10 +138,14 @@ module amp_seg
 
   logic unused_res;
   assign unused_res = ^{lane_res_tag, lane_res};
+  // The slots' lane limits are read by the scheduler's bound checker only.
+  logic unused_lim;
+  assign unused_lim = ^slot_lim;
 
   amp_seg_sched #(
     .NUM_CLANES(NUM_CLANES),
-    .CWIN_BYTES(CWIN_BYTES)
+    .CWIN_BYTES(CWIN_BYTES),
+    .DATA_BYTES(DATA_BYTES)
   ) u_sched (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -138,11 +154,15 @@ module amp_seg
     .job_abort_i      (job_abort_i),
     .lane_idle_i      (lane_idle),
     .lane_empty_i     (lane_empty),
+    .lane_ctx_valid_i (lane_ctx_valid),
+    .lane_ctx_slot_i  (lane_ctx_slot),
     .lane_start_o     (lane_start),
     .start_cmd_o      (start_cmd),
     .start_slot_o     (start_slot),
     .start_after_o    (start_after),
     .start_seg_o      (start_seg),
+    .start_fwd_o      (start_fwd),
+    .slot_lim_o       (slot_lim),
     .lane_res_valid_i (lane_res_valid),
     .lane_res_ready_o (lane_res_ready),
     .lane_res_slot_i  (lane_res_slot),
@@ -247,7 +267,8 @@ module amp_seg
   amp_seg_place #(
     .NUM_CLANES(NUM_CLANES),
     .DATA_BYTES(DATA_BYTES),
-    .HOLD_WORDS(HOLD_WORDS)
+    .HOLD_WORDS(HOLD_WORDS),
+    .JOB_SLOTS (JOB_SLOTS)
   ) u_place (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -272,23 +293,92 @@ module amp_seg
   );
 
   // -------------------------------------------------------------------------------------------
+  // Prime buffer (prime forwarding)
+  // -------------------------------------------------------------------------------------------
+  logic [NUM_CLANES-1:0][             1:0]                row_open;
+  logic [NUM_CLANES-1:0][             1:0][   SLOT_W-1:0] row_slot;
+  logic [NUM_CLANES-1:0][             1:0][SEG_IDX_W-1:0] row_seg;
+  logic [NUM_CLANES-1:0][             1:0]                row_fwd;
+  logic [  PB_ENT_W-1:0]                                  row_ent;
+  logic [NUM_CLANES-1:0]                                  open_req;
+  logic [NUM_CLANES-1:0][      SLOT_W-1:0]                open_slot;
+  logic [NUM_CLANES-1:0][   SEG_IDX_W-1:0]                open_seg;
+  logic [NUM_CLANES-1:0]                                  open_ack;
+  logic                                                   open_hit;
+  logic [NUM_CLANES-1:0]                                  pw_valid;
+  logic [NUM_CLANES-1:0][DATA_BYTES*8-1:0]                pw_data;
+  logic [NUM_CLANES-1:0]                                  pw_end;
+  logic [NUM_CLANES-1:0]                                  pw_end_err;
+  logic [NUM_CLANES-1:0][             1:0]                pw_end_resp;
+  logic [NUM_CLANES-1:0]                                  pr_req;
+  logic [NUM_CLANES-1:0][    PB_ENT_W-1:0]                pr_ent;
+  logic [NUM_CLANES-1:0][  PB_WADDR_W-1:0]                pr_addr;
+  logic [NUM_CLANES-1:0]                                  pr_gnt;
+  logic [NUM_CLANES-1:0][DATA_BYTES*8-1:0]                pr_data;
+  logic [NUM_CLANES-1:0][   PB_WCNT_W-1:0]                pr_wcnt;
+  logic [NUM_CLANES-1:0]                                  pr_wend_err;
+  logic [NUM_CLANES-1:0][             1:0]                pr_wresp;
+  logic [NUM_CLANES-1:0]                                  pr_end;
+  logic [NUM_CLANES-1:0][    PB_ENT_W-1:0]                pr_end_ent;
+
+  amp_seg_pbuf #(
+    .NUM_CLANES(NUM_CLANES),
+    .DATA_BYTES(DATA_BYTES),
+    .JOB_SLOTS (JOB_SLOTS),
+    .ENT_N     (PB_ENT_N),
+    .WORDS     (PB_WORDS)
+  ) u_pbuf (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .row_open_i   (row_open),
+    .row_slot_i   (row_slot),
+    .row_seg_i    (row_seg),
+    .row_fwd_o    (row_fwd),
+    .row_ent_o    (row_ent),
+    .open_req_i   (open_req),
+    .open_slot_i  (open_slot),
+    .open_seg_i   (open_seg),
+    .open_ack_o   (open_ack),
+    .open_hit_o   (open_hit),
+    .wr_valid_i   (pw_valid),
+    .wr_data_i    (pw_data),
+    .wr_end_i     (pw_end),
+    .wr_end_err_i (pw_end_err),
+    .wr_end_resp_i(pw_end_resp),
+    .rd_req_i     (pr_req),
+    .rd_ent_i     (pr_ent),
+    .rd_addr_i    (pr_addr),
+    .rd_gnt_o     (pr_gnt),
+    .rd_data_o    (pr_data),
+    .rd_wcnt_o    (pr_wcnt),
+    .rd_wend_err_o(pr_wend_err),
+    .rd_wresp_o   (pr_wresp),
+    .rd_end_i     (pr_end),
+    .rd_end_ent_i (pr_end_ent)
+  );
+
+  // -------------------------------------------------------------------------------------------
   // Lanes: segment control and feeder
   // -------------------------------------------------------------------------------------------
   for (genvar l = 0; l < NUM_CLANES; l++) begin : g_lane
-    seg_cmd_t       feed_cmd;
-    logic           feed_valid;
-    logic           feed_ready;
-    logic           feed_ctx;
-    logic     [1:0] feed_stop;
-    logic           feed_fin;
-    logic           feed_err;
-    logic     [1:0] feed_resp;
-    logic           cks_valid;
+    seg_cmd_t                  feed_cmd;
+    logic     [    SLOT_W-1:0] feed_slot;
+    logic     [ SEG_IDX_W-1:0] feed_seg;
+    logic     [PFWD_LEN_W-1:0] feed_fwd;
+    logic                      feed_valid;
+    logic                      feed_ready;
+    logic                      feed_ctx;
+    logic     [           1:0] feed_stop;
+    logic                      feed_fin;
+    logic                      feed_err;
+    logic     [           1:0] feed_resp;
+    logic                      cks_valid;
 
     assign cks_valid = cks_res_valid & (cks_res_lane == LANE_W'(l));
 
     amp_seg_lane #(
-      .JOB_SLOTS(JOB_SLOTS)
+      .JOB_SLOTS(JOB_SLOTS),
+      .FWD_W    (PFWD_LEN_W)
     ) u_lane (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -299,6 +389,9 @@ module amp_seg
       .start_slot_i  (start_slot),
       .start_after_i (start_after),
       .start_seg_i   (start_seg),
+      .start_fwd_i   (start_fwd),
+      .ctx_valid_o   (lane_ctx_valid[l]),
+      .ctx_slot_o    (lane_ctx_slot[l]),
       .slot_stop_i   (slot_stop),
       .mlane_seg     (mlane_seg[l]),
       .tokbuf_seg    (tokbuf_seg[l]),
@@ -319,6 +412,9 @@ module amp_seg
       .feed_ready_i  (feed_ready),
       .feed_cmd_o    (feed_cmd),
       .feed_ctx_o    (feed_ctx),
+      .feed_slot_o   (feed_slot),
+      .feed_seg_o    (feed_seg),
+      .feed_fwd_o    (feed_fwd),
       .feed_stop_o   (feed_stop),
       .feed_fin_i    (feed_fin),
       .feed_err_i    (feed_err),
@@ -347,7 +443,10 @@ module amp_seg
     amp_seg_feeder #(
       .CLANE_BYTES(CLANE_BYTES),
       .DATA_BYTES (DATA_BYTES),
-      .PRIME_BYTES(PRIME_BYTES)
+      .PRIME_BYTES(PRIME_BYTES),
+      .JOB_SLOTS  (JOB_SLOTS),
+      .ENT_N      (PB_ENT_N),
+      .PB_WORDS   (PB_WORDS)
     ) u_feeder (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -355,6 +454,9 @@ module amp_seg
       .start_ready_o(feed_ready),
       .start_cmd_i  (feed_cmd),
       .start_ctx_i  (feed_ctx),
+      .start_slot_i (feed_slot),
+      .start_seg_i  (feed_seg),
+      .start_fwd_i  (feed_fwd),
       .stop_i       (feed_stop),
       .rd           (rd[l]),
       .bytes_o      (mlane_bytes[l]),
@@ -365,7 +467,32 @@ module amp_seg
       .cks_last_o   (cks_last[l]),
       .fin_o        (feed_fin),
       .fin_err_o    (feed_err),
-      .fin_resp_o   (feed_resp)
+      .fin_resp_o   (feed_resp),
+      .row_open_o   (row_open[l]),
+      .row_slot_o   (row_slot[l]),
+      .row_seg_o    (row_seg[l]),
+      .row_fwd_i    (row_fwd[l]),
+      .row_ent_i    (row_ent),
+      .open_req_o   (open_req[l]),
+      .open_slot_o  (open_slot[l]),
+      .open_seg_o   (open_seg[l]),
+      .open_ack_i   (open_ack[l]),
+      .open_hit_i   (open_hit),
+      .pw_valid_o   (pw_valid[l]),
+      .pw_data_o    (pw_data[l]),
+      .pw_end_o     (pw_end[l]),
+      .pw_end_err_o (pw_end_err[l]),
+      .pw_end_resp_o(pw_end_resp[l]),
+      .pr_req_o     (pr_req[l]),
+      .pr_ent_o     (pr_ent[l]),
+      .pr_addr_o    (pr_addr[l]),
+      .pr_gnt_i     (pr_gnt[l]),
+      .pr_data_i    (pr_data[l]),
+      .pr_wcnt_i    (pr_wcnt[l]),
+      .pr_wend_err_i(pr_wend_err[l]),
+      .pr_wresp_i   (pr_wresp[l]),
+      .pr_end_o     (pr_end[l]),
+      .pr_end_ent_o (pr_end_ent[l])
     );
   end
 endmodule : amp_seg

@@ -21,72 +21,80 @@ module amp_seg_lane
   import amp_pkg::*;
   import amp_seg_pkg::*;
 #(
-  parameter  int unsigned JOB_SLOTS = 4,
+  parameter  int unsigned JOB_SLOTS = 8,
+  parameter  int unsigned FWD_W     = 14,
   localparam int unsigned SLOT_W    = (JOB_SLOTS > 1) ? $clog2(JOB_SLOTS) : 1,
   localparam int unsigned CTX_N     = 2
 ) (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
   // Start of a segment (from the scheduler)
-  output logic                            idle_o,          // free for a segment
-  output logic                            empty_o,         // no segment
-  input  logic                            start_i,
-  input  seg_cmd_t                        start_cmd_i,
-  input  logic           [    SLOT_W-1:0] start_slot_i,
-  input  logic           [     LEN_W-1:0] start_after_i,
-  input  logic           [ SEG_IDX_W-1:0] start_seg_i,
+  output logic idle_o,  // free for a segment
+  output logic empty_o,  // no segment
+  input logic start_i,
+  input seg_cmd_t start_cmd_i,
+  input logic [SLOT_W-1:0] start_slot_i,
+  input logic [LEN_W-1:0] start_after_i,
+  input logic [SEG_IDX_W-1:0] start_seg_i,
+  input logic [FWD_W-1:0] start_fwd_i,  // the job's forwarding length F
+  // Contexts' valid bits and job slots (the scheduler's lane limit)
+  output logic [CTX_N-1:0] ctx_valid_o,
+  output logic [CTX_N-1:0][SLOT_W-1:0] ctx_slot_o,
   // Stop lines of the job slots
-  input  logic           [ JOB_SLOTS-1:0] slot_stop_i,
+  input logic [JOB_SLOTS-1:0] slot_stop_i,
   // Segment commands to the lane's units
-         amp_seg_if.src                   mlane_seg,
-         amp_seg_if.src                   tokbuf_seg,
-         amp_seg_if.src                   enc_seg,
+  amp_seg_if.src mlane_seg,
+  amp_seg_if.src tokbuf_seg,
+  amp_seg_if.src enc_seg,
   // Placement command (valid/ready)
-  output logic                            pc_valid_o,
-  input  logic                            pc_ready_i,
-  output logic           [    SLOT_W-1:0] pc_slot_o,
-  output logic           [ SEG_IDX_W-1:0] pc_seg_o,
-  output logic           [     TAG_W-1:0] pc_tag_o,
-  output logic           [     LEN_W-1:0] pc_start_o,
-  output logic           [     LEN_W-1:0] pc_len_o,
-  output logic           [           1:0] pc_huff_o,
-  output logic           [AXI_ADDR_W-1:0] pc_dst_o,
-  output logic           [     LEN_W-1:0] pc_cap_o,
+  output logic pc_valid_o,
+  input logic pc_ready_i,
+  output logic [SLOT_W-1:0] pc_slot_o,
+  output logic [SEG_IDX_W-1:0] pc_seg_o,
+  output logic [TAG_W-1:0] pc_tag_o,
+  output logic [LEN_W-1:0] pc_start_o,
+  output logic [LEN_W-1:0] pc_len_o,
+  output logic [1:0] pc_huff_o,
+  output logic [AXI_ADDR_W-1:0] pc_dst_o,
+  output logic [LEN_W-1:0] pc_cap_o,
   // Checksums to the encoder and segment done from it
-         amp_cks_if.src                   enc_cks,
-         amp_done_if.dst                  enc_done,
+  amp_cks_if.src enc_cks,
+  amp_done_if.dst enc_done,
   // Feeder start (valid/ready) with its context, stop per context, end of stream
-  output logic                            feed_valid_o,
-  input  logic                            feed_ready_i,
-  output seg_cmd_t                        feed_cmd_o,
-  output logic                            feed_ctx_o,
-  output logic           [     CTX_N-1:0] feed_stop_o,
-  input  logic                            feed_fin_i,
-  input  logic                            feed_err_i,
-  input  logic           [           1:0] feed_resp_i,
+  output logic feed_valid_o,
+  input logic feed_ready_i,
+  output seg_cmd_t feed_cmd_o,
+  output logic feed_ctx_o,
+  output logic [SLOT_W-1:0] feed_slot_o,
+  output logic [SEG_IDX_W-1:0] feed_seg_o,
+  output logic [FWD_W-1:0] feed_fwd_o,
+  output logic [CTX_N-1:0] feed_stop_o,
+  input logic feed_fin_i,
+  input logic feed_err_i,
+  input logic [1:0] feed_resp_i,
   // Checksum engine result for this lane (one-cycle pulse) and contribution to the combine
-  input  logic                            cks_valid_i,
-  input  logic           [          31:0] cks_crc32_i,
-  input  logic           [          31:0] cks_adler32_i,
-  input  logic           [          31:0] cks_isize_i,
-  output logic                            cks_contrib_o,
-  output logic           [    SLOT_W-1:0] cks_slot_o,
-  output logic           [     LEN_W-1:0] cks_after_o,
+  input logic cks_valid_i,
+  input logic [31:0] cks_crc32_i,
+  input logic [31:0] cks_adler32_i,
+  input logic [31:0] cks_isize_i,
+  output logic cks_contrib_o,
+  output logic [SLOT_W-1:0] cks_slot_o,
+  output logic [LEN_W-1:0] cks_after_o,
   // Combined checksums of the job slot of the segment waiting for enc_cks
-  output logic           [    SLOT_W-1:0] comb_slot_o,
-  input  logic                            comb_done_i,
-  input  logic           [          31:0] comb_crc32_i,
-  input  logic           [          31:0] comb_adler32_i,
+  output logic [SLOT_W-1:0] comb_slot_o,
+  input logic comb_done_i,
+  input logic [31:0] comb_crc32_i,
+  input logic [31:0] comb_adler32_i,
   // Read error of the feeder (pulse) with its job slot
-  output logic                            rderr_o,
-  output logic           [           1:0] rderr_resp_o,
-  output logic           [    SLOT_W-1:0] rderr_slot_o,
+  output logic rderr_o,
+  output logic [1:0] rderr_resp_o,
+  output logic [SLOT_W-1:0] rderr_slot_o,
   // Segment result of the oldest context to the scheduler (valid/ready)
-  output logic                            res_valid_o,
-  input  logic                            res_ready_i,
-  output logic           [    SLOT_W-1:0] res_slot_o,
-  output logic           [     TAG_W-1:0] res_tag_o,
-  output job_result_t                     res_result_o
+  output logic res_valid_o,
+  input logic res_ready_i,
+  output logic [SLOT_W-1:0] res_slot_o,
+  output logic [TAG_W-1:0] res_tag_o,
+  output job_result_t res_result_o
 );
   // Contexts
   logic     [CTX_N-1:0]                ctx_valid_q;
@@ -94,6 +102,7 @@ module amp_seg_lane
   logic     [CTX_N-1:0][   SLOT_W-1:0] slot_q;
   logic     [CTX_N-1:0][    LEN_W-1:0] after_q;
   logic     [CTX_N-1:0][SEG_IDX_W-1:0] seg_q;
+  logic     [CTX_N-1:0][    FWD_W-1:0] fwd_q;
   // Front side: pending handshakes and collected events
   logic     [CTX_N-1:0]                mlane_pend_q;
   logic     [CTX_N-1:0]                tokbuf_pend_q;
@@ -167,6 +176,7 @@ module amp_seg_lane
       slot_q[alloc]  <= start_slot_i;
       after_q[alloc] <= start_after_i;
       seg_q[alloc]   <= start_seg_i;
+      fwd_q[alloc]   <= start_fwd_i;
     end
   end
 
@@ -180,6 +190,11 @@ module amp_seg_lane
   assign feed_valid_o     = feed_pend_q[feed_ptr_q];
   assign feed_cmd_o       = cmd_q[feed_ptr_q];
   assign feed_ctx_o       = feed_ptr_q;
+  assign feed_slot_o      = slot_q[feed_ptr_q];
+  assign feed_seg_o       = seg_q[feed_ptr_q];
+  assign feed_fwd_o       = fwd_q[feed_ptr_q];
+  assign ctx_valid_o      = ctx_valid_q;
+  assign ctx_slot_o       = slot_q;
   assign mlane_fire       = mlane_seg.valid & mlane_seg.ready;
   assign tokbuf_fire      = tokbuf_seg.valid & tokbuf_seg.ready;
   assign feed_fire        = feed_valid_o & feed_ready_i;

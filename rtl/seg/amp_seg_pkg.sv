@@ -4,7 +4,7 @@
 // matrix-vector product as balanced XOR trees, and the Adler-32 folding and reduction (no
 // modulo operator).
 // Also the segment index and count widths of the conveyor (up to SEG_MAX = 2 * NUM_CLANES
-// segments per job, NUM_CLANES at most SEG_LANES_MAX).
+// segments per job, NUM_CLANES at most SEG_LANES_MAX) and the prime forwarding constants.
 // No logic of its own; no latency.
 package amp_seg_pkg;
 
@@ -12,6 +12,13 @@ package amp_seg_pkg;
   localparam int unsigned SEG_MAX_ALL = 2 * SEG_LANES_MAX;  // segments of a job, at most
   localparam int unsigned SEG_IDX_W = $clog2(SEG_MAX_ALL);  // segment index 0 .. 7
   localparam int unsigned SEG_CNT_W = $clog2(SEG_MAX_ALL + 1);  // segment count 0 .. 8
+
+  // Prime forwarding (segment unit page, "Prime forwarding"): an entry holds at most
+  // PFWD_MAX_BYTES (clamped to the window), the forwarding length F fits PFWD_LEN_W bits, and a
+  // reader still undecided with fewer than PFWD_LEAD bytes of S1 left reads its tail itself.
+  localparam int unsigned PFWD_MAX_BYTES = 8192;
+  localparam int unsigned PFWD_LEN_W = $clog2(PFWD_MAX_BYTES + 1);  // F: 0 .. 8192
+  localparam int unsigned PFWD_LEAD = 4096;
 
   // Segment split (compression page, "Segment split"). Count rows (A, B, n), tried in order: the
   // first row with N >= A * SEG_MIN + B * p gives n, none gives 1. Requested count r = 4 uses

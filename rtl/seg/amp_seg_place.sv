@@ -18,7 +18,7 @@ module amp_seg_place
   parameter  int unsigned NUM_CLANES = 4,
   parameter  int unsigned DATA_BYTES = 32,
   parameter  int unsigned HOLD_WORDS = 256,
-  localparam int unsigned JOB_SLOTS  = NUM_CLANES,
+  parameter  int unsigned JOB_SLOTS  = 2 * NUM_CLANES,
   localparam int unsigned SLOT_W     = (JOB_SLOTS > 1) ? $clog2(JOB_SLOTS) : 1
 ) (
   input  logic                                          clk_i,

@@ -1,8 +1,10 @@
 // amp_seg_sched: job scheduler of the segment unit. Takes compress jobs in dispatch order into job
-// slots (JOB_SLOTS = NUM_CLANES), splits each (amp_seg_split) and issues its segments in order, one
-// per cycle at most, each to a lane that is free for it (start pulse with the segment command on a
-// shared bus): the lowest-indexed lane with no segment, else the lowest-indexed lane whose other
-// segment has started its front side (a lane runs up to two segments). Collects the lanes' segment
+// slots (JOB_SLOTS = 2 * NUM_CLANES), splits each (amp_seg_split) and issues its segments in
+// order, one per cycle at most, each to a lane that is free for it and within the job's lane
+// limit r (the descriptor's lanes, clamped; auto: NUM_CLANES): the lowest-indexed such lane with
+// no segment, else the lowest-indexed one whose other segment has started its front side (a lane
+// runs up to two segments); a lane the job does not hold only while it holds fewer than r. The
+// start carries the job's prime forwarding length F. Collects the lanes' segment
 // results and stop events per slot (abort of the job's tag, read error, write error, overflow from
 // the placement block): a stop is raised to the lanes and the placement block and cancels the job's
 // segments not yet issued. A job's result (status by priority abort, read error, write error,
@@ -17,8 +19,10 @@ module amp_seg_sched
 #(
   parameter  int unsigned NUM_CLANES = 4,
   parameter  int unsigned CWIN_BYTES = 32768,
-  localparam int unsigned JOB_SLOTS  = NUM_CLANES,
-  localparam int unsigned SLOT_W     = (JOB_SLOTS > 1) ? $clog2(JOB_SLOTS) : 1
+  parameter  int unsigned DATA_BYTES = 32,
+  localparam int unsigned JOB_SLOTS  = 2 * NUM_CLANES,
+  localparam int unsigned SLOT_W     = (JOB_SLOTS > 1) ? $clog2(JOB_SLOTS) : 1,
+  localparam int unsigned LIM_W      = $clog2(NUM_CLANES + 1)
 ) (
   input logic clk_i,
   input logic rst_ni,
@@ -31,11 +35,16 @@ module amp_seg_sched
   // Segment start
   input logic [NUM_CLANES-1:0] lane_idle_i,  // free for a segment
   input logic [NUM_CLANES-1:0] lane_empty_i,  // no segment at all
+  input logic [NUM_CLANES-1:0][1:0] lane_ctx_valid_i,  // the lanes' contexts and their slots
+  input logic [NUM_CLANES-1:0][1:0][SLOT_W-1:0] lane_ctx_slot_i,
   output logic [NUM_CLANES-1:0] lane_start_o,
   output seg_cmd_t start_cmd_o,
   output logic [SLOT_W-1:0] start_slot_o,
   output logic [LEN_W-1:0] start_after_o,
   output logic [SEG_IDX_W-1:0] start_seg_o,
+  output logic [PFWD_LEN_W-1:0] start_fwd_o,
+  // Lane limit of each job slot (for the bound checker)
+  output logic [JOB_SLOTS-1:0][LIM_W-1:0] slot_lim_o,
   // Segment results (valid/ready) and read errors (pulse) of the lanes
   input logic [NUM_CLANES-1:0] lane_res_valid_i,
   output logic [NUM_CLANES-1:0] lane_res_ready_o,
@@ -56,6 +65,12 @@ module amp_seg_sched
   input logic [JOB_SLOTS-1:0][31:0] comb_adler32_i
 );
   localparam int unsigned LANE_W = (NUM_CLANES > 1) ? $clog2(NUM_CLANES) : 1;
+  localparam int unsigned PBUF_BYTES = (CWIN_BYTES < PFWD_MAX_BYTES) ? CWIN_BYTES : PFWD_MAX_BYTES;
+  localparam int unsigned LD = $clog2(DATA_BYTES);
+
+  if ((DATA_BYTES & (DATA_BYTES - 1)) != 0 || DATA_BYTES > PBUF_BYTES) begin : g_bad_data_bytes
+    $error("amp_seg_sched: DATA_BYTES must be a power of two no larger than the prime entry");
+  end
 
   // Job slots
   logic        [ JOB_SLOTS-1:0]                slot_valid_q;
@@ -83,6 +98,16 @@ module amp_seg_sched
   logic        [    SLOT_W-1:0]                cur_slot_q;
   desc_t                                       cur_desc_q;
   logic        [     TAG_W-1:0]                cur_tag_q;
+  logic        [     LIM_W-1:0]                cur_lim_q;  // lane limit r
+  logic        [     LEN_W-1:0]                cur_p_q;  // min(prime, CWIN_BYTES)
+  logic        [PFWD_LEN_W-1:0]                cur_fwd_q;  // forwarding length F
+  logic        [     LIM_W-1:0]                job_lim;
+  logic        [ JOB_SLOTS-1:0][    LIM_W-1:0] slot_lim_q;
+  // Lane limit: lanes holding the current job, their count
+  logic        [NUM_CLANES-1:0]                lane_held;
+  logic        [     LIM_W-1:0]                held_cnt;
+  logic        [     LIM_W-1:0]                held_q;
+  logic        [NUM_CLANES-1:0]                lane_elig;
   // Split
   logic                                        split_busy;
   logic        [ SEG_CNT_W-1:0]                split_cnt;
@@ -125,7 +150,7 @@ module amp_seg_sched
   // addresses, prime and lanes after the split, flags of decompress jobs, reserved, the
   // dictionary address bits above the bus).
   logic unused_desc;
-  assign unused_desc = ^{cur_desc_q.dict_addr[ADDR_W-1:AXI_ADDR_W], cur_desc_q.prime,
+  assign unused_desc = ^{cur_desc_q.dict_addr[ADDR_W-1:AXI_ADDR_W],
                          cur_desc_q.ctx_addr, cur_desc_q.cmpl_addr, cur_desc_q.job_id,
                          cur_desc_q.ctrl.rsvd_hi, cur_desc_q.ctrl.flag_irq,
                          cur_desc_q.ctrl.flag_last, cur_desc_q.ctrl.flag_first,
@@ -149,11 +174,57 @@ module amp_seg_sched
   assign job.ready = ~split_busy & (slot_free != '0);
   assign take_job  = job.valid & job.ready;
 
+  // Lane limit r: auto is NUM_CLANES, any other value is clamped to NUM_CLANES.
+  always_comb begin
+    if (job.desc.ctrl.lanes == LANES_AUTO || 32'(job.desc.ctrl.lanes) > NUM_CLANES) begin
+      job_lim = LIM_W'(NUM_CLANES);
+    end else begin
+      job_lim = LIM_W'(job.desc.ctrl.lanes);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (take_job) begin
       cur_slot_q <= slot_first_idx;
       cur_desc_q <= job.desc;
       cur_tag_q  <= job.tag;
+      cur_lim_q  <= job_lim;
+    end
+  end
+
+  // Forwarding length F of the job (prime forwarding): p = min(prime, CWIN_BYTES) one cycle
+  // after the take, F the next; the first segment is offered ten cycles after the take.
+  // F = 0 for p < D, p up to an entry, else the entry less (-p mod D), so that p - F is a
+  // multiple of D.
+  logic take_d1_q;
+  logic take_d2_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      take_d1_q <= 1'b0;
+      take_d2_q <= 1'b0;
+    end else begin
+      take_d1_q <= take_job;
+      take_d2_q <= take_d1_q;
+    end
+  end
+
+  // (-p) mod D: the bytes that round p up to a multiple of D.
+  logic [LD-1:0] p_pad;
+  assign p_pad = LD'(0) - cur_p_q[LD-1:0];
+
+  always_ff @(posedge clk_i) begin
+    if (take_d1_q) begin
+      cur_p_q <= (cur_desc_q.prime > CWIN_BYTES) ? LEN_W'(CWIN_BYTES) : cur_desc_q.prime;
+    end
+    if (take_d2_q) begin
+      if (cur_p_q < LEN_W'(DATA_BYTES)) begin
+        cur_fwd_q <= '0;
+      end else if (cur_p_q <= LEN_W'(PBUF_BYTES)) begin
+        cur_fwd_q <= PFWD_LEN_W'(cur_p_q);
+      end else begin
+        cur_fwd_q <= PFWD_LEN_W'(PBUF_BYTES) - PFWD_LEN_W'(p_pad);
+      end
     end
   end
 
@@ -187,12 +258,33 @@ module amp_seg_sched
   // A lane with no segment first, so that a job's first segments spread over the lanes; else a
   // lane that already runs one segment (the new one starts its feed once that one's reads are
   // issued and its search once that one's search is over).
-  assign free_empty = lane_idle_i & lane_empty_i;
-  assign pick_set = (free_empty != '0) ? free_empty : lane_idle_i;
+  // Lane limit: a lane holds the current job while a context of it holds one of its segments.
+  // The count is registered; a start enters the lane's context in the next cycle and the job's
+  // next segment is offered five cycles after it, so the count includes every earlier start.
+  always_comb begin
+    held_cnt = '0;
+    for (int unsigned l = 0; l < NUM_CLANES; l++) begin
+      lane_held[l] = (lane_ctx_valid_i[l][0] && lane_ctx_slot_i[l][0] == cur_slot_q) ||
+          (lane_ctx_valid_i[l][1] && lane_ctx_slot_i[l][1] == cur_slot_q);
+      held_cnt = held_cnt + LIM_W'(lane_held[l]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_cnt;
+    end
+  end
+
+  assign lane_elig = lane_idle_i & (lane_held | {NUM_CLANES{held_q < cur_lim_q}});
+  assign free_empty = lane_elig & lane_empty_i;
+  assign pick_set = (free_empty != '0) ? free_empty : lane_elig;
   assign first_idle = pick_set & (~pick_set + 1'b1);
   // A stopped job issues no more segments; the rest of its split is dropped.
   assign seg_cancel = seg_valid & slot_stop[cur_slot_q];
-  assign seg_next = seg_valid & ~slot_stop[cur_slot_q] & (lane_idle_i != '0);
+  assign seg_next = seg_valid & ~slot_stop[cur_slot_q] & (lane_elig != '0);
   assign lane_start_o = seg_next ? first_idle : '0;
 
   always_comb begin
@@ -224,6 +316,8 @@ module amp_seg_sched
   assign start_slot_o  = cur_slot_q;
   assign start_after_o = seg_after;
   assign start_seg_o   = seg_idx;
+  assign start_fwd_o   = cur_fwd_q;
+  assign slot_lim_o    = slot_lim_q;
 
   // The slot starts with its first segment, or with the cancel of its first segment (a job
   // aborted before any segment was issued): the combine unit and the placement block clear it.
@@ -345,6 +439,7 @@ module amp_seg_sched
     always_ff @(posedge clk_i) begin
       if (take_job && slot_first_free[s]) begin
         slot_tag_q[s]   <= job.tag;
+        slot_lim_q[s]   <= job_lim;
         slot_fmt_q[s]   <= job.desc.ctrl.fmt;
         slot_len_q[s]   <= job.desc.src_len;
         slot_cap_q[s]   <= job.desc.dst_cap;

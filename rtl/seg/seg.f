@@ -3,6 +3,8 @@ rtl/seg/amp_seg_cks_fin.sv
 rtl/seg/amp_seg_cks.sv
 rtl/seg/amp_seg_comb.sv
 rtl/seg/amp_seg_pack.sv
+rtl/seg/amp_seg_pbuf_rd.sv
+rtl/seg/amp_seg_pbuf.sv
 rtl/seg/amp_seg_feeder.sv
 rtl/seg/amp_seg_lane.sv
 rtl/seg/amp_seg_split.sv

@@ -1,5 +1,5 @@
 // amp_seg_bind: binds the seg checkers by module name (feeder and lane control per lane, the
-// scheduler and the checksum engine). Bind directives only, at compilation-unit scope; compile
+// scheduler with its lane limit, the prime buffer and the checksum engine). Bind directives only, at compilation-unit scope; compile
 // this file after the seg unit and the checkers.
 bind amp_seg_feeder amp_seg_feeder_chk #(
   .CLANE_BYTES(CLANE_BYTES),
@@ -127,7 +127,7 @@ bind amp_seg_comb amp_seg_comb_chk #(
 );
 
 bind amp_seg amp_seg_next_chk #(
-  .JOB_SLOTS(NUM_CLANES),
+  .JOB_SLOTS(JOB_SLOTS),
   .CNT_W    ($bits(slot_seg_cnt))
 ) u_seg_next_chk (
   .clk_i       (clk_i),
@@ -135,4 +135,47 @@ bind amp_seg amp_seg_next_chk #(
   .slot_start_i(slot_start),
   .seg_cnt_i   (slot_seg_cnt),
   .next_seg_i  (u_place.next_seg_q)
+);
+
+bind amp_seg amp_seg_lim_chk #(
+  .NUM_CLANES(NUM_CLANES),
+  .JOB_SLOTS (JOB_SLOTS)
+) u_seg_lim_chk (
+  .clk_i     (clk_i),
+  .rst_ni    (rst_ni),
+  .ctx_valid (lane_ctx_valid),
+  .ctx_slot  (lane_ctx_slot),
+  .slot_lim  (slot_lim),
+  .lane_start(lane_start),
+  .start_slot(start_slot)
+);
+
+bind amp_seg_pbuf amp_seg_pbuf_chk #(
+  .NUM_CLANES(NUM_CLANES),
+  .JOB_SLOTS (JOB_SLOTS),
+  .ENT_N     (ENT_N),
+  .WORDS     (WORDS)
+) u_seg_pbuf_chk (
+  .clk_i       (clk_i),
+  .rst_ni      (rst_ni),
+  .row_open_i  (row_open_i),
+  .row_slot_i  (row_slot_i),
+  .row_seg_i   (row_seg_i),
+  .row_fwd_o   (row_fwd_o),
+  .row_ent_o   (row_ent_o),
+  .open_req_i  (open_req_i),
+  .open_slot_i (open_slot_i),
+  .open_seg_i  (open_seg_i),
+  .open_ack_o  (open_ack_o),
+  .open_hit_o  (open_hit_o),
+  .wr_end_i    (wr_end_i),
+  .rd_gnt_o    (rd_gnt_o),
+  .rd_ent_i    (rd_ent_i),
+  .rd_end_i    (rd_end_i),
+  .rd_end_ent_i(rd_end_ent_i),
+  .busy_q      (busy_q),
+  .we_q        (we_q),
+  .wcnt_q      (wcnt_q),
+  .ent_rd      (ent_rd),
+  .ent_raddr   (ent_raddr)
 );

@@ -15,7 +15,7 @@ module amp_seg_issue_chk
   parameter  int unsigned CWIN_BYTES = 32768,
   parameter  int unsigned IDX_W      = 3,
   localparam int unsigned SEG_MAX    = 2 * NUM_CLANES,
-  localparam int unsigned JOB_SLOTS  = NUM_CLANES,
+  localparam int unsigned JOB_SLOTS  = 2 * NUM_CLANES,
   localparam int unsigned SLOT_W     = (JOB_SLOTS > 1) ? $clog2(JOB_SLOTS) : 1
 ) (
   input logic                      clk_i,

@@ -2,6 +2,7 @@
 // and every lane's channel). Bind directives only, at compilation-unit scope.
 bind amp_seg_place amp_seg_place_chk #(
   .NUM_CLANES(NUM_CLANES),
+  .JOB_SLOTS (JOB_SLOTS),
   .CNT_W     ($bits(next_seg_q[0]))
 ) u_seg_place_chk (
   .clk_i        (clk_i),

@@ -12,7 +12,7 @@ module amp_seg_place_chk
   parameter  int unsigned NUM_CLANES = 4,
   parameter  int unsigned CNT_W      = 4,
   localparam int unsigned SEG_MAX    = 2 * NUM_CLANES,
-  localparam int unsigned JOB_SLOTS  = NUM_CLANES,
+  parameter  int unsigned JOB_SLOTS  = 2 * NUM_CLANES,
   localparam int unsigned SLOT_W     = (JOB_SLOTS > 1) ? $clog2(JOB_SLOTS) : 1
 ) (
   input logic                              clk_i,
