@@ -46,13 +46,14 @@ Targets not met or not measured
   search input is 3,231 cycles before the record, mostly the last blocks' tables and encodes.
   The conveyor's timing model, calibrated on two runs of the test within 1 % (segment unit
   page, "Throughput and the segment conveyor"), rates the best split of this form at 25.62
-  B/cycle with a 600-cycle last block and at 24.65 with 1,400 cycles; every later segment
-  re-reads its prime (552 KiB of reads at 31.9 B/cycle is 17,720 cycles of the 19,418 that
+  B/cycle with a 600-cycle last block and at 24.65 with 1,400 cycles; in that measurement every
+  later segment re-read its prime (552 KiB of reads at 31.9 B/cycle is 17,720 cycles of the 19,418 that
   27 B/cycle allows) and four lanes at 8 B/cycle equal the read rate, so lanes that end early
   leave the read channel idle. Priming at 16 B/cycle (this release's match lane) changes
   nothing in the model for this job, since the read channel is saturated whenever a segment
   primes. Next levers: the early close by 16 KiB zones (model 24.32) and a segment's size from
-  its last block's table cost (with it, 24.22 to 24.78).
+  its last block's table cost (with it, 24.22 to 24.78). Prime forwarding (segment unit page) is
+  built since; the test has not been run with it.
 - 500 MHz on ASAP7 (``make synth``): no whole-design figure. The last whole runs were stopped
 by a memory guard (57 minutes, 7.2 GB of Yosys, with the machine's free memory under 2 GB and
 other builds beside it) or ended by the out-of-memory killer (52 minutes, 12.9 GB); none was
@@ -102,7 +103,8 @@ Failing tests
 Each is a row of ``dv/known_failures.csv``; it runs in ``make test`` and reports as an expected
 failure.
 
-- ``tb_compress_throughput`` (server): 22.92 B/cycle against 27 (above).
+- ``tb_compress_throughput`` (server): 22.92 B/cycle against 27 (above), measured before prime
+  forwarding; not re-measured with it.
 - ``tb_compress_table_credit_hold`` (server): rebuilt on the conveyor split (on server an
   840 KiB ``lanes = 2`` job of four segments on the four lanes, the tuned segment 2 stopped on
   this design's measured stop; on bring-up two segments of 96 KiB, where it passes). On server
@@ -125,6 +127,15 @@ failure.
   (8 reads outstanding for nine ports), so the source read's bursts, not consumed while the
   load runs, can take the whole shared pool. Dictionary jobs of the earlier parts of both tests
   (0 or 1 output bytes) complete; both tests pass on server.
+
+- ``tb_dict_compress`` (bring-up): fails since prime forwarding and ``2 * NUM_CLANES`` job slots
+  (segment unit page); it passed before them. The encoder's table-credit checker
+  (``amp_enc_htb_chk``, ``a_held_max``: at most two table results held) fires on lane 1 at
+  66,131 ns of the run. With four job slots on bring-up up to four of the test's small jobs of
+  mixed Huffman modes run at once and one lane holds two jobs' segments, which the two slots
+  before did not allow as often. Not analysed: whether the encoder's credit or the checker's
+  count of releases across two jobs' segments is wrong is not known; the server run was not
+  made.
 
 Sign-off checks not run
 -----------------------
@@ -202,8 +213,10 @@ Weaknesses
   that finds no free prime-buffer entry, is read twice (the number of entries covers one job's
   conveyor on empty lanes; segment unit page). The unit exposes no count of forwarded or re-read
   bytes, so no test prints one. The buffer's own tests (forwarded ranges, a read error in a
-  forwarded range, an abort with entries held) are not in this tree yet; the top-level tests
-  listed on the segment unit page run with forwarding on.
+  forwarded range, an abort with entries held) are not in this tree yet; of the existing
+  top-level tests only the bring-up runs listed on the segment unit page ("Prime forwarding")
+  were made on it, none on server, so the throughput target's figure with forwarding is not
+  measured.
 - Priming at 2W positions per cycle inserts at most one position per bank per prime window:
   about 38 % of the prime positions of text are dropped and counted (12,510 of 32,768 in
   ``tb_mlane_prime_rate``, server); the output size effect was below 0.1 % in a model estimate

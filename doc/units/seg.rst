@@ -576,6 +576,15 @@ Errors and aborts
 
 The unit exposes no count of forwarded or re-read bytes (no event bus line of its own).
 
+Run on this design (bring-up, one run each, top-level tests): ``tb_compress_split``,
+``tb_compress_split_24``, ``tb_compress_split_err``, ``tb_compress_prime_edge``,
+``tb_compress_basic`` and ``tb_compress_axi_err`` pass; ``tb_dict_compress`` fails (known
+issues). The other tests the segment unit's changes affect, and every server test, were not run
+on it: the throughput figures of the feeder section above are from before prime forwarding
+(``tb_compress_throughput`` on server measured 22,878 cycles, 22.92 input B/cycle, and
+``tb_compress_throughput_fixed`` 21,005 cycles, 24.96, on the tree just before it). Which
+boundaries the runs forwarded was not observed (no counter).
+
 Checker
 ~~~~~~~
 
