@@ -10,7 +10,8 @@
 // (done) follows the last segment's done. job_abort_i[t] (queue abort of job tag t) stops every
 // segment of the job like an error and gives its done the status ABORTED.
 // A job runs as a conveyor of up to SEG_MAX = 2 * NUM_CLANES segments; a lane runs up to two
-// segments at once (the next one's feed and search while the previous one's output finishes).
+// segments at once. The prime buffer (amp_seg_pbuf) forwards a later segment's prime bytes to
+// the earlier segment's feeder, so that most of them are read once.
 // PRIME_BYTES: width of the lane byte port and of its prime beats (CLANE_BYTES, or
 // 2 * CLANE_BYTES for a lane that primes at twice its search rate).
 // Handshakes: valid/ready on every interface; one done per job.

@@ -1,6 +1,6 @@
 // amp_seg_bind: binds the seg checkers by module name (feeder and lane control per lane, the
-// scheduler with its lane limit, the prime buffer and the checksum engine). Bind directives only, at compilation-unit scope; compile
-// this file after the seg unit and the checkers.
+// scheduler with its lane limit, the prime buffer and the checksum engine). Bind directives
+// only, at compilation-unit scope; compile this file after the seg unit and the checkers.
 bind amp_seg_feeder amp_seg_feeder_chk #(
   .CLANE_BYTES(CLANE_BYTES),
   .DATA_BYTES (DATA_BYTES),
