@@ -578,7 +578,9 @@ The unit exposes no count of forwarded or re-read bytes (no event bus line of it
 
 Run on this design (bring-up, one run each, top-level tests): ``tb_compress_split``,
 ``tb_compress_split_24``, ``tb_compress_split_err``, ``tb_compress_prime_edge``,
-``tb_compress_conveyor``, ``tb_compress_basic`` and ``tb_compress_axi_err`` pass; ``tb_dict_compress`` fails (known
+``tb_compress_conveyor``, ``tb_compress_basic``, ``tb_compress_axi_err`` and
+``tb_compress_throughput_fixed`` pass (the last prints 205,482 cycles, 2.55 input B/cycle,
+342,255 output bytes; bring-up was not run on the tree before forwarding in this measurement); ``tb_dict_compress`` fails (known
 issues). The other tests the segment unit's changes affect, and every server test, were not run
 on it: the throughput figures of the feeder section above are from before prime forwarding
 (``tb_compress_throughput`` on server measured 22,878 cycles, 22.92 input B/cycle, and
