@@ -110,13 +110,14 @@ Targets not met or not measured
   search input is 3,231 cycles before the record, mostly the last blocks' tables and encodes.
   The conveyor's timing model, calibrated on two runs of the test within 1 % (segment unit
   page, "Throughput and the segment conveyor"), rates the best split of this form at 25.62
-  B/cycle with a 600-cycle last block and at 24.65 with 1,400 cycles; every later segment
-  re-reads its prime (552 KiB of reads at 31.9 B/cycle is 17,720 cycles of the 19,418 that
+  B/cycle with a 600-cycle last block and at 24.65 with 1,400 cycles; in that measurement every
+  later segment re-read its prime (552 KiB of reads at 31.9 B/cycle is 17,720 cycles of the 19,418 that
   27 B/cycle allows) and four lanes at 8 B/cycle equal the read rate, so lanes that end early
   leave the read channel idle. Priming at 16 B/cycle (this release's match lane) changes
   nothing in the model for this job, since the read channel is saturated whenever a segment
   primes. Next levers: the early close by 16 KiB zones (model 24.32) and a segment's size from
-  its last block's table cost (with it, 24.22 to 24.78).
+  its last block's table cost (with it, 24.22 to 24.78). Prime forwarding (segment unit page) is
+  built since; the test has not been run with it.
 - 500 MHz on ASAP7 (``make synth``): no whole-design figure. The last whole runs were stopped
 by a memory guard (57 minutes, 7.2 GB of Yosys, with the machine's free memory under 2 GB and
 other builds beside it) or ended by the out-of-memory killer (52 minutes, 12.9 GB); none was
@@ -192,6 +193,8 @@ failure.
   re-reads every later segment's whole prime; its jobs also expect the model's taper and
   weights (above).
 - ``tb_compress_throughput`` (server): 23.97 B/cycle against 27 (above).
+- ``tb_compress_throughput`` (server): 22.92 B/cycle against 27 (above), measured before prime
+  forwarding; not re-measured with it.
 - ``tb_compress_table_credit_hold`` (server): rebuilt on the conveyor split (on server an
   840 KiB ``lanes = 2`` job of four segments on the four lanes, the tuned segment 2 stopped on
   this design's measured stop; on bring-up two segments of 96 KiB, where it passes). On server
@@ -231,6 +234,14 @@ failure.
   tests and the model's validation follow the page once the model's LZ4 part is written. Run on
   bring-up only; the server runs and ``tb_dict_invalid`` on server are read from their
   descriptors, not run.
+- ``tb_dict_compress`` (bring-up): fails since prime forwarding and ``2 * NUM_CLANES`` job slots
+  (segment unit page); it passed before them. The encoder's table-credit checker
+  (``amp_enc_htb_chk``, ``a_held_max``: at most two table results held) fires on lane 1 at
+  66,131 ns of the run. With four job slots on bring-up up to four of the test's small jobs of
+  mixed Huffman modes run at once and one lane holds two jobs' segments, which the two slots
+  before did not allow as often. Not analysed: whether the encoder's credit or the checker's
+  count of releases across two jobs' segments is wrong is not known; the server run was not
+  made.
 
 Sign-off checks not run
 -----------------------
@@ -302,13 +313,18 @@ Weaknesses
   simulation only); six harness invariants have no SVA twin; the new SVA twins have not been
   shown to fail in simulation; the token buffer's request-gate fault is caught only with a base
   case of 16 (its proof runs at depth 4).
-- Segment conveyor: four job slots while the lanes hold up to eight segments; lane ``l`` always
-  runs segments ``l`` and ``l + NUM_CLANES`` of a job (the order the split makes them end in),
-  even when another lane is idle by then; a stop of a lane's second segment takes effect when it
-  becomes the lane's oldest; stops with two segments queued on a lane are exercised only by the
-  top-level tests. The descriptor's ``lanes`` field selects the split's count row (up to ``2 r``
-  segments for ``lanes = r``), not a lane limit: a ``lanes = 2`` job of four segments may run on
-  four lanes at once when they are free.
+- Segment conveyor: on empty lanes lane ``l`` runs segments ``l`` and ``l + NUM_CLANES`` of a
+  job (the order the split makes them end in), even when another lane is idle by then; a stop of
+  a lane's second segment takes effect when it becomes the lane's oldest; stops with two segments
+  queued on a lane are exercised only by the top-level tests.
+- Prime forwarding: a boundary whose writer starts its stream after its reader's deadline, or
+  that finds no free prime-buffer entry, is read twice (the number of entries covers one job's
+  conveyor on empty lanes; segment unit page). The unit exposes no count of forwarded or re-read
+  bytes, so no test prints one. The buffer's own tests (forwarded ranges, a read error in a
+  forwarded range, an abort with entries held) are not in this tree yet; of the existing
+  top-level tests only the bring-up runs listed on the segment unit page ("Prime forwarding")
+  were made on it, none on server, so the throughput target's figure with forwarding is not
+  measured.
 - Priming at 2W positions per cycle inserts at most one position per bank per prime window:
   about 38 % of the prime positions of text are dropped and counted (12,510 of 32,768 in
   ``tb_mlane_prime_rate``, server); the output size effect was below 0.1 % in a model estimate
