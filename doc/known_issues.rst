@@ -30,9 +30,8 @@ Features not built
   a segment's size taken from its last block's table cost rates at 24.22.
 - Next release (requirements, "Next release"): Zstandard frame decompression, LZ4 in both
   directions, software-supplied Huffman tables and compress-and-verify are not built. Preset
-  dictionaries are built in both directions (formats page, "Preset dictionaries"), but on
-  bring-up a decompress job with a dictionary and more than a few output bytes gets no record
-  (*Failing tests*); their other open points are under *Weaknesses*. The high-ratio level (``level = best``) is built; its size target
+  dictionaries are built in both directions (formats page, "Preset dictionaries"); their open
+  points are under *Weaknesses*. The high-ratio level (``level = best``) is built; its size target
   is missed (below).
 
 Targets not met or not measured
@@ -116,15 +115,6 @@ failure.
   ``enc_credit``).
 - ``tb_compress_best_mix`` (server): level best's output is 108.6 % of zlib level 6's against at
   most 105 % (above).
-- ``tb_dict_inflate`` and ``tb_dict_invalid`` (bring-up): a decompress job with a preset
-  dictionary and more than a few output bytes never completes (``tb_dict_inflate``: a zlib
-  job with FDICT, a 1,000-byte dictionary and 4,000 bytes out, no record after 79,652 cycles;
-  ``tb_dict_invalid``: a raw job with a 4,000-byte dictionary). A hang, so no release. Not
-  analysed; suspected, not shown: the inflate lane issues its source read while it loads the
-  dictionary through the context read port, which has no reserved read credit on bring-up
-  (8 reads outstanding for nine ports), so the source read's bursts, not consumed while the
-  load runs, can take the whole shared pool. Dictionary jobs of the earlier parts of both tests
-  (0 or 1 output bytes) complete; both tests pass on server.
 
 Sign-off checks not run
 -----------------------
@@ -299,8 +289,13 @@ Weaknesses
   instances (``dv/tests/top/amp_top_public.vlt``) and the bench wrappers' signals
   (``dv/tests/units/common/unit_public.vlt``): a test that reads a signal deeper needs a line
   there.
-- Bring-up: with 8 reads outstanding and nine read ports the descriptor fetch has no reserved
-  read credit (the compaction read port takes it) and waits for the pool when it is busy.
+- Bring-up: with 8 reads outstanding for eight read ports the descriptor fetch, the inflate
+  lane's source read and its context read port have no reserved read credit and wait for the
+  pool of 3 when it is busy (read DMA page, "Read credits and waits", which gives why no wait
+  cycle results; the inflate lane's read order is checked by ``amp_ilane_rdord_chk`` in
+  simulation, not proved). The next release's far-history read port has no room there as a
+  port of its own (a ninth port for 8 IDs) and no reserved credit without lowering the feeders'
+  cap below 4; the table names the two ways open.
 - Preset dictionaries: a later segment's prime never reaches into the dictionary under the
   split rule (later segments start at or past the window), so that rule is covered only by the
   model's self-test with an explicit segment list; on bring-up a dictionary longer than the
@@ -308,7 +303,9 @@ Weaknesses
   dictionary's prime in a split job shares the checksum engine with the other lanes and its
   rate there is not measured; DICTID is checked by the top-level tests, not by a bound
   checker. Inflate: the history load runs at 16 B/cycle by construction (measured outside the
-  suite only); a zlib load starts after FLG, adding one read latency; a first zlib job whose
+  suite only); the source is read only after the load (the lane's read order), so a dictionary
+  job starts decoding one read latency later than with the two reads side by side, and a zlib
+  one reads its first two bytes twice (once for FDICT, before the load); a first zlib job whose
   source ends before FLG carries no dictionary to the stream's next job, which then ends with
   ``DICT_MISSING`` (specified and tested); the Adler-32 accumulator of the load
   (``amp_ilane_adler``) has not been synthesized.

@@ -90,21 +90,34 @@ Structure
 Job control (``amp_ilane``)
 ---------------------------
 
-States: ``IDLE`` (``job.ready`` high), ``RESTORE``, ``LOAD``, ``RUN``, ``COMB``, ``CHECK``,
-``SAVE``, ``ABORT``, ``WAIT``, ``DONE``.
+States: ``IDLE`` (``job.ready`` high), ``RESTORE``, ``PEEK``, ``LOAD``, ``RUN``, ``COMB``,
+``CHECK``, ``SAVE``, ``ABORT``, ``WAIT``, ``DONE``.
 
-- ``IDLE``: a job with ``flag_first`` goes to ``RUN`` with a one-cycle start pulse, or to
-  ``LOAD`` when it has ``flag_dict`` (raw or zlib; gzip never reaches the lane with it); one
-  without ``flag_first`` goes to ``RESTORE``.
-- ``LOAD`` (section "History load"): the read command of the source is presented and the input
-  buffer and the bit reader take the source (they are not held cleared), but the decoder is not
-  started. Raw: the history load of D starts at once. zlib: the lane waits for the window's
-  first 16 bits (or the end of the source); with ``FDICT`` (window bit 13) set it starts the
-  history load, else it goes to ``RUN`` without one (D not used). When the load is done (its
-  last 16 bytes pushed to the command FIFO and the Adler-32 of D formed) the job goes to
-  ``RUN`` with the start pulse; a read error on D, or a job abort, ends the job instead
-  (``ABORT`` or ``WAIT``, no stream opened, result ``AXI_RD_ERR`` with counts 0, or
-  ``ABORTED``).
+- ``IDLE``: a job with ``flag_first`` goes to ``RUN`` with a one-cycle start pulse, or, when it
+  has ``flag_dict`` (raw or zlib; gzip never reaches the lane with it), to ``LOAD`` (raw) or
+  ``PEEK`` (zlib); one without ``flag_first`` goes to ``RESTORE``.
+- Read order: the source read port and the context read port never hold read credits at the
+  same time. A context read (restore or history load) starts only while the source port is idle
+  (``rd.idle``, no command presented), and the source command is presented only while the
+  context port is idle. The reason: the source read's bursts are taken only as fast as the
+  decoder consumes them, and the decoder waits for the restore or the load; a source read
+  issued before or during one could hold shared read credits that the context port needs (read
+  DMA page, "Read credits and waits").
+- ``PEEK`` (zlib): one read command of ``min(src_len, 2)`` bytes from the source (gather flag
+  and count passed on), taken into the input buffer and the bit reader, which are not held
+  cleared here. When its last beat is in (the bit reader's end flag) and the port is idle, FDICT
+  (window bit 13, with 16 bits present) decides the load, and the job goes to ``LOAD``. A source
+  shorter than two bytes, or one whose first beat is an error, gives no load (FDICT counts as
+  clear); the full read in ``RUN`` then decides the record as for a job without a dictionary.
+- ``LOAD`` (section "History load"): the input side is held cleared and no source command is
+  presented. Raw, and zlib with FDICT set: the history load of D starts (once the source port
+  is idle). zlib with FDICT clear: the job goes to ``RUN`` without a load (D not used). When the
+  load is done (its last 16 bytes pushed to the command FIFO, the Adler-32 of D formed and the
+  context port idle) the job goes to ``RUN`` with the start pulse, and the source is read from
+  its first byte, the two bytes of ``PEEK`` again included; a read error on D, or a job abort,
+  ends the job instead (``WAIT``, no stream opened, result ``AXI_RD_ERR`` with counts 0, or
+  ``ABORTED``). A job abort in ``PEEK`` ends it the same way, after the peek's read has been
+  aborted (``ABORT``) or has ended.
 - ``RESTORE``: ``amp_ilane_ctx`` reads the record (below). A failed record check ends the job
   with ``UNSUPPORTED`` / ``UNSUP_STATEFUL``, a read error with ``AXI_RD_ERR``, both with counts
   and checksum 0, no source read and no stream opened (to ``DONE``). Else the stream state
@@ -114,7 +127,7 @@ States: ``IDLE`` (``job.ready`` high), ``RESTORE``, ``LOAD``, ``RUN``, ``COMB``,
   ``8 * in_total - residue_cnt``.
 - ``RUN``: the read command (``src_len`` bytes from ``src_addr``, gather flag and count passed
   on) and the write open (``dst_addr``, ``dst_cap``) are presented until each is taken, once per
-  job. ``RUN`` ends when the output stage has its checksum result (``fin``); the decoder's end
+  job (a zlib job with a dictionary has had its two-byte read of ``PEEK`` before). ``RUN`` ends when the output stage has its checksum result (``fin``); the decoder's end
   record, state and the output counts are kept.
 - ``COMB`` (not ``first``): the running checksums of the stream from those before the job and
   the job's own (``amp_ilane_ckcomb``, at most 134 cycles). A first job takes its own.
@@ -126,8 +139,8 @@ States: ``IDLE`` (``job.ready`` high), ``RESTORE``, ``LOAD``, ``RUN``, ``COMB``,
   ``WAIT``; ``WAIT`` ends when ``rd.idle`` is high and the command FIFO is empty; ``DONE`` holds
   ``done.valid`` with the registered result until ``done.ready``.
 
-The input side (input buffer, bit reader, decoder) is held cleared outside ``RUN`` (the input
-buffer takes and drops beats); the command FIFO, copy engine and output stage outside
+The input side (input buffer, bit reader, decoder) is held cleared outside ``PEEK`` and ``RUN``
+(the input buffer takes and drops beats); the command FIFO, copy engine and output stage outside
 ``RESTORE`` to ``SAVE``. So after any end the next job starts from a clean state; the tables
 and the code-length store are not cleared.
 
@@ -607,8 +620,11 @@ Rate and time: 16 bytes per cycle, the copy engine's rate for history commands a
 input buffer's (a 32-byte beat every second cycle on server, a 16-byte beat every cycle on
 bring-up); a load takes the read latency, ``ceil(N / 16)`` cycles (more where the read port
 delivers less), 3 cycles of the Adler-32 stages and 40 of the remainder, about 2,100 cycles for
-32 KiB at full rate. For a raw stream it overlaps the source read's latency (both are issued
-when ``LOAD`` starts); for zlib it starts once the header's first two bytes are in.
+32 KiB at full rate. The source read is issued only after the load (job control, "Read
+order"), so its read latency follows the load's instead of overlapping it: a raw job waits
+one read latency more than with the two reads side by side; a zlib job reads FLG first
+(``PEEK``, one read latency, as before the load was ordered) and then waits one read latency
+more as well.
 
 Stateful streams: the lane keeps the stream's ``dict_len`` and ``dict_id`` (0 without a
 dictionary): set by the load, or restored from the record, written in every save. The
@@ -853,9 +869,11 @@ Limits of this release
   for 3 cycles each: streams with many such codes decode more slowly.
 - A job abort during a context restore, a history load or a context save takes effect when
   that restore, load or save has ended (all are bounded: at most 33,280 bytes).
-- A zlib stream with a preset dictionary: the history load starts only once the header's first
-  two bytes are in the bit reader, so its read latency adds to the source's; a first job whose
-  source is one byte carries no dictionary on (the semantics page, "Preset dictionary").
+- A job with a preset dictionary reads its source only after the history load (job control,
+  "Read order"): its decoding starts one read latency later than with the source read beside
+  the load (zlib: the two-byte read of FLG, the load, then the source again from its first
+  byte); a first job whose source is one byte carries no dictionary on (the semantics page,
+  "Preset dictionary").
 - The history load's rate was stated from the construction, not yet measured.
 - The unit bench does not drive ``job_abort_i``, ``halt`` or ``dbg`` (its wrapper holds them
   idle); abort, halt and debug reads are exercised only by top-level tests.

@@ -48,48 +48,105 @@ default ``NUM_PORTS`` and rejects it. The server configuration uses ``DATA_BYTES
 ``OUTSTANDING = 64``; bring-up uses ``DATA_BYTES = 16``, ``OUTSTANDING = 8``.
 
 A port with ``PORT_MIN[p] = 0`` waits for a shared credit, so it can wait as long as other ports
-hold the pool; the integrator gives a minimum of at least one to every port whose data another
-port's progress may depend on. The top level's values and their reasons:
+hold the pool. The integrator's rule, with the top level's values below (*Read credits and
+waits*): a port may have no reserved credit only when no port that holds credits waits on its
+data; a port that another credit-holding port waits on has a reserved minimum of at least one,
+or that other port holds no credit while it reads.
+
+Read credits and waits
+~~~~~~~~~~~~~~~~~~~~~~
+
+A port *holds* credits from its bursts' AR handshakes until their beats have left the reorder
+buffer into the port's output buffer, which its requester empties. A port *waits on* a unit
+when its requester stops taking beats until that unit makes progress; then it holds its credits
+(up to its cap) while it waits. A cycle of waits in which some port has no reserved credit and
+its credits are held by another port of the cycle can never end. The write DMA never waits for a
+read (it issues AW only with the whole burst buffered, write DMA page), so every chain of waits
+that reaches the write DMA ends there. Ports in the order of the top level's port map
+(``amp_top``, ``RD_*``); minimum / cap as built (server: 64 credits, minimums 49, pool 15;
+bring-up: 8 credits, minimums 5, pool 3, eight ports):
 
 .. list-table::
    :header-rows: 1
+   :widths: 14 9 9 34 34
 
-   * - ports
-     - server minimum
-     - bring-up minimum
-     - reason
-   * - descriptor fetch
-     - 2
-     - 0
-     - server: fetch never waits for the pool; bring-up: it may wait, since no port that
-       holds a credit waits for a fetch
-   * - compress feeders
-     - 7
-     - 1
-     - 7 bursts stream 8 B/cycle at 200-cycle memory on the feeder's own credits
-   * - inflate lanes
-     - 4
-     - 0
-     - nothing an inflate lane waits for depends on a compress port
-   * - encoders' stored-block re-reads
-     - 2
-     - 1
-     - a feeder that waits behind its own encoder may hold the pool while the encoder needs
-       its source bytes
-   * - inflate context restores
-     - 1
-     - 0
-     - as the inflate lanes
+   * - port
+     - server min / cap
+     - bring-up min / cap
+     - waits on while it holds credits
+     - why no cycle of waits exists
+   * - descriptor fetch (queue manager)
+     - 2 / 17
+     - 0 / 3
+     - nothing: a fetch never takes more descriptors than there are free cache entries, so its
+       beats are always taken
+     - it waits on no port; on bring-up it may wait for a shared credit, and the ports that hold
+       them never wait for a descriptor fetch, so they release them
+   * - compress feeders, one per lane
+     - 7 / 22
+     - 1 / 4
+     - its lane's search, token buffer, the shared table builder (table credit), the encoder and
+       its stored-block re-read, and the output placement, where a later segment waits for the
+       sizes of its job's lower segments and for the compaction read-back
+     - the lowest unfinished segment always progresses (segment unit page, lane control): its
+       feeder, its encoder's re-read and the read-back have reserved credits, and a waiting
+       lane's ``pool_hold_i`` returns its shared ones; nothing it waits on waits on an inflate
+       port. The server minimum streams 8 B/cycle at 200-cycle memory; the bring-up cap of 4 is
+       its 4 B/cycle at 100-cycle memory
+   * - inflate lanes' source reads, one per lane
+     - 4 / 19
+     - 0 / 3
+     - its decoder, command FIFO, copy engine and output stage, which end in the write DMA;
+       never the context port: the lane holds no source credit while a restore or history load
+       reads (inflate lane page, job control, read order)
+     - the write DMA never waits for a read, and the restore and the history load end before the
+       source read is issued (a zlib job with a dictionary first reads its two header bytes,
+       which the lane takes at once, and waits until the port is idle). Without that order the
+       source read of a job in its history load can take the whole bring-up pool of 3, is not
+       taken while the load waits for a shared credit, and the job never ends
+   * - encoders' stored-block re-reads, one per lane
+     - 2 / 17
+     - 1 / 4
+     - the encoder's bit packer and the lane's placement channel, which waits for the lower
+       segments of the job (as the feeders)
+     - as the feeders; a reserved credit, since the lane's feeder, waiting behind its encoder,
+       may hold the pool while the encoder needs these bytes
+   * - inflate lanes' context restores and history loads, one per lane
+     - 1 / 16
+     - 0 / 3
+     - the lane's command FIFO and copy engine, which hold no other work then (the decoder has
+       not started), so the beats are taken at 16 B/cycle
+     - the lane's source port holds no credit meanwhile (read order); every other holder of a
+       shared credit never waits on an inflate lane, so a shared credit frees and the round-robin
+       issue gives it to this port within ``NUM_PORTS`` grants
    * - compaction read-back
-     - 1
-     - 1
-     - a lane whose segment waits for its read-back may hold the pool
+     - 1 / 16
+     - 1 / 4
+     - the write DMA only (its beats go into the lane's final stream)
+     - a reserved credit, since a lane whose read-back is pending may hold the pool through its
+       feeder
+   * - next release: far-history read, one per inflate lane
+     - 1 / 14 (pool 13)
+     - not fixed yet: see below
+     - before it issues: the write DMA's durable offset, holding no credit (a far read is issued
+       only for durable bytes); while it holds credits: the lane's copy engine, which takes far
+       bytes for its oldest command
+     - the lane's source port waits on the copy engine, which waits on this port, so this port
+       must never wait for a credit the source port holds: a reserved credit on server
 
-Every cap is the port's minimum plus the pool (server: 64 - 49 = 15 shared; bring-up:
-8 - 5 = 3 shared, so a bring-up feeder may hold 4 bursts, its 4 B/cycle at 100-cycle memory).
+On bring-up the far-history port has no room as a port of its own: a ninth port exceeds
+``NUM_PORTS <= OUTSTANDING`` (8), and a reserved credit leaves a pool of 2, below the feeder
+cap of 4 that the elaboration check requires. Two ways keep the rule there, for the port's
+designer to choose: the far reads share the context read port (idle while the lane runs, by the
+read order) with that port's minimum at one, which needs the feeders' cap check revisited; or
+they share it with no reserved credit and the inflate source port's cap is its minimum plus the
+pool minus one (2), so that one shared credit is never held by the source and frees in bounded
+time as above, at the cost of the bring-up inflate source's rate (2 bursts in flight).
+
 The feeders' ``pool_hold_i`` comes from the output placement: it is high while the lane's
 segment waits on a nearly full holding buffer with no provisional room, so a waiting lane
-drains back to its reserved minimum and leaves the pool to the other lanes.
+drains back to its reserved minimum and leaves the pool to the other lanes. The inflate lane's
+read order is checked by ``amp_ilane_rdord_chk`` (``dv/sva/ilane``).
 
 Ports
 -----

@@ -1,23 +1,22 @@
 // amp_ilane: inflate lane. Runs one decompress job at a time (raw, zlib, gzip; stored, fixed
 // and dynamic Huffman blocks; stateless or stateful; preset dictionaries) as the decompression
-// semantics page defines it: a context restore for a job without flag_first, a history load of
-// the preset dictionary, one read command for the source, one write stream for the output, a
-// context save for a job without flag_last that completes with OK, and one result on done
-// after every write status returned. Data path: amp_ilane_inbuf -> amp_ilane_bitrd ->
-// amp_ilane_dec (amp_ilane_frame, amp_ilane_dhdr, amp_ilane_build, amp_ilane_lut) -> command
-// FIFO -> amp_ilane_copy -> amp_ilane_out (write port, checksum); amp_ilane_ctx for the record
-// and the history load; amp_ilane_ckcomb for the running checksums. Job control: IDLE
-// (job.ready high) -> RESTORE (not first) or LOAD (first with a dictionary: source read
-// presented, dictionary loaded before the decoder starts; zlib only with FDICT) -> RUN (read
-// command and write open presented until taken) -> COMB (not first: running checksums) ->
-// CHECK (result formed) -> SAVE (not last, OK) -> ABORT (one-cycle rd.abort when source beats
-// are still to come) -> WAIT (read port idle, FIFO empty) -> DONE (done.valid until taken). The
-// input side is held cleared outside LOAD and RUN, the copy engine outside RESTORE .. SAVE.
+// semantics page defines it: a context restore (not flag_first) or a history load of the
+// preset dictionary, one source read, one output stream, a context save (not flag_last, OK),
+// and one result on done after every write status returned. Data path: amp_ilane_inbuf ->
+// amp_ilane_bitrd -> amp_ilane_dec (frame, dhdr, build, lut) -> command FIFO -> amp_ilane_copy
+// -> amp_ilane_out (write port, checksum); amp_ilane_ctx (record, history load); amp_ilane_ckcomb
+// (running checksums). Job control: IDLE (job.ready) -> RESTORE, or PEEK (zlib with a
+// dictionary: a two-byte source read for FDICT) and LOAD (the dictionary load, no source read)
+// -> RUN (source read from byte 0, write open) -> COMB (not first) -> CHECK -> SAVE -> ABORT
+// (one-cycle rd.abort while source beats are to come) -> WAIT (ports idle) -> DONE. Read order:
+// the source and context read ports never hold read credits together (a context read starts
+// only with the source port idle, the source read only with the context port idle): the
+// source's bursts drain only as the decoder runs, which waits for the restore or load. The
+// input side is held cleared outside PEEK and RUN, the copy engine outside RESTORE .. SAVE.
 // Abort (job_abort_i[tag]): the decoder stops, the read is aborted, the output ends with the
-// bytes already packed, the stream's status is awaited; no save; done with ABORTED (after a
-// restore or load in progress). Halt (amp_halt_if): the decoder waits before a block header;
-// stopped while so held with the copy engine empty, or idle; history debug reads
-// (amp_ilane_dbgrd) only while stopped. Handshakes: valid/ready on every port. Rates: unit page.
+// bytes packed, the status is awaited; no save; done with ABORTED. Halt (amp_halt_if): the
+// decoder waits before a block header; stopped while so held with the copy engine empty, or
+// idle; history debug reads (amp_ilane_dbgrd) only while stopped. Handshakes: valid/ready.
 module amp_ilane
   import amp_pkg::*;
   import amp_ilane_pkg::*;
@@ -52,6 +51,7 @@ module amp_ilane
   typedef enum logic [3:0] {
     J_IDLE,
     J_RESTORE,
+    J_PEEK,
     J_LOAD,
     J_RUN,
     J_COMB,
@@ -107,6 +107,10 @@ module amp_ilane
   logic                                       ld_start;
   logic                                       ld_skip;
   logic                                       ld_started_q;
+  logic                                       ld_ok_q;
+  logic                                       peek_q;
+  logic                                       fdict_q;
+  logic        [     LEN_W-1:0]               peek_len;
   logic                                       ld_done;
   logic                                       ld_err;
   logic        [           1:0]               ld_resp;
@@ -272,12 +276,14 @@ module amp_ilane
   // -------------------------------------------------------------------------------------------
   // Job control
   // -------------------------------------------------------------------------------------------
-  assign job.ready = (state_q == J_IDLE);
+  // A job is taken only with both read ports idle (a context read that ended in an error may
+  // still drain its bursts), so that a restore or load never starts beside a source read.
+  assign job.ready = (state_q == J_IDLE) & rd.idle & ctx_rd.idle;
   assign job_fire = job.valid & job.ready;
   assign rd_last_fire = rd.rsp_valid & rd.rsp_ready & rd.rsp_last;
-  // The input side runs in LOAD too (the source is read while the dictionary loads); the
-  // decoder then waits for its start pulse.
-  assign clr = ((state_q != J_RUN) & (state_q != J_LOAD)) | abort_q;
+  // The input side runs in PEEK too (the two header bytes; the decoder is not started) and is
+  // cleared in LOAD, so that RUN reads the source again from its first byte.
+  assign clr = ((state_q != J_RUN) & (state_q != J_PEEK)) | abort_q;
   assign clr_copy = (state_q == J_IDLE) | (state_q == J_ABORT) | (state_q == J_WAIT) |
       (state_q == J_DONE);
   assign unused_qid = job.qid;
@@ -292,14 +298,19 @@ module amp_ilane
   assign cb_start = (state_q == J_RUN) & out_fin & ~first_q & ~abort_q;
   assign sv_start = (state_q == J_CHECK) & sts_seen_q & ~last_q & (res_d.status == ST_OK) &
       ~abort_q;
-  // History load of a preset dictionary, in LOAD: raw at once; zlib when FLG is in the window
-  // with FDICT (bit 13) set. zlib without FDICT, or a source that ends before FLG, skips it.
-  assign ld_start = (state_q == J_LOAD) & ~ld_started_q & ~abort_q &
-      ((fmt_q == FMT_RAW) | ((bcnt >= BCNT_W'(16)) & bb[13]));
-  assign ld_skip = (fmt_q != FMT_RAW) & (((bcnt >= BCNT_W'(16)) & ~bb[13]) |
-                                         ((bcnt < BCNT_W'(16)) & in_end));
-  // LOAD ends without the decoder after a read error on the dictionary or a job abort.
-  assign load_end = ld_started_q ? (ld_done & (ld_err | abort_q)) : abort_q;
+  // History load of a preset dictionary, in LOAD: raw, or zlib whose FLG (read in PEEK) has
+  // FDICT set; zlib without FDICT, or a source that ended before FLG, skips it. The load starts
+  // only while the source port is idle: a source burst held while the context port waits for a
+  // shared read credit is never taken (the decoder waits for the load), so the credit may never
+  // come (read DMA page, read credits and waits).
+  assign ld_start = (state_q == J_LOAD) & ~ld_started_q & ~abort_q & rd.idle &
+      ((fmt_q == FMT_RAW) | fdict_q);
+  assign ld_skip = (fmt_q != FMT_RAW) & ~fdict_q;
+  // LOAD ends without the decoder after a read error on the dictionary or a job abort (an abort
+  // during the load takes effect when the load has ended).
+  assign load_end = (ld_done & ld_err) | (abort_q & (~ld_started_q | ld_done | ld_ok_q));
+  // The peek reads FLG only: two bytes, or the whole source when it is shorter.
+  assign peek_len = (src_len_q < LEN_W'(2)) ? src_len_q : LEN_W'(2);
   // A job abort is taken while the job is in the lane and its done not yet presented.
   assign abort_hit = job_abort_i[tag_q] & (state_q != J_IDLE) & (state_q != J_DONE);
 
@@ -314,6 +325,9 @@ module amp_ilane
       abort_q      <= 1'b0;
       rd_aborted_q <= 1'b0;
       ld_started_q <= 1'b0;
+      ld_ok_q      <= 1'b0;
+      peek_q       <= 1'b0;
+      fdict_q      <= 1'b0;
     end else begin
       start_q <= 1'b0;
       if (abort_hit) begin
@@ -333,18 +347,32 @@ module amp_ilane
           if (job_fire) begin
             if (!job.desc.ctrl.flag_first) begin
               state_q <= J_RESTORE;
-            end else if (job.desc.ctrl.flag_dict && (job.desc.ctrl.fmt != FMT_GZIP)) begin
+            end else if (job.desc.ctrl.flag_dict && (job.desc.ctrl.fmt == FMT_RAW)) begin
               state_q <= J_LOAD;
+            end else if (job.desc.ctrl.flag_dict && (job.desc.ctrl.fmt != FMT_GZIP)) begin
+              state_q <= J_PEEK;
             end else begin
               state_q <= J_RUN;
               start_q <= 1'b1;
             end
           end
         end
+        // The peek's read has ended (its last chunk is in the bit reader) and the port is idle:
+        // FLG decides the load; RUN presents the source command again.
+        J_PEEK: begin
+          if (abort_q) begin
+            state_q <= post_abort ? J_ABORT : J_WAIT;
+          end else if (in_end && rd.idle && cmd_done_q) begin
+            state_q    <= J_LOAD;
+            cmd_done_q <= 1'b0;
+            rd_last_q  <= 1'b0;
+          end
+        end
+        // No source command is presented in LOAD; RUN starts once the context port is idle.
         J_LOAD: begin
           if (load_end) begin
-            state_q <= post_abort ? J_ABORT : J_WAIT;
-          end else if ((ld_started_q && ld_done) || (!ld_started_q && !ld_start && ld_skip)) begin
+            state_q <= J_WAIT;
+          end else if ((ld_ok_q && ctx_rd.idle) || (!ld_started_q && ld_skip)) begin
             state_q <= J_RUN;
             start_q <= 1'b1;
           end
@@ -402,6 +430,20 @@ module amp_ilane
         ld_started_q <= 1'b0;
       end else if (ld_start) begin
         ld_started_q <= 1'b1;
+      end
+      if (state_q == J_IDLE) begin
+        ld_ok_q <= 1'b0;
+      end else if ((state_q == J_LOAD) && ld_started_q && ld_done && !ld_err) begin
+        ld_ok_q <= 1'b1;
+      end
+      // FDICT from the peek's window (16 bits present), taken when PEEK ends.
+      if (job_fire) begin
+        peek_q  <= job.desc.ctrl.flag_dict & (job.desc.ctrl.fmt == FMT_ZLIB) &
+            job.desc.ctrl.flag_first;
+        fdict_q <= 1'b0;
+      end else if ((state_q == J_PEEK) && !abort_q && in_end && rd.idle && cmd_done_q) begin
+        peek_q  <= 1'b0;
+        fdict_q <= (bcnt >= BCNT_W'(16)) & bb[13];
       end
       if (wr.open_valid && wr.open_ready) begin
         open_done_q <= 1'b1;
@@ -468,11 +510,14 @@ module amp_ilane
   end
 
   // Read command, write open and status
-  // Presented from RUN until taken (an aborted job can leave RUN first).
-  assign rd.cmd_valid = ~cmd_done_q & ((state_q == J_LOAD) | (state_q == J_RUN) |
+  // Presented in PEEK (two bytes) and from RUN until taken (an aborted job can leave PEEK or
+  // RUN first); never in RESTORE or LOAD, while the context port reads (read order above).
+  // The context port is idle from then on (no context read starts in these states), so the
+  // command, once valid, stays valid until taken.
+  assign rd.cmd_valid = ~cmd_done_q & ctx_rd.idle & ((state_q == J_PEEK) | (state_q == J_RUN) |
       (state_q == J_COMB) | (state_q == J_CHECK) | (state_q == J_SAVE) | (state_q == J_ABORT));
   assign rd.cmd_addr = src_addr_q;
-  assign rd.cmd_len = src_len_q;
+  assign rd.cmd_len = peek_q ? peek_len : src_len_q;
   assign rd.cmd_tag = tag_q;
   assign rd.cmd_gather = gather_q;
   assign rd.cmd_gather_cnt = gather_cnt_q;

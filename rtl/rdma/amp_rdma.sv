@@ -93,6 +93,7 @@ module amp_rdma
   logic                           free_valid   [  NUM_PORTS];
   logic        [    AXI_ID_W-1:0] free_id      [  NUM_PORTS];
   logic                           credit_ok    [  NUM_PORTS];
+  logic        [   NUM_PORTS-1:0] port_idle;
   rd_arrival_t                    arrival      [OUTSTANDING];
   logic        [   NUM_PORTS-1:0] rreq;
   logic                           rreq_ram     [  NUM_PORTS];
@@ -379,7 +380,10 @@ module amp_rdma
       .fifo_count_o (fifo_count)
     );
 
-    assign port[p].idle = ~drain & w_idle & s_idle & ret_empty & (fifo_count == '0);
+    // Idle: nothing held, no burst outstanding; the release of its last ID may still be
+    // registered (one cycle), so an idle port's credits are all back a cycle later.
+    assign port_idle[p] = ~drain & w_idle & s_idle & ret_empty & (fifo_count == '0);
+    assign port[p].idle = port_idle[p];
   end : g_port
 
 endmodule : amp_rdma

@@ -117,15 +117,22 @@ module amp_top #(
   localparam int unsigned NUM_WR = WR_JTRACE + 1;
   localparam logic [NUM_WR-1:0] WR_PRIORITY = NUM_WR'((1 << WR_CMPL) | (1 << WR_MSI));
 
-  // Read credits (read DMA credit pool): reserved minimum and cap per port.
+  // Read credits (read DMA credit pool): reserved minimum and cap per port, as the read DMA
+  // page's table of read credits and waits gives them. A port may have no reserved credit only
+  // when no port that holds credits waits on its data; the write DMA never waits for a read.
+  // - Descriptor fetch: two on server; none on bring-up: its beats are always taken (cache room
+  //   is reserved before the fetch) and no port holding a credit waits for a fetch.
   // - Feeders: a minimum that streams a lane at its rate on its own credits (server: 7 bursts
-  //   at 200-cycle memory), cap = minimum + pool (bring-up: 4, the 4 B/cycle at 100 cycles).
+  //   at 200-cycle memory); the lowest unfinished segment's feeder must never wait for the pool.
+  //   Cap = minimum + pool (bring-up: 4, the 4 B/cycle at 100-cycle memory).
   // - Encoder re-reads: a minimum of one, since a feeder that stalls behind its own encoder
   //   may hold the whole pool while the encoder waits for its source bytes.
-  // - Descriptor fetch: two on server, so fetch never waits for the pool; none on bring-up,
-  //   where it waits for the pool (no unit holding a credit waits for a fetch).
-  // - Inflate lanes and context restores: a minimum on server; none on bring-up, where they
-  //   wait for the pool (nothing they wait for depends on a compress port's progress).
+  // - Inflate lanes' source reads: a minimum on server; none on bring-up. They wait only on the
+  //   lane's decoder and output (the write DMA), never on the context port: the lane reads its
+  //   source only while the context port is idle (inflate lane page, read order).
+  // - Context restores and history loads: a minimum on server; none on bring-up: the lane's
+  //   source port holds no credit while they read, and no other holder of a shared credit waits
+  //   on an inflate lane, so a shared credit always frees.
   // - Compaction read-back: a minimum of one: a lane whose segment waits for its read-back may
   //   hold the pool, so the read-back must never wait for the pool.
   typedef int unsigned rd_share_t[NUM_RD];

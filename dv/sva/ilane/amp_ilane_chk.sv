@@ -1,7 +1,8 @@
 // amp_ilane_chk: checker of the inflate lane, bound into every amp_ilane (passive).
 // Ports: job, done, read command and return, write open, data and status hold valid and payload
 // until ready. Jobs: one at a time (no job taken while one is in flight, done only for the job
-// in flight with its tag), at most one read command and one write stream per job, abort only
+// in flight with its tag), one read command (a zlib first job with a dictionary: a peek of at
+// most two bytes before it, ended first) and one write stream per job, abort only
 // while the job's read is unfinished, data only inside the open stream, done only after the
 // stream's write status (or with no stream opened). Data path: copy commands with length
 // 3 .. 258 and distance 1 .. 32768, literal commands of 1 .. 16 bytes, no push into a full
@@ -110,6 +111,8 @@ module amp_ilane_chk
   logic                     sts_fire;
   logic                     busy_q;
   logic                     rcmd_q;
+  logic                     rcmd2_q;  // the second command of a job with a peek was taken
+  logic                     peek_job_q;  // zlib first job with a dictionary: peek, then source
   logic                     rlast_q;
   logic                     open_q;
   logic                     closed_q;
@@ -133,6 +136,8 @@ module amp_ilane_chk
     if (!rst_ni) begin
       busy_q   <= 1'b0;
       rcmd_q   <= 1'b0;
+      rcmd2_q  <= 1'b0;
+      peek_job_q <= 1'b0;
       rlast_q  <= 1'b0;
       open_q   <= 1'b0;
       closed_q <= 1'b0;
@@ -140,19 +145,27 @@ module amp_ilane_chk
       tag_q    <= '0;
     end else begin
       if (job_fire) begin
-        busy_q   <= 1'b1;
-        rcmd_q   <= 1'b0;
-        rlast_q  <= 1'b0;
-        open_q   <= 1'b0;
+        busy_q <= 1'b1;
+        rcmd_q <= 1'b0;
+        rcmd2_q <= 1'b0;
+        peek_job_q <= job_desc.ctrl.flag_first && job_desc.ctrl.flag_dict &&
+            (job_desc.ctrl.fmt == FMT_ZLIB);
+        rlast_q <= 1'b0;
+        open_q <= 1'b0;
         closed_q <= 1'b0;
-        sts_q    <= 1'b0;
-        tag_q    <= job_tag;
+        sts_q <= 1'b0;
+        tag_q <= job_tag;
       end else begin
         if (done_fire) begin
           busy_q <= 1'b0;
         end
         if (rcmd_fire) begin
           rcmd_q <= 1'b1;
+        end
+        // The source command after a peek: its own last beat is awaited from here on.
+        if (rcmd_fire && rcmd_q) begin
+          rcmd2_q <= 1'b1;
+          rlast_q <= 1'b0;
         end
         if (rlast_fire) begin
           rlast_q <= 1'b1;
@@ -265,7 +278,11 @@ module amp_ilane_chk
   a_done_after_sts :
   assert property (@(posedge clk_i) disable iff (chk_off) done_valid |-> !open_q || sts_q);
   a_rcmd_one :
-  assert property (@(posedge clk_i) disable iff (chk_off) rcmd_fire |-> busy_q && !rcmd_q);
+  assert property (@(posedge clk_i) disable iff (chk_off)
+    rcmd_fire |-> busy_q && (!rcmd_q || (peek_job_q && !rcmd2_q && rlast_q)));
+  a_rcmd_peek_len :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+    rcmd_fire && peek_job_q && !rcmd_q |-> cmd_len <= LEN_W'(2));
   a_abort_open_read :
   assert property (@(posedge clk_i) disable iff (chk_off) rd_abort |-> rcmd_q && !rlast_q);
   a_open_one :

@@ -5,6 +5,17 @@ bind amp_rdma amp_rdma_axi_sva #(
   .OUTSTANDING(OUTSTANDING)
 ) u_axi_sva (.*);
 
+bind amp_rdma amp_rdma_idle_sva #(
+  .NUM_PORTS  (NUM_PORTS),
+  .OUTSTANDING(OUTSTANDING)
+) u_idle_sva (
+  .clk_i      (clk_i),
+  .rst_ni     (rst_ni),
+  .port_idle  (port_idle),
+  .in_use     (u_idfree.in_use_q),
+  .release_reg(u_idfree.free_valid_q)
+);
+
 bind amp_rdma_idfree amp_rdma_idfree_sva #(
   .NUM_PORTS  (NUM_PORTS),
   .OUTSTANDING(OUTSTANDING),

@@ -1,0 +1,2 @@
+dv/sva/ilane/amp_ilane_rdord_chk.sv
+dv/sva/ilane/amp_ilane_rdord_bind.sv

@@ -119,8 +119,7 @@ run beside it.
   directions: compression primes segment 0 with the dictionary and writes zlib's FDICT and
   DICTID (its Adler-32, computed by the checksum unit); inflate loads it into the history
   (raw, and zlib with FDICT, whose DICTID is checked: `DICT_MISSING`, `DICT_MISMATCH`);
-  gzip rejects one at validation (`DICT_GZIP`). On bring-up a decompress job with a
-  dictionary and more than a few output bytes does not complete (`doc/known_issues.rst`).
+  gzip rejects one at validation (`DICT_GZIP`).
 - Debug and performance unit: 48 64-bit counters (8 in bring-up) with event select over every
   unit's events (bytes, tokens, match-length bins, bank drops, stall causes, AXI read-latency
   bins, errors), snapshot, freeze, clear, load and the counter-overflow interrupt; a job trace
