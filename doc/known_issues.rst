@@ -177,8 +177,11 @@ Weaknesses
   pass on server (failing tests, above). Its three credit properties of the page (halves plus pending requests,
   type-queue level plus pending requests, the token-port hold after an end-of-block beat) are
   bound (``amp_tokbuf_credit_chk``) and, with the encoder side, proved on small parameters.
-- Formal (``make formal``): the encoder's token-port hold and the queue manager's completion
-  ring order are not proved (SVA only); the encoder-credit proof assumes the hold and the
+- Formal (``make formal``): the encoder's token-port hold, the queue manager's completion
+  ring order, the inflate lane's read order (``amp_ilane_rdord_chk``: it lives in the lane's job
+  control, which has no block small enough to prove alone) and the read DMA's rule that an idle
+  port holds no credit (``amp_rdma_idle_sva``: it spans the return control and the credit
+  counters) are not proved (SVA only); the encoder-credit proof assumes the hold and the
   builder's result order; the clock-crossing proof takes ideal synchronizers and one joint
   reset; every proof uses small parameters (the server sizes are checked by the SVA twins in
   simulation only); six harness invariants have no SVA twin; the new SVA twins have not been

@@ -926,6 +926,14 @@ unit never push in the same cycle, only history commands in ``LOAD`` and no deco
 the Adler-32 result stable while done. Cover points: a load of 32,768 bytes, a load ended by a
 read error, a zlib job with a dictionary and ``FDICT`` clear (no load).
 
+Checker ``amp_ilane_rdord_chk`` (``dv/sva/ilane/amp_ilane_rdord_chk.sv``, bound by
+``amp_ilane_rdord_bind.sv``, file list ``rdord.f``), the read order of job control: the source
+and context read ports are never busy together (busy: a command presented or the port not
+idle), and a history load or a restore starts only with the source port idle. Cover points: a
+zlib load after the FLG peek, a raw load, a restore. The lane checker's one-read-command rule
+admits the peek: a zlib first job with a dictionary may take a second command after the first
+(at most two bytes) has returned its last beat.
+
 Two rules of the checkers above predate the history load and reject it: the context-port
 checker's restore rules (a context read only for a job without ``flag_first``, inside its
 record) and the lane checker's ``a_cmd_hist_restore`` (history commands only in ``RESTORE``,

@@ -488,6 +488,10 @@ at compilation-unit scope):
   ``0 .. PORT_CAP[p]``; shared credits in use at most ``POOL`` and equal to the sum of the
   ports' use above their minimums; held plus free IDs equal ``OUTSTANDING``. Covers: a port at its
   cap, the pool fully in use.
+- ``amp_rdma_idle_sva`` (on ``amp_rdma``): a port that is idle holds no credit, except the
+  one ID whose release is registered in that cycle (requesters that wait for ``idle`` before
+  another port of theirs reads rely on it, *Read credits and waits*). Covers: idle in the cycle
+  of the last release.
 - ``amp_rdma_fifo_sva`` (every burst queue and output FIFO): no push without room, no pop of an
   empty FIFO, count within capacity. Covers: full.
 - ``amp_rdma_walker_sva``: command FIFO popped only when not empty; gather entry buffer never
