@@ -376,16 +376,34 @@ has ended): ``HLIT``, ``HDIST``, ``HCLEN`` (``BAD_CODE_LENGTHS`` when ``HLIT > 2
 code lengths, 3 bits each, into flops in symbol order; the code-length code: the count of unused
 codes and the first code of each length over 7 cycles (``OVERSUBSCRIBED`` or
 ``INCOMPLETE_CODE`` at the bit after the last length, also for all lengths 0), then the
-bit-reversed code of each of the 19 symbols, one per cycle; then one code-length symbol with its
-extra bits per cycle, found by comparing the window's first bits with all 19 codes in parallel
-(the one that matches; the code is complete and prefix-free, so at most one matches, and the
-symbol and its code length are formed as ORs over the matching entries, without a priority
-chain). A length 0 .. 15 is written to the store (index
-``k``), symbol 16 writes the previous length 3 to 6 times (one write per cycle, the symbol
-consumed in the first), symbols 17 and 18 only advance ``k`` (lengths not written are 0).
-``BAD_CODE_LENGTHS`` at the symbol's first bit for a 16 at ``k = 0`` and for a repeat past
-``HLIT + HDIST``. Header time: 1 + (HCLEN + 4) + 26 cycles, then one cycle per code-length
-symbol plus 2 to 5 for each symbol 16.
+bit-reversed code of each of the 19 symbols, one per cycle; then the code-length symbols, each
+with its extra bits, in two cycles per symbol:
+
+- match (``H_LENS``): the window's first bits are compared with all 19 codes in parallel (the
+  one that matches; the code is complete and prefix-free, so at most one matches, and the
+  symbol and its code length are formed as ORs over the matching entries, without a priority
+  chain); the symbol's extra bits, its consumption (code length plus extra bits), the checks
+  against ``k`` and ``HLIT + HDIST``, the length to write, the repeat count, the next ``k`` and
+  ``done`` are formed and registered as the symbol's *decision*, or, when its bits are cut by
+  the end of the source, a truncation or a suspend. Nothing is consumed and nothing is written
+  in this cycle. The match waits for its bits (16 present, or the end of the source).
+- take (``H_LTAKE``), the next cycle: the decision is applied from its registers: the
+  consumption, the store write, ``k``, the previous length, ``done``, the error or the suspend.
+
+The window the take consumes from is the one the match decoded: nothing is consumed in the
+match cycle (in ``D_DYN`` only the header decoder consumes), and a match is taken only with 16
+bits present, which an append leaves in place (it adds bits behind them), or at the end of the
+source, after which nothing is appended. The bound checker asserts it (``a_take_window``). A
+length 0 .. 15 is written to the store (index ``k``), symbol 16 writes the previous length 3 to
+6 times (one write per cycle, the first in the take cycle, the others in ``H_REP``), symbols 17
+and 18 only advance ``k`` (lengths not written are 0). ``BAD_CODE_LENGTHS`` at the symbol's
+first bit for a 16 at ``k = 0`` and for a repeat past ``HLIT + HDIST``; the error and its
+offset are those of the single-cycle decode, one cycle later (the position has not moved).
+Header time: 1 + (HCLEN + 4) + 26 cycles, then two cycles per code-length symbol plus 2 to 5
+for each symbol 16. The take cycle is the price of the timing cut (section "Pipeline and
+timing"): one cycle per code-length symbol, 100 to 200 cycles for the header of a typical
+level-6 block, against the about 1,100 cycles of its header and build and the 16,383 symbols
+it carries.
 
 Code-length store and table build (``amp_ilane_build``)
 -------------------------------------------------------
@@ -425,7 +443,8 @@ a block overlaps the copy engine's and the output's drain of the previous block 
 up to 258-byte copies in the copy engine); it cannot overlap the previous block's decoding,
 which ends with the end-of-block symbol just before the new header, and there is one table set.
 The header decode and build of a typical zlib level-6 block (286 + 30 lengths, 100 to 200
-code-length symbols) take about 1,100 cycles; such a block carries 16,383 symbols.
+code-length symbols) took about 1,100 cycles with one cycle per code-length symbol; the take
+cycle of the dynamic header adds 100 to 200 to that; such a block carries 16,383 symbols.
 
 Lookup tables (``amp_ilane_lut``)
 ---------------------------------
@@ -680,11 +699,18 @@ register-to-register paths, each one cycle:
      - from the window: rank among the long codes (15-bit compares with the limits, in
        ``amp_ilane_l2rank``); then the second-level read (``L2``); then the step (``L2W``)
      - rank register; RAM output registers; as a loop step
-   * - Dynamic header
-     - from the window: the code-length symbol (compared with all 19 codes), its extra bits,
-       the consumption (through the late shift) and the store write; an error or a suspend
-       consumes nothing, so the decoder's error decision does not gate the consumption
-     - bit buffer; the header decoder's write registers (``len_*_o``)
+   * - Dynamic header, match
+     - from the window, the count and ``k``: the code-length symbol (compared with all 19
+       codes), its extra bits, its consumption, the checks against ``k`` and ``HLIT +
+       HDIST``, the length, repeat count, next ``k`` and ``done``; no consumption
+     - the header decoder's decision registers (``tk_*_q``)
+   * - Dynamic header, take
+     - from the decision registers: the consumption (the decoder's select of its state's
+       consumption, the OR of the consumptions, the late shift of the window head and the
+       count), the store write, ``k``, ``done``, the error or suspend (the decoder's state and
+       end record)
+     - window head, ``fine_q``, count and flags; decoder state; the header decoder's write
+       registers (``len_*_o``)
    * - Code-length store
      - the registered write: the store RAM, valid bits and per-length counts
      - store, counts
@@ -770,13 +796,20 @@ last beat, 6.28 B/cycle; literals 2.00; runs 13.76; stored 8,201 cycles, 15.98 B
   count register, its flags, the bit buffer, the input buffer and the lane's state meet
   2,000 ps. Buffered -253.0 ps, 62 failing end points, all from the window head (the head
   itself, decoder state flops, the count, the end record).
+- Then, against those end points: the dynamic header decoder's code-length symbol in two
+  cycles, the match and the take (section "Dynamic header"), so that the consumption, the
+  store write, ``done`` and the error of a code-length symbol start at the header decoder's
+  decision registers; the symbol match ends in those registers. One cycle more per
+  code-length symbol; no other step changes. Unit synthesis of this pipeline: see the
+  synthesis page, the inflate lane's paragraph.
 
-Three of these add a cycle of latency where there was none; none changes a step or the cycle
-of a step of the symbol loop: the header decoder's store write (the build reads its counts two
-cycles after the header decoder's ``done`` at the earliest, after the last write), the table
-write (the build's ``done`` follows its last write by one cycle and the decoder reads the tables
-from the cycle after ``done``), and the end record (read when the output stage has its checksum
-result, at least 14 cycles after the ``END`` command).
+The dynamic header's take cycle (section "Dynamic header") adds one cycle per code-length symbol,
+outside the symbol loop. Three of the changes above add a cycle of latency where there was none;
+none changes a step or the cycle of a step of the symbol loop: the header decoder's store write (the
+build reads its counts two cycles after the header decoder's ``done`` at the earliest, after the
+last write), the table write (the build's ``done`` follows its last write by one cycle and the
+decoder reads the tables from the cycle after ``done``), and the end record (read when the output
+stage has its checksum result, at least 14 cycles after the ``END`` command).
 
 Timing and rates
 ----------------

@@ -2,12 +2,13 @@
 // the bit window after a block header with BTYPE 10. Fields: HLIT, HDIST, HCLEN (14 bits, one
 // cycle); one code-length code length of 3 bits per cycle; the code-length code (count of
 // unused codes and first codes over 7 cycles, then one code per symbol over 19 cycles, each
-// symbol's bit-reversed code in flops); then one code-length symbol with its extra bits per
-// cycle, matched against the 19 codes in parallel. A length is written to the code-length
-// store (amp_ilane_build) per cycle; symbol 16 writes its repeats over 3 to 6 cycles, symbols 17
-// and 18 write nothing (unwritten lengths are 0). done_o pulses when all HLIT + HDIST lengths
-// are decoded; the writes to the store (len_*_o) are registered, one cycle behind the decode
-// (the build reads its counts two cycles after done_o at the earliest, so it sees every write).
+// symbol's bit-reversed code in flops); then each code-length symbol with its extra bits in two
+// cycles: matched against the 19 codes in parallel and its decision registered (H_LENS), then
+// taken from those registers (H_LTAKE: consumption, store write, done or error). Symbol 16
+// writes its repeats over 3 to 6 cycles, symbols 17 and 18 write nothing (unwritten lengths
+// are 0). done_o pulses when all HLIT + HDIST lengths are decoded; the writes to the store
+// (len_*_o) are registered, one cycle behind the take (the build reads its counts two cycles
+// after done_o at the earliest, so it sees every write).
 // Errors of the decompression semantics pulse fail_o with code and bit offset.
 // susp_o: the field in progress is cut by the end of a source that is not the stream's last.
 // A restore loads the counts of a context record (ld_i) and, in a header phase (rs_valid_i),
@@ -57,6 +58,7 @@ module amp_ilane_dhdr
     H_CLK,
     H_CLA,
     H_LENS,
+    H_LTAKE,
     H_REP
   } hdr_state_e;
 
@@ -91,6 +93,26 @@ module amp_ilane_dhdr
   logic                          have;
   logic                          cut;
   logic signed [       8:0]      cl_left_d;
+  // Decision of a code-length symbol, formed in H_LENS from the window and taken in H_LTAKE
+  logic                          tk_go_d;
+  logic                          tk_fail_d;
+  logic        [       7:0]      tk_err_d;
+  logic                          tk_susp_d;
+  logic                          tk_done_d;
+  logic        [   K_W-1:0]      tk_k_d;
+  logic        [       3:0]      tk_prev_d;
+  logic                          tk_go_q;
+  logic        [       4:0]      tk_cons_q;
+  logic                          tk_we_q;
+  logic        [       3:0]      tk_len_q;
+  logic                          tk_rep_q;
+  logic        [       2:0]      tk_repn_q;
+  logic                          tk_fail_q;
+  logic        [       7:0]      tk_err_q;
+  logic                          tk_susp_q;
+  logic                          tk_done_q;
+  logic        [   K_W-1:0]      tk_k_q;
+  logic        [       3:0]      tk_prev_q;
   // Store write of this cycle, registered to the outputs
   logic                          len_clr_d;
   logic                          len_we_d;
@@ -137,7 +159,6 @@ module amp_ilane_dhdr
     case (state_q)
       H_COUNTS: cut = (bcnt_i < BCNT_W'(14));
       H_CLL:    cut = (bcnt_i < BCNT_W'(3));
-      H_LENS:   cut = (hit == '0) | (bcnt_i < BCNT_W'(need));
       default:  cut = 1'b0;
     endcase
   end
@@ -152,6 +173,46 @@ module amp_ilane_dhdr
     for (int unsigned i = 0; i < 7; i++) begin
       if (3'(i) < cl_len_q[n_q]) begin
         rev[i] = code[cl_len_q[n_q]-3'(i)-3'd1];
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------------------------
+  // Code-length symbol, match cycle (H_LENS): the decision of the symbol at the window, from the
+  // window, the count and the header registers. It is registered and taken in H_LTAKE, so the
+  // match reaches no consumption, store write or error output in its own cycle. The window does
+  // not change between the two cycles: nothing is consumed in H_LENS, and H_LTAKE follows only
+  // with 16 bits present (an append adds bits behind them) or at the end of the source.
+  // -------------------------------------------------------------------------------------------
+  always_comb begin
+    tk_go_d   = 1'b0;
+    tk_fail_d = 1'b0;
+    tk_err_d  = ERR_BAD_CODE_LENGTHS;
+    tk_susp_d = 1'b0;
+    tk_done_d = 1'b0;
+    tk_k_d    = k_q;
+    tk_prev_d = prev_q;
+    if ((hit == '0) || (bcnt_i < BCNT_W'(need))) begin
+      // The symbol is cut by the end of the source: truncated (last job) or suspended.
+      tk_fail_d = end_i & last_i;
+      tk_err_d  = ERR_TRUNCATED;
+      tk_susp_d = end_i & ~last_i;
+    end else if ((sym == 5'd16) && (k_q == '0)) begin
+      tk_fail_d = 1'b1;
+    end else if ((sym >= 5'd16) && (k_end > total)) begin
+      tk_fail_d = 1'b1;
+    end else begin
+      tk_go_d = 1'b1;
+      if (sym < 5'd16) begin
+        tk_k_d    = k_q + 1'b1;
+        tk_prev_d = 4'(sym);
+        tk_done_d = (10'(k_q) + 10'd1 == total);
+      end else if (sym == 5'd16) begin
+        tk_k_d = k_q + 1'b1;
+      end else begin
+        tk_k_d    = K_W'(k_end);
+        tk_prev_d = '0;
+        tk_done_d = (k_end == total);
       end
     end
   end
@@ -185,21 +246,18 @@ module amp_ilane_dhdr
           end
         end
         H_CLL:   cons_o = 5'd3;
-        H_LENS: begin
-          if ((sym == 5'd16) && (k_q == '0)) begin
-            fail_o = 1'b1;
-          end else if ((sym >= 5'd16) && (k_end > total)) begin
-            fail_o = 1'b1;
-          end else begin
-            cons_o = need;
-            len_we_d = (sym < 5'd17);
-            len_d = (sym == 5'd16) ? prev_q : 4'(sym);
-            done_o   = (sym < 5'd16) ? (10'(k_q) + 10'd1 == total) :
-                (sym > 5'd16) && (k_end == total);
-          end
-        end
         default: ;
       endcase
+    end
+    // The take of a code-length symbol: every output from the decision registers.
+    if (state_q == H_LTAKE) begin
+      cons_o     = tk_cons_q;
+      len_we_d   = tk_we_q;
+      len_d      = tk_len_q;
+      done_o     = tk_done_q;
+      fail_o     = tk_fail_q;
+      fail_err_o = tk_err_q;
+      susp_o     = tk_susp_q;
     end
     if (state_q == H_REP) begin
       len_we_d = 1'b1;
@@ -231,11 +289,14 @@ module amp_ilane_dhdr
         H_CLL: if ((cons_o != '0) && (n_q + 5'd1 == hclen_q)) state_q <= H_CLK;
         H_CLK: if (m_q == 3'd7) state_q <= H_CLA;
         H_CLA: if (n_q == 5'(NCLSYM - 1)) state_q <= H_LENS;
-        H_LENS: begin
+        H_LENS: if (have) state_q <= H_LTAKE;
+        H_LTAKE: begin
           if (done_o) begin
             state_q <= H_IDLE;
-          end else if ((cons_o != '0) && (sym == 5'd16)) begin
+          end else if (tk_rep_q) begin
             state_q <= H_REP;
+          end else begin
+            state_q <= H_LENS;
           end
         end
         H_REP: begin
@@ -289,18 +350,13 @@ module amp_ilane_dhdr
             cl_rev_q[n_q] <= rev;
           end
         end
-        H_LENS: begin
-          if (cons_o != '0) begin
-            if (sym < 5'd16) begin
-              k_q    <= k_q + 1'b1;
-              prev_q <= 4'(sym);
-            end else if (sym == 5'd16) begin
-              k_q   <= k_q + 1'b1;
-              rep_q <= 3'(rep_n - 9'd1);
-            end else begin
-              k_q    <= K_W'(k_end);
-              prev_q <= '0;
-            end
+        H_LTAKE: begin
+          if (tk_go_q) begin
+            k_q    <= tk_k_q;
+            prev_q <= tk_prev_q;
+          end
+          if (tk_rep_q) begin
+            rep_q <= tk_repn_q;
           end
         end
         H_REP: begin
@@ -333,7 +389,26 @@ module amp_ilane_dhdr
     end
   end
 
-  // The store write, one cycle behind the decode: the path from the window through the symbol
+  // Decision registers of the code-length symbol, loaded in every match cycle and read only in
+  // the take cycle that follows one.
+  always_ff @(posedge clk_i) begin
+    if (state_q == H_LENS) begin
+      tk_go_q   <= tk_go_d;
+      tk_cons_q <= tk_go_d ? need : 5'd0;
+      tk_we_q   <= tk_go_d & (sym < 5'd17);
+      tk_len_q  <= (sym == 5'd16) ? prev_q : 4'(sym);
+      tk_rep_q  <= tk_go_d & (sym == 5'd16);
+      tk_repn_q <= 3'(rep_n - 9'd1);
+      tk_fail_q <= tk_fail_d;
+      tk_err_q  <= tk_err_d;
+      tk_susp_q <= tk_susp_d;
+      tk_done_q <= tk_done_d;
+      tk_k_q    <= tk_k_d;
+      tk_prev_q <= tk_prev_d;
+    end
+  end
+
+  // The store write, one cycle behind the take: the path from the window through the symbol
   // match ends here, not in the build's counters.
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clr_i) begin
@@ -357,7 +432,8 @@ module amp_ilane_dhdr
   assign phase_o    = (state_q == H_COUNTS) ? PH_DYN_COUNTS :
       (state_q == H_CLL) ? PH_DYN_CLCODE : PH_DYN_LENS;
   assign hclen_o = hclen_q;
-  assign n_read_o = (state_q == H_CLL) ? 9'(n_q) : (state_q == H_LENS) ? 9'(k_q) : '0;
+  assign n_read_o = (state_q == H_CLL) ? 9'(n_q) :
+      ((state_q == H_LENS) || (state_q == H_LTAKE)) ? 9'(k_q) : '0;
   assign prev_len_o = prev_q;
   assign cl_len_o = cl_len_q;
 endmodule : amp_ilane_dhdr
