@@ -839,7 +839,8 @@ Measured on the unit bench (``tb_ilane_rate_dynamic``, ``tb_ilane_rate_fixed``,
 ``tb_ilane_rate_stored``, server configuration, read and write ports at full rate): dynamic
 blocks of 4-bit literal codes 2.00 symbols (2.00 B) per cycle; dynamic blocks of matches of 3 to
 6 bytes 1.00 match per cycle (4.50 B/cycle); zlib level 6 text 5.40 B/cycle, zlib level 6
-binary 3.60 B/cycle (64 KiB each, first to last output beat; 4.46 and 3.44 with the 9-bit
+binary 3.55 B/cycle (3.60 before the dynamic header's take cycle, below; 64 KiB each, first
+to last output beat; 4.46 and 3.44 with the 9-bit
 first level and the 7-cycle long-code path); fixed code: text 6.28, literals 2.00, runs
 13.76 B/cycle; stored blocks 15.98 B/cycle. The top-level figure with both lanes busy and
 200-cycle memory is below.
@@ -878,6 +879,15 @@ shift, the registered trailer start and the history in 16-byte rows (before the 
 consumptions and the header decoder's match without a priority chain), it prints 3.21 output
 B/cycle per lane (131,072 bytes in 20,413 cycles), and the unit bench prints the same
 ``tb_ilane_rate_dynamic`` cycle counts.
+
+With the dynamic header's take cycle (section "Dynamic header", one cycle more per code-length
+symbol): the unit bench (``python3 -m pytest -n 2 dv/tests/units/ilane/test_ilane.py``, both
+configurations, 40 tests) passes, and ``tb_ilane_rate_dynamic`` prints, on both
+configurations: level 6 text 65,536 bytes in 12,142 cycles, 5.40 B/cycle, as before (the
+stream is one block of 11,411 symbols, and its header comes before the first output beat,
+where the count starts); binary in 18,458 cycles, 3.55 B/cycle (246 cycles more: the header of
+its later block); 4-bit literals 40,000 symbols in 19,993 cycles, 2.00 per cycle; matches
+12,000 in 12,003 cycles, 1.00 per cycle.
 
 Limits of this release
 ----------------------
