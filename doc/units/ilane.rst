@@ -887,7 +887,10 @@ configurations: level 6 text 65,536 bytes in 12,142 cycles, 5.40 B/cycle, as bef
 stream is one block of 11,411 symbols, and its header comes before the first output beat,
 where the count starts); binary in 18,458 cycles, 3.55 B/cycle (246 cycles more: the header of
 its later block); 4-bit literals 40,000 symbols in 19,993 cycles, 2.00 per cycle; matches
-12,000 in 12,003 cycles, 1.00 per cycle.
+12,000 in 12,003 cycles, 1.00 per cycle. ``tb_inflate_throughput`` (server, fixed seed) prints
+3.14 output B/cycle per lane with both lanes busy (131,072 bytes in 20,883 cycles; the two jobs
+20,644 and 20,858 cycles doorbell to record, 3.17 and 3.14 B/cycle; 3.21 and 20,413 cycles
+before), against the requirements' 3.
 
 Limits of this release
 ----------------------
