@@ -153,6 +153,16 @@ unit pages) from what both see on the lane's ``amp_htb_if`` and token port:
   presented (``req_valid``) only while ``U < 2``, and once presented it stays presented, with
   its payload, until taken (``U`` falls only meanwhile). ``U`` does not depend on
   ``res_ready``.
+- Back-to-back segments. The release is defined on the ``tok`` beats alone (``eob`` and
+  ``cred`` of one handshake, then the next handshake), never from the segment commands: a lane
+  can hold segments of two jobs of different ``huff`` modes one after the other, and the
+  encoder's token skid buffer takes the next segment's first beats while its sequencer still
+  ends the previous segment, before it takes the next segment command. A block short enough to
+  fit there (a small job's only block, with ``eob`` and ``last`` on one beat) passes the token
+  port before its segment command is taken. The release of a segment's last block is the first
+  ``tok`` handshake after it, which is the next segment's first beat, buffered or cut-through,
+  whenever that comes; until then that block stays counted in ``U`` and ``H``. A cut-through
+  beat between two buffered blocks releases the block before it and ends no wait of its own.
 
 Argument (no result of the builder is ever held by a lane that cannot take it). Per lane let
 ``P`` be the requests taken whose ``res`` beat has not been taken and ``H`` the results taken

@@ -24,7 +24,7 @@ bind amp_enc amp_enc_htb_chk #(
   .tok_valid     (tok.valid),
   .tok_ready     (tok.ready),
   .tok_eob       (tok.eob),
-  .tok_last      (tok.last),
+  .tok_cred      (tok.cred),
   .alloc_cnt     (u_tbl.alloc_cnt_q),
   .bt_level      (u_tbl.bt_level),
   .cmd_valid     (src_rd.cmd_valid),

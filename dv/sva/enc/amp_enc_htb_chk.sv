@@ -4,9 +4,10 @@
 // page ("Table credit"). Builder results: res, tbl and hdr held with a stable payload until
 // taken; res, then for BT_DYNAMIC HTB_SYMS tbl beats in symbol order, then hdr beats up to one
 // hdr_last. Credit: H counts results taken whose block is not released (the first tok handshake
-// after the eob handshake of a dynamic or auto segment's block); H <= 2, a release only of a
-// taken result, halves allocated and type-queue entries each at most H (so a block's half and
-// entry are given back before its release), res_ready high whenever H <= 1 and the loader
+// after the handshake of a beat with eob and cred: cred marks the beats of a block that
+// requested a table, whatever segment the encoder's sequencer is in); H <= 2, a release only
+// of a taken result, halves allocated and type-queue entries each at most H (so a block's half
+// and entry are given back before its release), res_ready high whenever H <= 1 and the loader
 // takes no tbl or hdr beat.
 // Source re-reads: the command held until taken; one command per stored block; cmd_len
 // 1 .. 65535, cmd_tag, cmd_addr, cmd_gather and cmd_gather_cnt those of the segment command,
@@ -46,7 +47,7 @@ module amp_enc_htb_chk
   input logic                        tok_valid,
   input logic                        tok_ready,
   input logic                        tok_eob,
-  input logic                        tok_last,
+  input logic                        tok_cred,
   // Loader state (amp_enc_tbl): table halves allocated, block-type queue level
   input logic     [             1:0] alloc_cnt,
   input logic     [             1:0] bt_level,
@@ -243,43 +244,29 @@ module amp_enc_htb_chk
   // ---------------------------------------------------------------------------------------------
   // Table credit, encoder side
   // ---------------------------------------------------------------------------------------------
-  localparam int unsigned SEGQ = 4;  // segment commands whose tokens have not all been taken
-
+  // The release is counted from the token port alone, as the token buffer counts it. The
+  // encoder's token skid buffer takes the beats of the lane's next segment (of the same or
+  // another job) while its sequencer still ends the previous segment, before it takes the next
+  // segment command: a short block can pass the port, eob beat included, before its segment
+  // command is taken, so the command stream cannot say which beats hold a credit.
   logic tok_fire;
   assign tok_fire = tok_valid && tok_ready;
 
-  logic [1:0] segq_q[SEGQ];
-  int unsigned segq_wr_q;
-  int unsigned segq_rd_q;
-  logic tok_buffered;  // the segment on tok is dynamic or auto
-
-  assign tok_buffered = segq_wr_q != segq_rd_q &&
-      segq_q[segq_rd_q%SEGQ] inside {HUFF_DYNAMIC, HUFF_AUTO};
-
-  logic rel_pend_q;  // an eob beat of a buffered block was taken; the next beat releases it
+  logic rel_pend_q;  // an eob beat with cred was taken; the next beat releases its block
   logic release_now;
   int unsigned h_q;  // results taken whose block is not released
   assign release_now = tok_fire && rel_pend_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      segq_wr_q  <= 0;
-      segq_rd_q  <= 0;
       rel_pend_q <= 1'b0;
       h_q        <= 0;
     end else begin
-      if (seg_valid && seg_ready) begin
-        segq_q[segq_wr_q%SEGQ] <= seg_cmd.huff;
-        segq_wr_q <= segq_wr_q + 1;
-      end
-      if (tok_fire && tok_last && segq_wr_q != segq_rd_q) segq_rd_q <= segq_rd_q + 1;
-      if (tok_fire) rel_pend_q <= tok_eob && tok_buffered;
+      if (tok_fire) rel_pend_q <= tok_eob && tok_cred;
       h_q <= h_q + 32'(res_fire) - 32'(release_now && h_q != 0);
     end
   end
 
-  a_segq_room :
-  assert property (@(posedge clk_i) disable iff (chk_off) segq_wr_q - segq_rd_q <= SEGQ);
   a_held_max :
   assert property (@(posedge clk_i) disable iff (chk_off) h_q <= 2);
   a_release_of_result :

@@ -20,6 +20,7 @@ bind amp_tokbuf amp_tokbuf_htb_chk #(
   .to_valid     (tok_out.valid),
   .to_ready     (tok_out.ready),
   .to_eob       (tok_out.eob),
+  .to_cred      (tok_out.cred),
   .to_last      (tok_out.last),
   .res_valid    (htb_res.res_valid),
   .res_ready    (htb_res.res_ready),

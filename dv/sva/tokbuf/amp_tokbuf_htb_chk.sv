@@ -7,11 +7,12 @@
 // cycle as the page defines it; block sums checked when every index was read. Credit, counted
 // at the ports: P requests taken without their res beat, H results taken whose block is not
 // released (the first tok_out handshake after the handshake of that block's eob beat, blocks of
-// dynamic and auto segments only); P + H <= 2, req_valid only while P + H < 2; res only for a
-// taken request, in request order (a HUFF_DYNAMIC request gets BT_DYNAMIC); no res, tbl or hdr
-// beat waits (at the top level the encoder drives the readies). Covers: two requests waiting
-// for hist_done, a request read in full, two requests in the builder, a request beside a
-// result.
+// dynamic and auto segments only); cred only on beats of dynamic and auto segments (the
+// encoder's checker counts its releases from cred); P + H <= 2, req_valid only while
+// P + H < 2; res only for a taken request, in request order (a HUFF_DYNAMIC request gets
+// BT_DYNAMIC); no res, tbl or hdr beat waits (at the top level the encoder drives the readies).
+// Covers: two requests waiting for hist_done, a request read in full, two requests in the
+// builder, a request beside a result.
 module amp_tokbuf_htb_chk
   import amp_pkg::*;
 #(
@@ -37,6 +38,7 @@ module amp_tokbuf_htb_chk
   input logic                             to_valid,
   input logic                             to_ready,
   input logic                             to_eob,
+  input logic                             to_cred,
   input logic                             to_last,
   // Results on the lane's port (driven by the builder, taken by the encoder)
   input logic                             res_valid,
@@ -253,6 +255,9 @@ module amp_tokbuf_htb_chk
 
   a_segq_room :
   assert property (@(posedge clk_i) disable iff (chk_off) segq_wr_q - segq_rd_q <= SEGQ);
+  // A beat of a huff = fixed segment (cut-through) holds no credit.
+  a_cred_mode :
+  assert property (@(posedge clk_i) disable iff (chk_off) to_valid && to_cred |-> out_buffered);
   a_credit_max :
   assert property (@(posedge clk_i) disable iff (chk_off) u_now <= 2);
   a_req_credit :
