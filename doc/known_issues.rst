@@ -234,14 +234,6 @@ failure.
   tests and the model's validation follow the page once the model's LZ4 part is written. Run on
   bring-up only; the server runs and ``tb_dict_invalid`` on server are read from their
   descriptors, not run.
-- ``tb_dict_compress`` (bring-up): fails since prime forwarding and ``2 * NUM_CLANES`` job slots
-  (segment unit page); it passed before them. The encoder's table-credit checker
-  (``amp_enc_htb_chk``, ``a_held_max``: at most two table results held) fires on lane 1 at
-  66,131 ns of the run. With four job slots on bring-up up to four of the test's small jobs of
-  mixed Huffman modes run at once and one lane holds two jobs' segments, which the two slots
-  before did not allow as often. Not analysed: whether the encoder's credit or the checker's
-  count of releases across two jobs' segments is wrong is not known; the server run was not
-  made.
 
 Sign-off checks not run
 -----------------------
