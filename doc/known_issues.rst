@@ -195,17 +195,24 @@ failure.
 - ``tb_compress_throughput`` (server): 23.97 B/cycle against 27 (above).
 - ``tb_compress_throughput`` (server): 22.92 B/cycle against 27 (above), measured before prime
   forwarding; not re-measured with it.
-- ``tb_compress_table_credit_hold`` (server): rebuilt on the conveyor split (on server an
-  840 KiB ``lanes = 2`` job of four segments on the four lanes, the tuned segment 2 stopped on
-  this design's measured stop; on bring-up two segments of 96 KiB, where it passes). On server
-  its first round reaches the page's narrow state on every lane and completes (the record
-  50,134 cycles after the release); its second round ends on the test's 400,000-cycle wait for
-  every lane's token buffer input and encoder output to stall while W is held, with that
-  round's job still without its record. Not analysed further: whether the lanes never all stall
-  in the second round's construction or the job does not finish is not known. With the token buffer's
-  request gate removed in a copy of the RTL (``make mutants``, row m31) its cycle watchdog fires
-  on bring-up. The credit it guards is also proved (``make formal``, ``tokbuf_credit`` and
-  ``enc_credit``).
+- ``tb_compress_table_credit_hold`` (server): its construction does not fit the segment unit's
+  lane limit (segment unit page: a job holds at most ``r`` lanes at once). Its 840 KiB
+  ``lanes = 2`` job is cut into four segments, which now run on at most two lanes at a time, so
+  the test's wait for every one of the four lanes to stall at its token-buffer input and
+  encoder output with W held cannot be met; the tuned segment 2 does not run while W is held.
+  Read from the split rule (the model's ``segment_plan``: four segments of 172,200 to 262,080
+  bytes for ``lanes = 2``; a ``lanes = 4`` job of this length is cut into eight, segments 0 to
+  3 of 88 to 160 KiB, below the holding buffer plus two token-buffer halves) and the segment
+  unit page; the server run on this tree was not made. The construction still has to be
+  rebuilt for server (two ``lanes = 2`` jobs at once, or a ``lanes = 4`` job long enough that
+  each of its first four segments overfills its lane), with the tuned segment's stop measured
+  again on the design. Before the lane limit, its first round reached the page's narrow state on
+  every lane and completed (the record 50,134 cycles after the release) and its second round
+  ended on the test's 400,000-cycle wait for every lane to stall. On bring-up (a 64 KiB
+  ``lanes = 2`` job of two segments on the two lanes, which the lane limit allows) it passes.
+  With the token buffer's request gate removed in a copy of the RTL (``make mutants``, row m31,
+  bring-up) its cycle watchdog fires. The credit it guards is also proved (``make formal``,
+  ``tokbuf_credit`` and ``enc_credit``).
 - ``tb_compress_best_mix`` (server): level best's output is 108.6 % of zlib level 6's against at
   most 105 % (above).
 - ``tb_dict_inflate`` and ``tb_dict_invalid`` (bring-up): a decompress job with a preset
