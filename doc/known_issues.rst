@@ -195,23 +195,24 @@ failure.
 - ``tb_compress_throughput`` (server): 23.97 B/cycle against 27 (above).
 - ``tb_compress_throughput`` (server): 22.92 B/cycle against 27 (above), measured before prime
   forwarding; not re-measured with it.
-- ``tb_compress_table_credit_hold`` (server): its construction does not fit the segment unit's
-  lane limit (segment unit page: a job holds at most ``r`` lanes at once). Its 840 KiB
-  ``lanes = 2`` job is cut into four segments, which now run on at most two lanes at a time, so
-  the test's wait for every one of the four lanes to stall at its token-buffer input and
-  encoder output with W held cannot be met; the tuned segment 2 does not run while W is held.
-  Read from the split rule (the model's ``segment_plan``: four segments of 172,200 to 262,080
-  bytes for ``lanes = 2``; a ``lanes = 4`` job of this length is cut into eight, segments 0 to
-  3 of 88 to 160 KiB, below the holding buffer plus two token-buffer halves) and the segment
-  unit page; the server run on this tree was not made. The construction still has to be
-  rebuilt for server (two ``lanes = 2`` jobs at once, or a ``lanes = 4`` job long enough that
-  each of its first four segments overfills its lane), with the tuned segment's stop measured
-  again on the design. Before the lane limit, its first round reached the page's narrow state on
-  every lane and completed (the record 50,134 cycles after the release) and its second round
-  ended on the test's 400,000-cycle wait for every lane to stall. On bring-up (a 64 KiB
-  ``lanes = 2`` job of two segments on the two lanes, which the lane limit allows) it passes.
-  With the token buffer's request gate removed in a copy of the RTL (``make mutants``, row m31,
-  bring-up) its cycle watchdog fires. The credit it guards is also proved (``make formal``,
+- ``tb_compress_table_credit_hold`` (server): fails on this tree at its first construction
+  check, before any job runs (1,029 ns simulated): the model's block 8 of the tuned segment 2
+  of its dynamic job ends at bit 1,035,372 (token 129,229), outside the encoder's stop window
+  1,050,130 .. 1,050,258 that its ``TUNE`` was measured for; the model's block cut of that
+  segment has moved since the tuning. Past that check its construction would not fit the
+  segment unit's lane limit either (segment unit page: a job holds at most ``r`` lanes at
+  once): its 840 KiB ``lanes = 2`` job is cut into four segments (the model's
+  ``segment_plan``: 172,200 to 262,080 bytes), which run on at most two lanes at a time, so
+  the test's wait for all four lanes to stall at their token-buffer input and encoder output
+  with W held cannot be met, and segment 2 does not run while W is held (read from the split
+  rule and the page, not run). A ``lanes = 4`` job of this length is cut into eight segments,
+  segments 0 to 3 of 88 to 160 KiB, below the holding buffer plus two token-buffer halves. The
+  construction still has to be rebuilt for server (two ``lanes = 2`` jobs at once, or a
+  ``lanes = 4`` job long enough that each of its first four segments overfills its lane), with
+  the tuned segment's stop measured again on the design. On bring-up (a 64 KiB ``lanes = 2``
+  job of two segments on the two lanes, which the lane limit allows) it passes. With the token
+  buffer's request gate removed in a copy of the RTL (``make mutants``, row m31, bring-up) its
+  cycle watchdog fires. The credit it guards is also proved (``make formal``,
   ``tokbuf_credit`` and ``enc_credit``).
 - ``tb_compress_best_mix`` (server): level best's output is 108.6 % of zlib level 6's against at
   most 105 % (above).
