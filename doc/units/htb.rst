@@ -208,6 +208,9 @@ are present):
 - at the token port: after a ``tok`` handshake with ``eob`` the next ``tok`` handshake comes
   only after the encoder's type entry for that block has been popped and, for a dynamic block,
   its half has been freed.
+- at the token buffer's output: ``cred`` only on beats of a ``huff = dynamic`` or ``auto``
+  segment (the token buffer takes a segment's tokens only after its command, so its own
+  segment commands say which segment a beat belongs to; the encoder's do not).
 
 The unit bench of the builder drives its own lane models and does not rely on the credit. The
 credit counts hold only while a lane's token buffer, encoder and the builder are reset
