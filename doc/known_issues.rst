@@ -194,17 +194,25 @@ failure.
 - ``tb_compress_throughput`` (server): 23.97 B/cycle against 27 (above).
 - ``tb_compress_throughput`` (server): 22.92 B/cycle against 27 (above), measured before prime
   forwarding; not re-measured with it.
-- ``tb_compress_table_credit_hold`` (server): rebuilt on the conveyor split (on server an
-  840 KiB ``lanes = 2`` job of four segments on the four lanes, the tuned segment 2 stopped on
-  this design's measured stop; on bring-up two segments of 96 KiB, where it passes). On server
-  its first round reaches the page's narrow state on every lane and completes (the record
-  50,134 cycles after the release); its second round ends on the test's 400,000-cycle wait for
-  every lane's token buffer input and encoder output to stall while W is held, with that
-  round's job still without its record. Not analysed further: whether the lanes never all stall
-  in the second round's construction or the job does not finish is not known. With the token buffer's
-  request gate removed in a copy of the RTL (``make mutants``, row m31) its cycle watchdog fires
-  on bring-up. The credit it guards is also proved (``make formal``, ``tokbuf_credit`` and
-  ``enc_credit``).
+- ``tb_compress_table_credit_hold`` (server): fails on this tree at its first construction
+  check, before any job runs (1,029 ns simulated): the model's block 8 of the tuned segment 2
+  of its dynamic job ends at bit 1,035,372 (token 129,229), outside the encoder's stop window
+  1,050,130 .. 1,050,258 that its ``TUNE`` was measured for; the model's block cut of that
+  segment has moved since the tuning. Past that check its construction would not fit the
+  segment unit's lane limit either (segment unit page: a job holds at most ``r`` lanes at
+  once): its 840 KiB ``lanes = 2`` job is cut into four segments (the model's
+  ``segment_plan``: 172,200 to 262,080 bytes), which run on at most two lanes at a time, so
+  the test's wait for all four lanes to stall at their token-buffer input and encoder output
+  with W held cannot be met, and segment 2 does not run while W is held (read from the split
+  rule and the page, not run). A ``lanes = 4`` job of this length is cut into eight segments,
+  segments 0 to 3 of 88 to 160 KiB, below the holding buffer plus two token-buffer halves. The
+  construction still has to be rebuilt for server (two ``lanes = 2`` jobs at once, or a
+  ``lanes = 4`` job long enough that each of its first four segments overfills its lane), with
+  the tuned segment's stop measured again on the design. On bring-up (a 64 KiB ``lanes = 2``
+  job of two segments on the two lanes, which the lane limit allows) it passes. With the token
+  buffer's request gate removed in a copy of the RTL (``make mutants``, row m31, bring-up) its
+  cycle watchdog fires. The credit it guards is also proved (``make formal``,
+  ``tokbuf_credit`` and ``enc_credit``).
 - ``tb_compress_best_mix`` (server): level best's output is 108.6 % of zlib level 6's against at
   most 105 % (above).
 
@@ -224,14 +232,6 @@ failure.
   tests and the model's validation follow the page once the model's LZ4 part is written. Run on
   bring-up only; the server runs and ``tb_dict_invalid`` on server are read from their
   descriptors, not run.
-- ``tb_dict_compress`` (bring-up): fails since prime forwarding and ``2 * NUM_CLANES`` job slots
-  (segment unit page); it passed before them. The encoder's table-credit checker
-  (``amp_enc_htb_chk``, ``a_held_max``: at most two table results held) fires on lane 1 at
-  66,131 ns of the run. With four job slots on bring-up up to four of the test's small jobs of
-  mixed Huffman modes run at once and one lane holds two jobs' segments, which the two slots
-  before did not allow as often. Not analysed: whether the encoder's credit or the checker's
-  count of releases across two jobs' segments is wrong is not known; the server run was not
-  made.
 
 Sign-off checks not run
 -----------------------
