@@ -127,8 +127,9 @@ access:
    else ``BAD_ADDRESS``.
 4. The format code ``{fmt_hi, fmt}`` is at most 4, and 4 (Zstandard) only with DECOMPRESS,
    else ``BAD_FORMAT``. A format that the build does not yet decode or encode ends the same
-   way (*LZ4 and Zstandard jobs*): in this release LZ4 COMPRESS (no LZ4 encoder) and every
-   Zstandard job (no Zstandard decoder) are ``BAD_FORMAT``; LZ4 DECOMPRESS is accepted.
+   way (*LZ4 and Zstandard jobs*). This release builds raw Deflate, zlib and gzip in both
+   directions and LZ4 DECOMPRESS only: LZ4 COMPRESS (no LZ4 encoder) and every Zstandard job
+   (no Zstandard decoder) are ``BAD_FORMAT``.
 5. COMPRESS: ``level`` at most 2, else ``BAD_LEVEL``.
 6. COMPRESS: ``huff`` at most 2, else ``BAD_HUFF``.
 7. COMPRESS: ``lanes`` is 0, 1, 2 or 4, else ``BAD_LANES``.

@@ -184,6 +184,7 @@ package amp_pkg;
     ERR_BAD_DICT          = 8'h0A,
     ERR_DICT_GZIP         = 8'h0B,
     ERR_LZ4_OPTION        = 8'h0C,
+    ERR_ZSTD_OPTION       = 8'h0D,
     // ST_UNSUPPORTED
     ERR_UNSUP_HUFF        = 8'h10,
     ERR_UNSUP_DYN_BLOCK   = 8'h11,
@@ -219,7 +220,20 @@ package amp_pkg;
     ERR_LZ4_OFFSET_FAR    = 8'h51,
     ERR_LZ4_TRUNCATED     = 8'h52,
     ERR_LZ4_END_RULE      = 8'h53,
-    ERR_LZ4_LENGTH        = 8'h54
+    ERR_LZ4_LENGTH        = 8'h54,
+    // ST_DATA_ERR, Zstandard decompress (no Zstandard decoder is built)
+    ERR_ZSTD_MAGIC        = 8'h60,
+    ERR_ZSTD_RESERVED     = 8'h61,
+    ERR_ZSTD_DICT_ID      = 8'h62,
+    ERR_ZSTD_WINDOW       = 8'h63,
+    ERR_ZSTD_BLOCK_SIZE   = 8'h64,
+    ERR_ZSTD_FSE          = 8'h65,
+    ERR_ZSTD_HUFFMAN      = 8'h66,
+    ERR_ZSTD_BITSTREAM    = 8'h67,
+    ERR_ZSTD_OFFSET       = 8'h68,
+    ERR_ZSTD_LIT_COUNT    = 8'h69,
+    ERR_ZSTD_CONTENT_SIZE = 8'h6A,
+    ERR_ZSTD_CHECKSUM     = 8'h6B
   } err_e;
 
   // ---------------------------------------------------------------------------------------------

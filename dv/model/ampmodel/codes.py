@@ -32,7 +32,8 @@ class Err(IntEnum):
     BAD_GATHER = 0x09
     BAD_DICT = 0x0A
     DICT_GZIP = 0x0B
-    LZ4_OPTION = 0x0C
+    LZ4_OPTION = 0x0C  # validation check 12
+    ZSTD_OPTION = 0x0D  # validation check 13
     # Status.UNSUPPORTED
     UNSUP_HUFF = 0x10
     UNSUP_DYN_BLOCK = 0x11
@@ -69,6 +70,19 @@ class Err(IntEnum):
     LZ4_TRUNCATED = 0x52
     LZ4_END_RULE = 0x53
     LZ4_LENGTH = 0x54
+    # Status.DATA_ERR (Zstandard decompress; formats page, "Error codes"; no decoder is built)
+    ZSTD_MAGIC = 0x60
+    ZSTD_RESERVED = 0x61
+    ZSTD_DICT_ID = 0x62
+    ZSTD_WINDOW = 0x63
+    ZSTD_BLOCK_SIZE = 0x64
+    ZSTD_FSE = 0x65
+    ZSTD_HUFFMAN = 0x66
+    ZSTD_BITSTREAM = 0x67
+    ZSTD_OFFSET = 0x68
+    ZSTD_LIT_COUNT = 0x69
+    ZSTD_CONTENT_SIZE = 0x6A
+    ZSTD_CHECKSUM = 0x6B
 
 
 class Opcode(IntEnum):
@@ -129,13 +143,13 @@ FMT_CODE_ZSTD = 4  # Zstandard frames, decompress only
 
 
 class Lz4Err(IntEnum):
-    """Error codes of LZ4 jobs (formats page, "Error codes"). They are not yet in Err, which
-    mirrors amp_pkg::err_e and gains them when the package declares them; as IntEnum values
-    they compare equal to the Err members of the same code."""
+    """The error codes of LZ4 jobs, a view of ``Err`` (each code is defined once, in ``Err``,
+    which mirrors amp_pkg::err_e); as IntEnum values they compare equal to the Err members of
+    the same code."""
 
-    LZ4_OPTION = 0x0C  # Status.INVALID_DESC, validation check 12
-    LZ4_OFFSET_ZERO = 0x50  # Status.DATA_ERR from here on
-    LZ4_OFFSET_FAR = 0x51  # also Status.UNSUPPORTED: an offset past the build's history
-    LZ4_TRUNCATED = 0x52
-    LZ4_END_RULE = 0x53
-    LZ4_LENGTH = 0x54
+    LZ4_OPTION = Err.LZ4_OPTION.value  # Status.INVALID_DESC, validation check 12
+    LZ4_OFFSET_ZERO = Err.LZ4_OFFSET_ZERO.value  # Status.DATA_ERR from here on
+    LZ4_OFFSET_FAR = Err.LZ4_OFFSET_FAR.value  # also Status.UNSUPPORTED: past the history
+    LZ4_TRUNCATED = Err.LZ4_TRUNCATED.value
+    LZ4_END_RULE = Err.LZ4_END_RULE.value
+    LZ4_LENGTH = Err.LZ4_LENGTH.value

@@ -16,8 +16,11 @@ gives the code:
 4. format: the format code ``{fmt_hi, fmt}`` (bit 13 and bits 5:4) is at most 4, and 4
    (Zstandard) only with DECOMPRESS, else BAD_FORMAT; a code that the build does not encode
    (COMPRESS) or decode (DECOMPRESS) is BAD_FORMAT too. ``validate(formats=...)`` names the
-   build's pairs ``(opcode, format code)``; the default ``FORMATS_DEFLATE`` is the Deflate
-   formats both ways, ``FORMATS_LZ4`` adds LZ4 both ways.
+   build's pairs ``(opcode, format code)``. The default ``FORMATS_BUILT`` is this release's
+   build as the formats page states it: the Deflate formats both ways and LZ4 DECOMPRESS (no
+   LZ4 encoder, no Zstandard decoder). ``FORMATS_DEFLATE`` is the Deflate formats only,
+   ``FORMATS_LZ4`` adds LZ4 both ways, ``FORMATS_NEXT`` adds Zstandard DECOMPRESS to it (the
+   next release's formats, for the model's own tests of checks 12 and 13).
 5. level (COMPRESS only): ``level <= 2`` (fast, default, best), else BAD_LEVEL.
 6. huff (COMPRESS only): ``huff <= 2``, else BAD_HUFF.
 7. lanes (COMPRESS only): 0, 1, 2 or 4, else BAD_LANES.
@@ -28,8 +31,9 @@ gives the code:
     clear: BAD_DICT.
 12. LZ4 (format code 3): ``flag_dict``, or ``flag_first`` or ``flag_last`` clear, or, for
     COMPRESS, ``lanes`` other than 0 or 1, ``prime`` not 0 or ``huff`` not 0: LZ4_OPTION.
-
-Check 13 (Zstandard options) is not modelled: no build pair set here accepts format code 4.
+13. Zstandard (format code 4): ``flag_dict``, or ``flag_first`` or ``flag_last`` clear:
+    ZSTD_OPTION. Reached only with a ``formats`` set that holds Zstandard DECOMPRESS (check 4
+    rejects every Zstandard job of this release's build first).
 
 Fields irrelevant to the opcode are ignored: level, huff, lanes and prime for DECOMPRESS; the
 first/last flags for COMPRESS (but for the LZ4 check 12); gather_cnt when flag_gather is clear. The
@@ -54,7 +58,6 @@ from .codes import (
     FMT_CODE_LZ4,
     FMT_CODE_ZSTD,
     Err,
-    Lz4Err,
     Fmt,
     Huff,
     Level,
@@ -95,6 +98,10 @@ FORMATS_DEFLATE = frozenset((op, f) for op in (Opcode.COMPRESS, Opcode.DECOMPRES
                             for f in (Fmt.RAW, Fmt.ZLIB, Fmt.GZIP))
 FORMATS_LZ4 = FORMATS_DEFLATE | {(Opcode.COMPRESS, FMT_CODE_LZ4),
                                  (Opcode.DECOMPRESS, FMT_CODE_LZ4)}
+FORMATS_NEXT = FORMATS_LZ4 | {(Opcode.DECOMPRESS, FMT_CODE_ZSTD)}
+# This release's build (formats page, validation check 4): LZ4 decompress, no LZ4 compress, no
+# Zstandard.
+FORMATS_BUILT = FORMATS_DEFLATE | {(Opcode.DECOMPRESS, FMT_CODE_LZ4)}
 
 DICT_LEN_BITS = 16  # dict_len: the low 16 bits of the former reserved bytes 54..63
 
@@ -157,7 +164,7 @@ class Descriptor:
     def unpack(cls, data: bytes) -> "Descriptor":
         return cls(**unpack_fields(DESC_LAYOUT, data, DESC_BYTES))
 
-    def validate(self, cfg=None, formats=FORMATS_DEFLATE) -> Tuple[Status, Err]:
+    def validate(self, cfg=None, formats=FORMATS_BUILT) -> Tuple[Status, Err]:
         """Validity check; see the module docstring for the rules and their order.
 
         ``cfg`` is accepted for interface stability; no rule depends on it in this release.
@@ -204,7 +211,10 @@ class Descriptor:
                 self.flag_dict or not self.flag_first or not self.flag_last or
                 (self.opcode == Opcode.COMPRESS and
                  (self.lanes not in (0, 1) or self.prime != 0 or self.huff != Huff.FIXED))):
-            return invalid, Lz4Err.LZ4_OPTION
+            return invalid, Err.LZ4_OPTION
+        if code == FMT_CODE_ZSTD and (self.flag_dict or not self.flag_first or
+                                      not self.flag_last):
+            return invalid, Err.ZSTD_OPTION
         return Status.OK, Err.NONE
 
     def copy(self, **changes) -> "Descriptor":

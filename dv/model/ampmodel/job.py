@@ -11,11 +11,11 @@ from typing import Callable, List, Optional, Sequence, Tuple
 
 from . import bitstream, blocks, compress, framing
 from . import segments as segsplit
-from .codes import Err, Fmt, Huff, Level, Opcode, Status
+from .codes import FMT_CODE_LZ4, Err, Fmt, Huff, Level, Opcode, Status
 from .completion import is_aborted
 from .compress_best import BestLengths
 from .config import Config
-from .descriptor import Descriptor
+from .descriptor import FORMATS_BUILT, Descriptor
 from .gather import unpack_gather_list
 
 ReadMem = Callable[[int, int], bytes]
@@ -191,18 +191,31 @@ def compress_bytes(src: bytes, cfg: Config, fmt: int = Fmt.RAW, level: int = Lev
 
 
 def expected_result(desc: Descriptor, read_mem: ReadMem, cfg: Config,
-                    streams=None, best: Optional[BestLengths] = None) -> JobResult:
+                    streams=None, best: Optional[BestLengths] = None,
+                    formats=FORMATS_BUILT, history: Optional[int] = None) -> JobResult:
     """Predicted completion of ``desc`` with host memory ``read_mem(addr, n) -> bytes``.
 
     ``streams`` (``decompress.ContextStore``) carries the context records of stateful
     decompress streams from one prediction to the next. ``best``: the BEST_NICE and BEST_GOOD
     register values a level-best job runs with (their reset values when None).
+
+    ``formats``: the build's (opcode, format code) pairs of validation check 4, this release's
+    by default (``descriptor.FORMATS_BUILT``: LZ4 decompress, no LZ4 compress, no Zstandard).
+    An LZ4 job (format code 3) that passes validation is predicted by the LZ4 model
+    (``lz4.expected_lz4``: decompress by its block decoder, with ``history`` the largest offset
+    the inflate lane serves; None: the on-chip 32 KiB of this release, as far history is not
+    built and a longer offset that stays inside the output is ``UNSUPPORTED`` /
+    ``LZ4_OFFSET_FAR``, formats page, "LZ4 and Zstandard jobs").
     """
-    status, err = desc.validate(cfg)
+    status, err = desc.validate(cfg, formats)
     if status != Status.OK:
         return JobResult(status, err)
     if desc.opcode == Opcode.NOP:
         return JobResult(Status.OK)
+    if desc.format_code == FMT_CODE_LZ4:
+        from . import lz4  # lz4 builds on this module's JobResult
+        reach = lz4.HISTORY_NEAR if history is None else history
+        return lz4.expected_lz4(desc, read_source(desc, read_mem), cfg, best, formats, reach)
     if desc.opcode == Opcode.COMPRESS:
         src = read_source(desc, read_mem)
         dictionary = read_dictionary(desc, read_mem)

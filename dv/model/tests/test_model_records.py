@@ -191,7 +191,9 @@ def test_validate_decompress_ignores_compress_fields():
     for e in (d.copy(level=3), d.copy(huff=3), d.copy(lanes=7), d.copy(prime=1 << 31)):
         assert e.validate() == (Status.OK, Err.NONE)
     assert d.copy(ctx_addr=1 << 48).validate() == (INV, Err.BAD_ADDRESS)
-    assert d.copy(fmt=3).validate() == (INV, Err.BAD_FORMAT)
+    assert d.copy(fmt=1, fmt_hi=1).validate() == (INV, Err.BAD_FORMAT)
+    assert d.copy(fmt=0, fmt_hi=1).validate() == (INV, Err.BAD_FORMAT)  # no Zstandard decoder
+    assert d.copy(fmt=3, flag_first=0).validate() == (INV, Err.LZ4_OPTION)
     assert d.copy(flag_gather=1).validate() == (INV, Err.BAD_GATHER)
     assert d.copy(rsvd_lo=1).validate() == (INV, Err.RSVD_NONZERO)
 

@@ -1,7 +1,9 @@
 """Invalid compress descriptors: one of each validation failure of the formats page (opcode,
-reserved fields, address bits 63:48 (not of cmpl_addr: the record is
-written there), format, level, huff, lanes, prime, gather), and two faults
-at once (the first check in order gives the code). No data access is allowed for them; valid
+reserved fields (bits 15:14 and 31:21 of the control word, bytes 54..63 without ``flag_dict``),
+address bits 63:48 (not of cmpl_addr: the record is written there), format (codes 5 to 7,
+Zstandard COMPRESS, and LZ4 COMPRESS, which this release does not build: check 4), level, huff,
+lanes, prime, gather), and two faults at once (the first check in order gives the code). The
+expected codes are the model's validation. No data access is allowed for them; valid
 jobs between them complete OK."""
 
 import os
@@ -21,9 +23,13 @@ FAULTS = [
     {"opcode": 15},
     {"rsvd_hi": 0x400},
     {"rsvd_lo": 1},
+    {"rsvd_lo": 2},
     {"rsvd": 1 << 40},
     {"src_addr_hi": 1},
     {"dst_addr_hi": 0x8000},
+    {"fmt": 1, "fmt_hi": 1},
+    {"fmt": 3, "fmt_hi": 1},
+    {"fmt": 0, "fmt_hi": 1},
     {"fmt": 3},
     {"level": 3},
     {"huff": 3},
@@ -32,7 +38,8 @@ FAULTS = [
     {"prime": 32769},
     {"flag_gather": 1, "gather_cnt": 0},
     {"level": 3, "prime": 40000},
-    {"fmt": 3, "rsvd_lo": 2},
+    {"fmt": 2, "fmt_hi": 1, "rsvd_lo": 2},
+    {"fmt": 3, "lanes": 4, "prime": 8},
 ]
 
 

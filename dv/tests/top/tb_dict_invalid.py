@@ -6,9 +6,11 @@ Invalid, both opcodes where the check applies, with no data access allowed: ``di
 (BAD_DICT); ``flag_dict`` with gzip (DICT_GZIP, also with ``dict_len`` 0: check 10 comes
 first); ``dict_addr`` with bits 63:48 set (BAD_ADDRESS); ``dict_len`` or ``dict_addr`` nonzero
 without ``flag_dict`` (RSVD_NONZERO, also with address bits 63:48 set: reserved, not an
-address); a NOP with dictionary fields (valid). Read errors: SLVERR and DECERR on D's read of
-a compress job (raw and zlib) and of a decompress job end the job with AXI_RD_ERR and the
-response's code; the queue goes on. Plain jobs and valid dictionary jobs sit between them on
+address); ``flag_dict`` with an invalid format code (5, BAD_FORMAT, check 4, before the
+dictionary checks) and with LZ4 (COMPRESS: BAD_FORMAT, as this release builds no LZ4 encoder;
+DECOMPRESS: LZ4_OPTION, check 12); a NOP with dictionary fields (valid). Read errors: SLVERR
+and DECERR on D's read of a compress job (raw and zlib) and of a decompress job end the job with
+AXI_RD_ERR and the response's code; the queue goes on. Plain jobs and valid dictionary jobs sit between them on
 the same queues and complete byte for byte.
 
 Expected values come from the model (scoreboard); the test also asserts that the model gives
@@ -25,7 +27,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "cases"))
 import casegen  # noqa: E402
 import dict_cases as dc  # noqa: E402
 from ampenv import AmpBaseTest, regs  # noqa: E402
-from ampmodel.codes import Err, Fmt, Level, Opcode, Status  # noqa: E402
+from ampmodel.codes import FMT_CODE_LZ4, Err, Fmt, Level, Opcode, Status  # noqa: E402
 from compress_jobs import JobFactory  # noqa: E402
 from dict_jobs import DictJobs  # noqa: E402
 from inflate_jobs import wait_cycles  # noqa: E402
@@ -72,7 +74,10 @@ class TbDictInvalid(AmpBaseTest):
             out.append((mk(dict_addr=1 << 63), Err.RSVD_NONZERO))
             out.append((mk(Fmt.GZIP, dict_addr=1 << 50, dict_len=0), Err.RSVD_NONZERO))
             out.append((mk(rsvd_hi=1, **dct, dict_len=10), Err.RSVD_NONZERO))
-            out.append((mk(fmt=3, **dct, dict_len=10), Err.BAD_FORMAT))
+            out.append((mk(fmt=1, fmt_hi=1, **dct, dict_len=10), Err.BAD_FORMAT))
+            out.append((mk(fmt=1, fmt_hi=1, **dct, dict_len=0), Err.BAD_FORMAT))
+        out.append((comp(fmt=FMT_CODE_LZ4, **dct, dict_len=10), Err.BAD_FORMAT))
+        out.append((decomp(fmt=FMT_CODE_LZ4, **dct, dict_len=10), Err.LZ4_OPTION))
         out.append((decomp(**dct, dict_len=100, flag_first=0), Err.BAD_DICT))
         out.append((decomp(Fmt.GZIP, **dct, dict_len=100, flag_first=0), Err.DICT_GZIP))
         out.append((decomp(Fmt.RAW, **dct, dict_len=100, flag_first=0, flag_last=1),

@@ -3,7 +3,9 @@
 The host memory holds READY low on AW, W and AR and inserts VALID gaps on R and B at random
 (about a third of the cycles), answers reads after 40 to 100 core cycles and writes after 20 to
 60, out of order across IDs, while the AXI4-Lite manager also stalls at random. Several queues
-post NOPs (MSI on or off per job) and invalid descriptors, with record addresses aligned and
+post NOPs (MSI on or off per job) and invalid descriptors (an invalid format code, reserved
+control bits, a bad opcode, a stateful LZ4 DECOMPRESS: the model's validation gives each its
+code), with record addresses aligned and
 unaligned to 64 bytes (a record that straddles bus words and bursts). Checks: every record
 against the model in per-queue order, every MSI after its record's B response with the right
 data, descriptor reads inside the rings and writes inside the record and MSI words (access
@@ -15,6 +17,10 @@ import random
 import cocotb
 import pyuvm
 from ampenv import AmpBaseTest
+from ampmodel.codes import FMT_CODE_LZ4, Opcode, Status
+
+# Invalid variants of a NOP (formats page, "Descriptor validation").
+INVALID_KINDS = ("format", "reserved", "opcode", "lz4_stateful")
 
 
 @pyuvm.test()
@@ -35,12 +41,28 @@ class TbDmaBackpressure(AmpBaseTest):
                 off = rng.choice((0, 0, 8, 36, 60))
                 x = d.nop(qs, irq=rng.random() < 0.6, cmpl_offset=off)
                 if rng.random() < 0.25:
-                    # invalid: reserved bits, bad format or a bad opcode
-                    x = x.copy(opcode=rng.choice((1, 2, 9)), fmt=3)
+                    x = self.invalid(x, rng)
                 descs.append(x)
             await d.post(qs, descs)
             left -= k
             await self.clocks.core_wait(rng.randrange(0, 60))
+
+    def invalid(self, x, rng):
+        """``x`` made invalid: format code 5 to 7 (check 4), control bits 15:14 (check 2), a bad
+        opcode (check 1) or an LZ4 DECOMPRESS without ``flag_first`` (check 12)."""
+        kind = rng.choice(INVALID_KINDS)
+        op = rng.choice((Opcode.COMPRESS, Opcode.DECOMPRESS))
+        if kind == "format":
+            x = x.copy(opcode=op, fmt=rng.choice((1, 2, 3)), fmt_hi=1)
+        elif kind == "reserved":
+            x = x.copy(opcode=op, rsvd_lo=rng.choice((1, 2, 3)))
+        elif kind == "opcode":
+            x = x.copy(opcode=9, fmt=FMT_CODE_LZ4)
+        else:
+            x = x.copy(opcode=Opcode.DECOMPRESS, fmt=FMT_CODE_LZ4, flag_last=1)
+        st, _ = x.validate(self.cfg)
+        assert st == Status.INVALID_DESC, f"test construction: model finds {x} valid"
+        return x
 
     async def body(self):
         d = self.drv
