@@ -10,8 +10,8 @@ address); ``flag_dict`` with an invalid format code (5, BAD_FORMAT, check 4, bef
 dictionary checks) and with LZ4 (COMPRESS: BAD_FORMAT, as this release builds no LZ4 encoder;
 DECOMPRESS: LZ4_OPTION, check 12); a NOP with dictionary fields (valid). Read errors: SLVERR
 and DECERR on D's read of a compress job (raw and zlib) and of a decompress job end the job with
-AXI_RD_ERR and the response's code; the queue goes on. Plain jobs and valid dictionary jobs sit between them on
-the same queues and complete byte for byte.
+AXI_RD_ERR and the response's code; the queue goes on. Plain jobs and valid dictionary jobs sit
+between them on the same queues and complete byte for byte.
 
 Expected values come from the model (scoreboard); the test also asserts that the model gives
 each case the code it is written for.
