@@ -96,7 +96,10 @@ def test_validate_dict_checks(op):
         (good.copy(dict_len=0), Err.BAD_DICT),
         (good.copy(dict_len=DICT_MAX + 1), Err.BAD_DICT),
         (good.copy(dict_len=0xFFFF), Err.BAD_DICT),
-        (good.copy(fmt=3), Err.BAD_FORMAT),
+        (good.copy(fmt=1, fmt_hi=1), Err.BAD_FORMAT),  # format code 5
+        (good.copy(fmt=0, fmt_hi=1), Err.BAD_FORMAT),  # Zstandard: not built (check 4)
+        # LZ4: COMPRESS is not built (check 4); DECOMPRESS with a dictionary is check 12
+        (good.copy(fmt=3), Err.BAD_FORMAT if op == Opcode.COMPRESS else Err.LZ4_OPTION),
         (good.copy(flag_gather=1, gather_cnt=0, dict_len=0), Err.BAD_GATHER),
         (good.copy(dict_addr=1 << 50, fmt=Fmt.GZIP), Err.BAD_ADDRESS),
     ]

@@ -209,7 +209,7 @@ class TbLz4Inflate(AmpBaseTest):
         cases.append(c)
         c = L.lz4_job(jobs, qs, vs, L.Lz4Expect(Status.INVALID_DESC, Err.BAD_FORMAT, 0, 0, 0, 0,
                                                 None), name="zstd_format")
-        c.desc = c.desc.copy(fmt=0, rsvd_lo=1)  # format code 4: fmt_hi (bit 13) set
+        c.desc = c.desc.copy(fmt=0, fmt_hi=1)  # format code 4: fmt_hi (bit 13) set
         c.queue = qs
         cases.append(c)
         c = jobs.compress(qs, plain, fmt=L.FMT_LZ4, cap=1024, name="lz4_compress")
