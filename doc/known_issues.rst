@@ -36,8 +36,10 @@ Features not built
   (the read DMA's far-history port per inflate lane, the write DMA's durable offset, the
   decode-ahead command queue and its checker) is specified on the inflate lane and write DMA
   pages and not built; LZ4 COMPRESS and every Zstandard job are ``BAD_FORMAT`` at validation.
-  The reference model does not decode LZ4 yet: the LZ4 tests take their expected records from
-  the ``lz4`` package and ``zlib.crc32``. Preset
+  The reference model predicts LZ4 DECOMPRESS jobs (``job.expected_result`` through its LZ4
+  block decoder, with this release's 32 KiB history), but ``tb_lz4_inflate`` and
+  ``tb_lz4_far`` still replace its prediction by records set from the ``lz4`` package and
+  ``zlib.crc32`` (``lz4_jobs.set_expected``). Preset
 - The conveyor's three decisions are specified but not built in this tree: prime forwarding
   (segment unit page, "Throughput and the segment conveyor", *Prime forwarding*), the table
   builder within 400 cycles and one table per 512 (table builder page), the block taper and the
@@ -222,18 +224,6 @@ failure.
   32 KiB ends its job with ``UNSUPPORTED`` / ``LZ4_OFFSET_FAR`` instead of the data (above; on
   bring-up its first batch gives six records with status 0x02; server not run).
 
-- ``tb_invalid_desc`` (both configurations), ``tb_compress_invalid`` and ``tb_dma_backpressure``
-  (both), ``tb_dict_invalid`` (server): their invalid descriptors and the model's validation
-  (``Descriptor.validate``) predate the formats page's format code (``fmt_hi``, bit 13, out of
-  the former reserved bits) and its checks 4 and 12, which the queue manager implements: a
-  DECOMPRESS with ``fmt`` 3 is now an LZ4 job (``tb_invalid_desc`` on bring-up: its job reads
-  a source outside every readable region, 8 errors), ``rsvd_lo = 1`` sets ``fmt_hi``
-  (format code 4, ``BAD_FORMAT``, not ``RSVD_NONZERO``: ``tb_compress_invalid`` on bring-up),
-  an LZ4 DECOMPRESS without ``flag_first`` or with ``flag_dict`` is ``LZ4_OPTION`` (not
-  ``BAD_FORMAT``: ``tb_dma_backpressure`` on bring-up, err 0x0C where 0x02 is expected). The
-  tests and the model's validation follow the page once the model's LZ4 part is written. Run on
-  bring-up only; the server runs and ``tb_dict_invalid`` on server are read from their
-  descriptors, not run.
 - ``tb_dict_compress`` (bring-up): fails since prime forwarding and ``2 * NUM_CLANES`` job slots
   (segment unit page); it passed before them. The encoder's table-credit checker
   (``amp_enc_htb_chk``, ``a_held_max``: at most two table results held) fires on lane 1 at
