@@ -36,8 +36,10 @@ Features not built
   (the read DMA's far-history port per inflate lane, the write DMA's durable offset, the
   decode-ahead command queue and its checker) is specified on the inflate lane and write DMA
   pages and not built; LZ4 COMPRESS and every Zstandard job are ``BAD_FORMAT`` at validation.
-  The reference model does not decode LZ4 yet: the LZ4 tests take their expected records from
-  the ``lz4`` package and ``zlib.crc32``. Preset
+  The reference model predicts LZ4 DECOMPRESS jobs (``job.expected_result`` through its LZ4
+  block decoder, with this release's 32 KiB history), but ``tb_lz4_inflate`` and
+  ``tb_lz4_far`` still replace its prediction by records set from the ``lz4`` package and
+  ``zlib.crc32`` (``lz4_jobs.set_expected``). Preset
 - The conveyor's three decisions are specified but not built in this tree: prime forwarding
   (segment unit page, "Throughput and the segment conveyor", *Prime forwarding*), the table
   builder within 400 cycles and one table per 512 (table builder page), the block taper and the
@@ -232,6 +234,14 @@ failure.
   tests and the model's validation follow the page once the model's LZ4 part is written. Run on
   bring-up only; the server runs and ``tb_dict_invalid`` on server are read from their
   descriptors, not run.
+- ``tb_dict_compress`` (bring-up): fails since prime forwarding and ``2 * NUM_CLANES`` job slots
+  (segment unit page); it passed before them. The encoder's table-credit checker
+  (``amp_enc_htb_chk``, ``a_held_max``: at most two table results held) fires on lane 1 at
+  66,131 ns of the run. With four job slots on bring-up up to four of the test's small jobs of
+  mixed Huffman modes run at once and one lane holds two jobs' segments, which the two slots
+  before did not allow as often. Not analysed: whether the encoder's credit or the checker's
+  count of releases across two jobs' segments is wrong is not known; the server run was not
+  made.
 
 Sign-off checks not run
 -----------------------
