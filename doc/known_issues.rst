@@ -59,15 +59,16 @@ other builds beside it) or ended by the out-of-memory killer (52 minutes, 12.9 G
 started since. Unit by unit (synthesis page, "Unit runs"; ``AMP_UNIT=<unit>`` of ``make
 synth``'s script), setup at the slow corner before placement, raw / buffered:
 
-  - the inflate lane fails, third attempt: -78.9 ps on 48 end points raw, -253.0 ps on 62
-    buffered (bit count and its bits-present flags now registers formed from the next count;
-    -558.0 / -889.8 ps on 580 / 693 end points before, -112.0 ps on 57 before the consumption-
-    path changes). Every failing path starts at the window head ``u_bitrd/head_q``: the
-    dynamic header decoder's code-length symbol match and consumption, the decoder's OR of the
-    consumptions and the window's late shift (raw), and in the buffered view also into the
-    decoder's state and step flops (-129.3 ps) and the count (-38.4 ps). The next cut, in
-    ``amp_ilane_dhdr`` (the code-length symbol and its length from a 128-entry table indexed by
-    the next 7 bits, or a cycle after the match), is not built.
+  - the inflate lane meets it raw and fails buffered, fourth attempt (the dynamic header's
+    code-length symbol in two cycles, match then take, one cycle more per code-length
+    symbol; ``AMP_UNIT=ilane NUM_CORES=2 syn/run_synth.sh``, commit b033aa0): +52.6 ps raw
+    with no failing end point, -138.6 ps on 52 end points buffered (-78.9 / -253.0 ps on 48 /
+    62 before it, through the header decoder's match). Every failing path now starts at the
+    window head ``u_bitrd/head_q`` and runs through the symbol loop: the loop-table read, the
+    loop's selection and consumption, the decoder's OR of the consumptions and the window's
+    late shift (the head itself, 48), and the loop's step into three decoder flops (-79.2 ps)
+    and the end flag (-2.6 ps). The next cut (the loop's second code taken off the late shift
+    by a one-hot select of heads shifted per candidate offset) is not built.
   - the segment unit meets it: +656.1 / +426.6 ps (the conveyor and the holding buffer in eight
     address groups; -3,290.2 ps raw before them); the match lane +767.7 / +676.5 ps with level
     best, synthesized before its last change (the assembler's held bytes-left field at level

@@ -200,7 +200,7 @@ unit        cells    macros  raw worst slack   raw       buffered worst slack, f
 ``seg``     244,807  640     +656.1 ps         0         +426.6 ps, 0
 ``dbg``     263,765  4       +585.2 ps         0         +328.1 ps, 0
 ``htb``     462,276  12      +662.4 ps         0         +446.0 ps, 0
-``ilane``   322,228  51      -78.9 ps          48        -253.0 ps, 62
+``ilane``   328,085  51      +52.6 ps          0         -138.6 ps, 52
 ==========  =======  ======  ================  ========  ===================================
 
 Table builder (``AMP_UNIT=htb``, commit b64823f, the sorter array packed): Yosys was ended by
@@ -262,52 +262,71 @@ slow edges but no buffers. Neither view has wire loads.
 
 The inflate lane row is the lane's own unit run at commit 78d4d76 with the same command (build
 folder of its own), before and after its loop pipeline in the inflate lane page ("Pipeline and
-timing"): 195,311 cells and -1,132.6 ps with 10,044 failing end points at 0ec856f, -328.1 ps
-(265) at a48e7c0, -112.0 ps (57: the framing parser's state, the bit count and the window head
-register, from the window head through the decoder's step logic) at 78d4d76; its buffered view
-was not run. The lane's timing changes against those end points and its history in 16-byte
-rows (inflate lane page) came later; their run at commit 44a9c2f
-(``AMP_UNIT=ilane NUM_CORES=2 syn/run_synth.sh build/synth/ilane`` on a copy of the tree,
-started 2026-12-19 21:51, the flow's synthesis 1 h 28 min of Yosys at 0.9 GB on a machine with
-a load average near 30): 327,087 cells in the lane (2,412 in the boundary registers), 51
-macros (417,792 macro bits, as the wrapper rule gives, *Storage*). Raw view: worst slack
--558.0 ps, 580 failing end points, every one from the bit reader's count ``u_bitrd/vcnt_q``:
-the window head register ``head_q`` (48, worst -558.0 ps, 56 levels), the bit buffer ``bb_q``
-(254, -414.5 ps), the count itself (5, -372.6 ps), the input buffer's registers ``u_inbuf``
-(266, -183.9 ps), the lane's ``state_q`` (-148.7 ps) and one boundary register (575 end points
-listed by the failing-path search of ``syn/sta.tcl``, 580 by its count). The worst path: the
+timing"): 195,311 cells and -1,132.6 ps with 10,044 failing end points at 0ec856f, -328.1 ps (265)
+at a48e7c0, -112.0 ps (57: the framing parser's state, the bit count and the window head register,
+from the window head through the decoder's step logic) at 78d4d76; its buffered view was not run.
+The lane's timing changes against those end points and its history in 16-byte rows (inflate lane
+page) came later; their run at commit 44a9c2f (``AMP_UNIT=ilane NUM_CORES=2 syn/run_synth.sh
+build/synth/ilane`` on a copy of the tree, started 2026-12-19 21:51, the flow's synthesis 1 h 28 min
+of Yosys at 0.9 GB on a machine with a load average near 30): 327,087 cells in the lane (2,412 in
+the boundary registers), 51 macros (417,792 macro bits, as the wrapper rule gives, *Storage*). Raw
+view: worst slack -558.0 ps, 580 failing end points, every one from the bit reader's count
+``u_bitrd/vcnt_q``: the window head register ``head_q`` (48, worst -558.0 ps, 56 levels), the bit
+buffer ``bb_q`` (254, -414.5 ps), the count itself (5, -372.6 ps), the input buffer's registers
+``u_inbuf`` (266, -183.9 ps), the lane's ``state_q`` (-148.7 ps) and one boundary register (575 end
+points listed by the failing-path search of ``syn/sta.tcl``, 580 by its count). The worst path: the
 count's compare with the bits a step needs (a carry chain, to 631 ps), the decoder's step and
-consumption (``u_dec``, to 1,178 ps), then the bit buffer's shift select and multiplexers. Of
-the 57 end points of 78d4d76 the framing parser's state and the decoder's flops no longer fail;
-the window head and the bit count still do, now from the count's compare. The fix belongs to the lane: the bits-present decisions taken from
-registered compares of the count (formed from the count's next value in the cycle before), so
-that the decoder's gating starts at a flop; not built. Buffered view: -889.8 ps, 693 failing
-end points: the same groups from ``vcnt_q`` (75 levels with the buffers; the input buffer's
-registers -425.0 ps) and 115 from the window head ``head_q`` to the decoder's end record
-``rec_q`` and state flops (worst -89.4 ps, 51 levels). The paths fail in both views, so they
-have too much logic for the cycle, not only unbuffered nets. Whole command 1 h 36 min of wall
-time, 1.8 GB at the peak. The row above is the run of commit 24e92ab, after the bits-present
-decisions were made registers (inflate lane page, "Pipeline and timing": the count ``bcnt_q``
-and its flags formed in the cycle before, the bit buffer's shifts by registered amounts, the
-end record's offset after its capture), with the same command in a build folder of its own
-(``AMP_UNIT=ilane NUM_CORES=2 make synth`` on a copy of the tree, started 2026-12-20 01:45,
-the flow's synthesis 1 h 32 min of Yosys at 0.9 GB, load average 27 to 37): 322,228 cells in
-the lane (2,412 in the boundary registers), 51 macros (417,792 macro bits). Raw view: worst
-slack -78.9 ps, 48 failing end points, all the window head ``head_q`` to itself (45 levels):
-the dynamic header decoder's code-length symbol match and its consumption (``u_dhdr``, to
-1,328 ps), the decoder's join of the consumptions (to 1,499 ps), then the late shift's select
-buffers and multiplexers (to 2,054 ps); the count register and its flags meet it (+29.6 ps
-and more), the bit buffer, the input buffer and the lane's state no longer fail. Buffered
-view: -253.0 ps, 62 failing end points, all from ``head_q``: ``head_q`` itself (48, 59 levels),
-decoder flops (state, step and end flags, 8, worst -129.3 ps), the count and its flag (4,
--38.4 ps) and the end record (2, -15.6 ps). Whole command 1 h 44 min of wall time, 1.8 GB at
-the peak. The next cut is the dynamic header's consumption: the code-length symbol and its
-length read from a table indexed by the next 7 bits (filled once per header after the
-code-length code, like the loop tables), or its consumption a cycle after the match (one
-cycle more per code-length symbol); neither is built. The match lane row is still the run of
-0ec856f: the lane with 2W priming (the 16-offset bank arbitration, the 16:1 stored-byte select)
-has not been synthesized. The encoder and queue
-manager rows are runs of commits 4c32649 and cd7adb6, after the changes named in their sections.
+consumption (``u_dec``, to 1,178 ps), then the bit buffer's shift select and multiplexers. Of the 57
+end points of 78d4d76 the framing parser's state and the decoder's flops no longer fail; the window
+head and the bit count still do, now from the count's compare. The fix belongs to the lane: the
+bits-present decisions taken from registered compares of the count (formed from the count's next
+value in the cycle before), so that the decoder's gating starts at a flop; not built. Buffered view:
+-889.8 ps, 693 failing end points: the same groups from ``vcnt_q`` (75 levels with the buffers; the
+input buffer's registers -425.0 ps) and 115 from the window head ``head_q`` to the decoder's end
+record ``rec_q`` and state flops (worst -89.4 ps, 51 levels). The paths fail in both views, so they
+have too much logic for the cycle, not only unbuffered nets. Whole command 1 h 36 min of wall time,
+1.8 GB at the peak. The row above is the run of commit 24e92ab, after the bits-present decisions
+were made registers (inflate lane page, "Pipeline and timing": the count ``bcnt_q`` and its flags
+formed in the cycle before, the bit buffer's shifts by registered amounts, the end record's offset
+after its capture), with the same command in a build folder of its own (``AMP_UNIT=ilane NUM_CORES=2
+make synth`` on a copy of the tree, started 2026-12-20 01:45, the flow's synthesis 1 h 32 min of
+Yosys at 0.9 GB, load average 27 to 37): 322,228 cells in the lane (2,412 in the boundary
+registers), 51 macros (417,792 macro bits). Raw view: worst slack -78.9 ps, 48 failing end points,
+all the window head ``head_q`` to itself (45 levels): the dynamic header decoder's code-length
+symbol match and its consumption (``u_dhdr``, to 1,328 ps), the decoder's join of the consumptions
+(to 1,499 ps), then the late shift's select buffers and multiplexers (to 2,054 ps); the count
+register and its flags meet it (+29.6 ps and more), the bit buffer, the input buffer and the lane's
+state no longer fail. Buffered view: -253.0 ps, 62 failing end points, all from ``head_q``:
+``head_q`` itself (48, 59 levels), decoder flops (state, step and end flags, 8, worst -129.3 ps),
+the count and its flag (4, -38.4 ps) and the end record (2, -15.6 ps). Whole command 1 h 44 min of
+wall time, 1.8 GB at the peak. The row above is the run of commit b033aa0, the dynamic header's
+code-length symbol in two cycles (inflate lane page, "Dynamic header": the match registers the
+symbol's decision, the take consumes it a cycle later), with the same command (``AMP_UNIT=ilane
+NUM_CORES=2 syn/run_synth.sh build/synth_ilane`` in the tree, under ``/usr/bin/time -v``, started
+2026-12-20 09:12, ended 10:21; the flow's synthesis 1 h 1 min of Yosys at 0.85 GB, its own log; load
+average 40 to 65 at the start). A first start of the same command at 07:59 ended after 1 h 12 min
+with Yosys reporting "ABC failed with status F" in the mapping of the lookup tables
+(``amp_ilane_lut``), while the machine's memory was used up by other builds (162 MB free); no
+netlist, not analysed further. 328,085 cells in the lane (2,412 in the boundary registers), 51
+macros (417,792 macro bits). Raw view: worst slack +52.6 ps, no failing end point; the worst path
+the window head ``head_q`` to itself (48 end points, 43 levels) through the symbol loop: the
+loop-table read in ``u_lut`` (to 758 ps), the loop's selection, step and consumption (``u_loop``, to
+1,363 ps), the decoder's OR of the consumptions (to 1,402 ps), then the window's late shift.
+Buffered view: -138.6 ps, 52 failing end points, all from ``head_q`` through the symbol loop:
+``head_q`` itself (48, 58 levels: the table read to 772 ps, the loop to 1,442 ps, the OR to 1,467
+ps, then the late shift's select buffer trees and multiplexers to 2,117 ps), three decoder flops
+that Yosys renamed (worst -79.2 ps, 56 levels, through the loop's step into the decoder's next-state
+logic) and the end flag ``end_pend_q`` (-2.6 ps); the count and its flags now meet it (+17.1 ps and
+more); no end point of the dynamic header decoder is among the 2,000 worst end points the report
+lists, and the paths that start at its registers (its code-length code lengths, to the decoder's end
+record) have +336.9 ps. Whole command 1 h 10 min of wall time, 1.8 GB at the peak (``/usr/bin/time
+-v``). The next cut is the symbol loop's second code off the late shift: the window head shifted by
+each candidate's ``p + t`` formed per offset beside the table reads and one of them selected by
+``e0.t`` (a one-hot select of precomputed shifts), and the loop's step into the decoder's state
+taken from fewer levels; not built. The match lane row is still the run of 0ec856f: the lane with 2W
+priming (the 16-offset bank arbitration, the 16:1 stored-byte select) has not been synthesized. The
+encoder and queue manager rows are runs of commits 4c32649 and cd7adb6, after the changes named in
+their sections.
 
 Register unit (``AMP_UNIT=csr``, commit b64823f; both clocks):
 

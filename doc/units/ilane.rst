@@ -800,8 +800,14 @@ last beat, 6.28 B/cycle; literals 2.00; runs 13.76; stored 8,201 cycles, 15.98 B
   cycles, the match and the take (section "Dynamic header"), so that the consumption, the
   store write, ``done`` and the error of a code-length symbol start at the header decoder's
   decision registers; the symbol match ends in those registers. One cycle more per
-  code-length symbol; no other step changes. Unit synthesis of this pipeline: see the
-  synthesis page, the inflate lane's paragraph.
+  code-length symbol; no other step changes. Measured by unit synthesis (commit b033aa0;
+  synthesis page): 328,085 cells in the lane; raw worst slack +52.6 ps, no failing end
+  point; buffered -138.6 ps, 52 failing end points, all from the window head through the
+  symbol loop (the loop-table read, the selection and the consumption, the OR of the
+  consumptions, the late shift; 48 in the head itself, 3 decoder flops at -79.2 ps and the
+  end flag at -2.6 ps). No path through the header decoder's match is among them. The next
+  cut: the loop's second code taken off the late shift (the window head shifted by each
+  candidate's ``p + t`` beside the table reads, one selected by ``e0.t``); not built.
 
 The dynamic header's take cycle (section "Dynamic header") adds one cycle per code-length symbol,
 outside the symbol loop. Three of the changes above add a cycle of latency where there was none;
@@ -905,10 +911,10 @@ Limits of this release
 - The history load's rate was stated from the construction, not yet measured.
 - The unit bench does not drive ``job_abort_i``, ``halt`` or ``dbg`` (its wrapper holds them
   idle); abort, halt and debug reads are exercised only by top-level tests.
-- Timing at 2,000 ps is not shown: the last unit synthesis (-112.0 ps on 57 end points,
-  before placement; above, "Pipeline and timing") predates the bit reader's count register,
-  the two-part late shift, the registered trailer start and the history rows, and the lane
-  has not been synthesized since; the buffered view was never run.
+- Timing at 2,000 ps is met only in the raw view: the last unit synthesis (commit b033aa0,
+  before placement; above, "Pipeline and timing", and the synthesis page) gives +52.6 ps raw
+  and -138.6 ps on 52 end points buffered, all from the window head through the symbol loop
+  into the late shift and the decoder's next state.
 - The 11 and 16 loop-table read ports cost about 126,000 cells (the lane grew from 195,311 to
   330,506 cells with the bit reader's registers).
 - For ``OUTPUT_OVERFLOW`` and AXI errors ``bytes_consumed`` is the decoder's position when the
