@@ -32,6 +32,7 @@ class Err(IntEnum):
     BAD_GATHER = 0x09
     BAD_DICT = 0x0A
     DICT_GZIP = 0x0B
+    ZSTD_OPTION = 0x0D  # check 13: a Zstandard job with a dictionary or not a whole stream
     # Status.UNSUPPORTED
     UNSUP_HUFF = 0x10
     UNSUP_DYN_BLOCK = 0x11
@@ -62,6 +63,19 @@ class Err(IntEnum):
     DICT_MISMATCH = 0x3F
     # Status.ABORTED
     ABORTED = 0x40
+    # Status.DATA_ERR (Zstandard; formats page, "Zstandard errors and offsets")
+    ZSTD_MAGIC = 0x60
+    ZSTD_RESERVED = 0x61
+    ZSTD_DICT_ID = 0x62
+    ZSTD_WINDOW = 0x63
+    ZSTD_BLOCK_SIZE = 0x64
+    ZSTD_FSE = 0x65
+    ZSTD_HUFFMAN = 0x66
+    ZSTD_BITSTREAM = 0x67
+    ZSTD_OFFSET = 0x68
+    ZSTD_LIT_COUNT = 0x69
+    ZSTD_CONTENT_SIZE = 0x6A
+    ZSTD_CHECKSUM = 0x6B
 
 
 class Opcode(IntEnum):
@@ -78,6 +92,7 @@ class Fmt(IntEnum):
     RAW = 0
     ZLIB = 1
     GZIP = 2
+    ZSTD = 4  # with fmt_hi (descriptor bit 13): fmt 0 and fmt_hi 1
 
 
 class Level(IntEnum):

@@ -22,6 +22,10 @@ gives the code:
 10. ``flag_dict`` with ``fmt`` gzip: DICT_GZIP.
 11. ``flag_dict`` with ``dict_len`` 0 or above 32768, or with DECOMPRESS and ``flag_first``
     clear: BAD_DICT.
+13. Zstandard (format code 4: ``fmt`` 0 with ``fmt_hi``, descriptor bit 13, which is bit 0
+    of ``rsvd_lo`` here): ``flag_dict``, or ``flag_first`` or ``flag_last`` clear:
+    ZSTD_OPTION. With ``fmt_hi`` set, check 2 ignores that bit and check 4 accepts code 4
+    with DECOMPRESS only (``_validate_fmt_hi``).
 
 Fields irrelevant to the opcode are ignored: level, huff, lanes and prime for DECOMPRESS; the
 first/last flags for COMPRESS; gather_cnt when flag_gather is clear. The
@@ -79,6 +83,12 @@ DESC_LAYOUT = (
 )
 
 DICT_LEN_BITS = 16  # dict_len: the low 16 bits of the former reserved bytes 54..63
+FMT_HI_BIT = 1  # bit 0 of rsvd_lo is descriptor bit 13, fmt_hi (formats page)
+
+
+def format_code(desc) -> int:
+    """The format code ``{fmt_hi, fmt}`` (formats page, descriptor word 0)."""
+    return desc.fmt | (desc.rsvd_lo & FMT_HI_BIT) << 2
 
 
 def _legacy(values: dict) -> dict:
@@ -144,6 +154,8 @@ class Descriptor:
             return invalid, Err.BAD_OPCODE
         if self.opcode == Opcode.NOP:
             return Status.OK, Err.NONE
+        if self.rsvd_lo & FMT_HI_BIT:
+            return self._validate_fmt_hi()
         if self.rsvd_hi or self.rsvd_lo:
             return invalid, Err.RSVD_NONZERO
         if not self.flag_dict and (self.dict_len or self.dict_addr):
@@ -173,6 +185,22 @@ class Descriptor:
         if self.flag_dict and (not 1 <= self.dict_len <= DICT_MAX or
                                (self.opcode == Opcode.DECOMPRESS and not self.flag_first)):
             return invalid, Err.BAD_DICT
+        return Status.OK, Err.NONE
+
+    def _validate_fmt_hi(self) -> Tuple[Status, Err]:
+        """Checks 2 to 13 of a descriptor with ``fmt_hi`` set (format codes 4 to 7): checks
+        2 and 3 as for any format, then 4 (only code 4, Zstandard, with DECOMPRESS), 9 and
+        11 as for any decompress job (5 to 8 are COMPRESS checks, 10 is gzip's), then 13."""
+        invalid = Status.INVALID_DESC
+        _, err = self.copy(rsvd_lo=self.rsvd_lo & ~FMT_HI_BIT, fmt=Fmt.RAW).validate()
+        if err in (Err.RSVD_NONZERO, Err.BAD_ADDRESS):
+            return invalid, err
+        if format_code(self) != Fmt.ZSTD or self.opcode != Opcode.DECOMPRESS:
+            return invalid, Err.BAD_FORMAT
+        if err in (Err.BAD_GATHER, Err.BAD_DICT):
+            return invalid, err
+        if self.flag_dict or not self.flag_first or not self.flag_last:
+            return invalid, Err.ZSTD_OPTION
         return Status.OK, Err.NONE
 
     def copy(self, **changes) -> "Descriptor":
