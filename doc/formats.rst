@@ -201,6 +201,146 @@ definition; each section of the unit pages that builds them refers to this one.
   block or sequence; output past ``dst_cap`` ends the job with ``OUTPUT_OVERFLOW`` as for
   Deflate.
 
+Zstandard errors and offsets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A Zstandard job (format 4) decodes its source as a sequence of frames ("Zstandard Compression
+Format", sections "Zstandard frames", "Skippable frames", "Blocks", "Compressed Blocks",
+"Sequence Execution", "Entropy Encoding"). The reference model is ``dv/model/ampmodel/zstd.py``
+(with ``zstd_fse.py`` and ``xxh64.py``); its self-tests are ``dv/model/tests/test_model_zstd.py``.
+
+Scope. The source holds one or more frames back to back, each a Zstandard frame (magic
+``0xFD2FB528``) or a skippable frame (magic ``0x184D2A50`` to ``0x184D2A5F``, a 4-byte size,
+that many bytes, skipped; it produces no output). An empty source, or bytes after the last
+frame that do not start another frame, are errors (below). Each frame starts afresh: its
+repeat offsets are 1, 4 and 8, and it has no Huffman table and no FSE tables for
+``Treeless_Literals_Block`` and ``Repeat_Mode`` until one of its own blocks defines them; a
+match reaches only into its own frame's output. ``Window_Size`` is given by the window
+descriptor, or, with ``Single_Segment_flag``, is ``Frame_Content_Size``; ``Block_Maximum_Size``
+is the smaller of ``Window_Size`` and 128 KiB and limits both a block's ``Block_Size`` and its
+decoded size. Offset codes up to 31 are accepted in tables; the offsets they give are bounded
+by the window (below). Blocks are raw, RLE or compressed; literals raw, RLE, Huffman-coded
+with a direct or an FSE-coded weight description, or treeless (the frame's last Huffman
+table), in one or four streams; the sequence tables of literal lengths, offsets and match
+lengths are predefined, RLE, FSE-coded or repeated. The ``Unused_bit`` of the frame header
+descriptor is not interpreted.
+
+Bit offsets. ``err_bit_offset`` counts from bit 0 of the job's first source byte: bit ``b``
+(0 = least significant) of source byte ``n`` is offset ``8n + b``. A field read forward is
+reported at its own first (least significant) bit. A backward bitstream (a Huffman literals
+stream, the FSE-coded Huffman weights, the sequences bitstream) is reported at its first
+bit, ``8 x`` the source offset of its lowest byte, whatever was wrong inside it; a stream's
+lowest byte is the one that ends its reading.
+
+Order. The decoder reads fields in stream order, and the first field found bad ends the job
+with status ``DATA_ERR`` and its code; no later condition is looked at. Within a compressed
+block the order is: literals section header (``Regenerated_Size``, ``Compressed_Size``, the
+four streams' literal count); Huffman tree description; the literals streams,
+one after another, each decoded for its literal count and then checked for its end; sequences
+section header; ``Symbol_Compression_Modes``; the tables in the order literal lengths,
+offsets, match lengths; then sequence by sequence: its extra bits and state updates, then its
+execution (literal count, block size, capacity for the literals; offset, block size, capacity
+for the match); after the last sequence the bitstream's end; then the literals left after the
+last sequence, which are output (leftover literals are not an error). At a frame's end:
+content size, then content checksum. Output past ``dst_cap`` is found when a block, a
+literal run or a match would write it; it ends the job with ``OUTPUT_OVERFLOW`` /
+``OUTPUT_FULL``, offset 0, exactly ``dst_cap`` bytes written (as for Deflate) and
+``bytes_consumed`` not defined.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - code
+     - condition
+     - ``err_bit_offset``
+   * - ``ZSTD_MAGIC`` (0x60)
+     - a frame's first four bytes are neither Zstandard's magic nor a skippable frame's
+     - the magic's first bit
+   * - ``ZSTD_RESERVED`` (0x61)
+     - ``Reserved_bit`` (bit 3) of the frame header descriptor set; ``Block_Type`` 3;
+       bits 1:0 of ``Symbol_Compression_Modes`` not zero (the literals section header has no
+       reserved values)
+     - the bit itself (descriptor bit 3); ``Block_Type``'s first bit (header bit 1); the
+       modes byte's bit 0
+   * - ``ZSTD_DICT_ID`` (0x62)
+     - ``Dictionary_ID`` present and not zero (a zero ID is no dictionary)
+     - the field's first bit
+   * - ``ZSTD_WINDOW`` (0x63)
+     - ``Window_Size`` above 8 MiB (8,388,608): from the window descriptor, or
+       ``Frame_Content_Size`` above 8 MiB with ``Single_Segment_flag``
+     - the window descriptor's first bit, or the content size field's
+   * - ``ZSTD_BLOCK_SIZE`` (0x64)
+     - ``Block_Size`` above ``Block_Maximum_Size``; a literals ``Regenerated_Size`` above it;
+       a compressed block whose decoded size would pass it; a section of a compressed block
+       that does not fit in ``Block_Size`` (literals section header, raw or RLE literals,
+       sequences section header, an RLE symbol of a table), or bytes left after a sequences
+       section of zero sequences; a literals ``Compressed_Size`` past the block's end
+     - ``Block_Size``'s first bit (block header bit 3); for ``Regenerated_Size`` and
+       ``Compressed_Size``, that field's first bit
+   * - ``ZSTD_FSE`` (0x65)
+     - an FSE table description (of a sequence table, or of Huffman weights) with
+       ``Accuracy_Log`` above its limit (literal and match lengths 9, offsets 8, weights 6),
+       probabilities that do not sum to ``1 << Accuracy_Log`` by the last symbol of the
+       table's alphabet (a probability above it, a description running past its section),
+       or fewer than two symbols of nonzero probability; an RLE symbol above the alphabet
+       (35, 31, 52); ``Repeat_Mode`` with no table before it in the frame
+     - the description's first bit (its ``Accuracy_Log``); the RLE byte's; for
+       ``Repeat_Mode``, the first bit of that table's 2-bit mode field
+   * - ``ZSTD_HUFFMAN`` (0x66)
+     - a Huffman tree description past the literals' ``Compressed_Size`` (or an FSE-coded
+       one of size 0); more than 255 weights; a weight above 11; weights all zero; a sum
+       that no last weight completes to a power of 2; a tree deeper than 11 bits; fewer
+       than two symbols or no weight 1; a treeless literals block with no Huffman table in
+       the frame; four streams for fewer than 6 literals (the reference library's limit;
+       the format document gives none, and below 6 the fourth stream's count, the size less
+       three times ``(size + 3) / 4``, may be negative)
+     - the description's first bit (its header byte); for treeless literals and four
+       streams of too few literals, the literals section header's first bit
+   * - ``ZSTD_BITSTREAM`` (0x67)
+     - a backward bitstream that is empty or whose last byte is zero (no final 1-bit); a read
+       past its start (initial states, extra bits, state updates, Huffman codes; for the
+       FSE-coded weights only the two initial states, as their end is a read past the start);
+       bits left unread after a literals stream's last literal or after the last sequence; a
+       four-stream jump table past the literals or naming streams past them
+     - the stream's first bit; the jump table's first bit
+   * - ``ZSTD_OFFSET`` (0x68)
+     - an offset of zero (``Repeated_Offset1 - 1`` with literals length 0 and offset value
+       3); an offset above ``Window_Size`` (an offset equal to it is accepted); an offset
+       above the frame's output so far (literals of the sequence included)
+     - the sequences bitstream's first bit
+   * - ``ZSTD_LIT_COUNT`` (0x69)
+     - a sequence's literals length above the literals the section has left
+     - the sequences bitstream's first bit
+   * - ``ZSTD_CONTENT_SIZE`` (0x6A)
+     - ``Frame_Content_Size`` present and other than the frame's output, checked after the
+       frame's last block
+     - the content size field's first bit
+   * - ``ZSTD_CHECKSUM`` (0x6B)
+     - the frame's ``Content_Checksum`` other than the low 32 bits of the XXH64 (seed 0) of
+       the frame's output
+     - the checksum field's first bit
+   * - ``TRUNCATED`` (0x39)
+     - the source ends inside a frame: a magic, a frame header field, a block header, a
+       block's content (checked from the block header before the content is decoded), a
+       content checksum, a skippable frame's size or content; an empty source
+     - ``8 x src_len`` (the first bit past the source)
+
+Record of a failing job (``DATA_ERR``): ``bytes_consumed`` is the source offset just past the
+last complete unit: a frame header, a block, a content checksum or a skippable frame (for
+``ZSTD_CHECKSUM``, the end of the last block, before the checksum field);
+``bytes_produced`` counts the output of the complete blocks before the failing one (for
+``ZSTD_CONTENT_SIZE`` and ``ZSTD_CHECKSUM``, all of the frame's output) and ``checksum`` is
+the low 32 bits of the XXH64 of those bytes; destination bytes past ``bytes_produced`` (up to
+``dst_cap``) are not defined. A job that completes with ``OK`` has consumed all of
+``src_len``.
+
+The error code table's "literals left over" does not arise: literals left after a block's
+last sequence are the block's last output ("Sequence Execution"); only missing literals are
+``ZSTD_LIT_COUNT``. The window limit is this design's: the ``zstandard`` package's streaming
+decoder keeps more than the window and accepts an offset past it within the frame's output,
+which this decoder rejects.
+
 Completion record (64 bytes)
 ----------------------------
 

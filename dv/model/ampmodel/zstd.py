@@ -24,6 +24,7 @@ SKIP_MAGIC_MAX = 0x184D2A5F
 WINDOW_MAX = 8 << 20  # largest Window_Size a job may name
 BLOCK_MAX = 128 << 10  # Block_Maximum_Size is at most this
 MASK32 = (1 << 32) - 1
+LIT_4_STREAMS_MIN = 6  # fewest literals in four streams (the reference library's limit)
 
 BLOCK_RAW, BLOCK_RLE, BLOCK_COMPRESSED, BLOCK_RESERVED = range(4)
 LIT_RAW, LIT_RLE, LIT_COMPRESSED, LIT_TREELESS = range(4)
@@ -347,6 +348,8 @@ class ZstdDecoder:
         if lend > end:
             raise ZstdError(Err.ZSTD_BLOCK_SIZE, 8 * p + 4 + field_bits, "Compressed_Size "
                             "past the block's end")
+        if streams == 4 and regen < LIT_4_STREAMS_MIN:
+            raise ZstdError(Err.ZSTD_HUFFMAN, 8 * p, "four streams for fewer than 6 literals")
         if ltype == LIT_COMPRESSED:
             fr.huf, used = read_huffman_description(self.src, q, lend)
             self.stats.hit("huf_direct" if self.src[q] >= 128 else "huf_fse")
@@ -370,8 +373,6 @@ class ZstdDecoder:
         if q + s1 + s2 + s3 > lend:
             raise ZstdError(Err.ZSTD_BITSTREAM, jt, "jump table past the literals")
         per = (regen + 3) // 4
-        if 3 * per > regen:
-            raise ZstdError(Err.ZSTD_HUFFMAN, 8 * p, "four streams for fewer than 4 literals")
         bounds = [q, q + s1, q + s1 + s2, q + s1 + s2 + s3, lend]
         counts = [per, per, per, regen - 3 * per]
         out = b"".join(huf.decode(BackBits(self.src, bounds[i], bounds[i + 1]), counts[i])

@@ -308,6 +308,12 @@ def test_err_huffman():
         8 * (B_LIT + 3))
 
 
+def test_err_four_streams_too_short():
+    lh = (2 | 1 << 2 | 5 << 4 | 12 << 14).to_bytes(3, "little")  # 4 streams, 5 literals
+    lits = b"\x80\x10" + bytes([1, 0, 1, 0, 1, 0]) + b"\x80\x80\x80\x80"
+    err(hand_frame([seq_block(lits=lits, lit_hdr=lh)]), Err.ZSTD_HUFFMAN, 8 * B_LIT)
+
+
 def test_err_bitstream():
     err(hand_frame([seq_block(stream=b"\x00")]), Err.ZSTD_BITSTREAM, 8 * B_STREAM)
     err(hand_frame([seq_block(stream=b"\x08")]), Err.ZSTD_BITSTREAM, 8 * B_STREAM)  # 1 left
@@ -321,13 +327,20 @@ def test_err_offset():
     # literals length 0 and Offset_Value 3: Repeated_Offset1 - 1 = 0
     err(hand_frame([seq_block(syms=(0, 1, 1), stream=b"\x03")]), Err.ZSTD_OFFSET,
         8 * B_STREAM)
-    # past the 1 KiB window (but within the output): a raw block of 1100 bytes, then an
-    # offset 1021 + 9 = 1030
-    body = b"\x00\x01\x54" + bytes([0, 10, 1]) + (1 << 10 | 9).to_bytes(2, "little")
-    f = MAGIC + bytes([0x00, 0x00])
-    f += (0 | 0 << 1 | 1000 << 3).to_bytes(3, "little") + bytes(range(200)) * 5
-    f += (1 | 2 << 1 | len(body) << 3).to_bytes(3, "little") + body
-    err(f, Err.ZSTD_OFFSET, 8 * (len(f) - 2))
+    # past the 1 KiB window but within the output (two raw blocks of 1,100 bytes in all):
+    # offset code 10 gives offset 1021 + v; 1024 (the window) is accepted, 1025 is not.
+    for v, ok in ((3, True), (4, False)):
+        body = b"\x00\x01\x54" + bytes([0, 10, 1]) + (1 << 10 | v).to_bytes(2, "little")
+        f = MAGIC + bytes([0x00, 0x00])
+        f += (1000 << 3).to_bytes(3, "little") + bytes(range(200)) * 5
+        f += (100 << 3).to_bytes(3, "little") + bytes(range(100))
+        f += (1 | 2 << 1 | len(body) << 3).to_bytes(3, "little") + body
+        if ok:
+            check_ok(f, pkg_decode(f))
+        else:
+            # The package's decoder keeps more than the window and decodes it: the window
+            # limit is this design's (formats page), so only the model is checked here.
+            err(f, Err.ZSTD_OFFSET, 8 * (len(f) - 2), pkg_rejects=False)
 
 
 def test_err_lit_count():
@@ -370,25 +383,46 @@ def test_output_full():
     assert r.output == data[:12345] and r.bytes_produced == 12345
 
 
-def test_mutations_agree_with_package():
-    """Random byte changes: the model never crashes, and where it completes with OK the
-    package decodes the same bytes to the same output."""
-    rng = random.Random(11)
-    data = text(20000, 8) + runs(10000, 8)
-    base = comp(data, 3, True, True)
-    oks = 0
-    for _ in range(300):
+@pytest.mark.parametrize("seed,level", [(3, 3), (4, 19), (5, -1), (6, 1)])
+def test_mutations_agree_with_package(seed, level):
+    """Random byte changes of package streams: the model never crashes; it completes with OK
+    exactly where the package decodes the bytes, with the same output (but for this design's
+    own limits, ZSTD_WINDOW and ZSTD_OFFSET past the window, which the package need not
+    share)."""
+    rng = random.Random(seed)
+    data = text(20000, seed) + runs(10000, seed) + chunks(20000, seed)
+    base = comp(data, level, True, True)
+    codes = {}
+    for _ in range(150):
         src = bytearray(base)
         for _ in range(rng.randint(1, 3)):
             src[rng.randrange(len(src))] = rng.randrange(256)
-        r = zstd_job(bytes(src), CAP)
-        assert r.status in (Status.OK, Status.DATA_ERR)
+        src = bytes(src)
+        r = zstd_job(src, CAP)
+        codes[r.err.name] = codes.get(r.err.name, 0) + 1
+        try:
+            pkg_out = pkg_decode(src)
+        except (zstandard.ZstdError, ValueError):
+            pkg_out = None
         if r.status == Status.OK:
-            oks += 1
-            assert zstandard.ZstdDecompressor().decompress(bytes(src)) == r.output
+            assert pkg_out == r.output
         else:
+            assert r.status == Status.DATA_ERR
             assert 0 <= r.err_bit_offset <= 8 * len(src)
-    print("mutations decoded OK:", oks)
+            if r.err not in (Err.ZSTD_WINDOW, Err.ZSTD_OFFSET):
+                assert pkg_out is None, r
+    print("mutation results:", sorted(codes.items()))
+
+
+def test_every_cut_is_truncated():
+    first = comp(text(1500, 12), 3, True, True)
+    src = first + comp(runs(1500, 12), 1, True, False)
+    for n in range(1, len(src)):
+        if n == len(first):
+            assert zstd_job(src[:n], CAP).status == Status.OK  # a cut between frames
+            continue
+        r = zstd_job(src[:n], CAP)
+        assert (r.status, r.err, r.err_bit_offset) == (Status.DATA_ERR, Err.TRUNCATED, 8 * n), n
 
 
 # -- descriptor check 13 ----------------------------------------------------------------------
