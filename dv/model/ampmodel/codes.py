@@ -32,7 +32,6 @@ class Err(IntEnum):
     BAD_GATHER = 0x09
     BAD_DICT = 0x0A
     DICT_GZIP = 0x0B
-    ZSTD_OPTION = 0x0D  # check 13: a Zstandard job with a dictionary or not a whole stream
     # Status.UNSUPPORTED
     UNSUP_HUFF = 0x10
     UNSUP_DYN_BLOCK = 0x11
@@ -63,7 +62,14 @@ class Err(IntEnum):
     DICT_MISMATCH = 0x3F
     # Status.ABORTED
     ABORTED = 0x40
-    # Status.DATA_ERR (Zstandard; formats page, "Zstandard errors and offsets")
+
+
+class ZstdErr(IntEnum):
+    """Error codes of Zstandard jobs (formats page, "Error codes" and "Zstandard errors and
+    offsets"). Kept apart from ``Err`` (which equals amp_pkg::err_e, whose RTL does not have
+    them yet) until the package declares them; values are those of the formats page."""
+
+    ZSTD_OPTION = 0x0D  # check 13: a Zstandard job with a dictionary or not a whole stream
     ZSTD_MAGIC = 0x60
     ZSTD_RESERVED = 0x61
     ZSTD_DICT_ID = 0x62
@@ -92,7 +98,6 @@ class Fmt(IntEnum):
     RAW = 0
     ZLIB = 1
     GZIP = 2
-    ZSTD = 4  # with fmt_hi (descriptor bit 13): fmt 0 and fmt_hi 1
 
 
 class Level(IntEnum):
@@ -110,6 +115,9 @@ class Huff(IntEnum):
     DYNAMIC = 1
     AUTO = 2
 
+
+# Format code {fmt_hi, fmt} of Zstandard frames (formats page; fmt_e has 2 bits, without it).
+FMT_ZSTD = 4
 
 # Legal values of the descriptor lanes field (amp_pkg::LANES_*).
 LANES_AUTO = 0

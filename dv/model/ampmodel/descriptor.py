@@ -22,10 +22,14 @@ gives the code:
 10. ``flag_dict`` with ``fmt`` gzip: DICT_GZIP.
 11. ``flag_dict`` with ``dict_len`` 0 or above 32768, or with DECOMPRESS and ``flag_first``
     clear: BAD_DICT.
-13. Zstandard (format code 4: ``fmt`` 0 with ``fmt_hi``, descriptor bit 13, which is bit 0
-    of ``rsvd_lo`` here): ``flag_dict``, or ``flag_first`` or ``flag_last`` clear:
-    ZSTD_OPTION. With ``fmt_hi`` set, check 2 ignores that bit and check 4 accepts code 4
-    with DECOMPRESS only (``_validate_fmt_hi``).
+
+``validate`` keeps descriptor bit 13 (bit 0 of ``rsvd_lo``) reserved, as the RTL of this
+release does. The formats page makes it ``fmt_hi``, the format code's high bit, with check 13
+for Zstandard (format code 4). ``validate_zstd`` gives the checks of a build that decodes
+Zstandard: with ``fmt_hi`` set, check 2 ignores that bit, check 4 accepts code 4 with
+DECOMPRESS only (codes 5 to 7 and COMPRESS are BAD_FORMAT), checks 9 and 11 apply as to any
+decompress job, and 13: ``flag_dict``, or ``flag_first`` or ``flag_last`` clear, is
+ZSTD_OPTION. A build without the decoder ends a format-4 job with BAD_FORMAT (check 4).
 
 Fields irrelevant to the opcode are ignored: level, huff, lanes and prime for DECOMPRESS; the
 first/last flags for COMPRESS; gather_cnt when flag_gather is clear. The
@@ -45,6 +49,7 @@ from .codes import (
     ADDR_BITS,
     DESC_BYTES,
     DICT_MAX,
+    FMT_ZSTD,
     LANES_LEGAL,
     PRIME_MAX,
     Err,
@@ -53,6 +58,7 @@ from .codes import (
     Level,
     Opcode,
     Status,
+    ZstdErr,
 )
 
 # (name, lsb, width) of every field of desc_t, reserved ones included.
@@ -154,8 +160,6 @@ class Descriptor:
             return invalid, Err.BAD_OPCODE
         if self.opcode == Opcode.NOP:
             return Status.OK, Err.NONE
-        if self.rsvd_lo & FMT_HI_BIT:
-            return self._validate_fmt_hi()
         if self.rsvd_hi or self.rsvd_lo:
             return invalid, Err.RSVD_NONZERO
         if not self.flag_dict and (self.dict_len or self.dict_addr):
@@ -187,20 +191,22 @@ class Descriptor:
             return invalid, Err.BAD_DICT
         return Status.OK, Err.NONE
 
-    def _validate_fmt_hi(self) -> Tuple[Status, Err]:
-        """Checks 2 to 13 of a descriptor with ``fmt_hi`` set (format codes 4 to 7): checks
-        2 and 3 as for any format, then 4 (only code 4, Zstandard, with DECOMPRESS), 9 and
-        11 as for any decompress job (5 to 8 are COMPRESS checks, 10 is gzip's), then 13."""
+    def validate_zstd(self, cfg=None) -> Tuple[Status, int]:
+        """Validity check of a build that decodes Zstandard (module docstring): ``validate``
+        where ``fmt_hi`` is clear; else checks 2 and 3 as for any format, 4 (code 4 with
+        DECOMPRESS only), 9 and 11 (5 to 8 are COMPRESS checks, 10 is gzip's), then 13."""
+        if self.opcode == Opcode.NOP or not self.rsvd_lo & FMT_HI_BIT:
+            return self.validate(cfg)
         invalid = Status.INVALID_DESC
-        _, err = self.copy(rsvd_lo=self.rsvd_lo & ~FMT_HI_BIT, fmt=Fmt.RAW).validate()
-        if err in (Err.RSVD_NONZERO, Err.BAD_ADDRESS):
+        _, err = self.copy(rsvd_lo=self.rsvd_lo & ~FMT_HI_BIT, fmt=Fmt.RAW).validate(cfg)
+        if err in (Err.BAD_OPCODE, Err.RSVD_NONZERO, Err.BAD_ADDRESS):
             return invalid, err
-        if format_code(self) != Fmt.ZSTD or self.opcode != Opcode.DECOMPRESS:
+        if format_code(self) != FMT_ZSTD or self.opcode != Opcode.DECOMPRESS:
             return invalid, Err.BAD_FORMAT
         if err in (Err.BAD_GATHER, Err.BAD_DICT):
             return invalid, err
         if self.flag_dict or not self.flag_first or not self.flag_last:
-            return invalid, Err.ZSTD_OPTION
+            return invalid, ZstdErr.ZSTD_OPTION
         return Status.OK, Err.NONE
 
     def copy(self, **changes) -> "Descriptor":

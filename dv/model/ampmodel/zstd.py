@@ -12,7 +12,7 @@ the formats page gives each code's condition and offset.
 from dataclasses import dataclass, field
 from typing import Dict, List, Optional
 
-from .codes import Err, Status
+from .codes import Err, Status, ZstdErr
 from .job import JobResult
 from .xxh64 import xxh64
 from .zstd_fse import BackBits, FseTable, HufTable, ZstdError, read_fse_description
@@ -150,11 +150,11 @@ class ZstdDecoder:
             self._complete(pos + 8 + size)
             return pos + 8 + size
         if magic != MAGIC:
-            raise ZstdError(Err.ZSTD_MAGIC, 8 * pos, f"magic {magic:#010x}")
+            raise ZstdError(ZstdErr.ZSTD_MAGIC, 8 * pos, f"magic {magic:#010x}")
         p = pos + 4
         fhd = self.le(p, 1)
         if fhd & 0x08:
-            raise ZstdError(Err.ZSTD_RESERVED, 8 * p + 3, "Reserved_bit set")
+            raise ZstdError(ZstdErr.ZSTD_RESERVED, 8 * p + 3, "Reserved_bit set")
         fcs_flag = fhd >> 6
         single = (fhd >> 5) & 1
         has_checksum = (fhd >> 2) & 1
@@ -167,19 +167,19 @@ class ZstdDecoder:
             wlog = 10 + (wd >> 3)
             window = (1 << wlog) + ((1 << wlog) >> 3) * (wd & 7)
             if window > WINDOW_MAX:
-                raise ZstdError(Err.ZSTD_WINDOW, 8 * p, f"Window_Size {window}")
+                raise ZstdError(ZstdErr.ZSTD_WINDOW, 8 * p, f"Window_Size {window}")
             p += 1
         if did_size:
             did = self.le(p, did_size)
             if did:
-                raise ZstdError(Err.ZSTD_DICT_ID, 8 * p, f"Dictionary_ID {did}")
+                raise ZstdError(ZstdErr.ZSTD_DICT_ID, 8 * p, f"Dictionary_ID {did}")
             p += did_size
         fcs = None
         fcs_at = 8 * p
         if fcs_size:
             fcs = self.le(p, fcs_size) + (256 if fcs_size == 2 else 0)
             if single and fcs > WINDOW_MAX:
-                raise ZstdError(Err.ZSTD_WINDOW, fcs_at, f"single segment of {fcs} bytes")
+                raise ZstdError(ZstdErr.ZSTD_WINDOW, fcs_at, f"single segment of {fcs} bytes")
             p += fcs_size
         if single:
             window = fcs
@@ -197,14 +197,14 @@ class ZstdDecoder:
                 break
         produced = len(self.out) - fr.start
         if fcs is not None and produced != fcs:
-            raise ZstdError(Err.ZSTD_CONTENT_SIZE, fcs_at,
+            raise ZstdError(ZstdErr.ZSTD_CONTENT_SIZE, fcs_at,
                             f"frame output {produced}, content size {fcs}")
         if has_checksum:
             self.stats.hit("checksum")
             want = self.le(p, 4)
             got = xxh64(bytes(self.out[fr.start:])) & MASK32
             if want != got:
-                raise ZstdError(Err.ZSTD_CHECKSUM, 8 * p, f"{got:#x} != {want:#x}")
+                raise ZstdError(ZstdErr.ZSTD_CHECKSUM, 8 * p, f"{got:#x} != {want:#x}")
             p += 4
             self._complete(p)
         self.stats.hit("frame")
@@ -217,9 +217,9 @@ class ZstdDecoder:
         bsize = hdr >> 3
         size_at = 8 * p + 3
         if btype == BLOCK_RESERVED:
-            raise ZstdError(Err.ZSTD_RESERVED, 8 * p + 1, "Block_Type 3")
+            raise ZstdError(ZstdErr.ZSTD_RESERVED, 8 * p + 1, "Block_Type 3")
         if bsize > fr.block_max:
-            raise ZstdError(Err.ZSTD_BLOCK_SIZE, size_at,
+            raise ZstdError(ZstdErr.ZSTD_BLOCK_SIZE, size_at,
                             f"Block_Size {bsize} above {fr.block_max}")
         c = p + 3
         if btype == BLOCK_RAW:
@@ -240,7 +240,7 @@ class ZstdDecoder:
     # -- compressed block ----------------------------------------------------------------
     def compressed(self, fr: _Frame, p: int, end: int, size_at: int) -> None:
         def short(what: str) -> ZstdError:
-            return ZstdError(Err.ZSTD_BLOCK_SIZE, size_at, f"{what} past the block's end")
+            return ZstdError(ZstdErr.ZSTD_BLOCK_SIZE, size_at, f"{what} past the block's end")
 
         lits, p = self.literals(fr, p, end, short)
         # Sequences_Section_Header
@@ -260,7 +260,7 @@ class ZstdDecoder:
         p += hl
         if nseq == 0:
             if p != end:
-                raise ZstdError(Err.ZSTD_BLOCK_SIZE, size_at, "bytes after an empty sequences "
+                raise ZstdError(ZstdErr.ZSTD_BLOCK_SIZE, size_at, "bytes after an empty sequences "
                                 "section")
             self.stats.hit("no_sequences")
             self._block_out(fr, len(lits), size_at)
@@ -271,7 +271,7 @@ class ZstdDecoder:
         modes = self.src[p]
         modes_at = 8 * p
         if modes & 3:
-            raise ZstdError(Err.ZSTD_RESERVED, modes_at, "Symbol_Compression_Modes bits 1:0")
+            raise ZstdError(ZstdErr.ZSTD_RESERVED, modes_at, "Symbol_Compression_Modes bits 1:0")
         p += 1
         tables = {}
         for kind in (LL, OF, ML):
@@ -284,7 +284,7 @@ class ZstdDecoder:
                 if p >= end:
                     raise short("RLE symbol")
                 if self.src[p] > max_sym:
-                    raise ZstdError(Err.ZSTD_FSE, 8 * p, f"RLE symbol {self.src[p]}")
+                    raise ZstdError(ZstdErr.ZSTD_FSE, 8 * p, f"RLE symbol {self.src[p]}")
                 t = FseTable.rle(self.src[p])
                 p += 1
             elif mode == MODE_FSE:
@@ -294,7 +294,7 @@ class ZstdDecoder:
             else:
                 t = fr.tables[kind]
                 if t is None:
-                    raise ZstdError(Err.ZSTD_FSE, modes_at + MODE_SHIFT[kind],
+                    raise ZstdError(ZstdErr.ZSTD_FSE, modes_at + MODE_SHIFT[kind],
                                     "repeat mode without an earlier table")
             tables[kind] = t
             fr.tables[kind] = t
@@ -302,7 +302,7 @@ class ZstdDecoder:
 
     def _block_out(self, fr: _Frame, n: int, size_at: int) -> None:
         if n > fr.block_max:
-            raise ZstdError(Err.ZSTD_BLOCK_SIZE, size_at, "block output above its maximum")
+            raise ZstdError(ZstdErr.ZSTD_BLOCK_SIZE, size_at, "block output above its maximum")
 
     def literals(self, fr: _Frame, p: int, end: int, short):
         if p >= end:
@@ -322,7 +322,7 @@ class ZstdDecoder:
             if hl > 1:
                 regen = int.from_bytes(self.src[p:p + hl], "little") >> 4
             if regen > fr.block_max:
-                raise ZstdError(Err.ZSTD_BLOCK_SIZE, 8 * p + regen_bit, "Regenerated_Size")
+                raise ZstdError(ZstdErr.ZSTD_BLOCK_SIZE, 8 * p + regen_bit, "Regenerated_Size")
             q = p + hl
             if ltype == LIT_RAW:
                 if q + regen > end:
@@ -342,14 +342,14 @@ class ZstdDecoder:
         regen = (v >> 4) & mask
         csize = (v >> (4 + field_bits)) & mask
         if regen > fr.block_max:
-            raise ZstdError(Err.ZSTD_BLOCK_SIZE, 8 * p + 4, "Regenerated_Size")
+            raise ZstdError(ZstdErr.ZSTD_BLOCK_SIZE, 8 * p + 4, "Regenerated_Size")
         q = p + hl
         lend = q + csize
         if lend > end:
-            raise ZstdError(Err.ZSTD_BLOCK_SIZE, 8 * p + 4 + field_bits, "Compressed_Size "
+            raise ZstdError(ZstdErr.ZSTD_BLOCK_SIZE, 8 * p + 4 + field_bits, "Compressed_Size "
                             "past the block's end")
         if streams == 4 and regen < LIT_4_STREAMS_MIN:
-            raise ZstdError(Err.ZSTD_HUFFMAN, 8 * p, "four streams for fewer than 6 literals")
+            raise ZstdError(ZstdErr.ZSTD_HUFFMAN, 8 * p, "four streams for fewer than 6 literals")
         if ltype == LIT_COMPRESSED:
             fr.huf, used = read_huffman_description(self.src, q, lend)
             self.stats.hit("huf_direct" if self.src[q] >= 128 else "huf_fse")
@@ -357,7 +357,7 @@ class ZstdDecoder:
             self.stats.hit("lit_huffman")
         else:
             if fr.huf is None:
-                raise ZstdError(Err.ZSTD_HUFFMAN, 8 * p, "treeless literals without a table")
+                raise ZstdError(ZstdErr.ZSTD_HUFFMAN, 8 * p, "treeless literals without a table")
             self.stats.hit("lit_treeless")
         huf = fr.huf
         if streams == 1:
@@ -366,12 +366,12 @@ class ZstdDecoder:
         self.stats.hit("lit_4_streams")
         jt = 8 * q
         if q + 6 > lend:
-            raise ZstdError(Err.ZSTD_BITSTREAM, jt, "jump table past the literals")
+            raise ZstdError(ZstdErr.ZSTD_BITSTREAM, jt, "jump table past the literals")
         s1, s2, s3 = (int.from_bytes(self.src[q + 2 * i:q + 2 * i + 2], "little")
                       for i in range(3))
         q += 6
         if q + s1 + s2 + s3 > lend:
-            raise ZstdError(Err.ZSTD_BITSTREAM, jt, "jump table past the literals")
+            raise ZstdError(ZstdErr.ZSTD_BITSTREAM, jt, "jump table past the literals")
         per = (regen + 3) // 4
         bounds = [q, q + s1, q + s1 + s2, q + s1 + s2 + s3, lend]
         counts = [per, per, per, regen - 3 * per]
@@ -421,17 +421,17 @@ class ZstdDecoder:
                     rep = [off, rep[0], rep[1]]
             # Execution: literals, then the match.
             if ll > len(lits) - lit_pos:
-                raise ZstdError(Err.ZSTD_LIT_COUNT, at, "literals length past the literals")
+                raise ZstdError(ZstdErr.ZSTD_LIT_COUNT, at, "literals length past the literals")
             block_out += ll
             self._block_out(fr, block_out, size_at)
             self.emit(lits[lit_pos:lit_pos + ll])
             lit_pos += ll
             if off == 0:
-                raise ZstdError(Err.ZSTD_OFFSET, at, "offset 0")
+                raise ZstdError(ZstdErr.ZSTD_OFFSET, at, "offset 0")
             if off > fr.window:
-                raise ZstdError(Err.ZSTD_OFFSET, at, f"offset {off} past the window")
+                raise ZstdError(ZstdErr.ZSTD_OFFSET, at, f"offset {off} past the window")
             if off > len(self.out) - fr.start:
-                raise ZstdError(Err.ZSTD_OFFSET, at, f"offset {off} before the frame's output")
+                raise ZstdError(ZstdErr.ZSTD_OFFSET, at, f"offset {off} before the frame's output")
             block_out += ml
             self._block_out(fr, block_out, size_at)
             self.copy_match(off, ml)

@@ -7,7 +7,7 @@ Description" and "Huffman-coded Streams"). Error codes and offsets follow the fo
 
 from typing import List, Tuple
 
-from .codes import Err
+from .codes import ZstdErr
 
 HUF_MAX_BITS = 11  # longest Huffman code
 HUF_WEIGHT_LOG_MAX = 6  # accuracy log limit of the FSE table of the Huffman weights
@@ -17,7 +17,7 @@ HUF_MAX_WEIGHTS = 255  # weights decoded from an FSE-coded description, at most
 class ZstdError(Exception):
     """A Zstandard data error: its code and the bit offset in the job's source."""
 
-    def __init__(self, err: Err, bit_offset: int, why: str = "") -> None:
+    def __init__(self, err: int, bit_offset: int, why: str = "") -> None:
         super().__init__(f"{err.name} at bit {bit_offset}: {why}")
         self.err = err
         self.bit_offset = bit_offset
@@ -32,7 +32,7 @@ class BackBits:
         self.data = bytes(src[start:end])
         self.off = 8 * start
         if not self.data or self.data[-1] == 0:
-            raise ZstdError(Err.ZSTD_BITSTREAM, self.off, "empty stream or last byte zero")
+            raise ZstdError(ZstdErr.ZSTD_BITSTREAM, self.off, "empty stream or last byte zero")
         self.pos = 8 * (len(self.data) - 1) + self.data[-1].bit_length() - 1
 
     def _peek_at(self, pos: int, n: int) -> int:
@@ -48,7 +48,7 @@ class BackBits:
     def read(self, n: int) -> int:
         """``n`` bits (most significant first in stream order); past the start is an error."""
         if n > self.pos:
-            raise ZstdError(Err.ZSTD_BITSTREAM, self.off, "read past the stream's start")
+            raise ZstdError(ZstdErr.ZSTD_BITSTREAM, self.off, "read past the stream's start")
         self.pos -= n
         return self._peek_at(self.pos, n)
 
@@ -64,13 +64,13 @@ class BackBits:
 
     def skip(self, n: int) -> None:
         if n > self.pos:
-            raise ZstdError(Err.ZSTD_BITSTREAM, self.off, "read past the stream's start")
+            raise ZstdError(ZstdErr.ZSTD_BITSTREAM, self.off, "read past the stream's start")
         self.pos -= n
 
     def check_end(self) -> None:
         """The stream must be consumed to its first bit exactly."""
         if self.pos != 0:
-            raise ZstdError(Err.ZSTD_BITSTREAM, self.off,
+            raise ZstdError(ZstdErr.ZSTD_BITSTREAM, self.off,
                             f"{self.pos} bits left at the stream's end")
 
 
@@ -93,7 +93,7 @@ def read_fse_description(src: bytes, start: int, end: int, max_log: int,
     def bits(n: int) -> int:
         nonlocal bitpos
         if bitpos + n > limit:
-            raise ZstdError(Err.ZSTD_FSE, off, "description runs past its section")
+            raise ZstdError(ZstdErr.ZSTD_FSE, off, "description runs past its section")
         v = (val >> bitpos) & ((1 << n) - 1)
         bitpos += n
         return v
@@ -103,7 +103,7 @@ def read_fse_description(src: bytes, start: int, end: int, max_log: int,
 
     log = bits(4) + 5
     if log > max_log:
-        raise ZstdError(Err.ZSTD_FSE, off, f"accuracy log {log} above {max_log}")
+        raise ZstdError(ZstdErr.ZSTD_FSE, off, f"accuracy log {log} above {max_log}")
     total = 1 << log
     allocated = 0
     probs: List[int] = []
@@ -128,11 +128,11 @@ def read_fse_description(src: bytes, start: int, end: int, max_log: int,
                 if rep != 3:
                     break
         if len(probs) > max_sym + 1:
-            raise ZstdError(Err.ZSTD_FSE, off, "a probability above the last symbol")
+            raise ZstdError(ZstdErr.ZSTD_FSE, off, "a probability above the last symbol")
     if allocated != total:
-        raise ZstdError(Err.ZSTD_FSE, off, "probabilities do not sum")
+        raise ZstdError(ZstdErr.ZSTD_FSE, off, "probabilities do not sum")
     if sum(1 for p in probs if p != 0) < 2:
-        raise ZstdError(Err.ZSTD_FSE, off, "fewer than two symbols")
+        raise ZstdError(ZstdErr.ZSTD_FSE, off, "fewer than two symbols")
     return probs, log, (bitpos + 7) >> 3
 
 
@@ -186,21 +186,21 @@ class HufTable:
         """``weights``: the described weights (the last symbol's is deduced here); ``off``:
         the description's first bit, where every fault is reported (ZSTD_HUFFMAN)."""
         if len(weights) > HUF_MAX_WEIGHTS:
-            raise ZstdError(Err.ZSTD_HUFFMAN, off, "too many weights")
+            raise ZstdError(ZstdErr.ZSTD_HUFFMAN, off, "too many weights")
         if any(w > HUF_MAX_BITS for w in weights):
-            raise ZstdError(Err.ZSTD_HUFFMAN, off, "weight above 11")
+            raise ZstdError(ZstdErr.ZSTD_HUFFMAN, off, "weight above 11")
         total = sum(1 << (w - 1) for w in weights if w)
         if total == 0:
-            raise ZstdError(Err.ZSTD_HUFFMAN, off, "all weights zero")
+            raise ZstdError(ZstdErr.ZSTD_HUFFMAN, off, "all weights zero")
         max_bits = total.bit_length()  # the next power of 2 above total
         rest = (1 << max_bits) - total
         if max_bits > HUF_MAX_BITS:
-            raise ZstdError(Err.ZSTD_HUFFMAN, off, "tree deeper than 11 bits")
+            raise ZstdError(ZstdErr.ZSTD_HUFFMAN, off, "tree deeper than 11 bits")
         if rest & (rest - 1):
-            raise ZstdError(Err.ZSTD_HUFFMAN, off, "last weight is not a power of 2")
+            raise ZstdError(ZstdErr.ZSTD_HUFFMAN, off, "last weight is not a power of 2")
         w = list(weights) + [rest.bit_length()]
         if sum(1 for x in w if x) < 2 or 1 not in w:
-            raise ZstdError(Err.ZSTD_HUFFMAN, off, "fewer than two symbols or no weight 1")
+            raise ZstdError(ZstdErr.ZSTD_HUFFMAN, off, "fewer than two symbols or no weight 1")
         self.max_bits = max_bits
         size = 1 << max_bits
         self.sym = [0] * size
@@ -239,13 +239,13 @@ def read_huffman_description(src: bytes, start: int, end: int) -> Tuple[HufTable
     ZSTD_BITSTREAM."""
     off = 8 * start
     if start >= end:
-        raise ZstdError(Err.ZSTD_HUFFMAN, off, "no description")
+        raise ZstdError(ZstdErr.ZSTD_HUFFMAN, off, "no description")
     hb = src[start]
     if hb >= 128:
         nw = hb - 127
         size = 1 + (nw + 1) // 2
         if start + size > end:
-            raise ZstdError(Err.ZSTD_HUFFMAN, off, "direct weights past the section")
+            raise ZstdError(ZstdErr.ZSTD_HUFFMAN, off, "direct weights past the section")
         weights = []
         for i in range(nw):
             b = src[start + 1 + i // 2]
@@ -253,7 +253,7 @@ def read_huffman_description(src: bytes, start: int, end: int) -> Tuple[HufTable
         return HufTable(weights, off), size
     size = 1 + hb
     if hb == 0 or start + size > end:
-        raise ZstdError(Err.ZSTD_HUFFMAN, off, "FSE-coded weights past the section")
+        raise ZstdError(ZstdErr.ZSTD_HUFFMAN, off, "FSE-coded weights past the section")
     probs, log, used = read_fse_description(src, start + 1, start + size, HUF_WEIGHT_LOG_MAX,
                                             HUF_MAX_BITS)
     table = FseTable(probs, log)
@@ -269,7 +269,7 @@ def read_huffman_description(src: bytes, start: int, end: int) -> Tuple[HufTable
             st = states[k]
             weights.append(table.sym[st])
             if len(weights) > HUF_MAX_WEIGHTS:
-                raise ZstdError(Err.ZSTD_HUFFMAN, off, "more than 255 weights")
+                raise ZstdError(ZstdErr.ZSTD_HUFFMAN, off, "more than 255 weights")
             v, over = bs.read_zero_fill(table.nbits[st])
             states[k] = table.base[st] + v
             if over:

@@ -12,7 +12,7 @@ import struct
 import pytest
 import zstandard
 
-from ampmodel.codes import Err, Opcode, Status
+from ampmodel.codes import Err, Opcode, Status, ZstdErr
 from ampmodel.descriptor import Descriptor
 from ampmodel.xxh64 import xxh64
 from ampmodel.zstd import Stats, zstd_job
@@ -134,7 +134,7 @@ def test_window_above_8mib():
     data = text(5000, 1)
     src = comp(data, 3, True, False, window_log=24)
     r = zstd_job(src, CAP)
-    assert (r.status, r.err, r.err_bit_offset) == (Status.DATA_ERR, Err.ZSTD_WINDOW, 40)
+    assert (r.status, r.err, r.err_bit_offset) == (Status.DATA_ERR, ZstdErr.ZSTD_WINDOW, 40)
     assert (r.bytes_consumed, r.bytes_produced) == (0, 0)
 
 
@@ -196,27 +196,64 @@ def test_hand_made_modes():
     assert frames and st.counts["seq_ml_repeat"] == 1 and st.counts["lit_rle"] == 1
 
 
+def fixed_matches(n, seed):
+    """Matches of one length: a random byte, then one of 50 chunks of 40 bytes."""
+    rng = random.Random(seed)
+    parts = [rng.randbytes(40) for _ in range(50)]
+    out = bytearray(b"".join(parts))
+    while len(out) < n:
+        out += bytes([rng.randrange(256)]) + rng.choice(parts)
+    return bytes(out[:n])
+
+
+def permuted_chunks(seed):
+    """3,200 random chunks of 40 bytes, then each once more in a random order after a "q":
+    the later blocks' literals are the "q"s alone (an RLE literals section at level 19)."""
+    rng = random.Random(seed)
+    parts = [rng.randbytes(40) for _ in range(3200)]
+    order = list(range(len(parts)))
+    rng.shuffle(order)
+    return b"".join(parts) + b"".join(b"q" + parts[i] for i in order)
+
+
+REACH = ["block_raw", "block_rle", "block_compressed", "lit_raw", "lit_rle", "lit_huffman",
+         "lit_treeless", "lit_1_stream", "lit_4_streams", "huf_direct", "huf_fse",
+         "no_sequences", "window_descriptor", "single_segment", "checksum", "no_content_size",
+         "content_size", "repeat_0", "repeat_1", "repeat_2", "repeat_3"]
+REACH += [f"seq_{k}_{m}" for k in ("ll", "of", "ml") for m in ("predefined", "rle", "fse",
+                                                                "repeat")]
+# The package's choices of modes depend on the data: the corpus below was picked
+# (generators, seeds and levels) so that its streams reach every entry of REACH.
+
+
 def test_reach_every_mode():
-    st = Stats()
-    corpus = [(runs(300000, 1), 1), (text(200000, 2), 3), (chunks(400000, 3), 7),
-              (chunks(400000, 3), 19), ((b"a" * 13 + b"b") * 3000, -3),
-              ((b"a" * 13 + b"b") * 3000, 1), (b"\0" * 300000, 3), (os.urandom(3000), 3),
-              (text(300, 4, b"ab"), 1), (b"hello hello hello", 3)]
-    for data, level in corpus:
-        check_ok(comp(data, level, True, False), data, st)
-    hand = [hand_frame([seq_block(), seq_block(modes=0xFC, syms=())]),
-            hand_frame([(2, bytes([1 | 5 << 3]) + b"x" + b"\x00", 3)], 5)]
-    for f in hand:
-        check_ok(f, pkg_decode(f), st)
-    want = ["block_raw", "block_rle", "block_compressed", "lit_raw", "lit_rle", "lit_huffman",
-            "lit_treeless", "lit_1_stream", "lit_4_streams", "huf_direct", "huf_fse",
-            "no_sequences", "window_descriptor", "single_segment", "checksum",
-            "no_content_size", "content_size", "repeat_0", "repeat_1", "repeat_2", "repeat_3"]
-    want += [f"seq_{k}_{m}" for k in ("ll", "of", "ml")
-             for m in ("predefined", "rle", "fse", "repeat")]
-    missing = [w for w in want if st.counts.get(w, 0) == 0]
-    print("reach:", sorted(st.counts.items()))
+    """Every block type, literals mode, Huffman description, sequence mode and repeat offset
+    case is reached, counted by the model's decoder."""
+    pkg = Stats()
+    rng = random.Random(21)
+    corpus = [(runs(300000, 1), 1, False), (text(200000, 2), 3, False),
+              (chunks(400000, 4), 7, True), (chunks(400000, 3), 19, False),
+              ((b"a" * 13 + b"b") * 3000, -3, False), ((b"a" * 13 + b"b") * 3000, 1, False),
+              (b"\0" * 300000, 3, False), (os.urandom(3000), 3, False),
+              (text(300, 4, b"ab"), 1, True), (b"hello hello hello", 3, True),
+              (fixed_matches(5000, 4), 3, True),
+              (bytes(rng.randrange(32) for _ in range(1000)), 3, True),
+              (permuted_chunks(3), 19, True)]
+    for data, level, content_size in corpus:
+        check_ok(comp(data, level, True, content_size), data, pkg)
+    print("reach, package streams:", sorted(pkg.counts.items()))
+    missing = [w for w in REACH if pkg.counts.get(w, 0) == 0]
     assert not missing, missing
+    # The same modes in hand-made frames (RLE literals, RLE and repeated tables of all
+    # three kinds), cross-checked with the package's decoder.
+    hand = Stats()
+    for f in (hand_frame([seq_block(), seq_block(modes=0xFC, syms=())]),
+              hand_frame([(2, bytes([1 | 5 << 3]) + b"x" + b"\x00", 3)], 5)):
+        check_ok(f, pkg_decode(f), hand)
+    print("reach, hand-made frames:", sorted(hand.counts.items()))
+    assert all(hand.counts.get(w, 0) > 0 for w in ("lit_rle", "seq_ll_rle", "seq_of_rle",
+                                                   "seq_ml_rle", "seq_ll_repeat",
+                                                   "seq_of_repeat", "seq_ml_repeat"))
 
 
 # -- errors -----------------------------------------------------------------------------------
@@ -240,92 +277,92 @@ def test_good_hand_frame():
 
 
 def test_err_magic():
-    err(b"\x28\xb5\x2f\xfe" + b"\0" * 8, Err.ZSTD_MAGIC, 0)
+    err(b"\x28\xb5\x2f\xfe" + b"\0" * 8, ZstdErr.ZSTD_MAGIC, 0)
     one = comp(b"abc", 1)
-    r = err(one + b"\x00\x01\x02\x03", Err.ZSTD_MAGIC, 8 * len(one))
+    r = err(one + b"\x00\x01\x02\x03", ZstdErr.ZSTD_MAGIC, 8 * len(one))
     assert (r.bytes_consumed, r.output) == (len(one), b"abc")
 
 
 def test_err_reserved():
     f = bytearray(good_hand())
     f[4] |= 0x08
-    err(bytes(f), Err.ZSTD_RESERVED, 8 * 4 + 3)
+    err(bytes(f), ZstdErr.ZSTD_RESERVED, 8 * 4 + 3)
     f = bytearray(good_hand())
     f[B_HDR] |= 0x06  # Block_Type 3
-    err(bytes(f), Err.ZSTD_RESERVED, 8 * B_HDR + 1)
-    err(hand_frame([seq_block(modes=0x55)]), Err.ZSTD_RESERVED, 8 * B_MODES)
+    err(bytes(f), ZstdErr.ZSTD_RESERVED, 8 * B_HDR + 1)
+    err(hand_frame([seq_block(modes=0x55)]), ZstdErr.ZSTD_RESERVED, 8 * B_MODES)
 
 
 def test_err_dict_id():
     f = MAGIC + bytes([0x01, 0x00, 0x07]) + good_hand()[6:]
-    err(f, Err.ZSTD_DICT_ID, 8 * 6)
+    err(f, ZstdErr.ZSTD_DICT_ID, 8 * 6)
     ok = MAGIC + bytes([0x01, 0x00, 0x00]) + good_hand()[6:]  # a zero ID is no ID
     assert zstd_job(ok, CAP).output == b"abcddddd"
 
 
 def test_err_window_single_segment():
     f = MAGIC + bytes([0xA0]) + struct.pack("<I", (8 << 20) + 1) + bytes(3)
-    err(f, Err.ZSTD_WINDOW, 8 * 5, pkg_rejects=False)
+    err(f, ZstdErr.ZSTD_WINDOW, 8 * 5, pkg_rejects=False)
 
 
 def test_err_block_size():
     f = hand_frame([(0, b"123456789", 9)], 9)
     assert zstd_job(f, CAP).status == Status.OK
-    err(hand_frame([(0, b"123456789", 9)], 8), Err.ZSTD_BLOCK_SIZE, 8 * B_HDR + 3)
+    err(hand_frame([(0, b"123456789", 9)], 8), ZstdErr.ZSTD_BLOCK_SIZE, 8 * B_HDR + 3)
     # literals Regenerated_Size above the maximum (a 2-byte raw header, 200 literals)
     lh = (0 | 3 << 2 | 2000 << 4).to_bytes(3, "little")  # a 3-byte raw header, window 1 KiB
-    err(hand_frame([seq_block(lit_hdr=lh)]), Err.ZSTD_BLOCK_SIZE, 8 * B_LIT + 4)
+    err(hand_frame([seq_block(lit_hdr=lh)]), ZstdErr.ZSTD_BLOCK_SIZE, 8 * B_LIT + 4)
     # bytes after an empty sequences section
-    err(hand_frame([(2, bytes([2 << 3]) + b"ab" + b"\x00\x00", 5)]), Err.ZSTD_BLOCK_SIZE,
+    err(hand_frame([(2, bytes([2 << 3]) + b"ab" + b"\x00\x00", 5)]), ZstdErr.ZSTD_BLOCK_SIZE,
         8 * B_HDR + 3)
     # block output above Block_Maximum_Size (1 KiB): match length code 47 (2051 + 11 bits),
     # read after the offset's 2 bits
     stream = (1 << 13 | 0 << 11 | 5).to_bytes(2, "little")
-    err(hand_frame([seq_block(syms=(4, 2, 47), stream=stream)]), Err.ZSTD_BLOCK_SIZE,
+    err(hand_frame([seq_block(syms=(4, 2, 47), stream=stream)]), ZstdErr.ZSTD_BLOCK_SIZE,
         8 * B_HDR + 3)
 
 
 def test_err_fse():
-    err(hand_frame([seq_block(modes=0x94, syms=(0x0F, 2, 1))]), Err.ZSTD_FSE, 8 * B_SYMS)
-    err(hand_frame([seq_block(modes=0xD4, syms=(2, 1))]), Err.ZSTD_FSE, 8 * B_MODES + 6)
-    err(hand_frame([seq_block(syms=(36, 2, 1))]), Err.ZSTD_FSE, 8 * B_SYMS)
+    err(hand_frame([seq_block(modes=0x94, syms=(0x0F, 2, 1))]), ZstdErr.ZSTD_FSE, 8 * B_SYMS)
+    err(hand_frame([seq_block(modes=0xD4, syms=(2, 1))]), ZstdErr.ZSTD_FSE, 8 * B_MODES + 6)
+    err(hand_frame([seq_block(syms=(36, 2, 1))]), ZstdErr.ZSTD_FSE, 8 * B_SYMS)
     # A description whose probabilities do not reach the total before the last symbol:
     # accuracy log 5, then all-zero bits (repeat flags of zero runs) until the section ends.
-    err(hand_frame([seq_block(modes=0x94, syms=(0x00, 0x00, 2, 1))]), Err.ZSTD_FSE,
+    err(hand_frame([seq_block(modes=0x94, syms=(0x00, 0x00, 2, 1))]), ZstdErr.ZSTD_FSE,
         8 * B_SYMS)
 
 
 def test_err_huffman():
     lh = (3 | 4 << 4 | 2 << 14).to_bytes(3, "little")  # treeless, no earlier table
-    err(hand_frame([seq_block(lits=b"\x80\x01", lit_hdr=lh)]), Err.ZSTD_HUFFMAN,
+    err(hand_frame([seq_block(lits=b"\x80\x01", lit_hdr=lh)]), ZstdErr.ZSTD_HUFFMAN,
         8 * B_LIT)
     lh = (2 | 4 << 4 | 3 << 14).to_bytes(3, "little")  # direct weights of 12
-    err(hand_frame([seq_block(lits=b"\x81\xcc\x80", lit_hdr=lh)]), Err.ZSTD_HUFFMAN,
+    err(hand_frame([seq_block(lits=b"\x81\xcc\x80", lit_hdr=lh)]), ZstdErr.ZSTD_HUFFMAN,
         8 * (B_LIT + 3))
     # weights 2, 2, 1: their sum 5 is 3 short of 8, which no single weight gives
     lh = (2 | 4 << 4 | 4 << 14).to_bytes(3, "little")
-    err(hand_frame([seq_block(lits=b"\x82\x22\x10\x80", lit_hdr=lh)]), Err.ZSTD_HUFFMAN,
+    err(hand_frame([seq_block(lits=b"\x82\x22\x10\x80", lit_hdr=lh)]), ZstdErr.ZSTD_HUFFMAN,
         8 * (B_LIT + 3))
 
 
 def test_err_four_streams_too_short():
     lh = (2 | 1 << 2 | 5 << 4 | 12 << 14).to_bytes(3, "little")  # 4 streams, 5 literals
     lits = b"\x80\x10" + bytes([1, 0, 1, 0, 1, 0]) + b"\x80\x80\x80\x80"
-    err(hand_frame([seq_block(lits=lits, lit_hdr=lh)]), Err.ZSTD_HUFFMAN, 8 * B_LIT)
+    err(hand_frame([seq_block(lits=lits, lit_hdr=lh)]), ZstdErr.ZSTD_HUFFMAN, 8 * B_LIT)
 
 
 def test_err_bitstream():
-    err(hand_frame([seq_block(stream=b"\x00")]), Err.ZSTD_BITSTREAM, 8 * B_STREAM)
-    err(hand_frame([seq_block(stream=b"\x08")]), Err.ZSTD_BITSTREAM, 8 * B_STREAM)  # 1 left
-    err(hand_frame([seq_block(stream=b"\x02")]), Err.ZSTD_BITSTREAM, 8 * B_STREAM)  # short
+    err(hand_frame([seq_block(stream=b"\x00")]), ZstdErr.ZSTD_BITSTREAM, 8 * B_STREAM)
+    err(hand_frame([seq_block(stream=b"\x08")]), ZstdErr.ZSTD_BITSTREAM, 8 * B_STREAM)  # 1 left
+    err(hand_frame([seq_block(stream=b"\x02")]), ZstdErr.ZSTD_BITSTREAM, 8 * B_STREAM)  # short
 
 
 def test_err_offset():
     # offset code 3: Offset_Value 8 + v, offset 5 + v, past the 4 bytes of output
-    err(hand_frame([seq_block(syms=(4, 3, 1), stream=b"\x08")]), Err.ZSTD_OFFSET,
+    err(hand_frame([seq_block(syms=(4, 3, 1), stream=b"\x08")]), ZstdErr.ZSTD_OFFSET,
         8 * B_STREAM)
     # literals length 0 and Offset_Value 3: Repeated_Offset1 - 1 = 0
-    err(hand_frame([seq_block(syms=(0, 1, 1), stream=b"\x03")]), Err.ZSTD_OFFSET,
+    err(hand_frame([seq_block(syms=(0, 1, 1), stream=b"\x03")]), ZstdErr.ZSTD_OFFSET,
         8 * B_STREAM)
     # past the 1 KiB window but within the output (two raw blocks of 1,100 bytes in all):
     # offset code 10 gives offset 1021 + v; 1024 (the window) is accepted, 1025 is not.
@@ -340,22 +377,22 @@ def test_err_offset():
         else:
             # The package's decoder keeps more than the window and decodes it: the window
             # limit is this design's (formats page), so only the model is checked here.
-            err(f, Err.ZSTD_OFFSET, 8 * (len(f) - 2), pkg_rejects=False)
+            err(f, ZstdErr.ZSTD_OFFSET, 8 * (len(f) - 2), pkg_rejects=False)
 
 
 def test_err_lit_count():
-    err(hand_frame([seq_block(syms=(5, 2, 1))]), Err.ZSTD_LIT_COUNT, 8 * B_STREAM)
+    err(hand_frame([seq_block(syms=(5, 2, 1))]), ZstdErr.ZSTD_LIT_COUNT, 8 * B_STREAM)
 
 
 def test_err_content_size():
     f = MAGIC + bytes([0x40, 0x00]) + (10).to_bytes(2, "little")
     f += (1 | 10 << 3).to_bytes(3, "little") + b"0123456789"
-    err(f, Err.ZSTD_CONTENT_SIZE, 8 * 6)
+    err(f, ZstdErr.ZSTD_CONTENT_SIZE, 8 * 6)
     data = text(50000, 9)
     src = bytearray(comp(data, 3, True, True))
     assert src[4] >> 5 == 3  # single segment, a 2-byte content size (less 256) at byte 5
     src[5:7] = struct.pack("<H", len(data) + 1 - 256)
-    r = err(bytes(src), Err.ZSTD_CONTENT_SIZE, 8 * 5)
+    r = err(bytes(src), ZstdErr.ZSTD_CONTENT_SIZE, 8 * 5)
     assert r.bytes_produced == len(data) and r.output == data
 
 
@@ -363,7 +400,7 @@ def test_err_checksum():
     data = text(70000, 5)
     src = bytearray(comp(data, 3, True, True))
     src[-1] ^= 0x40
-    r = err(bytes(src), Err.ZSTD_CHECKSUM, 8 * (len(src) - 4))
+    r = err(bytes(src), ZstdErr.ZSTD_CHECKSUM, 8 * (len(src) - 4))
     assert r.bytes_consumed == len(src) - 4 and r.output == data
 
 
@@ -409,7 +446,7 @@ def test_mutations_agree_with_package(seed, level):
         else:
             assert r.status == Status.DATA_ERR
             assert 0 <= r.err_bit_offset <= 8 * len(src)
-            if r.err not in (Err.ZSTD_WINDOW, Err.ZSTD_OFFSET):
+            if r.err not in (ZstdErr.ZSTD_WINDOW, ZstdErr.ZSTD_OFFSET):
                 assert pkg_out is None, r
     print("mutation results:", sorted(codes.items()))
 
@@ -429,16 +466,27 @@ def test_every_cut_is_truncated():
 def test_descriptor_check_13():
     d = Descriptor.decompress(0x1000, 10, 0x2000, 100, 0x3000).copy(rsvd_lo=1)
     inv = Status.INVALID_DESC
-    assert d.validate() == (Status.OK, Err.NONE)
-    assert d.copy(flag_first=0).validate() == (inv, Err.ZSTD_OPTION)
-    assert d.copy(flag_last=0).validate() == (inv, Err.ZSTD_OPTION)
-    assert d.copy(flag_dict=1, dict_len=16, dict_addr=0x4000).validate() == (
-        inv, Err.ZSTD_OPTION)
-    assert d.copy(flag_dict=1, dict_len=0, dict_addr=0x4000).validate() == (inv, Err.BAD_DICT)
-    assert d.copy(opcode=Opcode.COMPRESS).validate() == (inv, Err.BAD_FORMAT)
+    # validate() is this release's RTL rule (bit 13 reserved); validate_zstd() that of a build
+    # with the Zstandard decoder (formats page, checks 4 and 13).
+    assert d.validate() == (inv, Err.RSVD_NONZERO)
+    assert d.validate_zstd() == (Status.OK, Err.NONE)
+    assert d.copy(flag_first=0).validate_zstd() == (inv, ZstdErr.ZSTD_OPTION)
+    assert d.copy(flag_last=0).validate_zstd() == (inv, ZstdErr.ZSTD_OPTION)
+    assert d.copy(flag_dict=1, dict_len=16, dict_addr=0x4000).validate_zstd() == (
+        inv, ZstdErr.ZSTD_OPTION)
+    assert d.copy(flag_dict=1, dict_len=0, dict_addr=0x4000).validate_zstd() == (
+        inv, Err.BAD_DICT)
+    assert d.copy(opcode=Opcode.COMPRESS).validate_zstd() == (inv, Err.BAD_FORMAT)
     for fmt in (1, 2, 3):
-        assert d.copy(fmt=fmt).validate() == (inv, Err.BAD_FORMAT)
-    assert d.copy(rsvd_lo=3).validate() == (inv, Err.RSVD_NONZERO)
-    assert d.copy(src_addr=1 << 48).validate() == (inv, Err.BAD_ADDRESS)
-    assert d.copy(flag_gather=1, gather_cnt=0).validate() == (inv, Err.BAD_GATHER)
-    assert d.copy(opcode=7).validate() == (inv, Err.BAD_OPCODE)
+        assert d.copy(fmt=fmt).validate_zstd() == (inv, Err.BAD_FORMAT)
+    assert d.copy(rsvd_lo=3).validate_zstd() == (inv, Err.RSVD_NONZERO)
+    assert d.copy(src_addr=1 << 48).validate_zstd() == (inv, Err.BAD_ADDRESS)
+    assert d.copy(ctx_addr=1 << 48).validate_zstd() == (inv, Err.BAD_ADDRESS)
+    assert d.copy(flag_gather=1, gather_cnt=0).validate_zstd() == (inv, Err.BAD_GATHER)
+    assert d.copy(opcode=7).validate_zstd() == (inv, Err.BAD_OPCODE)
+    # Without fmt_hi, validate_zstd is validate.
+    plain = d.copy(rsvd_lo=0)
+    for e in (plain, plain.copy(fmt=3), plain.copy(rsvd_lo=2), plain.copy(flag_last=0)):
+        assert e.validate_zstd() == e.validate()
+    nop = Descriptor.nop(cmpl_addr=0x3000).copy(rsvd_lo=1)
+    assert nop.validate_zstd() == (Status.OK, Err.NONE)
