@@ -283,8 +283,9 @@ literal run or a match would write it; it ends the job with ``OUTPUT_OVERFLOW`` 
        ``Accuracy_Log`` above its limit (literal and match lengths 9, offsets 8, weights 6),
        probabilities that do not sum to ``1 << Accuracy_Log`` by the last symbol of the
        table's alphabet (a probability above it, a description running past its section),
-       or fewer than two symbols of nonzero probability; an RLE symbol above the alphabet
-       (35, 31, 52); ``Repeat_Mode`` with no table before it in the frame
+       or fewer than two symbols of nonzero probability; an RLE symbol above the alphabet;
+       ``Repeat_Mode`` with no table before it in the frame. The alphabets end at 35
+       (literal lengths), 31 (offsets), 52 (match lengths) and 11 (Huffman weights)
      - the description's first bit (its ``Accuracy_Log``); the RLE byte's; for
        ``Repeat_Mode``, the first bit of that table's 2-bit mode field
    * - ``ZSTD_HUFFMAN`` (0x66)
