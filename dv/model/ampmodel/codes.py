@@ -85,6 +85,26 @@ class Err(IntEnum):
     ZSTD_CHECKSUM = 0x6B
 
 
+class ZstdErr(IntEnum):
+    """Error codes of Zstandard jobs (formats page, "Error codes" and "Zstandard errors and
+    offsets"). Kept apart from ``Err`` (which equals amp_pkg::err_e, whose RTL does not have
+    them yet) until the package declares them; values are those of the formats page."""
+
+    ZSTD_OPTION = 0x0D  # check 13: a Zstandard job with a dictionary or not a whole stream
+    ZSTD_MAGIC = 0x60
+    ZSTD_RESERVED = 0x61
+    ZSTD_DICT_ID = 0x62
+    ZSTD_WINDOW = 0x63
+    ZSTD_BLOCK_SIZE = 0x64
+    ZSTD_FSE = 0x65
+    ZSTD_HUFFMAN = 0x66
+    ZSTD_BITSTREAM = 0x67
+    ZSTD_OFFSET = 0x68
+    ZSTD_LIT_COUNT = 0x69
+    ZSTD_CONTENT_SIZE = 0x6A
+    ZSTD_CHECKSUM = 0x6B
+
+
 class Opcode(IntEnum):
     """Descriptor opcode (amp_pkg::opcode_e)."""
 
@@ -116,6 +136,9 @@ class Huff(IntEnum):
     DYNAMIC = 1
     AUTO = 2
 
+
+# Format code {fmt_hi, fmt} of Zstandard frames (formats page; fmt_e has 2 bits, without it).
+FMT_ZSTD = 4
 
 # Legal values of the descriptor lanes field (amp_pkg::LANES_*).
 LANES_AUTO = 0

@@ -35,6 +35,14 @@ gives the code:
     ZSTD_OPTION. Reached only with a ``formats`` set that holds Zstandard DECOMPRESS (check 4
     rejects every Zstandard job of this release's build first).
 
+``validate`` keeps descriptor bit 13 (bit 0 of ``rsvd_lo``) reserved, as the RTL of this
+release does. The formats page makes it ``fmt_hi``, the format code's high bit, with check 13
+for Zstandard (format code 4). ``validate_zstd`` gives the checks of a build that decodes
+Zstandard: with ``fmt_hi`` set, check 2 ignores that bit, check 4 accepts code 4 with
+DECOMPRESS only (codes 5 to 7 and COMPRESS are BAD_FORMAT), checks 9 and 11 apply as to any
+decompress job, and 13: ``flag_dict``, or ``flag_first`` or ``flag_last`` clear, is
+ZSTD_OPTION. A build without the decoder ends a format-4 job with BAD_FORMAT (check 4).
+
 Fields irrelevant to the opcode are ignored: level, huff, lanes and prime for DECOMPRESS; the
 first/last flags for COMPRESS (but for the LZ4 check 12); gather_cnt when flag_gather is clear. The
 configuration does not narrow these limits: a lanes or prime value above what the configuration
@@ -53,6 +61,7 @@ from .codes import (
     ADDR_BITS,
     DESC_BYTES,
     DICT_MAX,
+    FMT_ZSTD,
     LANES_LEGAL,
     PRIME_MAX,
     FMT_CODE_LZ4,
@@ -63,6 +72,7 @@ from .codes import (
     Level,
     Opcode,
     Status,
+    ZstdErr,
 )
 
 # (name, lsb, width) of every field of desc_t, reserved ones included.
@@ -104,6 +114,12 @@ FORMATS_NEXT = FORMATS_LZ4 | {(Opcode.DECOMPRESS, FMT_CODE_ZSTD)}
 FORMATS_BUILT = FORMATS_DEFLATE | {(Opcode.DECOMPRESS, FMT_CODE_LZ4)}
 
 DICT_LEN_BITS = 16  # dict_len: the low 16 bits of the former reserved bytes 54..63
+FMT_HI_BIT = 1  # bit 0 of rsvd_lo is descriptor bit 13, fmt_hi (formats page)
+
+
+def format_code(desc) -> int:
+    """The format code ``{fmt_hi, fmt}`` (formats page, descriptor word 0)."""
+    return desc.fmt | (desc.rsvd_lo & FMT_HI_BIT) << 2
 
 
 def _legacy(values: dict) -> dict:
@@ -215,6 +231,24 @@ class Descriptor:
         if code == FMT_CODE_ZSTD and (self.flag_dict or not self.flag_first or
                                       not self.flag_last):
             return invalid, Err.ZSTD_OPTION
+        return Status.OK, Err.NONE
+
+    def validate_zstd(self, cfg=None) -> Tuple[Status, int]:
+        """Validity check of a build that decodes Zstandard (module docstring): ``validate``
+        where ``fmt_hi`` is clear; else checks 2 and 3 as for any format, 4 (code 4 with
+        DECOMPRESS only), 9 and 11 (5 to 8 are COMPRESS checks, 10 is gzip's), then 13."""
+        if self.opcode == Opcode.NOP or not self.rsvd_lo & FMT_HI_BIT:
+            return self.validate(cfg)
+        invalid = Status.INVALID_DESC
+        _, err = self.copy(rsvd_lo=self.rsvd_lo & ~FMT_HI_BIT, fmt=Fmt.RAW).validate(cfg)
+        if err in (Err.BAD_OPCODE, Err.RSVD_NONZERO, Err.BAD_ADDRESS):
+            return invalid, err
+        if format_code(self) != FMT_ZSTD or self.opcode != Opcode.DECOMPRESS:
+            return invalid, Err.BAD_FORMAT
+        if err in (Err.BAD_GATHER, Err.BAD_DICT):
+            return invalid, err
+        if self.flag_dict or not self.flag_first or not self.flag_last:
+            return invalid, ZstdErr.ZSTD_OPTION
         return Status.OK, Err.NONE
 
     def copy(self, **changes) -> "Descriptor":
