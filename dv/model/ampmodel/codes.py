@@ -86,23 +86,23 @@ class Err(IntEnum):
 
 
 class ZstdErr(IntEnum):
-    """Error codes of Zstandard jobs (formats page, "Error codes" and "Zstandard errors and
-    offsets"). Kept apart from ``Err`` (which equals amp_pkg::err_e, whose RTL does not have
-    them yet) until the package declares them; values are those of the formats page."""
+    """The error codes of Zstandard jobs, a view of ``Err`` (each code is defined once, in ``Err``,
+    which mirrors amp_pkg::err_e); as IntEnum values they compare equal to the Err members of
+    the same code."""
 
-    ZSTD_OPTION = 0x0D  # check 13: a Zstandard job with a dictionary or not a whole stream
-    ZSTD_MAGIC = 0x60
-    ZSTD_RESERVED = 0x61
-    ZSTD_DICT_ID = 0x62
-    ZSTD_WINDOW = 0x63
-    ZSTD_BLOCK_SIZE = 0x64
-    ZSTD_FSE = 0x65
-    ZSTD_HUFFMAN = 0x66
-    ZSTD_BITSTREAM = 0x67
-    ZSTD_OFFSET = 0x68
-    ZSTD_LIT_COUNT = 0x69
-    ZSTD_CONTENT_SIZE = 0x6A
-    ZSTD_CHECKSUM = 0x6B
+    ZSTD_OPTION = Err.ZSTD_OPTION.value
+    ZSTD_MAGIC = Err.ZSTD_MAGIC.value
+    ZSTD_RESERVED = Err.ZSTD_RESERVED.value
+    ZSTD_DICT_ID = Err.ZSTD_DICT_ID.value
+    ZSTD_WINDOW = Err.ZSTD_WINDOW.value
+    ZSTD_BLOCK_SIZE = Err.ZSTD_BLOCK_SIZE.value
+    ZSTD_FSE = Err.ZSTD_FSE.value
+    ZSTD_HUFFMAN = Err.ZSTD_HUFFMAN.value
+    ZSTD_BITSTREAM = Err.ZSTD_BITSTREAM.value
+    ZSTD_OFFSET = Err.ZSTD_OFFSET.value
+    ZSTD_LIT_COUNT = Err.ZSTD_LIT_COUNT.value
+    ZSTD_CONTENT_SIZE = Err.ZSTD_CONTENT_SIZE.value
+    ZSTD_CHECKSUM = Err.ZSTD_CHECKSUM.value
 
 
 class Opcode(IntEnum):

@@ -233,24 +233,6 @@ class Descriptor:
             return invalid, Err.ZSTD_OPTION
         return Status.OK, Err.NONE
 
-    def validate_zstd(self, cfg=None) -> Tuple[Status, int]:
-        """Validity check of a build that decodes Zstandard (module docstring): ``validate``
-        where ``fmt_hi`` is clear; else checks 2 and 3 as for any format, 4 (code 4 with
-        DECOMPRESS only), 9 and 11 (5 to 8 are COMPRESS checks, 10 is gzip's), then 13."""
-        if self.opcode == Opcode.NOP or not self.rsvd_lo & FMT_HI_BIT:
-            return self.validate(cfg)
-        invalid = Status.INVALID_DESC
-        _, err = self.copy(rsvd_lo=self.rsvd_lo & ~FMT_HI_BIT, fmt=Fmt.RAW).validate(cfg)
-        if err in (Err.BAD_OPCODE, Err.RSVD_NONZERO, Err.BAD_ADDRESS):
-            return invalid, err
-        if format_code(self) != FMT_ZSTD or self.opcode != Opcode.DECOMPRESS:
-            return invalid, Err.BAD_FORMAT
-        if err in (Err.BAD_GATHER, Err.BAD_DICT):
-            return invalid, err
-        if self.flag_dict or not self.flag_first or not self.flag_last:
-            return invalid, ZstdErr.ZSTD_OPTION
-        return Status.OK, Err.NONE
-
     def copy(self, **changes) -> "Descriptor":
         values = {f.name: getattr(self, f.name) for f in fields(self)}
         values.update(_legacy(dict(changes)))

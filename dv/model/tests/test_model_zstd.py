@@ -13,7 +13,7 @@ import pytest
 import zstandard
 
 from ampmodel.codes import Err, Opcode, Status, ZstdErr
-from ampmodel.descriptor import Descriptor
+from ampmodel.descriptor import FORMATS_NEXT, Descriptor
 from ampmodel.xxh64 import xxh64
 from ampmodel.zstd import Stats, zstd_job
 
@@ -464,29 +464,28 @@ def test_every_cut_is_truncated():
 
 # -- descriptor check 13 ----------------------------------------------------------------------
 def test_descriptor_check_13():
-    d = Descriptor.decompress(0x1000, 10, 0x2000, 100, 0x3000).copy(rsvd_lo=1)
+    """Checks 4 and 13 of the formats page for a build with the Zstandard decoder
+    (``FORMATS_NEXT``); this release's build (the default) rejects every Zstandard job at check
+    4."""
+    d = Descriptor.decompress(0x1000, 10, 0x2000, 100, 0x3000).copy(fmt_hi=1)
     inv = Status.INVALID_DESC
-    # validate() is this release's RTL rule (bit 13 reserved); validate_zstd() that of a build
-    # with the Zstandard decoder (formats page, checks 4 and 13).
-    assert d.validate() == (inv, Err.RSVD_NONZERO)
-    assert d.validate_zstd() == (Status.OK, Err.NONE)
-    assert d.copy(flag_first=0).validate_zstd() == (inv, ZstdErr.ZSTD_OPTION)
-    assert d.copy(flag_last=0).validate_zstd() == (inv, ZstdErr.ZSTD_OPTION)
-    assert d.copy(flag_dict=1, dict_len=16, dict_addr=0x4000).validate_zstd() == (
+    nxt = FORMATS_NEXT
+    assert d.validate() == (inv, Err.BAD_FORMAT)
+    assert d.validate(None, nxt) == (Status.OK, Err.NONE)
+    assert d.copy(flag_first=0).validate(None, nxt) == (inv, ZstdErr.ZSTD_OPTION)
+    assert d.copy(flag_last=0).validate(None, nxt) == (inv, ZstdErr.ZSTD_OPTION)
+    assert d.copy(flag_dict=1, dict_len=16, dict_addr=0x4000).validate(None, nxt) == (
         inv, ZstdErr.ZSTD_OPTION)
-    assert d.copy(flag_dict=1, dict_len=0, dict_addr=0x4000).validate_zstd() == (
+    assert d.copy(flag_dict=1, dict_len=0, dict_addr=0x4000).validate(None, nxt) == (
         inv, Err.BAD_DICT)
-    assert d.copy(opcode=Opcode.COMPRESS).validate_zstd() == (inv, Err.BAD_FORMAT)
+    assert d.copy(opcode=Opcode.COMPRESS).validate(None, nxt) == (inv, Err.BAD_FORMAT)
     for fmt in (1, 2, 3):
-        assert d.copy(fmt=fmt).validate_zstd() == (inv, Err.BAD_FORMAT)
-    assert d.copy(rsvd_lo=3).validate_zstd() == (inv, Err.RSVD_NONZERO)
-    assert d.copy(src_addr=1 << 48).validate_zstd() == (inv, Err.BAD_ADDRESS)
-    assert d.copy(ctx_addr=1 << 48).validate_zstd() == (inv, Err.BAD_ADDRESS)
-    assert d.copy(flag_gather=1, gather_cnt=0).validate_zstd() == (inv, Err.BAD_GATHER)
-    assert d.copy(opcode=7).validate_zstd() == (inv, Err.BAD_OPCODE)
-    # Without fmt_hi, validate_zstd is validate.
-    plain = d.copy(rsvd_lo=0)
-    for e in (plain, plain.copy(fmt=3), plain.copy(rsvd_lo=2), plain.copy(flag_last=0)):
-        assert e.validate_zstd() == e.validate()
-    nop = Descriptor.nop(cmpl_addr=0x3000).copy(rsvd_lo=1)
-    assert nop.validate_zstd() == (Status.OK, Err.NONE)
+        assert d.copy(fmt=fmt).validate(None, nxt) == (inv, Err.BAD_FORMAT)
+    assert d.copy(rsvd_lo=3).validate(None, nxt) == (inv, Err.RSVD_NONZERO)
+    assert d.copy(src_addr=1 << 48).validate(None, nxt) == (inv, Err.BAD_ADDRESS)
+    assert d.copy(ctx_addr=1 << 48).validate(None, nxt) == (inv, Err.BAD_ADDRESS)
+    assert d.copy(flag_gather=1, gather_cnt=0).validate(None, nxt) == (inv, Err.BAD_GATHER)
+    assert d.copy(opcode=7).validate(None, nxt) == (inv, Err.BAD_OPCODE)
+    nop = Descriptor.nop(cmpl_addr=0x3000).copy(fmt_hi=1)
+    assert nop.validate(None, nxt) == (Status.OK, Err.NONE)
+
