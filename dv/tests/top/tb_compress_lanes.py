@@ -6,7 +6,9 @@ Checks: each record against the reference model in per-queue order, the destinat
 the model's stream byte for byte with nothing written past it, Python's zlib inflates every
 output, and the host memory saw the source reads of NUM_CLANES jobs in progress at one time (a
 job's source is read only by the lane that runs it, so that many overlapping read intervals mean
-that every lane was busy) and never of more jobs than there are lanes."""
+that every lane was busy) and never of more jobs than the scheduler's 2 * NUM_CLANES job slots
+(segment unit page: a lane holds two jobs' segments at once, and its feeder reads the next
+one's source while the previous one's last reads return)."""
 
 import os
 import random
@@ -72,5 +74,6 @@ class TbCompressLanes(AmpBaseTest):
         busy = max_overlap(intervals)
         print(f"[{cfg.name}] {len(cases)} jobs, at most {busy} reading their sources at once "
               f"({cfg.num_clanes} lanes)", flush=True)
-        assert busy == cfg.num_clanes, (f"at most {busy} jobs read their sources at one time; "
-                                        f"expected every one of the {cfg.num_clanes} lanes")
+        assert cfg.num_clanes <= busy <= 2 * cfg.num_clanes, (
+            f"at most {busy} jobs read their sources at one time; expected every one of the "
+            f"{cfg.num_clanes} lanes and at most the {2 * cfg.num_clanes} job slots")
