@@ -98,8 +98,12 @@ run beside it.
 - Compression: large jobs split into a conveyor of up to 2 x NUM_CLANES long contiguous
   segments by a fixed rule of length, `lanes` and `prime` (small jobs whole), each lane running
   up to two segments at once (the next one's reads and search start behind the previous one's,
-  while its last block is encoded and placed); dictionary priming with up to 32 KiB of preceding
-  bytes (the window on bring-up) at twice the search rate; CRC-32 and Adler-32 at
+  while its last block is encoded and placed), `2 x NUM_CLANES` job slots and `lanes` as a limit
+  of the lanes a job holds at once; dictionary priming with up to 32 KiB of preceding
+  bytes (the window on bring-up) at twice the search rate, the last 8 KiB of each later
+  segment's prime read once and kept in an on-chip prime buffer for the earlier segment's
+  search (prime forwarding); blocks closed on a taper counted back from each segment's end
+  (zones of 8, 16, 24 KiB, then 32 KiB) so that a segment ends on a short block; CRC-32 and Adler-32 at
   32 B per cycle, combined over segments; match lanes with a 16-bank double-bank hash table,
   bank-indexed steering and counted drops, a two-deep chain, in-flight forwarding, a history
   RAM for extension to length 258 and distance 32768, greedy (fast) and one-position lazy
