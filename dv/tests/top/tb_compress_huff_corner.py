@@ -3,12 +3,20 @@ bits, or leave a single distance code), huff=dynamic, lanes=1 unless stated:
 
 - distance codes with Fibonacci counts (casegen.fibonacci_distances, built by this test): the
   two-queue Huffman tree of the compression algorithm page (step 3) is 16 deep, so the page's
-  length limit (step 4) must bring the distance code to 15 bits. The test computes the unlimited
-  depth from the model's tokens with its own tree (compress_checks) and asserts it is above 15
-  in the server configuration, then that the distance code the design sent (read back from the
-  output by the independent block walker) is 15 bits at most and uses 15. The bring-up token
-  buffer holds 4,096 tokens a block, fewer than the 4,180 that the shortest histogram 16 deep
-  needs (the Fibonacci sum), so there the same data runs and the depth is printed, not asserted;
+  length limit (step 4) must bring the distance code to 15 bits. The histogram has to reach one
+  block whole, and the block taper ("Blocks": zones of 8, 16 and 24 KiB counted back from the
+  segment's end, then 32 KiB zones) cuts a segment of the 32,348 Fibonacci bytes alone into
+  three blocks. So the job is the Fibonacci bytes followed by a run of TAPER_Z2 (49,152) zero
+  bytes, the three last zones together: with ``seg_len = F + TAPER_Z2`` the Fibonacci bytes
+  ``q < F`` are exactly the first 32 KiB zone (``u = seg_len - 1 - q >= TAPER_Z2``, and
+  ``F <= 32,768`` is asserted), and the run fills zones 2, 1 and 0 with blocks of its own. The
+  test cuts the model's tokens with the model's block cut (``cut_blocks``), asserts that the
+  first block covers exactly the Fibonacci bytes (server), computes its unlimited depth with
+  its own tree (compress_checks) and asserts it is above 15 in the server configuration, then
+  that the distance code the design sent in its first block (read back from the output by the
+  independent block walker) is 15 bits at most and uses 15. The bring-up token buffer holds
+  4,096 tokens a block, fewer than the 4,180 that the shortest histogram 16 deep needs (the
+  Fibonacci sum), so there the same data runs and the depths are printed, not asserted;
 - matches at one distance only (a single distance code): the block sends that code and one other
   of one bit each (step 2 of the page);
 - no match (random bytes): two one-bit distance codes 0 and 1;
@@ -30,7 +38,8 @@ import casegen  # noqa: E402
 from ampenv import AmpBaseTest  # noqa: E402
 from ampenv.deflate_blocks import deflate_blocks  # noqa: E402
 from ampmodel.codes import Fmt, Huff, Level, Status  # noqa: E402
-from compress_checks import block_histograms, dist_code, unlimited_depth  # noqa: E402
+from ampmodel.blocks import TAPER_SHIFT, TAPER_Z2, cut_blocks, histograms  # noqa: E402
+from compress_checks import dist_code, unlimited_depth  # noqa: E402
 from compress_jobs import JobFactory  # noqa: E402
 
 MAX_CODE_LEN = 15
@@ -48,7 +57,12 @@ class TbCompressHuffCorner(AmpBaseTest):
         jobs = JobFactory(self)
         await d.enable()
         qs = await d.setup_queue(0, 4, msi=True)
-        fib = casegen.fibonacci_distances(1, cfg)
+        fib_src = casegen.fibonacci_distances(1, cfg)
+        # The Fibonacci bytes form the segment's first taper zone of 32 KiB; the zero run after
+        # them is the last three zones (docstring).
+        assert len(fib_src) <= 1 << TAPER_SHIFT, (
+            f"test construction: {len(fib_src)} Fibonacci bytes exceed one 32 KiB taper zone")
+        fib = fib_src + bytes(TAPER_Z2)
         cases = [
             jobs.compress(qs, fib, Fmt.RAW, Level.FAST, huff=Huff.DYNAMIC, lanes=1,
                           name="fibonacci distances"),
@@ -70,11 +84,17 @@ class TbCompressHuffCorner(AmpBaseTest):
         # The histogram of the Fibonacci job needs the length limit (model tokens, own tree).
         fib_case = cases[0]
         toks = fib_case.entry.expected.tokens[0]
-        depths = [unlimited_depth(f_d) for _, f_d, _ in block_histograms(toks, cfg.tokbuf_depth)]
-        print(f"[{cfg.name}] fibonacci distances: {len(fib)} bytes, {len(toks)} tokens, "
-              f"unlimited distance-code depth per block {depths}", flush=True)
+        hists = [histograms(b) for b in cut_blocks(toks, cfg.tokbuf_depth, len(fib))]
+        depths = [unlimited_depth(f_d) for _, f_d, _ in hists]
+        covered = [n for _, _, n in hists]
+        print(f"[{cfg.name}] fibonacci distances: {len(fib_src)} + {TAPER_Z2} bytes, "
+              f"{len(toks)} tokens, model blocks covering {covered} bytes, unlimited "
+              f"distance-code depth per block {depths}", flush=True)
         if cfg.name == "server":
-            assert len(depths) == 1 and depths[0] > MAX_CODE_LEN, (
+            assert covered[0] == len(fib_src), (
+                f"test construction: the first block covers {covered[0]} bytes, not the "
+                f"{len(fib_src)} Fibonacci bytes (model block cut)")
+            assert depths[0] > MAX_CODE_LEN, (
                 f"the test data does not push the distance code past {MAX_CODE_LEN} bits: "
                 f"unlimited depths {depths}")
         for c in cases:
