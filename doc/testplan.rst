@@ -495,6 +495,28 @@ Rows of the formats page's *Preset dictionaries* and validation checks 2, 3, 10 
      - ``tb_lz4_far``
      - fails: far history is not built (known issues)
      - exists
+   * - LZ4 compression rule and block decoder in the reference model (compression page, *LZ4
+       compression*; formats page): model blocks at levels fast, default and best, 0 bytes to
+       512 KiB, runs past 258 bytes, end rules and the bound; the model decoder on lz4-package
+       blocks (default and high-compression, offsets to 65,535, overlaps 1 to 15) and every
+       error with its offset; validation check 12
+     - model ``test_model_lz4``
+     - model blocks decompressed by ``lz4.block``; the decoder against the package's inputs
+     - exists (no LZ4 compression RTL yet)
+   * - Zstandard decoder in the reference model (formats page, *Zstandard errors and offsets*):
+       the package's streams at levels -7 to 19 with and without checksum and content size, 0
+       bytes to 512 KiB, windows to 8 MiB, several and skippable frames; every block type,
+       literals mode, weight encoding, stream count and sequence mode reached (counted); every
+       error code at its offset; XXH64; check 13
+     - model ``test_model_zstd``
+     - outputs against the ``zstandard`` package's inputs and decoder; XXH64 against its frame
+       checksums
+     - exists (no Zstandard RTL yet)
+   * - Format codes and the build's formats (formats page, check 4): the model's default build,
+       check 13's order, LZ4 jobs through the model's job dispatch, one definition per code
+     - model ``test_model_formats``; ``tb_invalid_desc``, ``tb_compress_invalid``
+     - validation codes from the model; the error enums against ``amp_pkg::err_e``
+     - exists
    * - Invalid dictionary descriptors and read errors on D
      - ``tb_dict_invalid``; model ``test_model_dict``
      - ``dict_len`` 0, 32769, 65535 and a decompress without ``flag_first`` (BAD_DICT), gzip
