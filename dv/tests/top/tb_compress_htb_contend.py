@@ -3,10 +3,24 @@ by construction.
 
 Construction. NUM_CLANES whole jobs (lanes=1) of the same bytes, one per lane, posted on one
 queue with one doorbell, so that the queue manager fetches them in one burst and dispatches
-them in consecutive cycles. Each job's length is chosen with the reference model so that its
-first two blocks are: block 0, closed when it holds the token-buffer half's ``TB`` tokens (or its
-65535 source bytes), and block 1 of at most ``TAIL_CYCLES * CLANE_BYTES`` source bytes, closed at
-the segment's end or at the start of a tail zone where the token buffer closes blocks early.
+them in consecutive cycles. Each job's bytes and length are chosen with the reference model so
+that its first two blocks are: block 0, closed when it holds the token-buffer half's ``TB``
+tokens, and block 1 of at most ``TAIL_CYCLES * CLANE_BYTES`` source bytes, closed at the end of
+its taper zone. The block taper (compression algorithm page, "Blocks") decides where that can
+happen: a block never spans two taper zones, every zone but a segment's first (in stream order)
+is 8, 16, 24 or 32 KiB long and the 65535-byte limit is never reached inside a zone of at most
+32 KiB, so block 1 can be short only as the rest of a first zone in which block 0 took ``TB``
+tokens. The construction takes ``b0``, the source bytes of the model's first ``TB`` tokens of
+the job's bytes, and makes the job ``lead + b0 + tail`` bytes long, where ``lead`` (0, 8192,
+24576 or 49152, the shortest that allows it) puts the first zone at exactly ``b0 + tail``
+bytes (checked with the model's ``taper_bounds``), then keeps the cut only if the model's
+blocks are as above. ``TB`` tokens must fit in one zone: the job's bytes start at offset 0 of
+the kind's bytes or, failing that, at one of the densest stretches of ``TB`` tokens the model
+finds in them. Where no cut of a round's first kind reaches the state, its next kind is used,
+and the printed line names the kind and offset used: on the server configuration (``TB`` =
+16384) no stretch of the text-and-binary mix (seed 411) holds 16384 tokens in 32 KiB (its
+densest in its first 400,000 bytes, by the model at level fast, covers 36,882 bytes), so round
+0 there runs on the mixed kinds.
 So each lane presents its second request at most about ``TAIL_CYCLES`` lane cycles after its
 first. The table builder takes a request only while its front end is idle, and its front end
 spends at least ``8 + sum over the 40 histogram reads of max(1, ceil(k / 4)) + (m_ll - 1) +
@@ -20,8 +34,9 @@ starts a few cycles apart, so they are; the test measures that spread (the first
 ``req_valid`` of each lane) and reports a construction failure, not a pass, if it is too wide.
 Then, in the last cycle of that front-end run, every lane's ``req_valid`` is high.
 
-Two rounds: huff=dynamic on the text-and-binary mix (zlib), and huff=auto on the mixed kinds
-(gzip); both give blocks of over 300 used symbols, so ``F`` is over 300 cycles. A monitor
+Two rounds: huff=dynamic on the text-and-binary mix (zlib; the mixed kinds, seed 411, where
+the mix cannot be cut as above), and huff=auto on the mixed kinds (gzip, seed 412); both give
+blocks of over 300 used symbols, so ``F`` is over 300 cycles. A monitor
 samples the request valid of every lane's builder port (``htb_lane[l].req_valid`` at the top
 level, the amp_htb_if array that connects each token buffer to the builder) every core cycle.
 Asserted: the largest number of lanes requesting in one cycle reaches NUM_CLANES in each round
@@ -41,17 +56,35 @@ sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "cases"))
 import casegen  # noqa: E402
 from ampenv import AmpBaseTest  # noqa: E402
 from ampenv.dvq_queues import now_ps  # noqa: E402
-from ampmodel.blocks import histograms  # noqa: E402
+from ampmodel.blocks import (  # noqa: E402
+    TAPER_SHIFT,
+    TAPER_Z0,
+    TAPER_Z1,
+    TAPER_Z2,
+    histograms,
+    taper_bounds,
+)
+from ampmodel.codes import STORED_MAX  # noqa: E402
 from ampmodel.codes import Fmt, Huff, Level, Status  # noqa: E402
+from ampmodel.compress import token_bytes  # noqa: E402
 from compress_jobs import JobFactory, model_result  # noqa: E402
 
 TAIL_CYCLES = 24  # lane cycles of source in the last block, at most
 HIST_READS = 40  # histogram reads of eight counters (table builder page, "Timing")
 HIST_RD_N = 8
 FRONT_FIXED = 8 + 3  # the front end's fixed cycles besides the reads and the merges
-# Widths of the tail zones the token buffer closes blocks at (compression algorithm page,
-# "Blocks": 8192, 24576 and 49152 bytes before the segment's end), and none.
-ZONES = (0, 8192, 24576, 49152)
+PROBE_BYTES = 1 << 18  # bytes of a kind searched for a stretch dense in tokens
+OFFSETS_TRIED = 6  # start offsets tried besides 0, densest stretch first
+OFFSET_GAP = 1024  # least distance between two start offsets tried
+ZONE_MAX = 1 << TAPER_SHIFT  # the longest taper zone (compression algorithm page, "Blocks")
+# (lead, room): a segment of ``lead + z`` bytes has a first zone (in stream order) of ``z``
+# bytes for 0 < z <= room (compression algorithm page, "Blocks", taper zones); the shortest
+# lead first.
+LEADS = ((0, TAPER_Z0), (TAPER_Z0, TAPER_Z1 - TAPER_Z0), (TAPER_Z1, TAPER_Z2 - TAPER_Z1),
+         (TAPER_Z2, ZONE_MAX))
+# Kinds tried in each round, in order: the first whose model cut reaches the construction.
+ROUNDS = ((Huff.DYNAMIC, ("text_binary", "mixed"), Fmt.ZLIB),
+          (Huff.AUTO, ("mixed",), Fmt.GZIP))
 
 
 def front_end_cycles(f_ll, f_d) -> int:
@@ -70,31 +103,89 @@ def block_hist(block):
     return histograms(block.tokens)
 
 
+def job_tokens(cfg, data, fmt, huff):
+    """The model's tokens of a one-lane job over ``data``, all blocks in order."""
+    blocks = model_result(cfg, data, fmt, Level.FAST, huff).detail.blocks[0]
+    return [t for b in blocks for t in b.tokens]
+
+
+def start_offsets(cfg, probe, fmt, huff):
+    """0, then the starts of the probe's densest stretches of ``TB`` tokens (fewest source
+    bytes), at least ``OFFSET_GAP`` apart, each with room for the longest job after it."""
+    toks = job_tokens(cfg, probe, fmt, huff)
+    pos = [0]
+    for t in toks:
+        pos.append(pos[-1] + token_bytes(t))
+    tb = cfg.tokbuf_depth
+    room = TAPER_Z2 + ZONE_MAX
+    wins = sorted((pos[i + tb] - pos[i], pos[i]) for i in range(len(toks) - tb)
+                  if pos[i] + room <= len(probe))
+    out = [0]
+    for _, p in wins:
+        if len(out) > OFFSETS_TRIED:
+            break
+        if all(abs(p - q) >= OFFSET_GAP for q in out):
+            out.append(p)
+    return out
+
+
 def two_block_source(cfg, kind: str, seed: int, fmt, huff):
     """Bytes of ``kind`` cut so that the model's first two blocks are a full block (``TB``
     tokens or 65535 source bytes) and one of at most ``TAIL_CYCLES * CLANE_BYTES`` source bytes;
-    returns (bytes, front-end bound of block 0, tokens of block 0, bytes of block 1). Block 1
-    closes at the end of the segment or, where the token buffer closes blocks early before the
-    segment's end (compression algorithm page, "Blocks"), at the start of the next tail zone, so
-    the job is cut at block 0's end plus a short tail plus each zone width in turn."""
+    returns (bytes, front-end bound of block 0, tokens of block 0, bytes of block 1), or None
+    if no cut tried reaches that.
+
+    A block never spans two taper zones (compression algorithm page, "Blocks"), every zone but
+    the first (in stream order) is 8, 16, 24 or 32 KiB long, and a zone of at most 32 KiB never
+    reaches the 65535-byte limit: so the only way to a short block right after a full one is a
+    first zone that holds ``TB`` tokens (block 0, closed by the token limit) and a few bytes
+    more (block 1, closed by the zone's end). For a start offset into the kind's bytes, ``b0``
+    is the source bytes of the first ``TB`` tokens there (model); the first zone is made
+    ``b0 + tail`` bytes long by the job length ``lead + b0 + tail`` (``LEADS``), the shortest
+    lead whose first zone can be that long. Offsets tried: 0, then the densest stretches."""
     tail_max = TAIL_CYCLES * cfg.clane_bytes
-    # Block 0 covers at most 65535 source bytes, so the probe holds it, any tail and any zone.
-    probe = casegen.KINDS[kind](seed, 65536 + 4 * cfg.tokbuf_depth + max(ZONES))
-    first = model_result(cfg, probe[:65536 + 4 * cfg.tokbuf_depth], fmt, Level.FAST, huff)
-    blk0 = first.detail.blocks[0][0]
-    b0 = block_hist(blk0)[2]
-    for zone in ZONES:
+    tb = cfg.tokbuf_depth
+    probe = casegen.KINDS[kind](seed, PROBE_BYTES)
+    for off in start_offsets(cfg, probe, fmt, huff):
+        src = probe[off:off + TAPER_Z2 + ZONE_MAX]
+        toks = job_tokens(cfg, src, fmt, huff)
+        if len(toks) <= tb:
+            continue
+        b0 = sum(token_bytes(t) for t in toks[:tb])
         for tail in (tail_max // 2, tail_max // 4, tail_max):
-            data = probe[:b0 + tail + zone]
+            z = b0 + tail
+            lead = next((ld for ld, room in LEADS if z <= room), None)
+            if lead is None or lead + z > len(src):
+                continue
+            data = src[:lead + z]
+            if taper_bounds(len(data))[0] != z:
+                raise AssertionError(f"test construction: a job of {len(data)} bytes has a "
+                                     f"first taper zone of {taper_bounds(len(data))[0]} bytes, "
+                                     f"not {z}")
             blocks = model_result(cfg, data, fmt, Level.FAST, huff).detail.blocks[0]
-            if len(blocks) < 2 or len(blocks[0].tokens) != len(blk0.tokens):
+            if len(blocks) < 2:
+                continue
+            n0 = len(blocks[0].tokens)
+            if n0 != tb and block_hist(blocks[0])[2] != STORED_MAX:
                 continue
             last = block_hist(blocks[1])[2]
             if 0 < last <= tail_max:
                 f_ll, f_d, _ = block_hist(blocks[0])
-                return data, front_end_cycles(f_ll, f_d), len(blocks[0].tokens), last
-    raise AssertionError(f"test construction: no cut of {kind} (seed {seed}) gives a full block "
-                         f"followed by one of at most {tail_max} source bytes")
+                return data, front_end_cycles(f_ll, f_d), n0, last, off
+    return None
+
+
+def round_source(cfg, kinds, seed: int, fmt, huff):
+    """The first of ``kinds`` that ``two_block_source`` can cut; fails the construction if
+    none can."""
+    tail_max = TAIL_CYCLES * cfg.clane_bytes
+    for kind in kinds:
+        got = two_block_source(cfg, kind, seed, fmt, huff)
+        if got is not None:
+            return (kind,) + got
+    raise AssertionError(f"test construction: no cut of {' or '.join(kinds)} (seed {seed}) "
+                         f"gives a full block followed by one of at most {tail_max} source "
+                         f"bytes")
 
 
 class ReqMonitor:
@@ -145,9 +236,8 @@ class TbCompressHtbContend(AmpBaseTest):
         await d.enable()
         qs = await d.setup_queue(1, 3, msi=True)
         problems = []
-        for rnd, (huff, kind, fmt) in enumerate(((Huff.DYNAMIC, "text_binary", Fmt.ZLIB),
-                                                 (Huff.AUTO, "mixed", Fmt.GZIP))):
-            data, front, tok0, last = two_block_source(cfg, kind, 411 + rnd, fmt, huff)
+        for rnd, (huff, kinds, fmt) in enumerate(ROUNDS):
+            kind, data, front, tok0, last, off = round_source(cfg, kinds, 411 + rnd, fmt, huff)
             cases = [jobs.compress(qs, data, fmt, Level.FAST, huff=huff, lanes=1, src_offset=k,
                                    name=f"{huff.name}/job{k}") for k in range(cfg.num_clanes)]
             for c, e in zip(cases, await d.post(qs, [c.desc for c in cases], doorbell=False)):
@@ -161,7 +251,8 @@ class TbCompressHtbContend(AmpBaseTest):
                 assert c.entry.record.status == Status.OK, f"{c.name}: {c.entry.record.status}"
             firsts = [f for f in mon.first if f is not None]
             spread = max(firsts) - min(firsts) if len(firsts) == cfg.num_clanes else None
-            line = (f"round {rnd} ({huff.name.lower()}, {len(data)} bytes: block 0 of {tok0} "
+            line = (f"round {rnd} ({huff.name.lower()}, {kind} from offset {off}, "
+                    f"{len(data)} bytes: block 0 of {tok0} "
                     f"tokens, last block {last} bytes, front end at least {front} cycles): "
                     f"first requests of the lanes {spread} cycles apart; at most {mon.best} of "
                     f"{cfg.num_clanes} lanes requesting a table in one cycle, all of them in "
