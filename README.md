@@ -75,9 +75,9 @@ each target's output is printed whole when it ends).
 - `make soak` (not part of CI): the random top-level soak `tb_soak` on more seeds and rounds;
   `make test` runs its one short seed.
 
-A full `.ci/run` took 38 minutes on an 8-core machine (`make test` 29 minutes, 595 passed and
-5 expected failures; `make formal` 12 of 12), measured once on a clean clone with one layout
-run beside it.
+A full `.ci/run` of the previous tree took 38 minutes on an 8-core machine (`make test` 29
+minutes; `make formal` 12 of 12) with the targets one after the other; `make ci` of this tree
+is not measured end to end (`doc/known_issues.rst`).
 
 ## Features in this release
 
@@ -149,37 +149,41 @@ clock; fixed seeds), or by `make synth`.
 | figure | server | bring-up | target | measured by |
 |---|---|---|---|---|
 | 4 KiB compress, lanes=1, huff=fixed, 100-cycle memory, doorbell to record | 947-949 cycles | 1463-1627 cycles | 1,200 (server) | `tb_compress_latency` |
-| 4 KiB compress, lanes=1, huff=dynamic, 100-cycle memory, doorbell to record | 1711-2219 cycles | 2582-3382 cycles | 2,400 (server) | `tb_compress_latency_dyn` |
-| 512 KiB mix, fast, prime 8K, lanes 4, 200-cycle memory, doorbell to record, huff=dynamic (6 segments server, 4 bring-up) | 22.92 B/cycle | 2.57 B/cycle | 27 (server) | `tb_compress_throughput` |
-| the same with huff=fixed | 24.96 B/cycle | 2.53 B/cycle | - | `tb_compress_throughput_fixed` |
-| output size, 512 KiB mix, dynamic, lanes 4 prime 32K against lanes 1 | +0.02 % | +0.10 % | within 3 % | `tb_compress_size` |
-| compression ratio on the 512 KiB mix (dynamic / fixed; zlib level 1 and 6) | 1.808 / 1.577; 1.949 and 2.121 | - | information | `tb_compress_throughput`, `_fixed` |
-| one lane on 512 KiB, huff=fixed, fast, doorbell to record | 7.909 B/cycle (200-cycle memory) | 3.986 B/cycle (100-cycle memory) | lane 8 / 4 | `tb_compress_rate` |
+| 4 KiB compress, lanes=1, huff=dynamic, 100-cycle memory, doorbell to record | 1653-2147 cycles | 2521-3311 cycles | 2,400 (server) | `tb_compress_latency_dyn` |
+| 512 KiB mix, fast, prime 8K, lanes 4, 200-cycle memory, doorbell to record, huff=dynamic (6 segments server, 4 bring-up) | 24.30 B/cycle | 2.56 B/cycle | 27 (server) | `tb_compress_throughput` |
+| the same: cycles from the last search input to the record; source bytes read against the forwarding rule's 524,288 | 1,540; 524,608 | 3,634; 524,368 | 1,200 (architecture's budget) | `tb_compress_throughput` |
+| the same with huff=fixed | 24.96 B/cycle (before the taper and forwarding; not re-measured) | 2.55 B/cycle | - | `tb_compress_throughput_fixed` |
+| output size, 512 KiB mix, dynamic, lanes 4 prime 32K against lanes 1 | +0.14 % | -0.02 % | within 3 % | `tb_compress_size` |
+| compression ratio on the 512 KiB mix (dynamic / fixed; zlib level 1 and 6) | 1.809 / 1.577 (fixed before the taper); 1.949 and 2.121 | 1.769 / 1.532 | information | `tb_compress_throughput`, `_fixed` |
+| one lane on 512 KiB, huff=fixed, fast, doorbell to record | 7.910 B/cycle (200-cycle memory) | 3.986 B/cycle (100-cycle memory) | lane 8 / 4 | `tb_compress_rate` |
 | aggregate read rate, every compress lane streaming, 200-cycle memory | 31.89 B/cycle | 2.99 B/cycle | 95 % of 32 (server) | `tb_rd_throughput` |
 | match lane alone, sustained | 8.000 B/cycle | 4.000 B/cycle | 8 / 4 | unit `tb_mlane_throughput` |
 | match lane alone at level best, sustained, on the bench's hardest inputs (priming) | 2.000 (4.000) B/cycle | 1.000 (2.000) B/cycle | 2 / 1 | unit `tb_mlane_best_rate` |
-| level best, 512 KiB mix, prime 8K, lanes 4, huff=dynamic, doorbell to record; per lane (its segments' bytes over their cycles) | 6.907 B/cycle; 2.050-2.107 B/cycle | 1.296 B/cycle; segments 0.66-1.00 | per lane 2 / 1 | `tb_compress_best_mix` |
-| level best output size on that job against zlib level 6 / level 9 / this block's default level | 108.6 % / 108.8 % / 94.8 % | 113.3 % of level 6 | at most 105 % of level 6 (server) | `tb_compress_best_mix` |
+| level best, 512 KiB mix, prime 8K, lanes 4, huff=dynamic, doorbell to record; per lane (its segments' bytes over their cycles) | 6.871 B/cycle; 2.051-2.104 B/cycle | 1.263 B/cycle; segments 0.645-0.998 | per lane 2 / 1 | `tb_compress_best_mix` |
+| level best output size on that job against zlib level 6 / level 9 / this block's default level | 108.6 % / 108.8 % / 94.9 % | 113.1 % of level 6 | at most 105 % of level 6 (server) | `tb_compress_best_mix` |
 | match lane priming (prime bytes per cycle, middle half of the prime) | 16.000 B/cycle (64.0 cycles per KiB) | 8.000 B/cycle (128.0-128.1 cycles per KiB) | twice the search rate | unit `tb_mlane_prime_rate` |
 | table builder, full alphabets, huff=dynamic: latency / sustained | 757 cycles / 426.0 cycles per table | 764 / 426.1 | 400 / 512 | unit `tb_htb_rate` |
 | table builder, huff=auto block that ends dynamic: request to end of result | - | 890 cycles | 400 | unit `tb_htb_rate` |
-| inflate, zlib level-6 mix, both lanes busy, 200-cycle memory | 3.21 B/cycle per lane | - | 3 | `tb_inflate_throughput` |
-| inflate lane alone: level-6 text / binary | 5.40 / 3.60 B/cycle | same | - | unit `tb_ilane_rate_dynamic` |
+| inflate, zlib level-6 mix, both lanes busy, 200-cycle memory | 3.14 B/cycle per lane | - | 3 | `tb_inflate_throughput` |
+| LZ4 block inflate, one 32 KiB job per lane, 200-cycle memory (offsets within 32 KiB) | not measured | 2.69 B/cycle (one lane) | 6 per lane on the 512 KiB mix (needs far history) | `tb_lz4_inflate` |
+| inflate lane alone: level-6 text / binary | 5.40 / 3.55 B/cycle | same | - | unit `tb_ilane_rate_dynamic` |
 | read DMA, one requester, 200-cycle latency | 32.00 B/cycle | - | 95 % of 32 | unit `tb_rdma_throughput` |
 | NOP, doorbell to record, 100-cycle memory | 143 cycles | 149 cycles | - | `tb_nop_latency` |
 | jobs per 1,000 cycles on one queue, 200-cycle write responses: NOP / 4 KiB compress | 37.83 / 4.00 | 10.12 / 0.95 | - | `tb_cmpl_pipelined` |
 | throughput loss with every counter and both traces on: 512 KiB compress / inflate | -0.11 % / 0.08 % | - / 0.22 % | under 1 % | `tb_dbg_overhead` |
 | slow-corner worst slack before placement, unit by unit (core clock), raw / with pre-placement buffer trees: seg, mlane (level best), enc, qm, htb | +656.1 / +426.6, +767.7 / +676.5, +436.2 / +523.8, +248.5 / +81.0, +662.4 / +446.0 ps | - | >= 0 at 500 MHz | `AMP_UNIT=<unit> make synth` |
 | the same, raw view, last runs of csr, rdma, tokbuf, wdma, dbg (rdma and dbg area changes of this tree not synthesized) | +1,102.0, +384.0, +470.1, +925.4, +585.2 ps | - | >= 0 | `AMP_UNIT=<unit> make synth` |
-| the same, failing: ilane (from the window head through the dynamic header decoder's consumption) | -78.9 / -253.0 ps (48 / 62 end points) | - | >= 0 | `AMP_UNIT=ilane make synth` |
+| the same, ilane: raw passes, buffered fails (from the window head through the symbol loop and the late shift) | +52.6 / -138.6 ps (0 / 52 end points) | - | >= 0 | `AMP_UNIT=ilane make synth` |
 | layout, bring-up, register unit: worst setup / hold slack at the slow and fast corners, DRC, unrouted nets | - | WC +904.9 / +64.9 ps, BC +1,054.2 / +30.7 ps, 0, 0 | >= 0, 0, 0 | `make pnr PNR_UNITS=csr` |
 | register clock, register unit alone | +2,878.0 ps | - | >= 0 at 200 MHz | `AMP_UNIT=csr make synth` |
 
 Cells and RAM bits per unit are on the synthesis page (`doc/synthesis.rst`); the whole design
 has not been synthesized (its runs ran out of memory, or
 were stopped by a memory guard, on a machine shared with other builds). The 500 MHz clock
-(inflate lane), the 27 B/cycle compression target and level best's size target are missed,
-and only one unit has been laid out: `doc/known_issues.rst` gives the figures and causes.
+(inflate lane), the 27 B/cycle compression target, the table builder's 400-cycle budget and
+level best's size target are missed, and only one unit has been laid out: `doc/known_issues.rst`
+gives the figures and causes. Figures of this tree's runs were measured on a machine shared with
+other builds; cycle counts do not depend on it.
 
 ## Repository layout
 
