@@ -37,7 +37,9 @@ Targets not met or not measured
 -------------------------------
 
 - 27 input bytes per cycle on 512 KiB, level fast, huff dynamic, prime 8K, lanes 4, 200-cycle
-  memory (``tb_compress_throughput``, server, ``make test``): THROUGHPUT_FIGURE. This is the
+  memory (``tb_compress_throughput``, server, ``make test``): 24.30 B/cycle (21,574 cycles from
+  doorbell to record, 1,540 of them after the last search input; 524,608 source bytes read
+  against the forwarding rule's 524,288, the five 8 KiB primes forwarded). This is the
   first attempt at the conveyor's second design (architecture, "Multi-lane output placement and
   the segment conveyor"): the block taper (compression page, "Blocks": zones of 8, 16 and 24 KiB
   counted back from each segment's end, then 32 KiB), the new six-segment weights
@@ -102,8 +104,16 @@ Targets not met or not measured
   output bytes, and the lane takes two commands (a literal run and a copy) per sequence through
   a command FIFO of one push per cycle into a copy engine of one command per cycle, so about
   5.9 B/cycle at best; meeting 6 needs a literal run and a short copy in one copy-engine beat.
-- ``.ci/run`` within half an hour on 8 cores (requirements, "Verification and sign-off"):
-  CI_FIGURE
+- ``.ci/run`` within half an hour on 8 cores (requirements, "Verification and sign-off"): not
+  measured on this tree. The last clean-clone run (the previous tree) took 38 minutes with lint,
+  elab, test and formal one after the other (``make test`` 29 minutes); on a quiet machine
+  ``make lint`` takes 5 minutes, ``make elab`` 13.6 (the server configuration's Yosys flatten and
+  check) and ``make formal`` 2, which ``make ci`` now runs beside the tests. The tests'
+  CPU time (about 230 CPU-minutes) is not cut, so a 2-core machine would need well over the
+  120-minute limit; not measured. The longest tests set the wall time (``tb_queue_qos_wrr``,
+  ``tb_compress_large``, ``tb_compress_conveyor``, ``tb_compress_best_mix`` and
+  ``tb_compress_table_credit_hold``); the first tests' times include the simulator builds
+  (about 5 minutes each on a quiet machine, 40 on one loaded by other builds).
 
 Failing tests
 -------------
@@ -111,7 +121,36 @@ Failing tests
 Each is a row of ``dv/known_failures.csv``; it runs in ``make test`` and reports as an expected
 failure.
 
-FAILING_LIST
+- ``tb_compress_throughput`` (server): 24.30 B/cycle against 27 (above).
+- ``tb_htb_rate`` (both configurations): it asserts the builder's budget of 400 cycles from
+  request to the end of the result (full alphabets, ``huff = dynamic`` and ``auto``) and 512
+  cycles per table sustained; this builder ends its result 757 (server) and 764 (bring-up)
+  cycles after the request under ``huff = dynamic`` (above).
+- ``tb_compress_conveyor`` (bring-up): its forwarding round checks each split job's source
+  reads against ``N`` plus the prime parts that the specified rule does not forward (segment
+  unit page, *Prime forwarding*: every later segment's last 8 KiB of prime read once). The
+  design forwards a boundary only when the later segment starts its stream while the earlier
+  segment's tail is still undecided, and otherwise reads the tail twice; on bring-up (two
+  lanes) its four-segment ``lanes = 2`` job of 172,706 bytes reads 176,914 bytes, one
+  4,096-byte prime again. Its other rounds (thresholds, read error, abort, capacity, read
+  error and abort in a forwarded range, the lane limit) pass; the server run is in the
+  measured results of ``make test``.
+- ``tb_compress_table_credit_hold`` (server): its server construction does not fit this
+  release. Its tuned stop of segment 2 was measured on the former block cut (the model's block
+  8 of that segment now ends at bit 1,035,372, outside the encoder's stop window 1,050,130 ..
+  1,050,258 that its ``TUNE`` was measured for), and its 840 KiB ``lanes = 2`` job of four
+  segments runs on at most two lanes at once under the lane limit, so the wait for all four
+  lanes to stall with W held cannot be met. It needs two ``lanes = 2`` jobs at once, or a
+  ``lanes = 4`` job long enough that each of its first four segments overfills its lane, with
+  the tuned stop measured again. On bring-up (a 64 KiB ``lanes = 2`` job of two segments on
+  the two lanes) it passes; with the token buffer's request gate removed in a copy of the RTL
+  (``make mutants``, row m31, bring-up) its cycle watchdog fires. The credit it guards is also
+  proved (``make formal``, ``tokbuf_credit`` and ``enc_credit``).
+- ``tb_compress_best_mix`` (server): level best's output is 108.6 % of zlib level 6's against at
+  most 105 % (above).
+- ``tb_lz4_far`` (both configurations): far history is not built, so the first LZ4 match past
+  32 KiB within the output ends its job with ``UNSUPPORTED`` / ``LZ4_OFFSET_FAR`` instead of
+  the data (above).
 
 Sign-off checks not run
 -----------------------
@@ -153,7 +192,8 @@ other sign-off targets exist but have not passed, so CI does not call them:
   28 timing arcs the slow-corner one lacks (OpenSTA warning STA-1111); their timing at the fast
   corner was not examined.
 - The netlist tests (the bring-up netlist through one top-level test, and leaving reset from X
-  in Icarus) are not built: no whole bring-up synthesis was run. The simulation models of the
+  in Icarus) are not built: no whole bring-up synthesis has finished (the one started was stopped
+  for memory, above). The simulation models of the
   RAM macros exist (``dv/netlist``) and agree with the behavioural wrappers
   (``dv/netlist/run_ram_check.sh``, run by hand).
 
