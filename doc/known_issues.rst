@@ -126,15 +126,19 @@ failure.
   request to the end of the result (full alphabets, ``huff = dynamic`` and ``auto``) and 512
   cycles per table sustained; this builder ends its result 757 (server) and 764 (bring-up)
   cycles after the request under ``huff = dynamic`` (above).
-- ``tb_compress_conveyor`` (bring-up): its forwarding round checks each split job's source
+- ``tb_compress_conveyor`` (both configurations): its forwarding round checks each split job's source
   reads against ``N`` plus the prime parts that the specified rule does not forward (segment
   unit page, *Prime forwarding*: every later segment's last 8 KiB of prime read once). The
   design forwards a boundary only when the later segment starts its stream while the earlier
   segment's tail is still undecided, and otherwise reads the tail twice; on bring-up (two
   lanes) its four-segment ``lanes = 2`` job of 172,706 bytes reads 176,914 bytes, one
   4,096-byte prime again. Its other rounds (thresholds, read error, abort, capacity, read
-  error and abort in a forwarded range, the lane limit) pass; the server run is in the
-  measured results of ``make test``.
+  error and abort in a forwarded range, the lane limit) pass. On server the same round fails
+  on two jobs: an incompressible ``lanes = 2`` job of 180,949 bytes reads 370,666, because its
+  stored blocks re-read their source through the encoder (encoder page), which the specified
+  read count leaves out (the count is to be corrected on the segment unit page), and a
+  prime-32K text job of 230,248 bytes reads 312,520 against 303,976, one boundary's 8 KiB
+  read again as on bring-up.
 - ``tb_compress_table_credit_hold`` (server): its server construction does not fit this
   release. Its tuned stop of segment 2 was measured on the former block cut (the model's block
   8 of that segment now ends at bit 1,035,372, outside the encoder's stop window 1,050,130 ..
