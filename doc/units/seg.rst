@@ -544,8 +544,13 @@ Ordering
   was written in an earlier cycle, so the reader never passes a word that is not yet written. A
   read and a write of the same entry share its one port; the write goes first and the read waits
   one cycle.
-- Free: the entry is free in the cycle after both its writer and its reader have ended. It is
-  allocated again only then, so no word is overwritten before its last read.
+- Free: the writer's end and the reader's end (each reported by its feeder for one cycle) are
+  each recorded in the entry in the cycle after the report. The entry is free from the cycle
+  after the first cycle in which both ends are recorded and no write of it is in flight (the
+  writer's last word has landed); an open in that first free cycle may allocate it. It is
+  allocated again only then, so no word is overwritten before its last read and no write of the
+  former writer lands after the new allocation. This holds on every path to the ends: a stream's
+  normal end, a read error, a stop and an abort report the same ends (below).
 
 Buffer reader (in the feeder): words ``0 .. W - 1`` in order, one every other cycle (read,
 capture): a register holds word ``j``; with word ``j + 1`` it forms tail beat ``j`` by a byte
@@ -590,7 +595,10 @@ boundaries the runs forwarded was not observed (no counter).
 Checker
 ~~~~~~~
 
-``amp_seg_pbuf_chk`` (bound at ``amp_seg_pbuf``): an open is allocated only to a free entry, and
+``amp_seg_pbuf_chk`` (bound at ``amp_seg_pbuf``): an open is allocated only to an entry that is
+safe to reuse by the checker's own record (its busy shadow clear, or both of its ends recorded
+and no write of it in flight; the busy shadow follows the design's free one cycle late, so it
+does not decide this alone; the check is of safety, not of the exact first free cycle), and
 the row it decides has the open's key; every write of an entry is to a busy entry, by its writer
 lane, at the address ``wcnt`` counted since its allocation (in order), and never after its
 writer's end; every read is of a busy entry, by its reader lane, at an address below ``wcnt``, and

@@ -49,6 +49,10 @@ module amp_seg_pbuf_chk
   logic [ENT_N-1:0] sh_rend_q;
   logic [ENT_N-1:0][LANE_W-1:0] sh_wlane_q;
   logic [ENT_N-1:0][LANE_W-1:0] sh_rlane_q;
+  // Free by the shadow's own record: never allocated, or both ends seen and no write in flight.
+  // The design clears busy_q in the cycle after that and may allocate the entry in the same
+  // cycle, while sh_busy_q (which follows busy_q) still reads 1.
+  logic [ENT_N-1:0] sh_free;
   logic [LANE_W-1:0] open_lane;
   logic [LANE_W-1:0] row_lane;
   logic [2*NUM_CLANES-1:0] fwd_flat;
@@ -79,6 +83,10 @@ module amp_seg_pbuf_chk
         end
       end
     end
+  end
+
+  for (genvar e = 0; e < ENT_N; e++) begin : g_free
+    assign sh_free[e] = !sh_busy_q[e] || (sh_wend_q[e] && sh_rend_q[e] && !we_q[e]);
   end
 
   always_ff @(posedge clk_i) begin
@@ -127,7 +135,7 @@ module amp_seg_pbuf_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) open_hit_o |-> fwd_flat != '0);
 
   a_alloc_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) open_hit_o |-> !sh_busy_q[row_ent_o]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_hit_o |-> sh_free[row_ent_o]);
 
   for (genvar e = 0; e < ENT_N; e++) begin : g_ent
     a_write_in_order :
