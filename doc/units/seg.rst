@@ -590,7 +590,13 @@ issues). The other tests the segment unit's changes affect, and every server tes
 on it: the throughput figures of the feeder section above are from before prime forwarding
 (``tb_compress_throughput`` on server measured 22,878 cycles, 22.92 input B/cycle, and
 ``tb_compress_throughput_fixed`` 21,005 cycles, 24.96, on the tree just before it). Which
-boundaries the runs forwarded was not observed (no counter).
+boundaries the runs forwarded was not observed (no counter). With the checker's reuse rule above
+(bring-up, one run each): ``tb_compress_early_stop``, ``tb_compress_overflow``,
+``tb_compress_split``, ``tb_compress_split_24``, ``tb_compress_split_err``,
+``tb_compress_axi_err``, ``tb_queue_abort`` and ``tb_queue_abort_err`` pass;
+``tb_compress_conveyor`` fails its forwarding round (known issues: a 172,706-byte job of four
+segments read 176,914 source bytes against 172,706 +- 176, one boundary read instead of
+forwarded).
 
 Checker
 ~~~~~~~
