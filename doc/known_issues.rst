@@ -150,6 +150,14 @@ failure.
   the two lanes) it passes; with the token buffer's request gate removed in a copy of the RTL
   (``make mutants``, row m31, bring-up) its cycle watchdog fires. The credit it guards is also
   proved (``make formal``, ``tokbuf_credit`` and ``enc_credit``).
+- ``tb_queue_order`` (bring-up): a regression of this release: it passed before. Its
+  construction needs a short job's writes to be durable before a long job's last data write
+  (short job 0.2 durable at 10,451,000 ps, after the long job's last data write at 9,597,000
+  ps), which the scheduler's timing of this release (``2 x NUM_CLANES`` job slots, the lane
+  limit, the block taper) no longer gives on bring-up, so the test stops at its construction
+  check and the per-queue order it checks is not exercised there; the construction is to be
+  rebuilt. The scoreboard still checks record order at the AXI port in every other top-level
+  test.
 - ``tb_compress_best_mix`` (server): level best's output is 108.6 % of zlib level 6's against at
   most 105 % (above).
 - ``tb_lz4_far`` (both configurations): far history is not built, so the first LZ4 match past
