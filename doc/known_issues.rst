@@ -99,8 +99,8 @@ Targets not met or not measured
 - LZ4 decompression, at least 6 output bytes per cycle per inflate lane with both lanes busy
   on the 512 KiB mix (architecture, "Performance budgets"): not measured, as that mix's lz4
   block has matches past 32 KiB (far history is not built; ``tb_lz4_far`` fails). On 32 KiB
-  jobs ``tb_lz4_inflate`` prints the rate (bring-up 2.69 output B/cycle, one lane, bound there
-  by 8 reads outstanding). The construction's limit on this mix: its lz4 sequences average 11.8
+  jobs ``tb_lz4_inflate`` prints the rate (server 5.65 output B/cycle per lane with both lanes
+  busy; bring-up 2.69, one lane, bound there by 8 reads outstanding). The construction's limit on this mix: its lz4 sequences average 11.8
   output bytes, and the lane takes two commands (a literal run and a copy) per sequence through
   a command FIFO of one push per cycle into a copy engine of one command per cycle, so about
   5.9 B/cycle at best; meeting 6 needs a literal run and a short copy in one copy-engine beat.

@@ -152,11 +152,11 @@ clock; fixed seeds), or by `make synth`.
 | 4 KiB compress, lanes=1, huff=dynamic, 100-cycle memory, doorbell to record | 1653-2147 cycles | 2521-3311 cycles | 2,400 (server) | `tb_compress_latency_dyn` |
 | 512 KiB mix, fast, prime 8K, lanes 4, 200-cycle memory, doorbell to record, huff=dynamic (6 segments server, 4 bring-up) | 24.30 B/cycle | 2.56 B/cycle | 27 (server) | `tb_compress_throughput` |
 | the same: cycles from the last search input to the record; source bytes read against the forwarding rule's 524,288 | 1,540; 524,608 | 3,634; 524,368 | 1,200 (architecture's budget) | `tb_compress_throughput` |
-| the same with huff=fixed | 24.96 B/cycle (before the taper and forwarding; not re-measured) | 2.55 B/cycle | - | `tb_compress_throughput_fixed` |
+| the same with huff=fixed | 24.70 B/cycle | 2.55 B/cycle | - | `tb_compress_throughput_fixed` |
 | output size, 512 KiB mix, dynamic, lanes 4 prime 32K against lanes 1 | +0.14 % | -0.02 % | within 3 % | `tb_compress_size` |
-| compression ratio on the 512 KiB mix (dynamic / fixed; zlib level 1 and 6) | 1.809 / 1.577 (fixed before the taper); 1.949 and 2.121 | 1.769 / 1.532 | information | `tb_compress_throughput`, `_fixed` |
+| compression ratio on the 512 KiB mix (dynamic / fixed; zlib level 1 and 6) | 1.809 / 1.577; 1.949 and 2.121 | 1.769 / 1.532 | information | `tb_compress_throughput`, `_fixed` |
 | one lane on 512 KiB, huff=fixed, fast, doorbell to record | 7.910 B/cycle (200-cycle memory) | 3.986 B/cycle (100-cycle memory) | lane 8 / 4 | `tb_compress_rate` |
-| aggregate read rate, every compress lane streaming, 200-cycle memory | 31.89 B/cycle | 2.99 B/cycle | 95 % of 32 (server) | `tb_rd_throughput` |
+| aggregate read rate, every compress lane streaming, 200-cycle memory | 31.90 B/cycle | 2.99 B/cycle | 95 % of 32 (server) | `tb_rd_throughput` |
 | match lane alone, sustained | 8.000 B/cycle | 4.000 B/cycle | 8 / 4 | unit `tb_mlane_throughput` |
 | match lane alone at level best, sustained, on the bench's hardest inputs (priming) | 2.000 (4.000) B/cycle | 1.000 (2.000) B/cycle | 2 / 1 | unit `tb_mlane_best_rate` |
 | level best, 512 KiB mix, prime 8K, lanes 4, huff=dynamic, doorbell to record; per lane (its segments' bytes over their cycles) | 6.871 B/cycle; 2.051-2.104 B/cycle | 1.263 B/cycle; segments 0.645-0.998 | per lane 2 / 1 | `tb_compress_best_mix` |
@@ -165,12 +165,12 @@ clock; fixed seeds), or by `make synth`.
 | table builder, full alphabets, huff=dynamic: latency / sustained | 757 cycles / 426.0 cycles per table | 764 / 426.1 | 400 / 512 | unit `tb_htb_rate` |
 | table builder, huff=auto block that ends dynamic: request to end of result | - | 890 cycles | 400 | unit `tb_htb_rate` |
 | inflate, zlib level-6 mix, both lanes busy, 200-cycle memory | 3.14 B/cycle per lane | - | 3 | `tb_inflate_throughput` |
-| LZ4 block inflate, one 32 KiB job per lane, 200-cycle memory (offsets within 32 KiB) | not measured | 2.69 B/cycle (one lane) | 6 per lane on the 512 KiB mix (needs far history) | `tb_lz4_inflate` |
+| LZ4 block inflate, one 32 KiB job per lane, 200-cycle memory (offsets within 32 KiB) | 5.65 B/cycle per lane (both lanes) | 2.69 B/cycle (one lane) | 6 per lane on the 512 KiB mix (needs far history) | `tb_lz4_inflate` |
 | inflate lane alone: level-6 text / binary | 5.40 / 3.55 B/cycle | same | - | unit `tb_ilane_rate_dynamic` |
 | read DMA, one requester, 200-cycle latency | 32.00 B/cycle | - | 95 % of 32 | unit `tb_rdma_throughput` |
 | NOP, doorbell to record, 100-cycle memory | 143 cycles | 149 cycles | - | `tb_nop_latency` |
 | jobs per 1,000 cycles on one queue, 200-cycle write responses: NOP / 4 KiB compress | 37.83 / 4.00 | 10.12 / 0.95 | - | `tb_cmpl_pipelined` |
-| throughput loss with every counter and both traces on: 512 KiB compress / inflate | -0.11 % / 0.08 % | - / 0.22 % | under 1 % | `tb_dbg_overhead` |
+| throughput loss with every counter and both traces on: 512 KiB compress / inflate | 0.04 % / 0.08 % | - / 0.22 % | under 1 % | `tb_dbg_overhead` |
 | slow-corner worst slack before placement, unit by unit (core clock), raw / with pre-placement buffer trees: seg, mlane (level best), enc, qm, htb | +656.1 / +426.6, +767.7 / +676.5, +436.2 / +523.8, +248.5 / +81.0, +662.4 / +446.0 ps | - | >= 0 at 500 MHz | `AMP_UNIT=<unit> make synth` |
 | the same, raw view, last runs of csr, rdma, tokbuf, wdma, dbg (rdma and dbg area changes of this tree not synthesized) | +1,102.0, +384.0, +470.1, +925.4, +585.2 ps | - | >= 0 | `AMP_UNIT=<unit> make synth` |
 | the same, ilane: raw passes, buffered fails (from the window head through the symbol loop and the late shift) | +52.6 / -138.6 ps (0 / 52 end points) | - | >= 0 | `AMP_UNIT=ilane make synth` |
