@@ -4,11 +4,11 @@
 // the same cycle one symbol scan that sends the tbl beats (once res is taken) and feeds the
 // run-length coder, and the header (amp_htb_hdr) with the cost stage's code-length code, packed
 // during the scan from when those results are in and sent after the last tbl beat; the costs
-// and pos follow the scan. huff = auto: the results are in at the start; 3 cycles of costs (stored cost, compares,
-// choice), the res beat, and for a dynamic block the same scan and header. Per lane pos register
-// (0 at a segment's first block, then advanced by the chosen type's cost), updated once per
-// request. The result channels are the requesting lane's (lane_o); done_o pulses after the last
-// beat of the request was taken.
+// and pos follow the scan. huff = auto: the results are in at the start; 3 cycles of costs
+// (stored cost, compares, choice), the res beat, and for a dynamic block the same scan and
+// header. Per lane pos register (0 at a segment's first block, then advanced by the chosen
+// type's cost), updated once per request. The result channels are the requesting lane's
+// (lane_o); done_o pulses after the last beat of the request was taken.
 module amp_htb_back
   import amp_pkg::*;
 #(

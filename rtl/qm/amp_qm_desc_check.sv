@@ -4,8 +4,9 @@
 // for COMPRESS level, huff, lanes, prime, then the gather list, the preset dictionary: gzip,
 // then its length and, for DECOMPRESS, flag_first; last the options of an LZ4 job), or ERR_NONE.
 // The format code is {fmt_hi, fmt}: LZ4 (3) is accepted for DECOMPRESS only and Zstandard (4)
-// not at all while the lane has no encoder or decoder for them. A NOP checks only its opcode. Fields that the opcode does not use are not checked; without flag_dict the dictionary
-// fields are reserved.
+// not at all while the lane has no encoder or decoder for them. A NOP checks only its opcode.
+// Fields that the opcode does not use are not checked; without flag_dict the dictionary fields
+// are reserved.
 // Combinational, no handshake; the caller registers the result.
 module amp_qm_desc_check
   import amp_pkg::*;

@@ -2,8 +2,8 @@
 // written from the output placement page. Per job slot, next_seg never decreases except when
 // the slot starts (then it and next_off are 0), moves on only when the channel of its segment
 // has a final size, by one, and never passes the conveyor's largest segment count
-// (SEG_MAX = 2 * NUM_CLANES; the slot's own count is checked by amp_seg_next_chk); next_off grows by
-// exactly the size of the segment that moved it on and is stable otherwise; at most one channel
+// (SEG_MAX = 2 * NUM_CLANES; the slot's own count is checked by amp_seg_next_chk); next_off grows
+// by exactly the size of the segment that moved it on and is stable otherwise; at most one channel
 // of a slot holds the slot's next segment (the one-hot select of the offset). Covers: a slot
 // that reaches its fourth segment, a slot past its SEG_MAX - 1st.
 module amp_seg_place_chk
