@@ -37,7 +37,8 @@ A queue's ring holds 64-byte descriptors at ``ring_base + 64 * index``.
      - destination capacity in bytes; nothing is written at or beyond ``dst_addr + dst_cap``
    * - 32..39
      - ``cmpl_addr``
-     - address of the 64-byte completion record; bits 63:48 zero
+     - address of the 64-byte completion record, any byte alignment (a record that crosses
+       a 4 KiB boundary is written as two bursts); bits 63:48 zero
    * - 40..47
      - ``ctx_addr``
      - context record address (stateful decompress: jobs without both ``flag_first`` and
@@ -201,9 +202,9 @@ definition; each section of the unit pages that builds them refers to this one.
   source); the end of the source for ``LZ4_END_RULE`` (the source ends after a match: end
   condition 1 of the block format; conditions 2 and 3 are not checked, as decoding can go on);
   the length byte that passes ``2^24 - 1`` for ``LZ4_LENGTH``. On a data error
-  ``bytes_consumed`` is the position of the failing sequence's token, and the bytes of the
-  sequences before it (and the literals present of a cut literal run) are written and counted
-  in ``bytes_produced``. In this release an offset above 32,768 that does not reach before the
+  ``bytes_consumed`` is the position of the failing sequence's token, and the literals and
+  copies before the failing field (for a cut literal run, the literals present) are written
+  and counted in ``bytes_produced``. In this release an offset above 32,768 that does not reach before the
   output (it needs far history, not built) ends the job with ``UNSUPPORTED`` /
   ``LZ4_OFFSET_FAR`` at the offset field.
 - Zstandard (format 4), decompress only: one or more frames ("Zstandard Compression Format"),
@@ -607,7 +608,12 @@ An entry of the on-chip event trace (register map, "Event trace"), read through
      - meaning
    * - 63:32
      - ``cycle``
-     - bits 31:0 of the core cycle counter in the cycle of the event
+     - the core cycle counter's bits 31:0 when the entry enters the trace, a delay after the
+       event that keeps a job's entries in type order (debug unit page, "Event trace"):
+       JOB_CACHED the record's ``start_cycle`` + 1; JOB_DISPATCH 1 to 1 + NUM_ILANES cycles
+       after the dispatch handshake; LANE_START 1 + NUM_ILANES cycles after the lane's start
+       handshake; LANE_DONE and JOB_DONE 1 cycle after the done handshake; RECORD the
+       record's ``end_cycle`` + 1
    * - 31:28
      - ``type``
      - ``trace_evt_e``: 0 JOB_CACHED (descriptor entered the cache), 1 JOB_DISPATCH (handed

@@ -206,8 +206,9 @@ software allocates (33,280 bytes) and does not interpret.
 - A job with ``first`` starts a new stream and reads no record.
 - A job decodes every field whose bits are all present in the stream so far. A job without
   ``last`` whose source ends before the stream does stops before the first field that is not
-  complete (a field is one of: the zlib header's two bytes, a gzip header byte, the gzip
-  ``XLEN``, ``HCRC`` and trailer fields, a zlib or gzip trailer field of four bytes, a block
+  complete (a field is one of: the zlib header's two bytes, a gzip header byte (each byte of
+  ``XLEN`` is one), the gzip ``HCRC`` and trailer fields, a zlib or gzip trailer field of four
+  bytes, a block
   header's three bits, ``LEN`` with ``NLEN``, one stored byte, a dynamic header field as listed
   above, a literal/length code with its extra bits, a distance code with its extra bits); the
   bits after the last complete field (fewer than 32) are the *residue*, kept in the record and

@@ -90,6 +90,10 @@ Clocks and resets
      - scan test enable, reserved for the clock gates' override; this release instances no
        clock gate, so it drives nothing; tie low in mission mode
 
+The crossing assumes no ratio between the two clocks (``tb_regs_ratio`` runs it at five pairs
+from 500/50 to 125/500 MHz); timing is constrained at 500 MHz and 200 MHz only (synthesis
+page; the paths that miss are in the known-issues list), and no other frequency is supported.
+
 Each reset is released through ``amp_cdc_rst_sync`` in its domain; all logic resets
 synchronously from the synchronized reset. Each core-clock unit takes its reset from the AND of
 its own reset register and the synchronized core reset, so that no single net fans out to every

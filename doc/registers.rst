@@ -676,7 +676,8 @@ Halt, step and debug reads
     the count of that symbol in the lane's most recently closed block.
   - CODE (encoder): index 0 to 315 as for HIST: data [3:0] code length, [31:16] the code bits
     in stream order (first bit in bit 16), of the last dynamic block the encoder started; 0
-    before the first.
+    before the first. Refused (RD_ERR) once a later block's table has been written over it;
+    the builder's next result for the lane may arrive while the lane is halted.
   - CHIST (match lane history): index i: data = the 8 history bytes at RAM byte address
     8i (byte 8i in bits 7:0). Refused while the lane has a segment.
   - IHIST (inflate lane history): index i: data = the 8 bytes at history RAM address 8i; the
