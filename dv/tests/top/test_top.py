@@ -40,20 +40,23 @@ CONFIGS = {
 }
 TB_DIR = Path(__file__).resolve().parent
 # The longest tests first, so that the parallel run does not end on one of them: module and
-# configuration, longest first, by their wall times in one make test run (-n 8, on a machine
-# with another build running, so the ranking is approximate); the others follow by module
-# name, server first.
-LONG_FIRST = ("tb_compress_table_credit_hold-server", "tb_compress_large-server",
-              "tb_compress_large-bringup", "tb_compress_size-server", "tb_compress_random-server",
-              "tb_queue_qos_wrr-server", "tb_compress_throughput-bringup",
-              "tb_compress_throughput_fixed-bringup", "tb_inflate_dynerr-server",
-              "tb_queue_qos_wrr-bringup", "tb_inflate_errors-server", "tb_dbg_reads-server",
-              "tb_compress_conveyor-server", "tb_compress_lanes-server",
-              "tb_compress_best_mix-bringup", "tb_compress_prime_edge-bringup",
-              "tb_compress_conveyor-bringup", "tb_inflate_dynblock-bringup",
-              "tb_inflate_dynerr-bringup", "tb_compress_random-bringup", "tb_compress_rate-server",
-              "tb_compress_best_mix-server", "tb_inflate_errors-bringup",
-              "tb_compress_rate-bringup")
+# configuration, longest first, by their wall times in one make ci run (-n 8, on a machine shared
+# with other builds, so the ranking is approximate); the others follow by module name, server
+# first.
+LONG_FIRST = ("tb_queue_qos_wrr-server", "tb_compress_conveyor-server",
+              "tb_compress_best_mix-bringup", "tb_compress_conveyor-bringup",
+              "tb_compress_large-server", "tb_queue_qos_wrr-bringup",
+              "tb_compress_best_mix-server", "tb_compress_rate-bringup", "tb_compress_rate-server",
+              "tb_compress_basic-bringup", "tb_compress_best-server", "tb_compress_best-bringup",
+              "tb_compress_random-server", "tb_compress_size-server", "tb_compress_large-bringup",
+              "tb_compress_basic-server", "tb_dbg_reads-server", "tb_cmpl_write_error-server",
+              "tb_compress_throughput-bringup", "tb_compress_throughput_fixed-bringup",
+              "tb_inflate_dynerr-bringup", "tb_compress_random-bringup",
+              "tb_cmpl_pipelined-bringup", "tb_cmpl_write_error-bringup",
+              "tb_compress_lanes-server", "tb_compress_prime_edge-bringup",
+              "tb_inflate_dynblock-bringup", "tb_inflate_dynerr-server",
+              "tb_inflate_errors-bringup", "tb_compress_axi_err-server",
+              "tb_compress_axi_err-bringup", "tb_inflate_errors-server")
 TBS = sorted(p.stem for p in TB_DIR.glob("tb_*.py"))
 
 
@@ -164,18 +167,24 @@ BUILD_ARGS += coverage_opt.BUILD_ARGS
 PUBLIC_VLT = TB_DIR / "amp_top_public.vlt"
 # Make jobs of a model build: one per CPU, or AMP_BUILD_JOBS where builds share the machine.
 BUILD_JOBS = int(os.environ.get("AMP_BUILD_JOBS", "0")) or os.cpu_count() or 1
+# C++ optimization of the model's evaluation code (Verilator's OPT_FAST, -Os by default). At -Os
+# GCC leaves the wide-word helpers of the generated code out of line; -O2 inlines them, which
+# halves the simulation time of the top-level tests; the largest generated file compiles
+# faster at -O2 than at -Os.
+# The optimization level changes the model's speed only, never a simulated value.
+MAKE_ARGS = ["OPT_FAST=-O2"]
 
 
 class SimBuild(Verilator):
     """cocotb's Verilator runner building without --public-flat-rw (PUBLIC_VLT names the public
-    signals instead) and compiling with BUILD_JOBS make jobs."""
+    signals instead) and compiling with BUILD_JOBS make jobs and MAKE_ARGS."""
 
     def _build_command(self):
         verilate, make = super()._build_command()
         if "--public-flat-rw" not in verilate or make[:2] != ["make", "-j"]:
             raise RuntimeError("cocotb's Verilator build command changed: update SimBuild")
         verilate = [a for a in verilate if a != "--public-flat-rw"]
-        make = ["make", "-j", str(BUILD_JOBS)] + make[3:]
+        make = ["make", "-j", str(BUILD_JOBS)] + make[3:] + MAKE_ARGS
         return [verilate, make]
 
 
@@ -186,7 +195,7 @@ def build(config: str) -> Path:
     sources, params = build_inputs(config)
     stamp = hashlib.sha256(json.dumps({
         "sources": [[str(s), s.stat().st_mtime_ns] for s in sources],
-        "params": params, "args": BUILD_ARGS,
+        "params": params, "args": BUILD_ARGS, "make": MAKE_ARGS,
     }).encode()).hexdigest()
     with open(bdir / ".lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
