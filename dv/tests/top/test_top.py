@@ -47,16 +47,19 @@ LONG_FIRST = ("tb_queue_qos_wrr-server", "tb_compress_conveyor-server",
               "tb_compress_best_mix-bringup", "tb_compress_conveyor-bringup",
               "tb_compress_large-server", "tb_queue_qos_wrr-bringup",
               "tb_compress_best_mix-server", "tb_compress_rate-bringup", "tb_compress_rate-server",
-              "tb_compress_basic-bringup", "tb_compress_best-server", "tb_compress_best-bringup",
+              "tb_compress_best-bringup", "tb_compress_best-server",
+              "tb_compress_prime_edge-bringup", "tb_compress_dynamic-server",
+              "tb_compress_basic-bringup", "tb_inflate_dynblock-bringup",
+              "tb_compress_corner-bringup", "tb_compress_huff_corner-server",
               "tb_compress_random-server", "tb_compress_size-server", "tb_compress_large-bringup",
               "tb_compress_basic-server", "tb_dbg_reads-server", "tb_cmpl_write_error-server",
               "tb_compress_throughput-bringup", "tb_compress_throughput_fixed-bringup",
               "tb_inflate_dynerr-bringup", "tb_compress_random-bringup",
               "tb_cmpl_pipelined-bringup", "tb_cmpl_write_error-bringup",
-              "tb_compress_lanes-server", "tb_compress_prime_edge-bringup",
-              "tb_inflate_dynblock-bringup", "tb_inflate_dynerr-server",
-              "tb_inflate_errors-bringup", "tb_compress_axi_err-server",
-              "tb_compress_axi_err-bringup", "tb_inflate_errors-server")
+              "tb_compress_early_stop-bringup", "tb_inflate_dynerr-server",
+              "tb_inflate_errors-bringup", "tb_compress_lanes-server",
+              "tb_compress_axi_err-server", "tb_compress_axi_err-bringup",
+              "tb_inflate_errors-server")
 TBS = sorted(p.stem for p in TB_DIR.glob("tb_*.py"))
 
 
