@@ -127,7 +127,9 @@ module amp_ilane_ctx
   logic                             ck_err;
   logic       [           1:0]      ck_resp;
   logic       [LANE_BYTES-1:0][7:0] cb;
+  logic                             ck_errv;
   logic                             lch;
+  logic                             rs_lch;
   logic       [       K_W-1:0]      lk;
   // Save chunks
   logic       [LANE_BYTES-1:0][7:0] sb;
@@ -168,22 +170,28 @@ module amp_ilane_ctx
   );
 
   assign cb = ck_data;
-  // Code-length chunks are written one length per cycle when the phase uses them.
+  // The input buffer's flags belong to the chunk it holds: they are read only with ck_valid,
+  // which is low outside X_RFIX and X_RHIST (the buffer is held cleared there). Its registers
+  // keep the last beat's values (an earlier record's or load's error beat; unknown after reset).
+  assign ck_errv = ck_valid & ck_err;
+  // Code-length chunks of the fixed part, by position and phase alone (restore and save).
   assign uses_lens = (phase_q == 8'(PH_DYN_LENS)) | ((phase_q == 8'(PH_HUFF)) & st_q.dyn);
-  assign lch = (ch_q >= 5'(LCH0)) & (ch_q < 5'(LCH0 + LCHN)) & uses_lens & ~ck_err;
+  assign lch = (ch_q >= 5'(LCH0)) & (ch_q < 5'(LCH0 + LCHN)) & uses_lens;
+  // Restore: a code-length chunk is written one length per cycle; an error chunk is taken at once.
+  assign rs_lch = lch & ~ck_errv;
   assign lk = K_W'({ch_q - 5'(LCH0), 4'b0000}) + K_W'(i_q);
 
   always_comb begin
     ck_ready = 1'b0;
     if (state_q == X_RFIX) begin
-      ck_ready = ~lch | (i_q == 5'd15);
+      ck_ready = ~rs_lch | (i_q == 5'd15);
     end else if (state_q == X_RHIST) begin
-      ck_ready = cmd_room_i | ck_err;
+      ck_ready = cmd_room_i | ck_errv;
     end
   end
 
   assign len_clr_o = rs_start_i & (state_q == X_IDLE);
-  assign len_we_o  = (state_q == X_RFIX) & ck_valid & lch & (lk < K_W'(NLENS));
+  assign len_we_o  = (state_q == X_RFIX) & ck_valid & rs_lch & (lk < K_W'(NLENS));
   assign len_k_o   = lk;
   assign len_o     = cb[i_q[3:0]][3:0];
 
@@ -197,7 +205,7 @@ module amp_ilane_ctx
     sf.len      = 9'(hn);
     cmd_valid_o = 1'b0;
     cmd_o       = '0;
-    if ((state_q == X_RHIST) && ck_valid && !ck_err && (ck_nbytes != '0)) begin
+    if ((state_q == X_RHIST) && ck_valid && !ck_errv && (ck_nbytes != '0)) begin
       cmd_valid_o = cmd_room_i;
       cmd_o.kind  = CMD_HIST;
       cmd_o.n     = ck_nbytes;
@@ -335,14 +343,14 @@ module amp_ilane_ctx
         end
         X_RCMD1: if (ctx_rd.cmd_ready) state_q <= X_RFIX;
         X_RFIX: begin
-          if (ck_valid && lch && (i_q != 5'd15)) begin
+          if (ck_valid && rs_lch && (i_q != 5'd15)) begin
             i_q <= i_q + 5'd1;
           end else if (ck_valid) begin
             i_q  <= '0;
             ch_q <= ch_q + 5'd1;
             if (ck_last) begin
               // The fixed part ends early only with a read error; bad_q is checked at the end.
-              state_q <= (ck_err || bad_q || (ch_q != 5'(NCHUNK - 1))) ? X_RDONE : X_RCMD2;
+              state_q <= (ck_errv || bad_q || (ch_q != 5'(NCHUNK - 1))) ? X_RDONE : X_RCMD2;
             end
           end
         end
@@ -399,7 +407,7 @@ module amp_ilane_ctx
       h_q <= (sv_hist >= SBYTE_W'(IHIST_BYTES)) ? H_W'(IHIST_BYTES) : H_W'(sv_hist);
       phase_q <= 8'(sv_state_i.phase);
     end else if (((state_q == X_RFIX) || (state_q == X_RHIST)) && ck_valid && ck_ready) begin
-      if (ck_err) begin
+      if (ck_errv) begin
         err_q  <= 1'b1;
         resp_q <= ck_resp;
       end else if (state_q == X_RFIX) begin

@@ -4,7 +4,9 @@
 // err. Handshakes: rsp valid/ready in, chunk valid/ready out; rsp_ready_o is high when the held
 // beat is empty or its final chunk is taken in this cycle. Latency one cycle; a 32-byte beat
 // every second cycle or a 16-byte beat every cycle sustains 16 B/cycle. clr_i empties the
-// buffer and keeps rsp_ready_o high (beats of an ended job are dropped).
+// buffer and keeps rsp_ready_o high (beats of an ended job are dropped). The chunk's data,
+// count and flags come from registers loaded when a beat is taken and neither reset nor cleared:
+// they hold the last beat's values while ck_valid_o is low, and a user reads them only with it.
 module amp_ilane_inbuf
   import amp_pkg::*;
   import amp_ilane_pkg::*;
