@@ -701,7 +701,8 @@ window:
        ``L_OFF`` follows.
    * - ``L_OFF``
      - the offset (16 bits late); or, with no byte left at the end of the source, the end of
-       the block (the last sequence has no match).
+       the block (the last sequence has no match; an end at a read error is ``AXI_RD_ERR``,
+       below).
    * - ``L_MLEN``
      - one match-length byte (8 bits late); 255 stays.
    * - ``L_MCPY``
@@ -775,10 +776,12 @@ the end of the last complete sequence):
 End conditions 2 and 3 of the block format (the last five bytes are literals; the last match
 starts at least twelve bytes before the end) are not checked: decoding can go on where they are
 broken, and the output is defined by the sequences alone. A last sequence whose token has a
-match nibble other than 0 is accepted (the nibble is not used). A truncation on a source read
-that ended with an AXI error is ``AXI_RD_ERR`` as for Deflate. On an error the literals and
-copies before the failing field are written (for a cut literal run, the literals present);
-``bytes_produced`` counts them.
+match nibble other than 0 is accepted (the nibble is not used). An end of the source that
+comes from a read that ended with an AXI error (the error beat) is ``AXI_RD_ERR`` with the
+beat's response code (``AXI_SLVERR`` or ``AXI_DECERR``), bit offset 0, as for Deflate, in every
+parser state: it is neither a truncation nor the block's end (``LZ4_END_RULE``, or ``OK`` after
+a literal run). On an error the literals and copies before the failing field are written (for
+a cut literal run, the literals present); ``bytes_produced`` counts them.
 
 Rate, by construction (read and write ports at full rate): the parser gives a sequence with up
 to 14 literals and a match of 4 to 18 bytes in two cycles, a sequence without literals in one,

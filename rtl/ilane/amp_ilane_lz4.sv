@@ -9,9 +9,10 @@
 // pushed beside the next field's parse, where its offset is checked against the bytes produced
 // (zero, before the job's first output byte, or past the on-chip history: far history is not
 // built). Errors end the job with an end command in stream order; the end record gives the bad
-// field's bit offset and the token position of its sequence. Handshake: cmd_valid_o is a push,
-// only while the registered FIFO level shows room. Latency: a field is parsed in the cycle its
-// bytes are in the window; a copy is pushed one cycle after its last field. Rates: unit page.
+// field's bit offset and the token position of its sequence, or AXI_RD_ERR at offset 0 where the
+// source ends at a read error (in any state). Handshake: cmd_valid_o is a push, only while the
+// registered FIFO level shows room. Latency: a field is parsed in the cycle its bytes are in the
+// window; a copy is pushed one cycle after its last field. Rates: unit page.
 module amp_ilane_lz4
   import amp_pkg::*;
   import amp_ilane_pkg::*;
@@ -125,6 +126,7 @@ module amp_ilane_lz4
   logic       [PROD_W-1:0] prod_add;
   // End record capture
   logic                    rec_set;
+  logic                    src_end;  // the verdict is taken at the end of the source
   logic       [       7:0] rec_st_d;
   logic       [       7:0] rec_err_d;
   rec_ofs_e                rec_ofs_d;
@@ -205,6 +207,7 @@ module amp_ilane_lz4
     moff_we        = 1'b0;
     tok_we         = 1'b0;
     rec_set        = 1'b0;
+    src_end        = 1'b0;
     rec_st_d       = ST_DATA_ERR;
     rec_err_d      = ERR_LZ4_TRUNCATED;
     rec_ofs_d      = RO_POS;
@@ -220,6 +223,7 @@ module amp_ilane_lz4
           // not literals only), or before any token (an empty source).
           if (end_i) begin
             rec_set    = 1'b1;
+            src_end    = 1'b1;
             rec_err_d  = seq_seen_q ? ERR_LZ4_END_RULE : ERR_LZ4_TRUNCATED;
             rec_cons_d = pos_i;
             state_d    = L_END;
@@ -257,6 +261,7 @@ module amp_ilane_lz4
         if (nb == '0) begin
           if (end_i) begin
             rec_set = 1'b1;
+            src_end = 1'b1;
             state_d = L_END;
           end
         end else if (acc_q > LN_MAX - LN_W'(byte0)) begin
@@ -274,6 +279,7 @@ module amp_ilane_lz4
         if (nb == '0) begin
           if (end_i) begin
             rec_set    = 1'b1;
+            src_end    = 1'b1;
             rec_base_d = lit_first_q ? pos_i : lit_pos_q;
             state_d    = L_END;
           end
@@ -312,6 +318,7 @@ module amp_ilane_lz4
           // The block ends right after the literals: the last sequence has no match.
           if (end_i) begin
             rec_set    = 1'b1;
+            src_end    = 1'b1;
             rec_st_d   = ST_OK;
             rec_err_d  = ERR_NONE;
             rec_ofs_d  = RO_NONE;
@@ -321,6 +328,7 @@ module amp_ilane_lz4
         end else if (nb == NBY_W'(1)) begin
           if (end_i) begin
             rec_set = 1'b1;
+            src_end = 1'b1;
             state_d = L_END;
           end
         end else if (mnib_q != NIB_EXT) begin
@@ -346,6 +354,7 @@ module amp_ilane_lz4
         if (nb == '0) begin
           if (end_i) begin
             rec_set = 1'b1;
+            src_end = 1'b1;
             state_d = L_END;
           end
         end else if (acc_q > LN_MAX - LN_W'(byte0)) begin
@@ -399,8 +408,10 @@ module amp_ilane_lz4
       end
       default: state_d = L_IDLE;
     endcase
-    // A truncation on a read error is the read error, at offset 0 (as for Deflate).
-    if (rec_set && (rec_err_d == ERR_LZ4_TRUNCATED) && err_i) begin
+    // An end of the source that comes from a read error (the error beat) is the read error, at
+    // offset 0 (as for Deflate), in every state: a source cut by the error is never taken as
+    // the block's end (after the literals, or after a match) nor as a truncation.
+    if (src_end && err_i) begin
       rec_st_d  = ST_AXI_RD_ERR;
       rec_err_d = (resp_i == AXI_RESP_DECERR) ? ERR_AXI_DECERR : ERR_AXI_SLVERR;
       rec_ofs_d = RO_ZERO;
