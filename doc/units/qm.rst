@@ -325,7 +325,8 @@ not in fetch stage B, C or D, by the rule of the register map ("Queue QoS"), bui
 ``amp_qm_wrr_arb``:
 
 - Per queue the arbiter keeps a credit count (0 .. 16) and the class taken at the queue's last
-  reload; per class a round-robin mask (the queues after the last granted one).
+  reload; per class a round-robin mask (the queues after the last granted queue whose grant was
+  used, here: whose fetch was issued in stage C).
 - The winning class is 1 when a requesting queue's class is 1, else 0 (strict priority).
 - *Reload*: when the winning class has a request and no queue of it that requests or is in
   stage B, C or D (and eligible in ``elig_q``) has credit, every queue of the class is loaded
@@ -333,7 +334,19 @@ not in fetch stage B, C or D, by the rule of the register map ("Queue QoS"), bui
   queue's next reload), in the same cycle as the grant. Credits are 0 after reset, so the first
   request reloads.
 - The grant goes to the first requesting queue of the class with credit at or after the mask
-  (``x & -x`` on the masked vector, else on the whole vector); the mask moves past it.
+  (``x & -x`` on the masked vector, else on the whole vector). The mask of the grant's class
+  moves past the queue only when the fetch is issued in stage C (the arbiter's ``use``, with the
+  class carried from A through B and C); a grant dropped in C moves no mask and takes no credit.
+- A fetch dropped in stage C also cancels the grants behind it: the one in B (it does not enter
+  C) and the one made in the same cycle (it enters B, holds its queue out of A for that cycle,
+  and does not enter C). They were made with the mask still before the dropped queue, so without
+  this a younger grant could be issued, and move the mask, ahead of a queue that was dropped only
+  for want of a cache credit and still requests. The next grant is again the dropped queue, or
+  the next queue after it when the dropped one no longer requests. Because the mask moves two
+  cycles after the grant, the grants in those cycles see it before the queues in B and C, which
+  are held out; a queue that starts requesting in that window and lies between the mask and a
+  queue in B or C can be granted before that queue's successors (the requests are a cycle old
+  in any case).
 - The granted queue's credit (after a reload in the grant's cycle) is read from the arbiter's
   credit register in stage B and carried into stage C, where it bounds the fetch size; the issue
   in stage C takes ``n`` credits (saturating at 0). In the grant's cycle the queue is not in
@@ -354,8 +367,9 @@ previous cycle the cache had no free credit or the command queue could not have 
 fetches of the next cycle's stages B and C (the start condition is a register, ``start_ok_q``:
 ``credits != 0`` and ``level + B + C + grant < 4`` in the cycle before, which bounds the level
 plus B plus C of the grant's cycle: that cycle's C is the B before, its B the grant before, and
-its level at most the level before plus the issue of the C before). A credit freed in the cycle before is used one cycle late; a grant made on a credit
-taken meanwhile by an earlier fetch is sized to zero in stage C and dropped, as before.
+its level at most the level before plus the issue of the C before). A credit freed in the
+cycle before is used one cycle late; a grant made on a credit taken meanwhile by an earlier
+fetch is sized to zero in stage C and dropped, and the grants behind it are cancelled (above).
 
 Timing: the eligibility compare (the ring mask from ``RING_SIZE``, the masked tail against the
 fetch pointer, per queue) ends in ``elig_q`` and the arbitration starts from that register, so
@@ -379,19 +393,76 @@ in registers, so the held-out vector needs no index decoder in front of the arbi
 its ``mask_q`` is not among the 2,000 worst end points (synthesis page, "Unit runs").
 
 The arbiter (the same module picks in dispatch stage P2) is one stage (A): two 64-bit OR
-reductions, the candidate vector, two 64-bit lowest-set-bit picks and the round-robin mask
-update. The lowest-set-bit picks (``x & ~(prefix_or(x) << 1)``) and the mask (the prefix OR of
-the granted queue's successor bit) use log-depth prefix ORs, 6 levels of 2-input ORs for 64
-queues, instead of the 64-bit carry chains of ``x & -x`` and ``~(g - 1)``; the grant index is
-the OR of the one-hot grant. The mask takes the prefix OR of the pick's own input (the masked or
-the whole candidate vector, as the pick), shifted by one: the prefix OR of a vector's lowest set
-bit equals the prefix OR of the vector, so the mask needs no second prefix OR after the grant. That form was proved equivalent to the carry-chain form (Yosys
+reductions, the candidate vector and two 64-bit lowest-set-bit picks. The lowest-set-bit picks
+(``x & ~(prefix_or(x) << 1)``) use log-depth prefix ORs, 6 levels of 2-input ORs for 64 queues,
+instead of the 64-bit carry chains of ``x & -x``; the grant index is the OR of the one-hot
+grant. The round-robin mask is not behind the grant: at a use it is loaded with the queues above
+the used queue's index, a constant compare per bit of the user's registered index (fetch
+``fc_q_q``, dispatch ``p3_q_q``), enabled by the use (fetch ``issue_o``, dispatch the P3 take),
+which also selects the credit that the use decrements. The figures in the rest of this
+paragraph were taken when the mask was loaded at the grant from the pick's prefix OR (the
+prefix OR of a vector's lowest set bit equals the prefix OR of the vector). That form was proved
+equivalent to the carry-chain form (Yosys
 ``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct -seq 2``, ``equiv_status -assert`` on
 the module alone, ``NUM_QUEUES`` 64, 4 and 1). Its longest path after mapping to 2-input gates
 and multiplexers (Yosys ``synth``, ``abc -g``, ``ltp -noff``, 64 queues) fell from 107 to 85
 cells. In the unit synthesis with the eligibility register (above) the dispatch instance
 ``u_qos`` times at +173.6 ps raw (``u_dispatch/p3_q_q`` to its ``mask_q``, 36 levels) and
 -34.5 ps buffered.
+
+QoS arbiter ports
+-----------------
+
+``amp_qm_wrr_arb`` (parameter ``NUM_QUEUES``, 1 .. 64; ``QIDX_W = clog2(NUM_QUEUES)``, at
+least 1; credits 5 bits, ``CRED_W``). One instance in ``amp_qm_fetch_arb`` (fetch stage A),
+one in ``amp_qm_dispatch`` (P2). No handshake: the grant is combinational from the inputs and
+the arbiter's registers, and the user reports later, through ``use``, the grants it used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - port
+     - dir
+     - meaning
+   * - clock, reset
+     - ``clk_i``, ``rst_ni``
+     - in
+     - core clock; synchronous active-low reset (credits 0, classes 0, masks all ones)
+   * - requests
+     - ``req_i[NUM_QUEUES]``
+     - in
+     - queues that request in this cycle
+   * -
+     - ``busy_i[NUM_QUEUES]``
+     - in
+     - queues held out of ``req_i`` whose credit still counts: a queue of the winning class
+       that requests or is busy and has credit blocks the reload
+   * -
+     - ``class_i[NUM_QUEUES]``, ``weight_i[NUM_QUEUES][4]``
+     - in
+     - ``QCTRL.CLASS`` and ``QCTRL.WEIGHT``, taken at the queue's reload
+   * - grant
+     - ``gnt_valid_o``, ``gnt_q_o[QIDX_W]``, ``gnt_onehot_o[NUM_QUEUES]``
+     - out
+     - the granted queue (one-hot or zero); a reload of its class falls in the same cycle
+   * -
+     - ``gnt_cls_o``
+     - out
+     - the winning class (the class the grant is made in); the user carries it to the use
+   * - credit read
+     - ``rd_q_i[QIDX_W]``, ``rd_credit_o[CRED_W]``
+     - in, out
+     - credit register of queue ``rd_q_i``; in the cycle after a grant, for the granted queue,
+       its credit after that grant's reload (unless a use of the queue fell in the grant cycle)
+   * - use
+     - ``use_i``, ``use_q_i[QIDX_W]``, ``use_n_i[CRED_W]``, ``use_cls_i``
+     - in
+     - an earlier grant of queue ``use_q_i``, made in class ``use_cls_i``, is used (fetch: the
+       issue in stage C, ``n`` descriptors; dispatch: the take in P3, 1): the queue's credit
+       drops by ``use_n_i`` (saturating at 0, after a reload in the same cycle) and the
+       round-robin mask of class ``use_cls_i`` becomes the queues above ``use_q_i``. A grant
+       that is never used changes no credit and no mask.
 
 Fetch pipeline
 --------------
@@ -408,7 +479,8 @@ Three stages, each registered, after the eligibility register:
   ``n != 0`` and ``g`` is still eligible in this cycle (an error or a register write between A
   and C cancels it): ``n`` credits are reserved, the fetch pointer
   advances by ``n`` modulo the ring size, the queue's outstanding-fetch count increments, and
-  ``{address, n, queue, first index}`` enters the command queue.
+  ``{address, n, queue, first index}`` enters the command queue. A fetch that is not issued
+  cancels the grants behind it (Fetch arbitration).
 
 So a fetch is at most four contiguous descriptors (one read of at most 256 bytes), never
 crosses the ring wrap, never takes more descriptors than there are free cache entries, and
@@ -565,14 +637,19 @@ port kind has a free register (compress: the compress register; decompress: any 
   entries' queues) is registered.
 - **P2**: ``amp_qm_wrr_arb`` (as for fetch, with its own credits and pointers) picks a queue of
   the vector, except the queue in P3 and the queue taken in the previous cycle (the vector is
-  two cycles old, so they still show in it); the queue in P3 is *busy* for the reload rule.
-  The pick is registered. Nothing is picked while ``dispatch_halt_i`` is high and no step is
-  pending.
+  two cycles old, so they still show in it). Both are *busy* for the reload rule: the one in P3
+  has its use pending, the one taken may still have credit, and a queue held out of the request
+  with credit must not let its class reload. The pick and its class are registered. Nothing is
+  picked while ``dispatch_halt_i`` is high and no step is pending.
 - **P3**: the picked queue's fitting entry is looked up in this cycle's state (16 queue
   compares and a priority encoder). If it still fits (and the halt allows), it is *taken*: it
   goes to ``ENT_DISP``, the register is reserved (compress, or the lowest free lane), one QoS
-  credit of the queue is used and a pending step is consumed. Otherwise the pick is dropped and
-  uses nothing.
+  credit of the queue is used, the round-robin mask of the pick's class moves past the queue
+  (the arbiter's ``use``) and a pending step is consumed. Otherwise the pick is dropped and
+  uses nothing and moves nothing: after a take, the next one or two picks of the same free-port
+  window find the register reserved and are dropped, and the queues they named stay next in
+  round-robin order. A pick is dropped only when its queue's entry no longer fits (or the halt
+  stops it), so the queue does not request when a later pick is taken past it.
 - **D1**: the descriptor RAM is read.
 - **D2**: the descriptor, tag and queue are loaded into the register; ``valid`` rises.
 - At the handshake the entry goes to ``ENT_RUN`` and the port's event is queued (Debug

@@ -4,10 +4,12 @@
 // most one dispatchable entry (its jobs go in ring order), so dispatch picks a queue. P1: the
 // vector of queues with a dispatchable entry whose port kind has a free register is registered.
 // P2: the QoS arbiter (amp_qm_wrr_arb: classes, weighted round robin) picks a queue of that
-// vector not already in P2 or P3; the pick is registered. P3: the queue's dispatchable entry is
-// looked up again in this cycle's state (the vector is two cycles old); if it is still
-// dispatchable with a free register, it is taken (reserving the register, using one QoS credit),
-// else the pick is dropped. D1: descriptor RAM read. D2: the register is loaded and valid rises.
+// vector other than the one in P3 and the one taken in the previous cycle (both busy for the
+// reload); the pick is registered. P3: the queue's dispatchable entry is looked up again in
+// this cycle's state (the vector is two cycles old); if it still fits a free register, it is
+// taken (reserving the register, using one QoS credit and moving the round-robin pointer past
+// the queue), else the pick is dropped and moves nothing. D1: descriptor RAM read. D2: the
+// register is loaded and valid rises.
 // The port handshake moves the entry to running (run_o) and queues a JOB_DISPATCH event; a port
 // is free again once its event has been sent. While halt_i is high nothing is taken, except one
 // job per step_i pulse. Latency: 5 cycles from a dispatchable entry to valid.
@@ -87,10 +89,12 @@ module amp_qm_dispatch
   logic                               pick_valid;
   logic  [    QIDX_W-1:0]             pick_q;
   logic  [NUM_QUEUES-1:0]             pick_onehot;
+  logic                               pick_cls;
   logic  [    CRED_W-1:0]             pick_credit;
   // P3
   logic                               p3_valid_q;
   logic  [    QIDX_W-1:0]             p3_q_q;
+  logic                               p3_cls_q;  // class the pick was made in
   logic  [      NENT-1:0]             arb_gnt;  // entry taken (one-hot)
   logic  [     TAG_W-1:0]             arb_idx;
   logic                               arb_valid;
@@ -160,12 +164,16 @@ module amp_qm_dispatch
 
   // ---------------------------------------------------------------------------------------------
   // P2: QoS pick. The queue in P3 and the queue taken in the previous cycle still show in the
-  // two-cycle-old vector, so they are held out; the queue in P3 has its credit use pending. The
-  // two queues are kept one-hot in registers, so no index decoder sits before the arbiter.
+  // two-cycle-old vector, so they are held out; both count as busy for the reload (the one in
+  // P3 has its use pending, the one taken may have credit left), so that holding them out never
+  // reloads their class while they have credit. The two queues are kept one-hot in registers,
+  // so no index decoder sits before the arbiter. The pointer moves at the take in P3 (use_i), so
+  // the picks of one free-port window that P3 drops (the register is already reserved) do not
+  // pass over the queues between.
   // ---------------------------------------------------------------------------------------------
   assign may_take = ~halt_i | step_q;
   assign p2_hold  = p3_oh_q | tk_oh_q;
-  assign p2_busy  = p3_oh_q;
+  assign p2_busy  = p3_oh_q | tk_oh_q;
 
   assign arb_req  = may_take ? (qreq_q & ~p2_hold) : '0;
 
@@ -181,11 +189,13 @@ module amp_qm_dispatch
     .gnt_valid_o (pick_valid),
     .gnt_q_o     (pick_q),
     .gnt_onehot_o(pick_onehot),
+    .gnt_cls_o   (pick_cls),
     .rd_q_i      (p3_q_q),
     .rd_credit_o (pick_credit),
     .use_i       (arb_valid),
     .use_q_i     (p3_q_q),
-    .use_n_i     (CRED_W'(1))
+    .use_n_i     (CRED_W'(1)),
+    .use_cls_i   (p3_cls_q)
   );
 
   always_ff @(posedge clk_i) begin
@@ -202,7 +212,8 @@ module amp_qm_dispatch
 
   always_ff @(posedge clk_i) begin
     if (pick_valid) begin
-      p3_q_q <= pick_q;
+      p3_q_q   <= pick_q;
+      p3_cls_q <= pick_cls;
     end
   end
 

@@ -7,7 +7,10 @@
 // queue's QoS credits) and checks the live eligibility, reserves cache credits, uses QoS
 // credits, advances the fetch pointer and queues the command.
 // A queue in stage B, C or the cycle after C (D, while elig_q still shows the state before the
-// update) is kept out of stage A, so each grant sees the previous fetch's update.
+// update) is kept out of stage A, so each grant sees the previous fetch's update. The QoS
+// round-robin pointer moves at the issue in C; a fetch dropped in C also cancels the younger
+// grants behind it (in B, and the grant of that cycle in the next B), so no later grant is
+// issued ahead of a dropped one.
 // Commands leave through a 4-entry queue to desc_rd (valid/ready); their {queue, index, count}
 // wait in a 16-entry return queue. Returned beats (DATA_BYTES each, rsp_ready always high) are
 // assembled into 64-byte descriptors; the cycle after a descriptor's last beat (R1) it is
@@ -101,6 +104,7 @@ module amp_qm_fetch
   logic                    arb_gnt_valid;
   logic [      QIDX_W-1:0] arb_gnt_q;
   logic [  NUM_QUEUES-1:0] arb_gnt_onehot;
+  logic                    arb_gnt_cls;
   logic [QCTRL_WEIGHT_W:0] arb_rd_credit;
   logic                    start_ok_q;
   logic                    start_ok_d;
@@ -108,6 +112,7 @@ module amp_qm_fetch
   // Stage B
   logic                    fb_valid_q;
   logic [      QIDX_W-1:0] fb_q_q;
+  logic                    fb_cls_q;  // class of the grant
   // One-hot queue of stages B, C and D (zero when the stage is empty)
   logic [  NUM_QUEUES-1:0] fb_oh_q;
   logic [  NUM_QUEUES-1:0] fc_oh_q;
@@ -115,6 +120,9 @@ module amp_qm_fetch
   // Stage C
   logic                    fc_valid_q;
   logic [      QIDX_W-1:0] fc_q_q;
+  logic                    fc_cls_q;
+  logic                    fc_drop;  // the fetch in C is not issued
+  logic                    fc_drop_q;
   logic [       PTR_W-1:0] fc_mask_q;
   logic [       PTR_W-1:0] fc_tail_q;
   logic [       PTR_W-1:0] fc_fptr_q;
@@ -146,7 +154,7 @@ module amp_qm_fetch
   logic [             2:0] dcnt_q;
   logic                    beat_last;
   logic                    desc_end;
-  logic [      DATA_W-1:0] asm_q           [DESC_BEATS];
+  logic [      DATA_W-1:0] asm_q                                    [DESC_BEATS];
   logic                    r1_valid_q;
   logic [      QIDX_W-1:0] r1_q_q;
   logic [       PTR_W-1:0] r1_idx_q;
@@ -208,11 +216,13 @@ module amp_qm_fetch
     .gnt_valid_o (arb_gnt_valid),
     .gnt_q_o     (arb_gnt_q),
     .gnt_onehot_o(arb_gnt_onehot),
+    .gnt_cls_o   (arb_gnt_cls),
     .rd_q_i      (fb_q_q),
     .rd_credit_o (arb_rd_credit),
     .use_i       (issue_o),
     .use_q_i     (fc_q_q),
-    .use_n_i     (fc_n)
+    .use_n_i     (fc_n),
+    .use_cls_i   (fc_cls_q)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -250,8 +260,10 @@ module amp_qm_fetch
 
   assign fc_base_sum = rb_base_i + RB_W'(fc_fptr_q);
 
-  // A queue that lost its eligibility since stage A (error, disable, register write) is dropped.
+  // A queue that lost its eligibility since stage A (error, disable, register write) is dropped,
+  // and so is a fetch that gets no cache credit (the start condition is a cycle old).
   assign issue_o = fc_valid_q & elig_i[fc_q_q] & (fc_n != '0);
+  assign fc_drop = fc_valid_q & ~issue_o;
   assign issue_q_o = fc_q_q;
   assign issue_n_o = fc_n;
 
@@ -260,31 +272,41 @@ module amp_qm_fetch
   assign cmdq_push_data.q = fc_q_q;
   assign cmdq_push_data.idx = fc_fptr_q;
 
+  // A drop in C cancels the grants younger than it, which the arbiter made with the pointer
+  // still before the dropped queue: the one in B now (kept out of C by fc_drop) and the one made
+  // in this cycle (in B in the next cycle, kept out of C by fc_drop_q). The grant's own path into
+  // B stays free of the issue logic; the cancelled grant in B only holds its queue out of stage
+  // A and blocks its class's reload for that cycle. Cancelled grants use no credit and move no
+  // pointer, so the next grant is again the dropped queue or the next queue after it.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       fb_valid_q <= 1'b0;
       fc_valid_q <= 1'b0;
+      fc_drop_q  <= 1'b0;
       fb_oh_q    <= '0;
       fc_oh_q    <= '0;
       fd_oh_q    <= '0;
     end else begin
       fb_valid_q <= arb_gnt_valid;
-      fc_valid_q <= fb_valid_q;
+      fc_valid_q <= fb_valid_q & ~fc_drop & ~fc_drop_q;
+      fc_drop_q  <= fc_drop;
       fb_oh_q    <= arb_gnt_onehot;
-      fc_oh_q    <= fb_oh_q;
+      fc_oh_q    <= (fc_drop | fc_drop_q) ? '0 : fb_oh_q;
       fd_oh_q    <= fc_oh_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (arb_gnt_valid) begin
-      fb_q_q <= arb_gnt_q;
+      fb_q_q   <= arb_gnt_q;
+      fb_cls_q <= arb_gnt_cls;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (fb_valid_q) begin
       fc_q_q <= fb_q_q;
+      fc_cls_q <= fb_cls_q;
       fc_mask_q <= snap_mask_i;
       fc_tail_q <= snap_tail_i;
       fc_fptr_q <= snap_fptr_i;

@@ -2,16 +2,18 @@
 // descriptor fetch and by dispatch. Two classes with strict priority (class 1 wins); inside the
 // winning class a weighted round robin: each queue holds WEIGHT + 1 credits per round, and the
 // first requesting queue with credit at or after the class's round-robin pointer is granted.
-// When no queue of the class that requests or is busy (granted, its credit use still pending)
-// has credit, every queue of the class is reloaded in the same cycle, taking CLASS and WEIGHT
-// as they are then. The grant is combinational and always taken; the pointer moves past it.
-// Credits are used later through use_i (fetch: the descriptors fetched; dispatch: one job);
-// a busy queue with credit blocks the reload, so the use always applies to the credit the
-// queue was granted with. rd_credit_o is the credit of queue rd_q_i from the register: in the
-// cycle after a grant it is the granted queue's credit (after that grant's reload), as long as
-// no use of that queue fell in the grant cycle. Timing: one stage; the lowest-set-bit picks and
-// the pointer mask share log-depth prefix ORs (6 levels for 64 queues) and the grant index is an
-// OR of the one-hot grant, so no carry chain runs across the queue vector.
+// When no queue of the class that requests or is busy (granted, its use still pending) has
+// credit, every queue of the class is reloaded in the same cycle, taking CLASS and WEIGHT as
+// they are then. The grant is combinational, with its class (gnt_cls_o); the user may drop it.
+// A grant that is used is reported later through use_i (fetch: issued in stage C; dispatch:
+// taken in P3) with the queue, the credits it takes and the class of its grant: only then does
+// that class's pointer move past the queue, so a dropped grant moves nothing. A busy queue with
+// credit blocks the reload, so the use always applies to the credit the queue was granted with.
+// rd_credit_o is the credit of queue rd_q_i from the register: in the cycle after a grant it is
+// the granted queue's credit (after that grant's reload), as long as no use of that queue fell
+// in the grant cycle. Timing: one stage; the lowest-set-bit picks share log-depth prefix ORs (6
+// levels for 64 queues), the grant index is an OR of the one-hot grant and the pointer is
+// loaded from a decode of the registered use index, so no carry chain runs across the vector.
 module amp_qm_wrr_arb #(
   parameter  int unsigned NUM_QUEUES = 64,
   localparam int unsigned QIDX_W     = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1,
@@ -25,17 +27,19 @@ module amp_qm_wrr_arb #(
   input  logic [NUM_QUEUES-1:0]               busy_i,
   input  logic [NUM_QUEUES-1:0]               class_i,
   input  logic [NUM_QUEUES-1:0][WEIGHT_W-1:0] weight_i,
-  // Grant (taken in the cycle it is given)
+  // Grant, with the winning class (used or dropped by the user later)
   output logic                                gnt_valid_o,
   output logic [    QIDX_W-1:0]               gnt_q_o,
   output logic [NUM_QUEUES-1:0]               gnt_onehot_o,
+  output logic                                gnt_cls_o,
   // Credit of a queue, from the register (read in the cycle after its grant)
   input  logic [    QIDX_W-1:0]               rd_q_i,
   output logic [    CRED_W-1:0]               rd_credit_o,
-  // Credit use of an earlier grant
+  // Use of an earlier grant: its credits, and the pointer of its grant's class past its queue
   input  logic                                use_i,
   input  logic [    QIDX_W-1:0]               use_q_i,
-  input  logic [    CRED_W-1:0]               use_n_i
+  input  logic [    CRED_W-1:0]               use_n_i,
+  input  logic                                use_cls_i
 );
   // Parameter checks at elaboration
   if (NUM_QUEUES < 1 || NUM_QUEUES > 64) begin : g_check_queues
@@ -60,8 +64,7 @@ module amp_qm_wrr_arb #(
   logic [NUM_QUEUES-1:0] por_unmasked;
   logic [NUM_QUEUES-1:0] gnt_masked;
   logic [NUM_QUEUES-1:0] gnt_unmasked;
-  logic [NUM_QUEUES-1:0] por_gnt;
-  logic [NUM_QUEUES-1:0] mask_next;
+  logic [NUM_QUEUES-1:0] mask_use;
 
   // Bit i of the result is the OR of bits 0 .. i of x (log-depth, NUM_QUEUES <= 64).
   function automatic logic [NUM_QUEUES-1:0] prefix_or(input logic [NUM_QUEUES-1:0] x);
@@ -90,9 +93,7 @@ module amp_qm_wrr_arb #(
 
   // ---------------------------------------------------------------------------------------------
   // Round robin inside the class: lowest candidate at or after the pointer, else lowest. The
-  // lowest set bit of x is x & ~(prefix_or(x) << 1); the prefix OR of that bit equals the prefix
-  // OR of x, so the next mask (the queues after the granted one) is the selected prefix OR
-  // shifted by one and needs no prefix OR of its own after the grant.
+  // lowest set bit of x is x & ~(prefix_or(x) << 1).
   // ---------------------------------------------------------------------------------------------
   assign cand_masked = cand & mask_q[win_cls];
   assign por_masked = prefix_or(cand_masked);
@@ -101,8 +102,7 @@ module amp_qm_wrr_arb #(
   assign gnt_unmasked = cand & ~(por_unmasked << 1);
   assign gnt_onehot_o = (cand_masked != '0) ? gnt_masked : gnt_unmasked;
   assign gnt_valid_o = (cand != '0);
-  assign por_gnt = (cand_masked != '0) ? por_masked : por_unmasked;
-  assign mask_next = por_gnt << 1;
+  assign gnt_cls_o = win_cls;
 
   // The grant is one-hot or zero: its index is the OR of the granted queue's number (0 without
   // a grant).
@@ -114,6 +114,14 @@ module amp_qm_wrr_arb #(
   end
 
   assign rd_credit_o = credit_q[rd_q_i];
+
+  // Pointer after a use: the queues above the used one (none after the last queue, so the next
+  // grant of the class takes the lowest candidate). A constant compare per bit of a register.
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      mask_use[q] = (QIDX_W'(q) > use_q_i);
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------
   // Credits: reload of the winning class, then the use (saturating at 0)
@@ -144,8 +152,8 @@ module amp_qm_wrr_arb #(
     end else begin
       credit_q <= credit_d;
       cls_q <= cls_d;
-      if (gnt_valid_o) begin
-        mask_q[win_cls] <= mask_next;
+      if (use_i) begin
+        mask_q[use_cls_i] <= mask_use;
       end
     end
   end
