@@ -63,16 +63,22 @@ Constraints (``syn/amp_top.sdc``)
 ---------------------------------
 
 - ``core_clk`` 2,000 ps on ``core_clk_i``, ``reg_clk`` 5,000 ps on ``reg_clk_i``, asynchronous
-  groups with ``-allow_paths``: the crossings stay timed, so the exceptions below apply, and a
-  crossing they do not name is timed against the clock edges and shows as a failure. Hold is
-  not checked between the two clocks.
+  groups with ``-allow_paths``: the crossings stay timed, so the exceptions below apply. A
+  crossing they do not name is timed as if the clocks were related (1,000 ps at the closest
+  edges); timing does not find a crossing outside the common cells. Hold is not checked between
+  the two clocks.
 - Synchronizer first stages (``sync_q[0]`` of ``amp_cdc_sync``, in ``amp_cdc_handshake`` and
   ``amp_csr_rst_hs``): maximum delay of one destination period, data path only.
 - Bundled data of ``amp_cdc_handshake`` (request data register to ``core_clk``, response data
   register to ``reg_clk``): maximum delay of one destination period, data path only. The
   receiving side uses the data no earlier than three of its clock edges after it captures the
   toggle, and the toggle path is bounded the same way, so the data are settled before use.
-- Input and output delays of 40 % of the period on every port of each domain. The register
+- Every port but the clocks, resets included, as if a flop on the other side launched or
+  captured it on the same clock edge: input delay ``-max`` 40 % of the period and ``-min`` 0
+  (so a short input path is checked for hold); output delay ``-max`` 40 % of the period and
+  ``-min`` -25 ps (the receiving flop's hold time, ASAP7 ``DFFHQNx1``, rounded up); inputs
+  driven by the platform's ``BUFx2_ASAP7_75t_R`` with a 40 ps slew at its input; outputs loaded
+  with 4 fF (a flop input and its wire, the platform's ABC load rounded up). The register
   unit's top (``amp_syn_csr``) gets the two clocks, the asynchronous groups and the crossing
   exceptions above; its AXI4-Lite ports are in ``reg_clk``, its other ports in ``core_clk``.
 
@@ -186,7 +192,9 @@ of ``make synth``: the flow's synthesis, ``syn/sta.tcl`` at the slow corner, the
 builds. Cells are the unit's own (macros count as cells); the boundary registers of the top are
 counted apart. Slack is setup, data pins only, before placement, without wire loads or buffer
 trees; levels are the logic levels of the path. Wall time and peak memory are those of the
-whole command (``/usr/bin/time -v``).
+whole command (``/usr/bin/time -v``). The runs below were made under the earlier port
+constraints (one delay of 40 % of the period, minimum and maximum alike, on every port; no
+driving cell, input slew or load), unless a run names the present ones (*Constraints*).
 
 Summary (``core_clk`` setup slack before placement; details and worst paths per unit below):
 
@@ -611,8 +619,8 @@ with their boundary registers) from the one ``syn/config.mk`` and ``syn/amp_top.
   ``CORE_UTILIZATION = 40``; everything else is the flow's default for the platform, including
   its timing repair after placement, clock tree and global routing and its antenna repair.
 - Constraints: ``syn/amp_top.sdc`` unchanged, as in *Constraints*: ``core_clk`` 2,000 ps
-  (500 MHz), ``reg_clk`` 5,000 ps (200 MHz) in the register unit, 40 % of the period of input
-  and output delay on every port.
+  (500 MHz), ``reg_clk`` 5,000 ps (200 MHz) in the register unit, minimum and maximum delays,
+  driving cell and load on every port.
 - ``syn/pnr_run.sh [build folder] [unit ...]`` (``make pnr``, ``PNR_UNITS`` to select units,
   default every unit, smallest first) runs each unit in ``<build folder>/orfs_<unit>``:
   the flow's ``synth``, ``route`` and ``do-finish`` targets, then ``syn/pnr_sta.tcl`` and
@@ -647,7 +655,9 @@ shared with other builds and simulations (load average about 20 on 8 cores), ``N
 2026-12-19. Slack is that of ``syn/pnr_sta.tcl`` on the routed database with extracted
 parasitics; cells exclude fill, tap and decap cells; area and utilisation are
 ``report_design_area``'s (standard-cell area over the core area). Wall time is that of the
-flow's steps from synthesis to the final report.
+flow's steps from synthesis to the final report. The runs below were made under the earlier
+port constraints (one delay of 40 % of the period, minimum and maximum alike, on every port,
+so that no hold check at a port could fail; no driving cell, input slew or load).
 
 ==========  =====  ======  ========  =====  ================  =================  ===  ======
 unit        cells  macros  area      util.  WC setup / hold   BC setup / hold    DRC  wall

@@ -5,6 +5,37 @@ set reg_period  5000
 set core_io [expr {0.4 * $core_period}]
 set reg_io  [expr {0.4 * $reg_period}]
 
+# Boundary of the block (every port but the clocks). Each figure models a flop on the other side.
+# Latest arrival of an input and latest required time of an output: 40 % of the period, the
+# budget the other side's logic and wire get.
+# Earliest arrival of an input: 0, a flop on the other side clocked by the same edge, with no
+# logic or wire delay after it, so that a short input path is checked for hold.
+set in_min 0
+# Earliest required time of an output: minus the hold time of the receiving flop (ASAP7
+# DFFHQNx1 D pin, 10 to 20 ps at the slow and fast corners for fast data edges, rounded up).
+set out_min -25
+# Inputs are driven by the platform's buffer (its MIN_BUF_CELL_AND_PORTS and HOLD_BUF_CELL).
+set drive_cell BUFx2_ASAP7_75t_R
+set drive_pin  Y
+# Slew at that buffer's input: a flop output on a short wire, about 40 ps in the ASAP7 library.
+set drive_in_slew 40
+# Load of each output: a receiving flop's D pin (about 0.6 fF) and its wire, taken as the
+# platform's ABC_LOAD_IN_FF (3.898 fF, four buffer inputs), rounded up; in fF.
+set out_load 4.0
+
+# Delays, driving cell and load on a list of input or output ports of one clock.
+proc amp_in_delays { clk max ports } {
+  set_input_delay -max $max -clock $clk $ports
+  set_input_delay -min $::in_min -clock $clk $ports
+  set_driving_cell -lib_cell $::drive_cell -pin $::drive_pin \
+    -input_transition_rise $::drive_in_slew -input_transition_fall $::drive_in_slew $ports
+}
+proc amp_out_delays { clk max ports } {
+  set_output_delay -max $max -clock $clk $ports
+  set_output_delay -min $::out_min -clock $clk $ports
+  set_load $::out_load $ports
+}
+
 # Unit-by-unit runs (syn/config.mk, AMP_UNIT) time a core_clk unit through its flat-port top
 # syn/amp_syn_<unit>.sv: one clock on clk_i, the same I/O budget on every other port. The
 # register unit's top (amp_syn_csr) has both clocks, core_clk_i and reg_clk_i, and gets the
@@ -12,15 +43,18 @@ set reg_io  [expr {0.4 * $reg_period}]
 # in reg_clk, every other port in core_clk.
 if {[llength [get_ports -quiet core_clk_i]] == 0} {
   create_clock -name core_clk -period $core_period [get_ports clk_i]
-  set_input_delay  $core_io -clock core_clk [all_inputs -no_clocks]
-  set_output_delay $core_io -clock core_clk [all_outputs]
+  amp_in_delays core_clk $core_io [all_inputs -no_clocks]
+  amp_out_delays core_clk $core_io [all_outputs]
 } else {
   create_clock -name core_clk -period $core_period [get_ports core_clk_i]
   create_clock -name reg_clk  -period $reg_period  [get_ports reg_clk_i]
 
   # The clocks have no phase relation. -allow_paths keeps the crossings timed, so that the
-  # max-delay exceptions below apply to them and a crossing they do not name is timed against
-  # the clocks' edges and fails: every crossing must go through the common CDC cells.
+  # max-delay exceptions below apply to them. A crossing they do not name is timed as if the
+  # clocks were related: with periods of 2,000 and 5,000 ps the closest edges are 1,000 ps
+  # apart either way (a reg_clk edge at 5,000 to the core_clk edge at 6,000, a core_clk edge at
+  # 4,000 to the reg_clk edge at 5,000), so a direct flop-to-flop crossing of less than about
+  # 1,000 ps passes. Timing does not find a crossing outside the common cells.
   set_clock_groups -asynchronous -allow_paths -group {core_clk} -group {reg_clk}
 
   # Hold between asynchronous clocks has no meaning: any arrival can meet any edge, which the
@@ -73,7 +107,7 @@ if {[llength [get_ports -quiet core_clk_i]] == 0} {
   set_max_delay -ignore_clock_latency $core_period -from $hs_reg -to [get_clocks core_clk]
   set_max_delay -ignore_clock_latency $reg_period -from $hs_core -to [get_clocks reg_clk]
 
-  # I/O delays: 40% of the period on each side of the block boundary.
+  # Port lists per clock, for the delays, driving cell and load of the boundary (top of file).
   if {[llength [get_ports -quiet m_axi_awvalid]] == 0} {
     # Register unit run: the AXI4-Lite ports in reg_clk, every other port in core_clk.
     set reg_in {}
@@ -109,13 +143,14 @@ if {[llength [get_ports -quiet core_clk_i]] == 0} {
     set reg_out  [get_ports {s_axil_awready s_axil_wready s_axil_bresp s_axil_bvalid
       s_axil_arready s_axil_rdata s_axil_rresp s_axil_rvalid}]
   }
-  set_input_delay  $core_io -clock core_clk $core_in
-  set_output_delay $core_io -clock core_clk $core_out
-  set_input_delay  $reg_io  -clock reg_clk  $reg_in
-  set_output_delay $reg_io  -clock reg_clk  $reg_out
+  amp_in_delays core_clk $core_io $core_in
+  amp_out_delays core_clk $core_io $core_out
+  amp_in_delays reg_clk $reg_io $reg_in
+  amp_out_delays reg_clk $reg_io $reg_out
 
   # Reset inputs are asserted asynchronously and released through amp_cdc_rst_sync (in the
-  # register unit's run they feed its boundary registers).
-  set_input_delay $core_io -clock core_clk [get_ports core_rst_ni]
-  set_input_delay $reg_io  -clock reg_clk  [get_ports reg_rst_ni]
+  # register unit's run they feed its boundary registers); they get the same boundary as the
+  # data inputs of their clock.
+  amp_in_delays core_clk $core_io [get_ports core_rst_ni]
+  amp_in_delays reg_clk $reg_io [get_ports reg_rst_ni]
 }
