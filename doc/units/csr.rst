@@ -97,14 +97,40 @@ fresh acknowledge after its own reset). A second local reset while the side is i
 ``RSTHS_DONE`` may find the old acknowledge still high; this is harmless, because the side's half
 has stayed in reset since the first request was acknowledged.
 
+The toggle that each half sends (the request toggle of the ``reg_clk`` half, the acknowledge
+toggle of the ``core_clk`` half) is not reset with the rest of its half. It keeps its value
+through the local reset and is reset only while the other half is known to be held in reset
+until it sees a later change from this side (``peer_held_o`` of ``amp_csr_rst_hs``, the toggle
+resets ``src_tgl_rst_ni`` and ``dst_tgl_rst_ni`` of ``amp_cdc_handshake``):
+
+- while the side, in ``RSTHS_RUN``, acknowledges a request of the other side: the other half
+  stays in reset until it has seen that acknowledge fall;
+- in the cycle the side's own request is acknowledged (``RSTHS_REQ`` to ``RSTHS_DONE``): the
+  other half stays in reset until it has seen ``req`` fall, which leaves at the same edge as
+  the toggle's reset.
+
+The other half's synchronizer of the toggle is itself held in reset over that time and starts
+to sample it only after two synchronizer stages have passed ``req`` or the acknowledge, at
+least one period of the other clock after the toggle's reset left (the crossing's maximum
+delay, synthesis page, "Constraints"). So a reset of one domain never shows in the other half
+as a toggle event: the ``reg_clk`` half never takes the reset of the acknowledge toggle for a
+response, and the ``core_clk`` half never takes the reset of the request toggle for a request,
+whatever the latencies of the two synchronizers that carry the toggle and the reset request.
+
 What happens to an access in flight:
 
 - ``reg_rst_ni`` asserted: the subordinate's state is reset and the access is lost (the AXI4-Lite
-  manager on ``reg_clk`` is reset with it). A write that had already reached the register file is
-  performed; one that had not is not.
+  manager on ``reg_clk`` is reset with it). A write that had entered the crossing before the
+  reset is performed if its request toggle reaches the register file before the reset request
+  does, and is not performed otherwise. The reset never makes the register file perform an
+  access again (the request toggle keeps its value until the ``core_clk`` half is in reset).
 - ``core_rst_ni`` asserted: the register file's registers take their reset values. The
   subordinate sees its half of the crossing go into reset and answers the access in flight with
-  SLVERR (read data 0), whether or not the register file had performed it.
+  SLVERR (read data 0), whether or not the register file had performed it. The one exception
+  is an access the register file had already answered before the reset: its acknowledge toggle
+  may reach the subordinate before the reset does, and the access then gets that answer
+  (the response and read data the register file sent for it). A reset never produces a
+  response of its own, so no access is answered with another access's data.
 - While the subordinate's half of the crossing is in reset (from either reset until the reset
   handshake has finished, about 6 ``reg_clk`` plus 6 ``core_clk`` cycles after the later of the
   two releases), accesses are accepted and answered at once with SLVERR and read data 0, with no

@@ -2,9 +2,9 @@
 // time across amp_cdc_handshake to the register file on core_clk (amp_csr_regfile), which holds
 // the global registers and forwards mapped queue-window accesses to the queue manager over
 // amp_csr_if (qm_csr) and mapped debug-window accesses to the debug and performance unit
-// (dbg_csr). amp_csr_rst_hs on each side resets both halves of the crossing together
-// when either domain is reset; an access cut by such a reset, or made while the crossing is in
-// reset, is answered SLVERR.
+// (dbg_csr). amp_csr_rst_hs on each side resets both halves of the crossing when either
+// domain is reset, each half's outgoing toggle only once the other half is held in reset; an
+// access cut by such a reset, or made while the crossing is in reset, is answered SLVERR.
 // Latency: about 7 reg_clk cycles (35 ns with core_clk at 500 MHz) from the address handshake
 // to BVALID/RVALID for a global register; a forwarded access adds its target's latency.
 // Handshakes: AXI4-Lite valid/ready (AW and W in either order); amp_csr_if valid/ready request
@@ -154,9 +154,13 @@ module amp_csr
   logic reg_rst_req;
   logic reg_rst_ack;
   logic reg_half_rst_n;
+  logic reg_peer_held;
   logic core_rst_req;
   logic core_rst_ack;
   logic core_half_rst_n;
+  logic core_peer_held;
+  logic reg_tgl_rst_n;
+  logic core_tgl_rst_n;
 
   amp_csr_rst_hs u_rst_hs_reg (
     .clk_i      (reg_clk_i),
@@ -165,7 +169,8 @@ module amp_csr
     .peer_req_i (core_rst_req),
     .ack_o      (reg_rst_ack),
     .peer_ack_i (core_rst_ack),
-    .half_rst_no(reg_half_rst_n)
+    .half_rst_no(reg_half_rst_n),
+    .peer_held_o(reg_peer_held)
   );
 
   amp_csr_rst_hs u_rst_hs_core (
@@ -175,8 +180,13 @@ module amp_csr
     .peer_req_i (reg_rst_req),
     .ack_o      (core_rst_ack),
     .peer_ack_i (reg_rst_ack),
-    .half_rst_no(core_half_rst_n)
+    .half_rst_no(core_half_rst_n),
+    .peer_held_o(core_peer_held)
   );
+
+  // Each half's outgoing toggle is reset only while the other half is held in reset.
+  assign reg_tgl_rst_n  = ~reg_peer_held;
+  assign core_tgl_rst_n = ~core_peer_held;
 
   // ---------------------------------------------------------------------------------------------
   // AXI4-Lite subordinate (reg_clk)
@@ -250,6 +260,7 @@ module amp_csr
   ) u_cdc (
     .src_clk_i      (reg_clk_i),
     .src_rst_ni     (reg_half_rst_n),
+    .src_tgl_rst_ni (reg_tgl_rst_n),
     .src_req_valid_i(xreq_valid),
     .src_req_ready_o(xreq_ready),
     .src_req_data_i (src_req_data),
@@ -257,6 +268,7 @@ module amp_csr
     .src_rsp_data_o (src_rsp_data),
     .dst_clk_i      (core_clk_i),
     .dst_rst_ni     (core_half_rst_n),
+    .dst_tgl_rst_ni (core_tgl_rst_n),
     .dst_req_valid_o(dst_req_valid),
     .dst_req_data_o (dst_req_data),
     .dst_rsp_valid_i(dst_rsp_valid),

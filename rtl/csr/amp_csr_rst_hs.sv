@@ -6,6 +6,10 @@
 // waits until that acknowledge is seen low again. ack_o is this side's synchronized copy of the
 // other side's req_o. half_rst_no holds this side's half of the crossing in reset during the
 // local reset, until the own handshake has finished, and while the other side requests.
+// peer_held_o is high while the other half is held in reset and stays so until it has seen a
+// later change of req_o or ack_o: while this side acknowledges the other's request from
+// RSTHS_RUN, and in the cycle this side's request is acknowledged. This half's outgoing toggle
+// is reset then, and only then, so that the other half never sees the toggle's reset.
 // Latency: about 4 local plus 4 remote cycles from the release of the later reset to both halves
 // running. All inputs from the other domain pass through amp_cdc_sync.
 module amp_csr_rst_hs (
@@ -18,7 +22,9 @@ module amp_csr_rst_hs (
   output logic ack_o,
   input  logic peer_ack_i,
   // Reset of the local half of the crossing (active low)
-  output logic half_rst_no
+  output logic half_rst_no,
+  // The other half is held in reset until it sees this side's next change
+  output logic peer_held_o
 );
   typedef enum logic [1:0] {
     RSTHS_REQ  = 2'd0,  // request the other half's reset; wait for its acknowledge
@@ -99,4 +105,14 @@ module amp_csr_rst_hs (
 
   // Only flops and the synchronized local reset feed the half reset.
   assign half_rst_no = rst_ni & (state_q == RSTHS_RUN) & ~peer_req_sync;
+
+  // The other half is held while it requests (it runs again only after it has seen this side's
+  // acknowledge fall) and while it acknowledges this side's request (until it has seen req_o
+  // fall, which happens at the next edge). In RSTHS_RUN the request copy is a sampled value;
+  // during and just after the local reset it is the synchronizer's reset value, so the first
+  // term is taken in RSTHS_RUN only. The acknowledge copy resets to 0, so a high value in
+  // RSTHS_REQ is a sampled one; a stale acknowledge after a second local reset in RSTHS_DONE
+  // finds the outgoing toggle reset already, as this half has not run since.
+  assign peer_held_o = ((state_q == RSTHS_RUN) & peer_req_sync) |
+                       ((state_q == RSTHS_REQ) & peer_ack_sync);
 endmodule : amp_csr_rst_hs
