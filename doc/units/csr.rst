@@ -93,9 +93,16 @@ in reset is then seen as new by the other half, as it is. Every signal crossing 
 level held by a four-phase handshake and passes through ``amp_cdc_sync``. The synchronized copy
 of the other side's ``req`` resets to 1 (during the local reset the half is in reset, which is
 what the acknowledge states) and the synchronized acknowledge resets to 0 (a side must see a
-fresh acknowledge after its own reset). A second local reset while the side is in
-``RSTHS_DONE`` may find the old acknowledge still high; this is harmless, because the side's half
-has stayed in reset since the first request was acknowledged.
+fresh acknowledge after its own reset).
+
+Limit: once a reset has been released, neither domain's reset may be asserted again until both
+sides have finished that reset's handshake (both in ``RSTHS_RUN``, about 6 ``reg_clk`` plus 6
+``core_clk`` cycles after the release), unless the other domain's reset is asserted at the
+time. A reset asserted earlier can raise ``req`` while the old acknowledge is still high: the
+side can take it as the answer to the new request and run again while the other side, having
+seen the short low of ``req``, resets its half once more for the new request, so that a toggle
+reset there can show as a request or a response. The two resets asserted in any order and
+overlap, each held or released at any time, are covered.
 
 The toggle that each half sends (the request toggle of the ``reg_clk`` half, the acknowledge
 toggle of the ``core_clk`` half) is not reset with the rest of its half. It keeps its value
