@@ -192,28 +192,88 @@ of ``make synth``: the flow's synthesis, ``syn/sta.tcl`` at the slow corner, the
 builds. Cells are the unit's own (macros count as cells); the boundary registers of the top are
 counted apart. Slack is setup, data pins only, before placement, without wire loads or buffer
 trees; levels are the logic levels of the path. Wall time and peak memory are those of the
-whole command (``/usr/bin/time -v``). The runs below were made under the earlier port
-constraints (one delay of 40 % of the period, minimum and maximum alike, on every port; no
-driving cell, input slew or load), unless a run names the present ones (*Constraints*).
+whole command (``/usr/bin/time -v``).
 
-Summary (``core_clk`` setup slack before placement; details and worst paths per unit below):
+Summary (``core_clk`` setup slack before placement; the last run of each unit, with the port
+constraints it was made under: *present* as in *Constraints*, *earlier* one delay of 40 % of
+the period, minimum and maximum alike, on every port and no driving cell, input slew or load;
+details and worst paths per unit below):
 
-==========  =======  ======  ================  ========  ===================================
-unit        cells    macros  raw worst slack   raw       buffered worst slack, failing
-                                               failing
-==========  =======  ======  ================  ========  ===================================
-``csr``     1,291    0       +1,102.0 ps       0         +1,102.0 ps, 0
-``rdma``    378,426  16      +384.0 ps         0         +204.0 ps, 0
-``mlane``   327,049  324     +728.4 ps         0         +734.0 ps, 0
-``tokbuf``  135,660  256     +470.1 ps         0         +941.2 ps, 0
-``enc``     101,157  41      +436.2 ps         0         +523.8 ps, 0
-``qm``      142,071  10      +248.5 ps         0         +81.0 ps, 0
-``wdma``    148,271  60      +925.4 ps         0         +796.4 ps, 0
-``seg``     244,807  640     +656.1 ps         0         +426.6 ps, 0
-``dbg``     263,765  4       +585.2 ps         0         +328.1 ps, 0
-``htb``     462,276  12      +662.4 ps         0         +446.0 ps, 0
-``ilane``   328,085  51      +52.6 ps          0         -138.6 ps, 52
-==========  =======  ======  ================  ========  ===================================
+==========  =======  ========  =======  ======  ================  ========  ===================
+unit        commit   ports     cells    macros  raw worst slack   raw       buffered worst
+                                                                  failing   slack, failing
+==========  =======  ========  =======  ======  ================  ========  ===================
+``csr``     2777ad3  present   1,382    0       +1,092.4 ps       0         +1,092.4 ps, 0
+``rdma``    b64823f  earlier   378,426  16      +384.0 ps         0         +204.0 ps, 0
+``mlane``   0ec856f  earlier   327,049  324     +728.4 ps         0         +734.0 ps, 0
+``tokbuf``  5baec54  present   137,588  96      -1,251.5 ps       672       +750.8 ps, 0
+``enc``     4c32649  earlier   101,157  41      +436.2 ps         0         +523.8 ps, 0
+``qm``      cd7adb6  earlier   142,071  10      +248.5 ps         0         +81.0 ps, 0
+``wdma``    5baec54  present   155,845  60      +875.4 ps         0         +772.9 ps, 0
+``seg``     5baec54  present   329,073  644     +333.0 ps         0         +187.8 ps, 0
+``dbg``     5baec54  present   107,853  4       +651.1 ps         0         +415.7 ps, 0
+``htb``     0890694  earlier   462,276  12      +662.4 ps         0         +446.0 ps, 0
+``ilane``   b033aa0  earlier   328,085  51      +52.6 ps          0         -138.6 ps, 52
+==========  =======  ========  =======  ======  ================  ========  ===================
+
+Runs under the present constraints (2026-12-21): ``AMP_UNIT=<unit> NUM_CORES=2
+syn/run_synth.sh <build folder>`` under ``/usr/bin/time -v`` on a copy of the tree at commit
+5baec54 (the constraints of *Constraints*, the RTL of the units as at their rows above or later),
+two runs at a time beside other builds and simulations (load average 30 to 55 on 8 cores);
+the register unit ``AMP_UNIT=csr NUM_CORES=2 make synth`` on a copy of commit 2777ad3 (its
+crossing's reset mend). These runs time setup only, so of the new port constraints only the
+driving cell, the input slew and the output load change their figures (the minimum delays are
+checked by the layout's hold analysis, *Layout*). Cells are the unit's own, then the boundary
+registers of its top:
+
+==========  ================  ======  ============================  ===================  =========
+unit        cells; boundary   macros  raw worst slack, failing       buffered             wall,
+                                                                     worst slack,         peak
+                                                                     failing              memory
+==========  ================  ======  ============================  ===================  =========
+``csr``     1,382; 1,187      0       ``core_clk`` +1,092.4 ps,      the same; crossings  57 s,
+                                      ``reg_clk`` +2,850.0 ps,       +1,357.0 ps          0.33 GB
+                                      crossings +1,383.9 ps; 0
+``tokbuf``  137,588; 1,046    96      -1,251.5 ps, 672               +750.8 ps, 0         14 min,
+                                                                                          0.95 GB
+``wdma``    155,845; 5,075    60      +875.4 ps, 0                   +772.9 ps, 0         8 min,
+                                                                                          1.02 GB
+``seg``     329,073; 12,742   644     +333.0 ps, 0                   +187.8 ps, 0         28 min,
+                                                                                          1.93 GB
+``dbg``     107,853; 4,887    4       +651.1 ps, 0                   +415.7 ps, 0         12 min,
+                                                                                          0.83 GB
+==========  ================  ======  ============================  ===================  =========
+
+- Register unit: the worst ``core_clk`` paths are the boundary registers to the output ports
+  (+1,092.4 ps against +1,102.0 ps before, the 4 fF load), then the input ports to the boundary
+  registers (+1,179.4 ps: 800 ps of input delay and the driving buffer); inside the unit
+  +1,398.9 ps (``u_regfile/cycle_hi_q`` increment, 9 levels); the crossing exceptions' worst end
+  point the request data register to the register file's read data (``u_cdc.dst_req_data_o``
+  to ``u_regfile/rsp_rdata_o``).
+- Token buffer (the packed rows of eight tokens, 96 register-file macros instead of 256): the
+  raw view fails on 672 end points, all from the read row register ``u_pp/dr_row_q`` to the
+  read address pins of the 96 macros (1 level: one unbuffered net with 96 macro loads); the
+  buffered view passes, so these paths want the buffer tree that placement builds; the next
+  raw paths meet timing by +845.0 ps and more. Buffered worst path: the debug read address
+  ``dbg_in_q`` to the histogram read data ``u_hist/hist_rd_data`` (31 levels).
+- Write DMA: worst path (both views) a port's packer residue ``u_pack/rem_q`` to its stream
+  status ``u_sts/pend_q`` (27 levels buffered).
+- Segment unit: worst paths a feeder's ``dp_q`` to its prime-buffer read word
+  ``u_pbuf_rd/w_q`` (34 levels raw, 51 buffered), then the scheduler's ``slot_rderr_q`` to the
+  feeders' prime-buffer reads (+348.2 ps raw) and the split's ``seg_cnt_o`` to ``mul_hi_q``
+  (+268.5 ps buffered). 329,073 cells against 244,807 at 9e669f3; 644 macros, the 640
+  register files of the holding buffers and the prime buffer's four 256 x 256 SRAM macros,
+  which came between; the cell difference is not broken down here.
+- Debug unit: 107,853 cells against 263,765 at b64823f, the event bus and the counters' selects
+  built for the used entries only (*Debug and performance unit* below); worst path the event
+  trace's ``u_tevt/slot_valid_o`` to the trace input queue ``u_trace/q_mem_q`` (26 levels raw,
+  38 buffered).
+- Not finished under the present constraints, so their rows above are of the earlier ones:
+  the table builder (its flow synthesis ended after 1 h 9 min of Yosys at a peak of 3.26 GB,
+  then the run was stopped in its timing step when the machine's available memory fell under
+  3 GB; no figures), the match lane (stopped the same way 13 min after its start, in
+  synthesis) and the read DMA (stopped the same way twice, at its start); the encoder, the
+  queue manager and the inflate lane were not started.
 
 Table builder (``AMP_UNIT=htb``, commit b64823f, the sorter array packed): Yosys was ended by
 signal 9 after 21 min, at a peak of 5.1 GB, in the optimisation after technology mapping,
@@ -681,7 +741,19 @@ unit        cells  macros  area      util.  WC setup / hold   BC setup / hold   
   the four slacks, 0 DRC, 0 unrouted nets, 0 ports without a delay); 39 min 38 s in all
   (``syn/pnr_run.sh``'s own count 2,378 s; detailed routing 26 min 6 s), peak memory 1.9 GB.
 
-Units not laid out, with the reason:
+Under the present constraints (*Constraints*) the register unit has no layout:
+``NUM_CORES=2 make pnr PNR_UNITS=csr`` on a copy of commit 2777ad3 (2026-12-21, under
+``/usr/bin/time -v``) failed after 4 min 43 s (0.44 GB), in the flow's clock tree step. After
+the clock tree, the flow's timing repair found 152 end points with hold violations, worst
+-147.5 ps and total -21,307.4 ps over the two corners: the boundary registers of the input
+ports (``qm_csr_in_q``, ``dbg_csr_in_q``, ``wdata_q``, ``awaddr_q``, ``araddr_q``,
+``qerr_q``, ``irq_evt_q``, ``core_rst_q`` and the others), whose clocks arrive through the
+clock tree while each input's minimum arrival is 0 at the ideal edge of the port's clock. The
+repair inserted 616 hold buffers (+8.9 % area), left -88.8 ps worst and -6,273.9 ps total,
+and stopped at its buffer limit ("Max buffer count reached", RSZ-0060), which ends the flow.
+No setup violation was found there. The hold requirement at an input is the clock tree's
+insertion delay to its boundary register plus the register's hold time, as the launching flop
+on the other side is taken at the ideal edge with no delay after it; RTL does not change it.
 
 - Queue manager (``PNR_UNITS=qm``, ``syn/pnr_run.sh`` of commit 14f77a2 on a copy): stopped by
   hand in detailed placement, 37 min after its start, to leave the machine to the register
