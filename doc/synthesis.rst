@@ -272,7 +272,7 @@ unit        cells; boundary   macros  raw worst slack, failing       buffered   
   the table builder (its flow synthesis ended after 1 h 9 min of Yosys at a peak of 3.26 GB,
   then the run was stopped in its timing step when the machine's available memory fell under
   3 GB; no figures), the match lane (stopped the same way 13 min after its start, in
-  synthesis) and the read DMA (stopped the same way twice, at its start); the encoder, the
+  synthesis) and the read DMA (stopped the same way 2 min after its start); the encoder, the
   queue manager and the inflate lane were not started.
 
 Table builder (``AMP_UNIT=htb``, commit b64823f, the sorter array packed): Yosys was ended by
@@ -754,6 +754,14 @@ and stopped at its buffer limit ("Max buffer count reached", RSZ-0060), which en
 No setup violation was found there. The hold requirement at an input is the clock tree's
 insertion delay to its boundary register plus the register's hold time, as the launching flop
 on the other side is taken at the ideal edge with no delay after it; RTL does not change it.
+The same target with the flow's timing repair after the clock tree and global routing turned
+off (``SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1``, on the command line only, on a
+copy of 2777ad3, to see the figures further on) reached detailed routing and was then stopped
+by the memory guard (the machine's available memory under 3 GB), so there are no sign-off
+figures. The flow's own metrics on the way: hold worst -147.5 ps, total -21,307.4 ps, 152
+violating end points, setup worst +889.5 ps after the clock tree (skew 17.8 ps for setup,
+29.0 ps for hold); after global routing, with its parasitic estimate, hold -150.1 ps and
+-21,660.2 ps on the same 152 end points, setup +887.2 ps.
 
 - Queue manager (``PNR_UNITS=qm``, ``syn/pnr_run.sh`` of commit 14f77a2 on a copy): stopped by
   hand in detailed placement, 37 min after its start, to leave the machine to the register
