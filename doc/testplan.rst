@@ -707,6 +707,18 @@ properties inductive. Parameters are the small values given, where the block sca
        ``dst_hold``, ``src_rsp_answered``, ``src_rsp_data`` (ghost transaction numbers)
      - ``amp_cdc_handshake_chk`` (checked while neither domain is in reset): every top-level
        test's register accesses (``tb_regs_basic``, ``tb_reset_one_domain``)
+   * - ``csr_xing_core1``, ``_reg1``, ``_any``, abc pdr, two free clocks
+     - ``amp_csr`` with the synchronizer model ``dv/formal/amp_cdc_sync.sv`` (2 or 3 edges per
+       change, free per instance and change) and the register file's crossing side
+       ``dv/formal/amp_csr_regfile.sv`` (takes only while its half runs, answers after any
+       latency with a free code and read data bit 0, none once its half was reset); both
+       resets first, then one ``core_rst_ni`` alone (``core1``) or one ``reg_rst_ni`` alone
+       (``reg1``) once the crossing has run, or both free (``any``); AXI4-Lite inputs free
+     - ``rsp_channel``, ``rsp_answer`` (an access's response is SLVERR with RDATA 0 or the
+       register file's answer to it), ``rsp_cut`` (SLVERR with RDATA 0 when ``core_rst_ni``
+       came before the answer), ``take_issued``, ``take_once`` (ghost access numbers)
+     - ``amp_csr_xing_chk`` (``dv/sva/csr``): every top-level test (``tb_reset_one_domain``,
+       ``tb_reset_ratio``, ``tb_reset_traffic``)
    * - ``rdma_idfree``, k-induction depth 3
      - ``amp_rdma_idfree``, 3 ports, 6 IDs, minimums 1, 2, 0, caps 3, 3, 2 (pool 3);
        allocation only with a credit and an offered ID, release only of an ID the port holds
