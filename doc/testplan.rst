@@ -701,8 +701,9 @@ properties inductive. Parameters are the small values given, where the block sca
      - ``amp_rr_arb_chk``: as above; the table builder's instance in ``tb_htb_lanes`` and
        ``tb_compress_htb_contend``
    * - ``cdc_handshake``, abc pdr, two free clocks
-     - ``amp_cdc_handshake``, REQ_W = RSP_W = 2; both domains reset together, then no reset;
-       synchronizers ideal (no metastability model)
+     - ``amp_cdc_handshake``, REQ_W = RSP_W = 2; both domains reset together (each toggle
+       reset tied to its side's reset), then no reset; synchronizers ideal (no metastability
+       model)
      - ``src_ready`` (only with no transaction open), ``dst_req_open``, ``dst_req_data``,
        ``dst_hold``, ``src_rsp_answered``, ``src_rsp_data`` (ghost transaction numbers)
      - ``amp_cdc_handshake_chk`` (checked while neither domain is in reset): every top-level
@@ -765,12 +766,16 @@ properties inductive. Parameters are the small values given, where the block sca
      - ``amp_tokbuf_htb_chk`` (``dv/sva/tokbuf``): ``a_credit_max``, ``a_req_credit``,
        ``a_req_stable``; every compress test
 
-Measured by ``make formal`` (12 of 12 proved): 7 to 69 s per proof, 102 s for
-``tokbuf_credit``, under 2 minutes for the run, on an 8-core machine shared with other builds
-(load average about 50). Evidence that each proof can fail: ``run_formal.py BUILD --faults``
+Measured by ``make formal`` on an 8-core machine shared with other builds (load average about
+50): 12 of 15 proved, 7 to 297 s per proof; ``csr_xing_core1`` and ``csr_xing_reg1`` timed out
+at the runner's 600 s (run alone on the same machine they were proved in 1,387 s and 767 s of
+wall time, 368 s and 195 s of processor time), and ``csr_xing_any`` fails (``f_take_once``; see
+the known-issues list). Evidence that each proof can fail: ``run_formal.py BUILD --faults``
 applies each line of ``dv/formal/faults.txt`` (one deliberate fault per block) to a copy of the
 RTL file under the build folder and expects its proof to fail (the failing property is printed
-where the engine names it); 9 of 9 did.
+where the engine names it); in the last run (load average about 55) 8 of 10 did, and the
+faults of ``tokbuf_credit`` and ``csr_xing_core1`` timed out at 600 s (the latter, run alone,
+failed ``f_rsp_answer`` in 543 s).
 
 Not proved formally (no proof was attempted): the encoder's token-port hold (``amp_enc``, whose
 sequencer, packer and RAMs were judged too large for these engines; ``enc_credit`` assumes it

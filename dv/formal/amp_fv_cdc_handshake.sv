@@ -5,9 +5,10 @@
 // until it answers; the source gets exactly one response per request, after the destination's
 // answer, with the answer's data. Ghost state: a transaction number (source domain) and the
 // number of the last transaction answered (destination domain). Both domains are held in reset
-// until each has had a clock edge in reset; no reset after that (the header defines no
-// behaviour for a reset of one domain alone). The synchronizers are taken as ideal (no
-// metastability model). REQ_W = RSP_W = 2.
+// until each has had a clock edge in reset; no reset after that (the register unit's crossing
+// proof, csr_xing.sby, takes resets of one domain alone); each toggle reset is tied to its
+// side's reset, as the cell's header asks of a user whose halves are always reset together.
+// The synchronizers are taken as ideal (no metastability model). REQ_W = RSP_W = 2.
 // Properties (SVA twins in amp_cdc_handshake_chk): f_src_ready, f_dst_req_open, f_dst_req_data,
 // f_dst_hold, f_src_rsp_answered, f_src_rsp_data.
 module amp_fv_cdc_handshake #(
@@ -35,6 +36,7 @@ module amp_fv_cdc_handshake #(
   ) u_dut (
     .src_clk_i      (src_clk_i),
     .src_rst_ni     (src_rst_ni),
+    .src_tgl_rst_ni (src_rst_ni),
     .src_req_valid_i(src_req_valid_i),
     .src_req_ready_o(src_req_ready),
     .src_req_data_i (src_req_data_i),
@@ -42,6 +44,7 @@ module amp_fv_cdc_handshake #(
     .src_rsp_data_o (src_rsp_data),
     .dst_clk_i      (dst_clk_i),
     .dst_rst_ni     (dst_rst_ni),
+    .dst_tgl_rst_ni (dst_rst_ni),
     .dst_req_valid_o(dst_req_valid),
     .dst_req_data_o (dst_req_data),
     .dst_rsp_valid_i(dst_rsp_valid_i),
