@@ -714,7 +714,8 @@ properties inductive. Parameters are the small values given, where the block sca
        ``dv/formal/amp_csr_regfile.sv`` (takes only while its half runs, answers after any
        latency with a free code and read data bit 0, none once its half was reset); both
        resets first, then one ``core_rst_ni`` alone (``core1``) or one ``reg_rst_ni`` alone
-       (``reg1``) once the crossing has run, or both free (``any``); AXI4-Lite inputs free
+       (``reg1``) once the crossing has run, or both free (``any``) within the register unit
+       page's limit on a new reset during the reset handshake; AXI4-Lite inputs free
      - ``rsp_channel``, ``rsp_answer`` (an access's response is SLVERR with RDATA 0 or the
        register file's answer to it), ``rsp_cut`` (SLVERR with RDATA 0 when ``core_rst_ni``
        came before the answer), ``take_issued``, ``take_once`` (ghost access numbers)
@@ -769,11 +770,12 @@ properties inductive. Parameters are the small values given, where the block sca
 Measured by ``make formal`` on an 8-core machine shared with other builds (load average about
 50): 12 of 15 proved, 7 to 297 s per proof; ``csr_xing_core1`` and ``csr_xing_reg1`` timed out
 at the runner's 600 s (run alone on the same machine they were proved in 1,387 s and 767 s of
-wall time, 368 s and 195 s of processor time), and ``csr_xing_any`` fails (``f_take_once``; see
-the known-issues list). Evidence that each proof can fail: ``run_formal.py BUILD --faults``
-applies each line of ``dv/formal/faults.txt`` (one deliberate fault per block) to a copy of the
-RTL file under the build folder and expects its proof to fail (the failing property is printed
-where the engine names it); in the last run (load average about 55) 8 of 10 did, and the
+wall time, 368 s and 195 s of processor time); ``csr_xing_any`` failed (``f_take_once``) with
+resets free beyond the page's limit on a new reset during the reset handshake, and has not been
+run to its end with that limit. Evidence that each proof can fail: ``run_formal.py BUILD
+--faults`` applies each line of ``dv/formal/faults.txt`` (one deliberate fault per block) to a
+copy of the RTL file under the build folder and expects its proof to fail (the failing property
+is printed where the engine names it); in the last run (load average about 55) 8 of 10 did, and the
 faults of ``tokbuf_credit`` and ``csr_xing_core1`` timed out at 600 s (the latter, run alone,
 failed ``f_rsp_answer`` in 543 s).
 

@@ -5,7 +5,8 @@
 // and the register file's crossing side amp_csr_regfile.sv in place of the register file.
 // Written from the register unit page, "Resets" and "What happens to an access in flight".
 // Both resets are low until each domain has had an edge in reset; after that RST_CORE and
-// RST_REG allow no reset, one assertion once both halves have run, or any. AXI4-Lite inputs free.
+// RST_REG allow no reset, one assertion once both halves have run, or any within the page's
+// limit on a new reset during the reset handshake. AXI4-Lite inputs free.
 // Ghost state: each access entering the crossing gets a number (reg_clk) that no record holds;
 // the register file's last access taken and last answer, with their numbers, and the access
 // cut (in the crossing and not answered when core_rst_ni is low at a core_clk edge) are
@@ -53,6 +54,8 @@ module amp_fv_csr_xing
   input logic                  idle_i
 );
   localparam int unsigned ID_W = 3;
+  // RSTHS_RUN of amp_csr_rst_hs's rst_hs_state_e
+  localparam logic [1:0] RSTHS_RUN = 2'd2;
 
   logic                  awready;
   logic                  wready;
@@ -165,8 +168,29 @@ module amp_fv_csr_xing
       f_reg_back_q <= 1'b1;
     end
   end
+  // Free resets keep the register unit page's limit ("Resets"): once a reset has been released,
+  // a new assertion of either comes only with both sides in RSTHS_RUN, or while the other
+  // domain's reset is asserted. f_*_prev_q: the reset as sampled at the domain's last edge.
+  logic f_core_prev_q = 1'b0;
+  logic f_reg_prev_q = 1'b0;
+  logic f_both_run;
+  always_ff @(posedge core_clk_i) begin
+    f_core_prev_q <= core_rst_ni;
+  end
+  always_ff @(posedge reg_clk_i) begin
+    f_reg_prev_q <= reg_rst_ni;
+  end
+  assign f_both_run = (u_dut.u_rst_hs_reg.state_q == RSTHS_RUN) &&
+      (u_dut.u_rst_hs_core.state_q == RSTHS_RUN);
+
   always_comb begin
     if (!f_init) begin
+      if (RST_CORE == 2) begin
+        assume (core_rst_ni || !f_core_prev_q || f_both_run || !reg_rst_ni);
+      end
+      if (RST_REG == 2) begin
+        assume (reg_rst_ni || !f_reg_prev_q || f_both_run || !core_rst_ni);
+      end
       if (RST_CORE == 0) begin
         assume (core_rst_ni);
       end
