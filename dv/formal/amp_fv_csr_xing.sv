@@ -170,7 +170,8 @@ module amp_fv_csr_xing
   end
   // Free resets keep the register unit page's limit ("Resets"): once a reset has been released,
   // a new assertion of either comes only with both sides in RSTHS_RUN, or while the other
-  // domain's reset is asserted. f_*_prev_q: the reset as sampled at the domain's last edge.
+  // domain's reset is asserted (low at that domain's last edge, so not a value no flop takes).
+  // f_*_prev_q: the reset as sampled at the domain's last edge.
   logic f_core_prev_q = 1'b0;
   logic f_reg_prev_q = 1'b0;
   logic f_both_run;
@@ -186,10 +187,10 @@ module amp_fv_csr_xing
   always_comb begin
     if (!f_init) begin
       if (RST_CORE == 2) begin
-        assume (core_rst_ni || !f_core_prev_q || f_both_run || !reg_rst_ni);
+        assume (core_rst_ni || !f_core_prev_q || f_both_run || !f_reg_prev_q);
       end
       if (RST_REG == 2) begin
-        assume (reg_rst_ni || !f_reg_prev_q || f_both_run || !core_rst_ni);
+        assume (reg_rst_ni || !f_reg_prev_q || f_both_run || !f_core_prev_q);
       end
       if (RST_CORE == 0) begin
         assume (core_rst_ni);
