@@ -187,6 +187,14 @@ Queues, descriptors, records and interrupts
      - three queues backlogged at once (asserted); a dispatch window of at least four rounds
        (asserted)
      - exists
+   * - Weighted round robin order at dispatch and at fetch: four class-0 queues (WEIGHT 1, 3,
+       0, 2) backlogged; every run of consecutive dispatches (``JOB_DISPATCH`` events) and of
+       fetches (fetch-port commands) at which every queue requested is the rule's order from
+       some starting state (credits, last grant; model ``ampmodel.qos``), each fetch within its
+       credits; counts over each run of three rounds or more within ``2 w (1 - w / W)``
+     - ``tb_queue_qos_dispatch``; model ``test_model_qos``
+     - a run of three rounds at dispatch and at fetch (asserted)
+     - exists
    * - Strict priority between the classes: each class-1 job's latency under a class-0 flood
        bounded by the jobs in service and one fetch
      - ``tb_queue_qos_class``
