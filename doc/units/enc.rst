@@ -399,12 +399,15 @@ States (``enc_state_e``): ``ENC_IDLE``, ``ENC_OPEN``, ``ENC_HDR``, ``ENC_TOK``, 
   segment, not raw). ``ENC_TOK``: token beats until the one with ``last``; a block is open from
   its first token to the beat with ``eob``; with no block open and none typed it is at a block
   boundary, where ``hold`` (halt) keeps it from taking a beat with tokens or going to
-  ``ENC_BLK``. In a segment that is not ``huff = fixed``, the
-  first token beat of a block is not taken before ``ENC_BLK`` has taken the block's type from
-  the type queue: fixed goes back to ``ENC_TOK``; dynamic waits for a loaded table, then
-  ``ENC_DRD`` reads header word 0 and ``ENC_DHDR`` issues the header words (the first with the
-  3-bit block header in front), then ``ENC_TOK`` codes the block's beats with the table half;
-  after the beat with ``eob``, ``ENC_DEOB`` issues the code of symbol 256 and frees the half.
+  ``ENC_BLK``. One condition gates both the token handshake and the issue into ``E1``: a token
+  beat enters ``E1`` in the cycle the token port takes it, never while a hold or the wait for
+  its block's type keeps it waiting (in early stop it is taken and dropped). In a segment that
+  is not ``huff = fixed``, the first token beat of a block is not taken before ``ENC_BLK`` has
+  taken the block's type from the type queue: fixed goes back to ``ENC_TOK``; dynamic waits for
+  a loaded table, then ``ENC_DRD`` reads header word 0 and ``ENC_DHDR`` issues the header words
+  (the first with the 3-bit block header in front), then ``ENC_TOK`` codes the block's beats
+  with the table half; after the beat with ``eob``, ``ENC_DEOB`` issues the code of symbol 256
+  and frees the half.
   Stored: ``ENC_SDROP`` takes the block's beats up to ``eob``, ``ENC_SWAIT`` waits for the byte
   count, ``ENC_SCMD`` presents the read command, ``ENC_SHDR`` and ``ENC_SLEN`` issue the block
   header with alignment and ``LEN``/``NLEN``, ``ENC_SDATA`` the payload beats up to

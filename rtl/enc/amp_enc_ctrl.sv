@@ -229,6 +229,7 @@ module amp_enc_ctrl
   logic                          tok_eob;
   logic                          at_bnd;
   logic                          blk_hold;
+  logic                          tok_gate;
   // E1 contents
   logic                          issue;
   logic                          beat_ctl;
@@ -270,8 +271,12 @@ module amp_enc_ctrl
   assign open_addr_o = dst_addr_q;
   assign open_cap_o = dst_cap_q;
   assign open_tag_o = tag_q;
-  assign t_ready_o = ((state_q == ENC_TOK) && (pipe_en_i || drop_i) && !need_type &&
-                      !(blk_hold && (t_count_i != '0))) || (state_q == ENC_SDROP);
+  // ENC_TOK takes a token beat unless it waits for the block's type or a boundary hold stops a
+  // beat with tokens. This one term gates both the token handshake and the E1 issue, so a
+  // beat enters E1 exactly in the cycle the token port takes it (in early stop it is taken
+  // and dropped); a held or untyped beat is never packed while it waits.
+  assign tok_gate = (state_q == ENC_TOK) && !need_type && !(blk_hold && (t_count_i != '0));
+  assign t_ready_o = (tok_gate && (pipe_en_i || drop_i)) || (state_q == ENC_SDROP);
   assign t_fire = t_valid_i && t_ready_o;
   assign cks_ready_o = (state_q != ENC_IDLE) && !cks_have_q;
   assign cks_fire = cks_valid_i && cks_ready_o;
@@ -575,7 +580,7 @@ module amp_enc_ctrl
         end
       end
       ENC_TOK: begin
-        issue    = t_valid_i && !need_type && !drop_i;
+        issue    = t_valid_i && tok_gate && !drop_i;
         beat_ctl = 1'b0;
       end
       ENC_DHDR: begin
