@@ -6,11 +6,17 @@
 // requests; a reload of the winning class when it has a request and none of its requesting or
 // busy queues has credit; the grant is the first requesting queue of the class with credit (all
 // of them on a reload) at or after the pointer; the grant's credit is the reloaded one on a
-// reload; a use takes n credits, saturating at 0. Inputs free (requests, busy, classes,
-// weights, uses); reset in the first cycle and at any later time. 4 queues.
-// Properties (SVA twins in amp_qm_order_chk): f_ref_grant (grant, index and credit equal the
-// reference's), f_onehot, f_grant_requester, f_grant_class, f_grant_credit, f_credit_max; the
-// arbiter's state equal to the reference's (f_state_*, the inductive invariants).
+// reload; a grant moves no pointer: a use (a grant the queue manager took) takes n credits,
+// saturating at 0, and moves the pointer of the class it names past its queue. Inputs free
+// (requests, busy, classes, weights, uses with their queue and class); reset in the first cycle
+// and at any later time. 4 and 5 queues.
+// Properties (SVA twins in amp_qm_wrr_arb_chk): f_ref_grant (grant, index and credit equal the
+// reference's), f_onehot, f_grant_requester, f_grant_class, f_grant_cls (the class output),
+// f_grant_credit, f_credit_max; f_ptr_hold (a class's pointer moves only in the cycle after a
+// use of that class), f_ptr_use (after a use the pointer is past the used queue), f_reload
+// (a reload exactly when the winning class has a request and no requesting or busy queue of it
+// has credit, from the arbiter's own state); the arbiter's state equal to the reference's
+// (f_state_*, the inductive invariants).
 module amp_fv_qm_wrr_arb #(
   parameter  int unsigned NUM_QUEUES = 4,
   localparam int unsigned QIDX_W     = (NUM_QUEUES > 1) ? $clog2(NUM_QUEUES) : 1,
@@ -26,11 +32,13 @@ module amp_fv_qm_wrr_arb #(
   input logic                                use_i,
   input logic [    QIDX_W-1:0]               use_q_i,
   input logic [    CRED_W-1:0]               use_n_i,
+  input logic                                use_cls_i,
   input logic [    QIDX_W-1:0]               rd_q_i
 );
   logic                  gnt_valid;
   logic [    QIDX_W-1:0] gnt_q;
   logic [NUM_QUEUES-1:0] gnt_onehot;
+  logic                  gnt_cls;
   logic [    CRED_W-1:0] rd_credit;
 
   amp_qm_wrr_arb #(
@@ -45,16 +53,20 @@ module amp_fv_qm_wrr_arb #(
     .gnt_valid_o (gnt_valid),
     .gnt_q_o     (gnt_q),
     .gnt_onehot_o(gnt_onehot),
+    .gnt_cls_o   (gnt_cls),
     .rd_q_i      (rd_q_i),
     .rd_credit_o (rd_credit),
     .use_i       (use_i),
     .use_q_i     (use_q_i),
-    .use_n_i     (use_n_i)
+    .use_n_i     (use_n_i),
+    .use_cls_i   (use_cls_i)
   );
 
   logic f_init_q = 1'b1;
+  logic f_rst_prev_q = 1'b1;  // reset in the previous cycle
   always_ff @(posedge clk_i) begin
     f_init_q <= 1'b0;
+    f_rst_prev_q <= !rst_ni;
   end
   always_comb begin
     if (f_init_q) begin
@@ -127,8 +139,10 @@ module amp_fv_qm_wrr_arb #(
           ref_cls_q[q] <= class_i[q];
         end
       end
-      if (ref_valid) begin
-        ref_ptr_q[ref_win] <= (32'(ref_gnt) == NUM_QUEUES - 1) ? '0 : ref_gnt + 1'b1;
+      // The pointer of the use's class moves past the used queue (a queue number at or past
+      // the last queue wraps to 0); a grant alone moves nothing.
+      if (use_i) begin
+        ref_ptr_q[use_cls_i] <= (32'(use_q_i) >= NUM_QUEUES - 1) ? '0 : use_q_i + 1'b1;
       end
     end
   end
@@ -151,6 +165,56 @@ module amp_fv_qm_wrr_arb #(
       end
       mask_eq[c] = (u_dut.mask_q[c] == m) || (ref_ptr_q[c] == '0 && u_dut.mask_q[c] == '0);
     end
+  end
+
+  // The pointer rule on the arbiter's own masks: unchanged without a use of the class; after a
+  // use, the queues above the used one.
+  logic [NUM_QUEUES-1:0] mask_prev_q     [2];
+  logic                  use_prev_q;
+  logic                  use_cls_prev_q;
+  logic [NUM_QUEUES-1:0] mask_past_use_q;
+  logic [NUM_QUEUES-1:0] mask_past_use;
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      mask_past_use[q] = (q > 32'(use_q_i));
+    end
+  end
+  always_ff @(posedge clk_i) begin
+    mask_prev_q[0]  <= u_dut.mask_q[0];
+    mask_prev_q[1]  <= u_dut.mask_q[1];
+    use_prev_q      <= use_i;
+    use_cls_prev_q  <= use_cls_i;
+    mask_past_use_q <= mask_past_use;
+  end
+  logic [1:0] ptr_hold;
+  logic       ptr_use;
+  always_comb begin
+    for (int unsigned c = 0; c < 2; c++) begin
+      ptr_hold[c] = (use_prev_q && 32'(use_cls_prev_q) == c) || (u_dut.mask_q[c] == mask_prev_q[c]);
+    end
+    ptr_use = !use_prev_q || (u_dut.mask_q[use_cls_prev_q] == mask_past_use_q);
+  end
+
+  // The reload rule on the arbiter's own state: the winning class (class 1 when a requesting
+  // queue's class is 1), its requests, and its requesting or busy queues with credit.
+  logic reload_rule;
+  always_comb begin
+    logic win;
+    logic any_req;
+    logic any_credit;
+    win = 1'b0;
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      win |= req_i[q] && u_dut.cls_q[q];
+    end
+    any_req = 1'b0;
+    any_credit = 1'b0;
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      if (u_dut.cls_q[q] == win) begin
+        any_req |= req_i[q];
+        any_credit |= (req_i[q] || busy_i[q]) && (u_dut.credit_q[q] != '0);
+      end
+    end
+    reload_rule = (u_dut.reload == (any_req && !any_credit));
   end
 
   // The last grant: its queue, its credit, and whether a use of that queue fell in its cycle
@@ -186,8 +250,15 @@ module amp_fv_qm_wrr_arb #(
       f_onehot : assert ((gnt_onehot & (gnt_onehot - 1'b1)) == '0);
       f_grant_requester : assert ((gnt_onehot & ~req_i) == '0);
       f_grant_class : assert (!gnt_valid || ref_cls_q[gnt_q] == ref_win);
+      f_grant_cls : assert (!gnt_valid || gnt_cls == ref_win);
       f_grant_credit : assert (!ref_valid || ref_gnt_credit != '0);
       f_credit_max : assert (credit_max);
+      f_reload : assert (reload_rule);
+    end
+    // The previous cycle's registers are valid after one cycle out of reset.
+    if (rst_ni && !f_init_q && !f_rst_prev_q) begin
+      f_ptr_hold : assert (ptr_hold == '1);
+      f_ptr_use : assert (ptr_use);
     end
   end
 endmodule : amp_fv_qm_wrr_arb

@@ -189,22 +189,29 @@ bind amp_qm_wrr_arb amp_qm_wrr_arb_chk #(
   .gnt_valid_o (gnt_valid_o),
   .gnt_q_o     (gnt_q_o),
   .gnt_onehot_o(gnt_onehot_o),
+  .gnt_cls_o   (gnt_cls_o),
   .rd_q_i      (rd_q_i),
   .rd_credit_o (rd_credit_o),
   .use_i       (use_i),
   .use_q_i     (use_q_i),
   .use_n_i     (use_n_i),
+  .use_cls_i   (use_cls_i),
   .credit_q    (credit_q),
   .cls_q       (cls_q),
-  .mask_q      (mask_q)
+  .mask_q      (mask_q),
+  .reload      (reload)
 );
 
 bind amp_qm_dispatch amp_qm_dispatch_chk #(
-  .NPORT(NPORT)
+  .NPORT     (NPORT),
+  .NUM_QUEUES(NUM_QUEUES)
 ) u_amp_qm_dispatch_chk (
   .clk_i     (clk_i),
   .rst_ni    (rst_ni),
   .arb_gnt   (arb_gnt),
+  .qreq      (qreq_q),
+  .hold      (p2_hold),
+  .busy      (p2_busy),
   .d2_valid  (d2_valid_q),
   .d2_port   (d2_port_q),
   .slot_valid(slot_valid_q),
