@@ -188,10 +188,12 @@ Queues, descriptors, records and interrupts
        (asserted)
      - exists
    * - Weighted round robin order at dispatch and at fetch: four class-0 queues (WEIGHT 1, 3,
-       0, 2) backlogged; every run of consecutive dispatches (``JOB_DISPATCH`` events) and of
-       fetches (fetch-port commands) at which every queue requested is the rule's order from
-       some starting state (credits, last grant; model ``ampmodel.qos``), each fetch within its
-       credits; counts over each run of three rounds or more within ``2 w (1 - w / W)``
+       0, 2) backlogged (server: a long class-1 job holds the second inflate lane, so class-0
+       jobs dispatch one at a time); every run of consecutive dispatches (``JOB_DISPATCH``
+       events) and of fetches (fetch-port commands) at which every queue requested is the
+       rule's order from some starting state (credits, last grant; model ``ampmodel.qos``),
+       each fetch within its credits; counts over each run of three rounds or more within
+       ``2 w (1 - w / W)``
      - ``tb_queue_qos_dispatch``; model ``test_model_qos``
      - a run of three rounds at dispatch and at fetch (asserted)
      - exists
@@ -728,12 +730,19 @@ properties inductive. Parameters are the small values given, where the block sca
        (``tb_rdma_credit``, ``tb_rdma_abort``, ``tb_rdma_random``) and every top-level test
    * - ``qm_wrr_arb_n4``, ``_n5``, k-induction depth 3
      - ``amp_qm_wrr_arb``, 4 and 5 queues; requests, busy queues, classes, weights and uses
-       free
+       (queue, credits, class) free
      - ``ref_grant`` (grant, index and credit equal a reference of the register map's
-       "Queue QoS" rule), ``onehot``, ``grant_requester``, ``grant_class``,
-       ``grant_credit``, ``credit_max``; ``state_credit``, ``state_class``, ``state_mask``
-     - ``amp_qm_wrr_arb_chk`` (``dv/sva/qm``, both instances): ``tb_queue_qos_class``,
-       ``tb_queue_qos_wrr`` and every top-level test
+       "Queue QoS" rule, whose pointer only a use moves), ``onehot``, ``grant_requester``,
+       ``grant_class``, ``grant_cls``, ``grant_credit``, ``credit_max``; ``ptr_hold`` (a
+       class's pointer changes only after a use of that class), ``ptr_use`` (then to the
+       queues after the used one), ``reload`` (exactly when the winning class requests and no
+       requesting or busy queue of it has credit); ``state_credit``, ``state_class``,
+       ``state_mask``
+     - ``amp_qm_wrr_arb_chk`` (``dv/sva/qm``, both instances; ``a_ptr_hold0``/``1`` and
+       ``a_ptr_use`` for ``ptr_hold``, ``ptr_use``), with ``a_held_busy`` of
+       ``amp_qm_dispatch_chk`` (a requesting queue held out of the dispatch pick is busy):
+       ``tb_queue_qos_dispatch``, ``tb_queue_qos_class``, ``tb_queue_qos_wrr`` and every
+       top-level test
    * - ``wdma_sts``, k-induction depth 8
      - ``amp_wdma_sts``, 4 slots, 2-bit burst counts; opens only with a free slot, burst and
        close events only on an open stream, B responses only for a pending burst (existing

@@ -5,7 +5,7 @@
 - the queue manager's debug outputs (queue manager page, "Debug outputs"): ``JOB_CACHED``
   (``qm_evt_cached``: a descriptor entered the cache, with its queue and ``job_id``) and
   ``JOB_DISPATCH`` (``qm_evt_disp``: a job was handed to a unit, with its queue, tag, ``job_id``
-  and inflate lane), as ``(cycle, qid, job_id)``;
+  and inflate lane), as ``(cycle, qid, job_id)`` and ``(cycle, qid, job_id, ilane)``;
 - the handshakes of the inflate-lane dispatch ports (``ijob[l]``), as ``(cycle, qid)``, to
   cross-check the events;
 - the commands of the descriptor fetch port (``desc_rd``, read DMA port 0 at the top level:
@@ -38,7 +38,8 @@ class QosWatch:
         self.clk = dut.core_clk_i
         try:
             self.cached = (dut.qm_evt_cached, dut.qm_evt_cached_qid, dut.qm_evt_cached_job_id)
-            self.disp = (dut.qm_evt_disp, dut.qm_evt_disp_qid, dut.qm_evt_disp_job_id)
+            self.disp = (dut.qm_evt_disp, dut.qm_evt_disp_qid, dut.qm_evt_disp_job_id,
+                         dut.qm_evt_disp_ilane)
             self.ijob = [(dut.ijob[l].valid, dut.ijob[l].ready, dut.ijob[l].qid)
                          for l in range(ilanes)]
             rd = dut.rd[RD_QM]
@@ -48,7 +49,7 @@ class QosWatch:
                                  f"the top level: {exc}")
         self.cycle = 0
         self.cached_evts: List[Tuple[int, int, int]] = []
-        self.disp_evts: List[Tuple[int, int, int]] = []
+        self.disp_evts: List[Tuple[int, int, int, int]] = []
         self.handshakes: List[Tuple[int, int]] = []
         self.fetches: List[FetchCmd] = []
         cocotb.start_soon(self._run())
@@ -65,7 +66,8 @@ class QosWatch:
             if int(self.cached[0].value):
                 self.cached_evts.append((t, int(self.cached[1].value), int(self.cached[2].value)))
             if int(self.disp[0].value):
-                self.disp_evts.append((t, int(self.disp[1].value), int(self.disp[2].value)))
+                self.disp_evts.append((t, int(self.disp[1].value), int(self.disp[2].value),
+                                       int(self.disp[3].value)))
             for v, r, q in self.ijob:
                 if int(v.value) and int(r.value):
                     self.handshakes.append((t, int(q.value)))

@@ -12,7 +12,12 @@ Stimulus: four class-0 queues with ``WEIGHT`` 1, 3, 0 and 2 (queues 0 to 3 on br
 (stateless); 100-cycle reads and write responses. The queues are enabled and their
 descriptors and doorbells written while ``CONTROL.ENABLE`` is 0, then one ``CONTROL`` write
 starts fetch for all of them in the same cycle. The descriptor cache (16 entries) is the shared
-resource: a descriptor is fetched when a job has left the cache.
+resource: a descriptor is fetched when a job has left the cache. With more than one inflate
+lane (server), a class-1 queue posts one long job per extra lane (a 48 KiB text stream of
+literals only, about one symbol per cycle), which class 1 dispatches first and which holds
+those lanes while most of the class-0 jobs run: the class-0 jobs then go through one lane, one
+at a time, so that a dispatch rarely falls just after another queue's (which holds that queue
+out of the pick for a few cycles; such dispatches are not judged).
 
 Dispatch is observed by the queue manager's ``JOB_DISPATCH`` debug output (queue manager page,
 "Debug outputs": a job handed to a unit, pulse two cycles after the port handshake), cross-
@@ -60,7 +65,9 @@ from qos_watch import QosWatch  # noqa: E402
 
 WEIGHTS = (1, 3, 0, 2)
 QIDS = {"server": (0, 21, 42, 63), "bringup": (0, 1, 2, 3)}
-ROUNDS = {"server": 14, "bringup": 10}
+ROUNDS = {"server": 10, "bringup": 10}
+LONG_QID = 30  # class-1 queue of the long jobs (server)
+LONG_BYTES = 48 * 1024
 EXTRA = 6  # jobs per queue beyond the rounds (the cache's share at the end)
 MARGIN = 24  # cycles, dispatch backlog (see the docstring)
 FETCH_QUIET = 16  # cycles
@@ -128,7 +135,13 @@ class TbQueueQosDispatch(AmpBaseTest):
                 assert job_of[jid][0] == q, f"JOB_CACHED of job {jid:#x} names queue {q}"
                 assert jid not in cached, f"job {jid:#x}: two JOB_CACHED events"
                 cached[jid] = t
-        disp = [(t, q, jid) for t, q, jid in watch.disp_evts if jid in job_of]
+        disp = [(t, q, jid) for t, q, jid, _ in watch.disp_evts if jid in job_of]
+        lanes = {}
+        for k, (_, _, jid, lane) in enumerate(e for e in watch.disp_evts if e[2] in job_of):
+            lanes.setdefault(lane, []).append(k)
+        print(f"[{self.cfg.name}] class-0 dispatches per inflate lane: "
+              f"{ {l: len(v) for l, v in sorted(lanes.items())} }, first on each "
+              f"{ {l: v[0] for l, v in sorted(lanes.items())} }", flush=True)
         assert len(disp) == len(job_of) == len(cached), (
             f"{len(disp)} JOB_DISPATCH and {len(cached)} JOB_CACHED events for {len(job_of)} jobs")
         hs = [q for _, q in watch.handshakes if q in n_jobs]
@@ -199,6 +212,23 @@ class TbQueueQosDispatch(AmpBaseTest):
             qs = await d.setup_queue(q, 7, msi=False)
             await set_qos(self.reg, qs, 0, weights[q])
             queues.append(qs)
+        long_cases = []
+        if self.cfg.num_ilanes > 1:
+            assert LONG_QID not in ids and LONG_QID < self.cfg.num_queues
+            lq = await d.setup_queue(LONG_QID, 2, msi=False)
+            await set_qos(self.reg, lq, 1, 0)
+            for j in range(self.cfg.num_ilanes - 1):
+                plain = casegen.KINDS["text"](6900 + j, LONG_BYTES)
+                co = zlib.compressobj(6, zlib.DEFLATED, -15, 8, zlib.Z_HUFFMAN_ONLY)
+                stream = co.compress(plain) + co.flush()
+                long_cases.append(jobs.decompress(lq, stream, Fmt.RAW, plain=plain, irq=0,
+                                                  name=f"q{LONG_QID} long job {j}"))
+            for c, e in zip(long_cases, await d.post(lq, [c.desc for c in long_cases],
+                                                     doorbell=False)):
+                c.entry = e
+            queues_all = queues + [lq]
+        else:
+            queues_all = list(queues)
         cases = {}
         for i, qs in enumerate(queues):
             cs = []
@@ -212,11 +242,11 @@ class TbQueueQosDispatch(AmpBaseTest):
             for c, e in zip(cs, entries):
                 c.entry = e
             cases[qs.q] = cs
-        for qs in queues:
+        for qs in queues_all:
             await d.doorbell(qs)
         await d.enable()
-        await d.wait_idle(queues, timeout_cycles=300_000)
-        jobs.check_all([c for cs in cases.values() for c in cs])
+        await d.wait_idle(queues_all, timeout_cycles=300_000)
+        jobs.check_all([c for cs in cases.values() for c in cs] + long_cases)
         problems = self.dispatch_problems(watch, queues, cases, weights, names)
         problems += self.fetch_problems(watch, queues, cases, weights, names)
         for p in problems:
