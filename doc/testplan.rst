@@ -443,6 +443,13 @@ Decompression (rows of the requirements' verification plan)
        distance beyond the history across jobs; ``cg_qm_inflate_job`` (``cp_stream``),
        ``c_cont_dispatch``, ``c_ctx_save``, ``c_ctx_restore``
      - exists
+   * - Context saves inside a dynamic block (phases ``DYN_LENS`` and ``HUFF``) on lanes whose
+       last context read ended with an AXI error beat; the next job on the same and the other
+       lane
+     - ``tb_inflate_ctx_dyncut``
+     - the record byte for byte against the model, output against Python's zlib, lanes
+       asserted on the dispatch ports
+     - exists
    * - 3 output bytes per cycle per lane with both lanes busy, level-6 dynamic streams
      - ``tb_inflate_throughput``; unit ``tb_ilane_rate_dynamic``
      - literal-only and match-only streams printed beside it
@@ -489,6 +496,12 @@ Rows of the formats page's *Preset dictionaries* and validation checks 2, 3, 10 
      - ``tb_lz4_inflate``
      - outputs against the lz4 package's input, checksum against ``zlib.crc32``; checker
        ``amp_ilane_lz4_chk`` cover points (a copy part of a long match, each error code)
+     - exists
+   * - LZ4 source read errors (SLVERR, DECERR) on a burst that begins at a token after a match,
+       right after a literal run and inside a literal run: ``AXI_RD_ERR``, the queue going on
+     - ``tb_lz4_src_err``
+     - cuts from the model's decoder on prefixes; output a prefix of the block's, no more than
+       the bytes before the burst give
      - exists
    * - LZ4 far history: offsets 32,769 to 65,535, 40 KiB to 512 KiB blocks, a far read waiting
        for its B responses, the 6 B/cycle rate target on the 512 KiB mix
