@@ -443,6 +443,12 @@ Decompression (rows of the requirements' verification plan)
        distance beyond the history across jobs; ``cg_qm_inflate_job`` (``cp_stream``),
        ``c_cont_dispatch``, ``c_ctx_save``, ``c_ctx_restore``
      - exists
+   * - Queue abort during a stateful job's context save: the save runs to its end (the model's
+       record, nothing around it), record ABORTED (or OK), no assertion, the queue goes on
+     - ``tb_inflate_abort_save``; ``amp_ilane_ctx_chk`` in every top test
+     - abort written when the first context burst is on AW, context bursts after it
+       (asserted); ``c_ctx_aborted_save``
+     - exists
    * - 3 output bytes per cycle per lane with both lanes busy, level-6 dynamic streams
      - ``tb_inflate_throughput``; unit ``tb_ilane_rate_dynamic``
      - literal-only and match-only streams printed beside it
@@ -635,6 +641,12 @@ Debug and performance unit
        job boundary
      - ``tb_dbg_halt_step``
      - one stop per block (asserted); ``cg_dbg_step``
+     - exists
+   * - Halt at a block boundary of a huff=fixed compress job before its first token beat, held
+       600 cycles, then RUN; the same with one step: output byte for byte against the model,
+       zlib inflates it, status OK and the model's bytes_produced
+     - ``tb_compress_fixed_halt``
+     - halt written 100 cycles or more before the first source beat (asserted)
      - exists
    * - Debug reads of hash tables, histograms, code tables and histories against the model;
        refused while not halted

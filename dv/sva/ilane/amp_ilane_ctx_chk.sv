@@ -5,8 +5,9 @@
 // only for a job without flag_last, one stream per job, opened at ctx_addr with a capacity of at
 // most the record size, data only inside it, its status only after its close; done only after
 // the save's status; a job done with OK and without flag_last has saved; a job done with an
-// error other than a write error has not opened a save (a job that ends with an error saves
-// nothing); a restore abort only while the restore read is unfinished.
+// error other than a write error or ABORTED has not opened a save (a job that ends with an error
+// saves nothing); a job done ABORTED with a save opened had its abort line raised (the save had
+// begun and ran to its end); a restore abort only while the restore read is unfinished.
 module amp_ilane_ctx_chk
   import amp_pkg::*;
 #(
@@ -14,43 +15,45 @@ module amp_ilane_ctx_chk
   localparam int unsigned CNT_W      = $clog2(DATA_BYTES + 1),
   localparam int unsigned CTX_BYTES  = 33280
 ) (
-  input logic                           clk_i,
-  input logic                           rst_ni,
+  input logic                             clk_i,
+  input logic                             rst_ni,
   // Job and done
-  input logic                           job_valid,
-  input logic                           job_ready,
-  input desc_t                          job_desc,
-  input logic                           done_valid,
-  input logic                           done_ready,
-  input job_result_t                    done_result,
+  input logic                             job_valid,
+  input logic                             job_ready,
+  input logic        [         TAG_W-1:0] job_tag,
+  input desc_t                            job_desc,
+  input logic        [DCACHE_ENTRIES-1:0] job_abort,
+  input logic                             done_valid,
+  input logic                             done_ready,
+  input job_result_t                      done_result,
   // Context read port
-  input logic                           cmd_valid,
-  input logic                           cmd_ready,
-  input logic        [  AXI_ADDR_W-1:0] cmd_addr,
-  input logic        [       LEN_W-1:0] cmd_len,
-  input logic                           cmd_gather,
-  input logic        [       LEN_W-1:0] cmd_skip,
-  input logic                           rsp_valid,
-  input logic                           rsp_ready,
-  input logic        [DATA_BYTES*8-1:0] rsp_data,
-  input logic        [       CNT_W-1:0] rsp_nbytes,
-  input logic                           rsp_last,
-  input logic                           rsp_err,
-  input logic                           rd_abort,
+  input logic                             cmd_valid,
+  input logic                             cmd_ready,
+  input logic        [    AXI_ADDR_W-1:0] cmd_addr,
+  input logic        [         LEN_W-1:0] cmd_len,
+  input logic                             cmd_gather,
+  input logic        [         LEN_W-1:0] cmd_skip,
+  input logic                             rsp_valid,
+  input logic                             rsp_ready,
+  input logic        [  DATA_BYTES*8-1:0] rsp_data,
+  input logic        [         CNT_W-1:0] rsp_nbytes,
+  input logic                             rsp_last,
+  input logic                             rsp_err,
+  input logic                             rd_abort,
   // Context write port
-  input logic                           open_valid,
-  input logic                           open_ready,
-  input logic        [  AXI_ADDR_W-1:0] open_addr,
-  input logic        [       LEN_W-1:0] open_cap,
-  input logic                           dat_valid,
-  input logic                           dat_ready,
-  input logic        [DATA_BYTES*8-1:0] dat_data,
-  input logic        [       CNT_W-1:0] dat_nbytes,
-  input logic                           dat_last,
-  input logic                           sts_valid,
-  input logic                           sts_ready,
-  input logic        [       LEN_W-1:0] sts_bytes,
-  input logic                           sts_err
+  input logic                             open_valid,
+  input logic                             open_ready,
+  input logic        [    AXI_ADDR_W-1:0] open_addr,
+  input logic        [         LEN_W-1:0] open_cap,
+  input logic                             dat_valid,
+  input logic                             dat_ready,
+  input logic        [  DATA_BYTES*8-1:0] dat_data,
+  input logic        [         CNT_W-1:0] dat_nbytes,
+  input logic                             dat_last,
+  input logic                             sts_valid,
+  input logic                             sts_ready,
+  input logic        [         LEN_W-1:0] sts_bytes,
+  input logic                             sts_err
 );
   logic                  chk_off;
   logic                  job_fire;
@@ -64,6 +67,8 @@ module amp_ilane_ctx_chk
   logic                  first_q;
   logic                  dict_q;  // the job names a preset dictionary (history load)
   logic                  last_q;
+  logic [     TAG_W-1:0] tag_q;
+  logic                  abort_q;  // the job's abort line was high while it was in the lane
   logic [AXI_ADDR_W-1:0] ctx_q;
   logic [AXI_ADDR_W-1:0] dict_lo_q;
   logic [  AXI_ADDR_W:0] dict_hi_q;
@@ -97,6 +102,8 @@ module amp_ilane_ctx_chk
       dict_lo_q <= '0;
       dict_hi_q <= '0;
       last_q    <= 1'b0;
+      tag_q     <= '0;
+      abort_q   <= 1'b0;
       ctx_q     <= '0;
       rd_open_q <= '0;
       open_q    <= 1'b0;
@@ -111,6 +118,8 @@ module amp_ilane_ctx_chk
         dict_hi_q <= {1'b0, job_desc.dict_addr[AXI_ADDR_W-1:0]} +
                      (AXI_ADDR_W + 1)'(job_desc.dict_len);
         last_q <= job_desc.ctrl.flag_last;
+        tag_q <= job_tag;
+        abort_q <= 1'b0;
         ctx_q <= job_desc.ctx_addr[AXI_ADDR_W-1:0];
         open_q <= 1'b0;
         closed_q <= 1'b0;
@@ -118,6 +127,9 @@ module amp_ilane_ctx_chk
       end else begin
         if (done_fire) begin
           busy_q <= 1'b0;
+        end
+        if (busy_q && !done_valid && job_abort[tag_q]) begin
+          abort_q <= 1'b1;
         end
         if (open_fire) begin
           open_q <= 1'b1;
@@ -220,7 +232,13 @@ module amp_ilane_ctx_chk
     done_valid && done_result.status == ST_OK && !last_q |-> sts_q);
   a_ctx_error_no_save :
   assert property (@(posedge clk_i) disable iff (chk_off)
-    done_valid && done_result.status != ST_OK && done_result.status != ST_AXI_WR_ERR |-> !open_q);
+    done_valid && done_result.status != ST_OK && done_result.status != ST_AXI_WR_ERR &&
+    done_result.status != ST_ABORTED |-> !open_q);
+  // An abort that reaches the lane once its save has begun lets the save run to its end (done
+  // after the save's status, above) and the job is reported ABORTED.
+  a_ctx_aborted_save_begun :
+  assert property (@(posedge clk_i) disable iff (chk_off)
+    done_valid && done_result.status == ST_ABORTED && open_q |-> abort_q);
   a_ctx_done_reads_ended :
   assert property (@(posedge clk_i) disable iff (chk_off) done_valid |-> rd_open_q == '0);
 
@@ -231,4 +249,7 @@ module amp_ilane_ctx_chk
   cover property (@(posedge clk_i) disable iff (chk_off) sts_fire && !sts_err);
   c_ctx_restore_error :
   cover property (@(posedge clk_i) disable iff (chk_off) rsp_valid && rsp_ready && rsp_err);
+  c_ctx_aborted_save :
+  cover property (@(posedge clk_i) disable iff (chk_off)
+    done_fire && done_result.status == ST_ABORTED && sts_q);
 endmodule : amp_ilane_ctx_chk
