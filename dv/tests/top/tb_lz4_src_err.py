@@ -1,7 +1,7 @@
-"""Source read errors inside LZ4 blocks (inflate lane page, "LZ4 decoder": a truncation on a
-source read that ended with an AXI error is AXI_RD_ERR as for Deflate; decompression semantics
-page, "Completion record of a decompress job": AXI_RD_ERR with AXI_SLVERR or AXI_DECERR, bit
-offset 0, byte counts not predicted; requirements, interfaces: the queue continues).
+"""Source read errors inside LZ4 blocks (inflate lane page, "LZ4 decoder": a truncation on a source
+read that ended with an AXI error is AXI_RD_ERR as for Deflate; decompression semantics page,
+"Completion record of a decompress job": AXI_RD_ERR with AXI_SLVERR or AXI_DECERR, bit offset 0,
+byte counts not predicted; requirements, interfaces: the queue continues).
 
 Two text blocks from the lz4 package (6,000 and 8,000 bytes of input). In each bad job one read
 burst of the source, in the middle half of the block, is answered SLVERR (first block) or DECERR
@@ -10,10 +10,11 @@ the model's decoder on prefixes of the block (dv/tests/cases/lz4_src_cuts.py): a
 a match, right after a literal run (the offset is next), and inside a literal run; the source
 buffer is placed so that a burst begins at that byte and the read DMA delivers exactly the bytes
 before it. Each bad job must end AXI_RD_ERR with the response's code and bit offset 0; its
-bytes_produced may not pass the output of the bytes before the burst (the model's decode of that
-prefix), the bytes written must be the block's first output bytes and nothing is written past
-them. Each bad job is followed on its queue by the same block from a good buffer, which completes
-OK with the lz4 package's input (and the model's record). Every error range must have been read.
+bytes_consumed may not pass the bytes before the burst, nor its bytes_produced their output (the
+model's decode of that prefix); the bytes written must be the block's first output bytes and
+nothing is written past them. Each bad job is followed on its queue by the same block from a
+good buffer, which completes OK with the lz4 package's input (and the model's record). Every
+error range must have been read.
 """
 
 import os
@@ -86,6 +87,9 @@ class TbLz4SrcErr(AmpBaseTest):
                           int(rec.bytes_produced))
             if not r.hits:
                 problems.append(f"{c.name}: the error range was never read")
+            if rec.bytes_consumed > p:
+                problems.append(f"{c.name}: {rec.bytes_consumed} bytes consumed, more than the "
+                                f"{p} before the burst")
             if rec.bytes_produced > prefix.bytes_produced:
                 problems.append(f"{c.name}: {rec.bytes_produced} bytes produced, more than the "
                                 f"{prefix.bytes_produced} the {p} bytes before the burst give")
