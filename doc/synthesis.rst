@@ -212,7 +212,7 @@ unit        commit   ports     cells    macros  raw worst slack   raw       buff
 ``wdma``    5baec54  present   155,845  60      +875.4 ps         0         +772.9 ps, 0
 ``seg``     5baec54  present   329,073  644     +333.0 ps         0         +187.8 ps, 0
 ``dbg``     5baec54  present   107,853  4       +651.1 ps         0         +415.7 ps, 0
-``htb``     0890694  earlier   462,276  12      +662.4 ps         0         +446.0 ps, 0
+``htb``     5baec54  present   442,300  12      +524.2 ps         0         +455.4 ps, 0
 ``ilane``   b033aa0  earlier   328,085  51      +52.6 ps          0         -138.6 ps, 52
 ==========  =======  ========  =======  ======  ================  ========  ===================
 
@@ -242,6 +242,7 @@ unit        cells; boundary   macros  raw worst slack, failing       buffered   
                                                                                           1.93 GB
 ``dbg``     107,853; 4,887    4       +651.1 ps, 0                   +415.7 ps, 0         12 min,
                                                                                           0.83 GB
+``htb``     442,300; 914      12      +524.2 ps, 0                   +455.4 ps, 0         see below
 ==========  ================  ======  ============================  ===================  =========
 
 - Register unit: the worst ``core_clk`` paths are the boundary registers to the output ports
@@ -268,12 +269,19 @@ unit        cells; boundary   macros  raw worst slack, failing       buffered   
   built for the used entries only (*Debug and performance unit* below); worst path the event
   trace's ``u_tevt/slot_valid_o`` to the trace input queue ``u_trace/q_mem_q`` (26 levels raw,
   38 buffered).
+- Table builder: the flow's synthesis step ran to its end (started 00:25, netlist at 01:34;
+  Yosys 1 h 9 min at a peak of 3.26 GB, its own log); the run was then stopped in its timing
+  step by the memory guard (the machine's available memory under 3 GB). The timing and report
+  steps of ``syn/run_synth.sh`` (the flow's ``run`` target with ``syn/sta.tcl``, then
+  ``syn/synth_report.py``) were run again on that synthesis result after three more such
+  stops: 12 min 45 s, 2.53 GB. Worst path in both views the cost stage's start
+  (``p_valid_q``, ``c_busy_q``) to the cost scan's ``len2_q`` (33 levels raw, 37 buffered);
+  then the cost scan's ``x2_q`` to ``p_data_q`` and ``p_fix_q`` (+635.0 ps raw, +465.9 ps
+  buffered). 442,300 cells against 462,276 at 0890694.
 - Not finished under the present constraints, so their rows above are of the earlier ones:
-  the table builder (its flow synthesis ended after 1 h 9 min of Yosys at a peak of 3.26 GB,
-  then the run was stopped in its timing step when the machine's available memory fell under
-  3 GB; no figures), the match lane (stopped the same way 13 min after its start, in
-  synthesis) and the read DMA (stopped the same way 2 min after its start); the encoder, the
-  queue manager and the inflate lane were not started.
+  the match lane (stopped by the memory guard 13 min after its start, in synthesis) and the
+  read DMA (stopped the same way 2 min after its start); the encoder, the queue manager and
+  the inflate lane were not started.
 
 Table builder (``AMP_UNIT=htb``, commit b64823f, the sorter array packed): Yosys was ended by
 signal 9 after 21 min, at a peak of 5.1 GB, in the optimisation after technology mapping,
