@@ -219,7 +219,8 @@ software allocates (33,280 bytes) and does not interpret.
   (overwriting it); its completion record is written after the save is durable, and the queue
   manager dispatches the stream's next job (no ``first``) only after every earlier job of its
   queue has completed, so the next job reads the saved record. A job with ``last`` saves
-  nothing. A job that ends with an error saves nothing; the stream cannot be continued.
+  nothing. A job that ends with an error saves nothing (except an ``ABORTED`` job whose save
+  had begun, above); the stream cannot be continued.
 - The stream may end inside a job without ``last``: the job completes with ``OK`` and the
   record it saves says the stream has ended; a later job of the stream then produces nothing,
   consumes 0 bytes and completes with ``OK`` (saving the record again when it is not ``last``).

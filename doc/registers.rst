@@ -327,7 +327,8 @@ stop an abort in progress; a write of ``ABORT = 1`` during an abort has no furth
    their outstanding reads drain in the read DMA and are discarded, each AXI ID is freed only
    after its burst's last beat and may then serve any other port; the writes already issued to
    the write DMA complete (the unit closes its stream; no further write of the job is issued);
-   a stateful decompress job writes no context record. The unit then reports the job done with
+   a stateful decompress job writes no context record unless its save had already begun (that
+   save runs to its end). The unit then reports the job done with
    status ``ABORTED``. A unit that had already reported the job done keeps its status.
 3. Each cancelled job gets a completion record with status ``ABORTED`` and error code
    ``ABORTED`` (``bytes_consumed``, ``bytes_produced`` and ``checksum`` are undefined), in ring
