@@ -809,17 +809,15 @@ properties inductive. Parameters are the small values given, where the block sca
      - ``amp_tokbuf_htb_chk`` (``dv/sva/tokbuf``): ``a_credit_max``, ``a_req_credit``,
        ``a_req_stable``; every compress test
 
-Measured by ``make formal`` on an 8-core machine shared with other builds (load average about
-50): 12 of 15 proved, 7 to 297 s per proof; ``csr_xing_core1`` and ``csr_xing_reg1`` timed out
-at the runner's 600 s (run alone on the same machine they were proved in 1,387 s and 767 s of
-wall time, 368 s and 195 s of processor time); ``csr_xing_any`` failed (``f_take_once``) with
-resets free beyond the page's limit on a new reset during the reset handshake, and has not been
-run to its end with that limit. Evidence that each proof can fail: ``run_formal.py BUILD
+Measured by ``make formal`` alone on an 8-core machine (load average under 10): 15 of 15
+proved, 1.6 to 42.4 s per proof but the register crossing's ``csr_xing_core1``, ``_reg1`` and
+``_any``, 252 to 254 s each. Each proof runs under a wall-clock guard of 1,800 s (a proof not
+decided within it fails), as the crossing's proofs run beside the tests in ``make ci``. Evidence that each proof can fail: ``run_formal.py BUILD
 --faults`` applies each line of ``dv/formal/faults.txt`` (one deliberate fault per block) to a
 copy of the RTL file under the build folder and expects its proof to fail (the failing property
-is printed where the engine names it); in the last run (load average about 55) 8 of 10 did, and the
-faults of ``tokbuf_credit`` and ``csr_xing_core1`` timed out at 600 s (the latter, run alone,
-failed ``f_rsp_answer`` in 543 s).
+is printed where the engine names it); in the last run (load average about 55, under the former
+600 s guard) 8 of 10 did, and the faults of ``tokbuf_credit`` and ``csr_xing_core1`` timed out
+(the latter, run alone, failed ``f_rsp_answer`` in 543 s).
 
 Not proved formally (no proof was attempted): the encoder's token-port hold (``amp_enc``, whose
 sequencer, packer and RAMs were judged too large for these engines; ``enc_credit`` assumes it

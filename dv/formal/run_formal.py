@@ -9,11 +9,7 @@ per proof: name, result, wall time. With --faults each line of faults.txt (proof
 text, new text) is applied to a copy of that RTL file under BUILD_DIR/faults and its proof is
 run on the copy; the fault must make the proof fail (a build error is not a catch). An optional
 fifth field "depth N" runs that fault with a deeper base case than the proof's own depth.
-A proof named in the known-issues list (a row ``dv/formal/<proof>`` of dv/known_failures.csv)
-still runs; a result other than PASS is reported as XFAIL with the row's reason and does not
-fail the run, and a PASS as XPASS.
 """
-import csv
 import concurrent.futures
 import os
 import re
@@ -25,15 +21,10 @@ from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
 TOOLS = ["sby", "yosys", "yosys-abc", "yosys-smtbmc", "yices-smt2"]
-TIMEOUT_S = 600
-KNOWN = HERE.parent / "known_failures.csv"
-
-
-def known_failures():
-    """{proof name: reason} of the known-issues list's rows dv/formal/<proof>."""
-    with KNOWN.open(newline="") as f:
-        return {r["test"].strip()[len("dv/formal/"):]: r["reason"].strip()
-                for r in csv.DictReader(f) if r["test"].strip().startswith("dv/formal/")}
+# Wall-clock guard per proof: a proof not decided within it fails (TIMEOUT). The register
+# crossing's proofs take about 250 s each on a quiet 8-core machine and run beside the tests in
+# make ci, so the guard leaves them several times that.
+TIMEOUT_S = 1800
 
 
 def proofs():
@@ -98,13 +89,7 @@ def main():
         sys.exit(f"formal: missing tools: {' '.join(missing)}")
     build.mkdir(parents=True, exist_ok=True)
     jobs = []
-    known = {}
     if not faults:
-        known = known_failures()
-        names = {n for n, _, _ in proofs()}
-        stale = sorted(set(known) - names)
-        if stale:
-            sys.exit(f"dv/known_failures.csv: dv/formal/{stale[0]} names no proof")
         for name, sby, task in proofs():
             jobs.append((name, sby, task, build / name, "PASS"))
     else:
@@ -134,12 +119,8 @@ def main():
             name, want = futs[fut]
             status, secs, asserts = fut.result()
             ok = status == want
-            if name in known:
-                verdict = "  XPASS" if ok else "  XFAIL (known issue: " + known[name] + ")"
-                ok = True
-            else:
-                verdict = "" if ok else "  <-- expected " + want
             failed += not ok
+            verdict = "" if ok else "  <-- expected " + want
             where = f"  ({' '.join(asserts)})" if asserts else ""
             print(f"{name:32s} {status:8s} {secs:7.1f} s{verdict}{where}", flush=True)
     print(f"formal: {len(jobs) - failed} of {len(jobs)} as expected")
