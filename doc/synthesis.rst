@@ -763,13 +763,16 @@ No setup violation was found there. The hold requirement at an input is the cloc
 insertion delay to its boundary register plus the register's hold time, as the launching flop
 on the other side is taken at the ideal edge with no delay after it; RTL does not change it.
 The same target with the flow's timing repair after the clock tree and global routing turned
-off (``SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1``, on the command line only, on a
-copy of 2777ad3, to see the figures further on) reached detailed routing and was then stopped
-by the memory guard (the machine's available memory under 3 GB), so there are no sign-off
-figures. The flow's own metrics on the way: hold worst -147.5 ps, total -21,307.4 ps, 152
-violating end points, setup worst +889.5 ps after the clock tree (skew 17.8 ps for setup,
-29.0 ps for hold); after global routing, with its parasitic estimate, hold -150.1 ps and
--21,660.2 ps on the same 152 end points, setup +887.2 ps.
+off (``SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1 NUM_CORES=2 make pnr PNR_UNITS=csr``,
+the two settings on the command line only, on a copy of 2777ad3, to measure the routed block;
+three earlier starts were stopped by the memory guard) ran to the end: 21 min 35 s, 1.90 GB;
+``pnr_report.py`` FAIL on hold. 2,761 cells, no macros, 506.0 um^2 at 44.0 %; slow corner
+setup +906.6 ps, hold -136.6 ps on 152 end points; fast corner setup +1,054.4 ps, hold -72.7 ps
+on 152 end points; 0 DRC violations, 0 unrouted nets, 0 ports without a delay (66 on no path).
+The 152 failing end points are the input ports' boundary registers, worst ``dbg_csr_in_i[8]``
+to ``dbg_csr_in_q[8]``; no register-to-register or output path fails. The flow's metrics on
+the way: hold -147.5 ps and -21,307.4 ps total after the clock tree (skew 17.8 ps for setup,
+29.0 ps for hold), -150.1 ps after global routing.
 
 - Queue manager (``PNR_UNITS=qm``, ``syn/pnr_run.sh`` of commit 14f77a2 on a copy): stopped by
   hand in detailed placement, 37 min after its start, to leave the machine to the register
