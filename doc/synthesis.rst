@@ -204,7 +204,7 @@ unit        commit   ports     cells    macros  raw worst slack   raw       buff
                                                                   failing   slack, failing
 ==========  =======  ========  =======  ======  ================  ========  ===================
 ``csr``     2777ad3  present   1,382    0       +1,092.4 ps       0         +1,092.4 ps, 0
-``rdma``    b64823f  earlier   378,426  16      +384.0 ps         0         +204.0 ps, 0
+``rdma``    5baec54  present   356,782  16      +301.6 ps         0         +135.8 ps, 0
 ``mlane``   0ec856f  earlier   327,049  324     +728.4 ps         0         +734.0 ps, 0
 ``tokbuf``  5baec54  present   137,588  96      -1,251.5 ps       672       +750.8 ps, 0
 ``enc``     4c32649  earlier   101,157  41      +436.2 ps         0         +523.8 ps, 0
@@ -243,6 +243,8 @@ unit        cells; boundary   macros  raw worst slack, failing       buffered   
 ``dbg``     107,853; 4,887    4       +651.1 ps, 0                   +415.7 ps, 0         12 min,
                                                                                           0.83 GB
 ``htb``     442,300; 914      12      +524.2 ps, 0                   +455.4 ps, 0         see below
+``rdma``    356,782; 6,047    16      +301.6 ps, 0                   +135.8 ps, 0         25 min,
+                                                                                          1.91 GB
 ==========  ================  ======  ============================  ===================  =========
 
 - Register unit: the worst ``core_clk`` paths are the boundary registers to the output ports
@@ -278,10 +280,14 @@ unit        cells; boundary   macros  raw worst slack, failing       buffered   
   (``p_valid_q``, ``c_busy_q``) to the cost scan's ``len2_q`` (33 levels raw, 37 buffered);
   then the cost scan's ``x2_q`` to ``p_data_q`` and ``p_fix_q`` (+635.0 ps raw, +465.9 ps
   buffered). 442,300 cells against 462,276 at 0890694.
-- Not finished under the present constraints, so their rows above are of the earlier ones:
-  the match lane (stopped by the memory guard 13 min after its start, in synthesis) and the
-  read DMA (stopped the same way 2 min after its start); the encoder, the queue manager and
-  the inflate lane were not started.
+- Read DMA (started again after a first start that the memory guard stopped after 2 min):
+  worst path in both views the shared credit count ``u_idfree/shared_use_q`` to itself
+  (31 levels raw, 43 buffered), then to the splitters' ``cur_beat_q`` (+427.3 ps raw,
+  +340.4 ps buffered). 356,782 cells against 378,426 at b64823f (the ports without gather walk,
+  *Read DMA* below, among the changes since).
+- Not finished under the present constraints, so its row above is of the earlier ones: the
+  match lane (stopped by the memory guard 13 min after its start, in synthesis; not started
+  again). The encoder, the queue manager and the inflate lane were not started.
 
 Table builder (``AMP_UNIT=htb``, commit b64823f, the sorter array packed): Yosys was ended by
 signal 9 after 21 min, at a peak of 5.1 GB, in the optimisation after technology mapping,
