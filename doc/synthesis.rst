@@ -461,8 +461,8 @@ gather walk, though the descriptor fetch, the two context restores and the compa
 never send a gather command: with ``PORT_GATHER`` (read DMA page, *Parameters*) those four ports
 are built without it, 16,524 gates (7.2 %) fewer in the same count (a walker without gather 501
 gates against 4,632); ``amp_top`` and ``syn/amp_syn_rdma.sv`` pass the port map's
-``PORT_GATHER`` (gather walk on the feeders, inflate lanes and encoders only); no flow run of
-the unit has been made with it. The output FIFOs hold a port's share of returned data, so
+``PORT_GATHER`` (gather walk on the feeders, inflate lanes and encoders only); the unit run of
+5baec54 (*Unit runs*) has it. The output FIFOs hold a port's share of returned data, so
 that a stalled requester holds only its own; moving them into one shared RAM would need a head
 register and a read arbiter per port and was not attempted.
 
