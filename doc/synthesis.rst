@@ -204,7 +204,7 @@ unit        commit   ports     cells    macros  raw worst slack   raw       buff
                                                                   failing   slack, failing
 ==========  =======  ========  =======  ======  ================  ========  ===================
 ``csr``     2777ad3  present   1,382    0       +1,092.4 ps       0         +1,092.4 ps, 0
-``rdma``    b64823f  earlier   378,426  16      +384.0 ps         0         +204.0 ps, 0
+``rdma``    5baec54  present   356,782  16      +301.6 ps         0         +135.8 ps, 0
 ``mlane``   0ec856f  earlier   327,049  324     +728.4 ps         0         +734.0 ps, 0
 ``tokbuf``  5baec54  present   137,588  96      -1,251.5 ps       672       +750.8 ps, 0
 ``enc``     4c32649  earlier   101,157  41      +436.2 ps         0         +523.8 ps, 0
@@ -243,6 +243,8 @@ unit        cells; boundary   macros  raw worst slack, failing       buffered   
 ``dbg``     107,853; 4,887    4       +651.1 ps, 0                   +415.7 ps, 0         12 min,
                                                                                           0.83 GB
 ``htb``     442,300; 914      12      +524.2 ps, 0                   +455.4 ps, 0         see below
+``rdma``    356,782; 6,047    16      +301.6 ps, 0                   +135.8 ps, 0         25 min,
+                                                                                          1.91 GB
 ==========  ================  ======  ============================  ===================  =========
 
 - Register unit: the worst ``core_clk`` paths are the boundary registers to the output ports
@@ -278,10 +280,14 @@ unit        cells; boundary   macros  raw worst slack, failing       buffered   
   (``p_valid_q``, ``c_busy_q``) to the cost scan's ``len2_q`` (33 levels raw, 37 buffered);
   then the cost scan's ``x2_q`` to ``p_data_q`` and ``p_fix_q`` (+635.0 ps raw, +465.9 ps
   buffered). 442,300 cells against 462,276 at 0890694.
-- Not finished under the present constraints, so their rows above are of the earlier ones:
-  the match lane (stopped by the memory guard 13 min after its start, in synthesis) and the
-  read DMA (stopped the same way 2 min after its start); the encoder, the queue manager and
-  the inflate lane were not started.
+- Read DMA (started again after a first start that the memory guard stopped after 2 min):
+  worst path in both views the shared credit count ``u_idfree/shared_use_q`` to itself
+  (31 levels raw, 43 buffered), then to the splitters' ``cur_beat_q`` (+427.3 ps raw,
+  +340.4 ps buffered). 356,782 cells against 378,426 at b64823f (the ports without gather walk,
+  *Read DMA* below, among the changes since).
+- Not finished under the present constraints, so its row above is of the earlier ones: the
+  match lane (stopped by the memory guard 13 min after its start, in synthesis; not started
+  again). The encoder, the queue manager and the inflate lane were not started.
 
 Table builder (``AMP_UNIT=htb``, commit b64823f, the sorter array packed): Yosys was ended by
 signal 9 after 21 min, at a peak of 5.1 GB, in the optimisation after technology mapping,
@@ -455,8 +461,8 @@ gather walk, though the descriptor fetch, the two context restores and the compa
 never send a gather command: with ``PORT_GATHER`` (read DMA page, *Parameters*) those four ports
 are built without it, 16,524 gates (7.2 %) fewer in the same count (a walker without gather 501
 gates against 4,632); ``amp_top`` and ``syn/amp_syn_rdma.sv`` pass the port map's
-``PORT_GATHER`` (gather walk on the feeders, inflate lanes and encoders only); no flow run of
-the unit has been made with it. The output FIFOs hold a port's share of returned data, so
+``PORT_GATHER`` (gather walk on the feeders, inflate lanes and encoders only); the unit run of
+5baec54 (*Unit runs*) has it. The output FIFOs hold a port's share of returned data, so
 that a stalled requester holds only its own; moving them into one shared RAM would need a head
 register and a read arbiter per port and was not attempted.
 
@@ -763,13 +769,16 @@ No setup violation was found there. The hold requirement at an input is the cloc
 insertion delay to its boundary register plus the register's hold time, as the launching flop
 on the other side is taken at the ideal edge with no delay after it; RTL does not change it.
 The same target with the flow's timing repair after the clock tree and global routing turned
-off (``SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1``, on the command line only, on a
-copy of 2777ad3, to see the figures further on) reached detailed routing and was then stopped
-by the memory guard (the machine's available memory under 3 GB), so there are no sign-off
-figures. The flow's own metrics on the way: hold worst -147.5 ps, total -21,307.4 ps, 152
-violating end points, setup worst +889.5 ps after the clock tree (skew 17.8 ps for setup,
-29.0 ps for hold); after global routing, with its parasitic estimate, hold -150.1 ps and
--21,660.2 ps on the same 152 end points, setup +887.2 ps.
+off (``SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1 NUM_CORES=2 make pnr PNR_UNITS=csr``,
+the two settings on the command line only, on a copy of 2777ad3, to measure the routed block;
+three earlier starts were stopped by the memory guard) ran to the end: 21 min 35 s, 1.90 GB;
+``pnr_report.py`` FAIL on hold. 2,761 cells, no macros, 506.0 um^2 at 44.0 %; slow corner
+setup +906.6 ps, hold -136.6 ps on 152 end points; fast corner setup +1,054.4 ps, hold -72.7 ps
+on 152 end points; 0 DRC violations, 0 unrouted nets, 0 ports without a delay (66 on no path).
+The 152 failing end points are the input ports' boundary registers, worst ``dbg_csr_in_i[8]``
+to ``dbg_csr_in_q[8]``; no register-to-register or output path fails. The flow's metrics on
+the way: hold -147.5 ps and -21,307.4 ps total after the clock tree (skew 17.8 ps for setup,
+29.0 ps for hold), -150.1 ps after global routing.
 
 - Queue manager (``PNR_UNITS=qm``, ``syn/pnr_run.sh`` of commit 14f77a2 on a copy): stopped by
   hand in detailed placement, 37 min after its start, to leave the machine to the register
