@@ -83,12 +83,18 @@ Targets not met or not measured
     flops (worst -79.2 ps) and the end flag (-2.6 ps). The next cut (window heads pre-shifted
     for each candidate offset, one-hot selected) is on the inflate lane page; not built. The
     LZ4 parser and the read-order change of this release were not in that run.
-  - the segment unit (+656.1 / +426.6 ps), the match lane (+767.7 / +676.5 ps), the encoder
-    (+436.2 / +523.8 ps), the queue manager (+248.5 / +81.0 ps) and the table builder (+662.4
-    / +446.0 ps) met it in their last runs; the register unit, read DMA, token buffer, write
-    DMA and debug unit in theirs. The prime buffer and the scheduler's slots (segment unit), the
-    token buffer's taper and packed RAM, the table builder's back end of this release and the
-    LZ4 parser are not synthesized.
+  - under the present port constraints (minimum and maximum delays, driving cell, input slew
+    and output load on every port; synthesis page, "Constraints") the register unit (+1,092.4
+    ps), the read DMA (+301.6 / +135.8 ps), the write DMA (+875.4 / +772.9 ps), the segment unit with its prime buffer and slots
+    (+333.0 / +187.8 ps), the debug unit (+651.1 / +415.7 ps) and the table builder with this
+    release's back end (+524.2 / +455.4 ps) meet it; the token buffer with its packed RAM meets
+    it in the buffered view (+750.8 ps) and fails the raw one on 672 end points (-1,251.5 ps),
+    all one unbuffered read-address net with 96 macro loads that placement buffers. The match
+    lane (its run stopped for memory), the encoder, the queue manager and the inflate lane were
+    not re-run; their figures are of the earlier port constraints: match lane +767.7 / +676.5
+    ps, encoder +436.2 / +523.8 ps, queue manager +248.5 / +81.0 ps. The encoder's and queue manager's
+    mends of this tree (the token-port gate, the QoS pointer at the grant's use and the fetch
+    cancel) and the inflate lane's LZ4 parser are not synthesized.
 - Level best, output size on the 512 KiB mix (lanes 4, prime 8K, huff dynamic): 268,417 bytes,
   108.6 % of zlib level 6 (247,210), against at most 105 % of level 6 (``tb_compress_best_mix``,
   server, ``make test``). The model of the specified rule gives the same bytes, so the gap is
@@ -105,15 +111,21 @@ Targets not met or not measured
   a command FIFO of one push per cycle into a copy engine of one command per cycle, so about
   5.9 B/cycle at best; meeting 6 needs a literal run and a short copy in one copy-engine beat.
 - ``.ci/run`` within half an hour on 8 cores (requirements, "Verification and sign-off"): not
-  measured on this tree. The last clean-clone run (the previous tree) took 38 minutes with lint,
-  elab, test and formal one after the other (``make test`` 29 minutes); on a quiet machine
-  ``make lint`` takes 5 minutes, ``make elab`` 13.6 (the server configuration's Yosys flatten and
-  check) and ``make formal`` 2, which ``make ci`` now runs beside the tests. The tests'
-  CPU time (about 230 CPU-minutes) is not cut, so a 2-core machine would need well over the
-  120-minute limit; not measured. The longest tests set the wall time (``tb_queue_qos_wrr``,
-  ``tb_compress_large``, ``tb_compress_conveyor``, ``tb_compress_best_mix`` and
-  ``tb_compress_table_credit_hold``); the first tests' times include the simulator builds
-  (about 5 minutes each on a quiet machine, 40 on one loaded by other builds).
+  met. A clean-clone run of this tree (CI=true, empty HOME) took 47 min 3 s on 8 cores, on a
+  machine that also ran layout and synthesis runs for its first 20 minutes (load average 4 to
+  16): ``make test`` 47 minutes (746 passed, 10 expected failures), ``make formal`` 15 of 15
+  (the register crossing's three proofs 663 to 1,037 s beside the tests), lint and elab clean.
+  The top-level models are built at ``-O2`` (about twice the simulation speed of ``-Os``), but
+  the server model's build took 24 minutes (4 of Verilator, then a few large generated files
+  compiled one after the other) while the workers whose first tests are server tests waited
+  for it; the unit benches, which come after the top-level tests, then built their models and
+  ran for the last 15 minutes. The longest tests after the build: ``tb_compress_conveyor``,
+  ``tb_queue_qos_wrr``, ``tb_compress_large``, ``tb_compress_best_mix`` and
+  ``tb_queue_qos_dispatch`` on server (1,475 to 1,895 s each, the build wait included). Not
+  tried: splitting the generated functions (``--output-split-cfuncs``) so that the server
+  build compiles in parallel, and running unit benches while the server model builds. About
+  300 CPU-minutes of user time: a 2-core machine would need roughly 150 minutes, past the
+  120-minute limit (an estimate, not measured).
 
 Failing tests
 -------------
@@ -196,10 +208,21 @@ other sign-off targets exist but have not passed, so CI does not call them:
   m18 was killed on its line's earlier text and not run on the line as the decoder now has it.
   The top-level schema build took about 37 minutes at that load; the aim of about 10 minutes
   for the table is not shown.
-- ``make pnr`` (synthesis page, "Layout") has laid out one unit of the bring-up configuration,
-  the register unit: routed with no DRC violation, no unrouted net and positive setup and hold
-  slack at both corners (2,736 cells, 44 % utilisation, WC +904.9 / +64.9 ps, BC +1,054.2 /
-  +30.7 ps setup / hold). The queue manager's run (61,866 cells) was stopped in detailed
+- ``make pnr`` (synthesis page, "Layout"): under the present port constraints no unit is laid
+  out. The register unit (``make pnr PNR_UNITS=csr``, two attempts) fails hold after the clock
+  tree on 152 end points, the boundary registers of its input ports (worst -147.5 ps, total
+  -21,307.4 ps at the two corners): an input's minimum delay is 0 at the ideal edge of its
+  clock, while the register's clock comes through the clock tree. The flow's repair inserted
+  616 hold buffers and stopped at its buffer limit at -88.8 ps (RSZ-0060), which ends the flow;
+  the second attempt, with that repair off to see the figures further on, routed the unit
+  (2,761 cells, 0 DRC, 0 unrouted nets) with WC +906.6 / -136.6 ps and BC +1,054.4 / -72.7 ps
+  setup / hold, the same 152 input end points failing hold. Not mended: the hold
+  margin at an input wants delay cells the flow's limit does not allow, or a minimum input
+  delay that includes the sending flop's clock latency, which is not chosen here. Under the
+  earlier port constraints (one 40 % delay on every port, so that no hold check at a port
+  could fail) the register unit was routed with no DRC violation, no unrouted net and positive
+  setup and hold slack at both corners (2,736 cells, 44 % utilisation, WC +904.9 / +64.9 ps,
+  BC +1,054.2 / +30.7 ps setup / hold). The queue manager's run (61,866 cells) was stopped in detailed
   placement for time and the other units were not started. The fast-corner library has about
   28 timing arcs the slow-corner one lacks (OpenSTA warning STA-1111); their timing at the fast
   corner was not examined.
@@ -234,8 +257,11 @@ Weaknesses
   control, which has no block small enough to prove alone) and the read DMA's rule that an idle
   port holds no credit (``amp_rdma_idle_sva``: it spans the return control and the credit
   counters) are not proved (SVA only); the encoder-credit proof assumes the hold and the
-  builder's result order; the clock-crossing proof takes ideal synchronizers and one joint
-  reset; every proof uses small parameters (the server sizes are checked by the SVA twins in
+  builder's result order; the handshake cell's own proof (``cdc_handshake``) takes ideal
+  synchronizers and one joint reset, and the register crossing's proof (``csr_xing``) replaces
+  the register file by a model of its crossing side written from the register unit page (its
+  conformance is checked by the SVA twins in simulation only), varies read data bit 0 only, and
+  excludes a new reset during the reset handshake (below); every proof uses small parameters (the server sizes are checked by the SVA twins in
   simulation only); six harness invariants have no SVA twin; the new SVA twins have not been
   shown to fail in simulation; the token buffer's request-gate fault is caught only with a base
   case of 16 (its proof runs at depth 4).
@@ -299,8 +325,14 @@ Weaknesses
   ``tb_queue_qos_wrr`` checks the dispatch shares of decompress jobs (inflate-lane port
   handshakes) over the longest run in which every queue had a cached job waiting, 30 and 31
   dispatches on server against the test's minimum of 28; compress dispatch shares are printed
-  only (a grant cannot be timed from the compress port), and the round-robin order inside a
-  round is not checked (only shares).
+  only (a grant cannot be timed from the compress port). ``tb_queue_qos_dispatch`` checks the
+  order itself (dispatch and fetch, class 0 only) against the rule's model over the grants at
+  which every queue was requesting, as judged from the queue manager page's latencies; a run's
+  first grants are checked loosely (any starting credit state is allowed). The round-robin
+  pointer moves at a grant's use, one cycle after the grant at dispatch and two at fetch: a
+  queue that starts requesting in that window, between the pointer and the pending grant, can
+  be granted ahead of that grant's successors (queue manager page). ``tb_queue_qos_class`` on
+  bring-up: the first class-1 job took 3,190 cycles against the test's bound of 3,213.
 - The queue manager's order checker (``amp_qm_order_chk``) binds internal signals of the
   descriptor cache and queue state; it relies on the write DMA returning statuses in open
   order, a rule of that unit's page. The scoreboard checks the same order at the AXI port in
@@ -377,6 +409,25 @@ Weaknesses
 - The bring-up configuration's bandwidth is bounded by its 8 reads and 4 writes outstanding.
 - The integration guide does not say what a core-domain reset does to AXI transfers in flight;
   the tests' memory drops them.
+- Register unit: once a reset has been released, neither domain's reset may be asserted again
+  until both sides have finished that reset's handshake (about 6 ``reg_clk`` plus 6 ``core_clk``
+  cycles), unless the other domain's reset is asserted at the time (register unit page,
+  "Resets"): a reset within that window can make the register file perform an access twice or
+  answer the wrong access (found by the crossing's proof with resets unrestricted). The limit is
+  a restriction on the integrator, not a mend; no checker asserts that the tests keep to it.
+- Inflate lane, framing parser (found by reading, not tested): a source read error inside a
+  zlib or gzip header or trailer field of a stateful job without ``last`` may suspend the job
+  with ``OK`` and save a record instead of ending it with ``AXI_RD_ERR`` (the suspend at the end
+  of the source does not look at the error flag); the block and code-length decoders turn
+  such an end into the read error.
+- ``amp_ilane_ctx_chk`` accepts an ``ABORTED`` job with a context save open when the job's abort
+  line was raised while it was in the lane; it does not check that the save began before the
+  abort (the inflate lane page gives no cycle bound). ``tb_inflate_abort_save`` accepts ``OK`` as
+  well as ``ABORTED`` for the aborted job and asserts that context bursts follow the abort
+  write.
+- ``tb_inflate_ctx_dyncut`` errs the whole 512-byte header of the context read; an error later
+  in the read (the history) and an error beat of a dictionary load are not tested.
+  ``tb_lz4_src_err`` places the failing beat first in its burst at 32-byte-aligned cuts only.
 - ``make elab`` finds undriven nets through slang's diagnostics (Yosys imports an undriven
   variable as driven by ``'x``).
 - Verilator does not check ``or``, ``within`` and ``[->N]`` in concurrent assertions; the

@@ -58,10 +58,12 @@ each target's output is printed whole when it ends).
   known-issues list (`doc/known_issues.rst`, `dv/known_failures.csv`) run and report as
   expected failures.
 - `make formal`: SymbiYosys proofs (`dv/formal`) of small control blocks: the common FIFO, skid
-  buffer, round-robin arbiter and clock-crossing handshake, the read DMA's ID free list and credit
+  buffer, round-robin arbiter and clock-crossing handshake, the register unit's crossing under
+  separate resets with a synchronizer latency model, the read DMA's ID free list and credit
   rule, the write DMA's stream slots, the queue QoS arbiter and the table credit of the token
   buffer and the encoder, each property also a concurrent assertion in the bound checkers (test
-  plan, "Formal proofs"). A proof that is not proved (failed, undecided, timed out) fails it.
+  plan, "Formal proofs"). A proof that is not proved (failed, undecided, or not decided within
+  1,800 s of wall time) fails it.
 - `make synth` (not part of CI): the OpenROAD flow's synthesis of the server configuration on
   ASAP7 and its slow-corner timing, with cells and RAM bits per unit (`doc/synthesis.rst`).
 - `make pnr` (not part of CI): the stock OpenROAD flow's layout of the bring-up configuration
@@ -75,9 +77,10 @@ each target's output is printed whole when it ends).
 - `make soak` (not part of CI): the random top-level soak `tb_soak` on more seeds and rounds;
   `make test` runs its one short seed.
 
-A full `.ci/run` of the previous tree took 38 minutes on an 8-core machine (`make test` 29
-minutes; `make formal` 12 of 12) with the targets one after the other; `make ci` of this tree
-is not measured end to end (`doc/known_issues.rst`).
+`.ci/run` of this tree on a clean clone (CI=true, empty HOME) took 47 minutes on an 8-core
+machine shared with layout and synthesis runs for its first 20 minutes: `make test` 746 passed
+and 10 expected failures in 47 minutes, `make formal` 15 of 15, lint and elab clean. The
+target is under 30 minutes (`doc/known_issues.rst`).
 
 ## Features in this release
 
@@ -171,11 +174,12 @@ clock; fixed seeds), or by `make synth`.
 | NOP, doorbell to record, 100-cycle memory | 143 cycles | 149 cycles | - | `tb_nop_latency` |
 | jobs per 1,000 cycles on one queue, 200-cycle write responses: NOP / 4 KiB compress | 37.83 / 4.00 | 10.12 / 0.95 | - | `tb_cmpl_pipelined` |
 | throughput loss with every counter and both traces on: 512 KiB compress / inflate | 0.04 % / 0.08 % | - / 0.22 % | under 1 % | `tb_dbg_overhead` |
-| slow-corner worst slack before placement, unit by unit (core clock), raw / with pre-placement buffer trees: seg, mlane (level best), enc, qm, htb | +656.1 / +426.6, +767.7 / +676.5, +436.2 / +523.8, +248.5 / +81.0, +662.4 / +446.0 ps | - | >= 0 at 500 MHz | `AMP_UNIT=<unit> make synth` |
-| the same, raw view, last runs of csr, rdma, tokbuf, wdma, dbg (rdma and dbg area changes of this tree not synthesized) | +1,102.0, +384.0, +470.1, +925.4, +585.2 ps | - | >= 0 | `AMP_UNIT=<unit> make synth` |
-| the same, ilane: raw passes, buffered fails (from the window head through the symbol loop and the late shift) | +52.6 / -138.6 ps (0 / 52 end points) | - | >= 0 | `AMP_UNIT=ilane make synth` |
-| layout, bring-up, register unit: worst setup / hold slack at the slow and fast corners, DRC, unrouted nets | - | WC +904.9 / +64.9 ps, BC +1,054.2 / +30.7 ps, 0, 0 | >= 0, 0, 0 | `make pnr PNR_UNITS=csr` |
-| register clock, register unit alone | +2,878.0 ps | - | >= 0 at 200 MHz | `AMP_UNIT=csr make synth` |
+| slow-corner worst slack before placement, unit by unit (core clock), raw / with pre-placement buffer trees, under the present port constraints (minimum and maximum delays, driving cell, input slew, output load): csr, rdma, tokbuf, wdma, seg, dbg, htb | +1,092.4 / +1,092.4, +301.6 / +135.8, -1,251.5 (672 end points, one unbuffered read-address net with 96 macro loads) / +750.8, +875.4 / +772.9, +333.0 / +187.8, +651.1 / +415.7, +524.2 / +455.4 ps | - | >= 0 at 500 MHz | `AMP_UNIT=<unit> make synth` |
+| the same, last runs under the earlier port constraints (one 40 % delay, no driving cell or load; not re-run): mlane (level best), enc, qm | +767.7 / +676.5, +436.2 / +523.8, +248.5 / +81.0 ps | - | >= 0 at 500 MHz | `AMP_UNIT=<unit> make synth` |
+| the same, ilane, earlier port constraints: raw passes, buffered fails (from the window head through the symbol loop and the late shift) | +52.6 / -138.6 ps (0 / 52 end points) | - | >= 0 | `AMP_UNIT=ilane make synth` |
+| layout, bring-up, register unit, under the present port constraints | - | fails: after the clock tree 152 end points (the input ports' boundary registers) fail hold at -147.5 ps and the flow's repair stops at its buffer limit at -88.8 ps; routed with that repair off: WC +906.6 / -136.6 ps, BC +1,054.4 / -72.7 ps setup / hold, 0 DRC, 0 unrouted nets | >= 0, 0, 0 | `make pnr PNR_UNITS=csr` (repair off: `SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1`) |
+| the same under the earlier port constraints (no hold check at a port could fail): worst setup / hold slack at the slow and fast corners, DRC, unrouted nets | - | WC +904.9 / +64.9 ps, BC +1,054.2 / +30.7 ps, 0, 0 | >= 0, 0, 0 | `make pnr PNR_UNITS=csr` |
+| register clock, register unit alone, present port constraints | +2,850.0 ps | - | >= 0 at 200 MHz | `AMP_UNIT=csr make synth` |
 
 Cells and RAM bits per unit are on the synthesis page (`doc/synthesis.rst`); the whole design
 has not been synthesized (its runs ran out of memory, or
