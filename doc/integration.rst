@@ -94,17 +94,18 @@ The crossing assumes no ratio between the two clocks (``tb_regs_ratio`` runs it 
 from 500/50 to 125/500 MHz); timing is constrained at 500 MHz and 200 MHz only (synthesis
 page; the paths that miss are in the known-issues list), and no other frequency is supported.
 
-Each reset is released through ``amp_cdc_rst_sync`` in its domain; all logic resets
-synchronously from the synchronized reset. Each core-clock unit takes its reset from the AND of
-its own reset register and the synchronized core reset, so that no single net fans out to every
-flop: reset reaches every unit in the cycle the synchronizer asserts it, and is released one
-``core_clk`` cycle after the synchronizer releases it (three ``core_clk`` rising edges after
-``core_rst_ni`` rises instead of two), in the same cycle for all units. The only signals
-crossing between the domains are the register access request and response
-(``amp_cdc_handshake``, bundled data, toggle handshake) and the levels of a reset handshake
-(``amp_cdc_sync``) that makes both halves of the register crossing reset together; an access cut
-by a reset, or made while the crossing is in reset, gets SLVERR. Assert both resets together for
-a full reset.
+Each reset is released through ``amp_cdc_rst_sync`` in its domain; all logic resets synchronously
+from the synchronized reset. Each core-clock unit takes its reset from the AND of its own reset
+register and the synchronized core reset, so that no single net fans out to every flop: reset
+reaches every unit in the cycle the synchronizer asserts it, and is released one ``core_clk`` cycle
+after the synchronizer releases it (three ``core_clk`` rising edges after ``core_rst_ni`` rises
+instead of two), in the same cycle for all units. The only signals crossing between the domains are
+the register access request and response (``amp_cdc_handshake``, bundled data, toggle handshake)
+and the levels of a reset handshake (``amp_cdc_sync``) that makes both halves of the register
+crossing reset together; an access cut by a reset, or made while the crossing is in reset, gets
+SLVERR. Assert both resets together for a full reset. After a reset is released, neither reset may
+be asserted again within about 6 ``reg_clk`` plus 6 ``core_clk`` cycles unless the other is
+asserted at the time (register unit page, Resets).
 
 Bus ports
 ---------

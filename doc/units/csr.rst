@@ -68,13 +68,13 @@ from ``ARVALID`` to ``RVALID``.
 Resets
 ------
 
-``reg_rst_ni`` and ``core_rst_ni`` (already synchronized to their clocks) may be asserted
-together or separately, at any time and under traffic. The register file's registers are reset
-by ``core_rst_ni`` only and the subordinate's state by ``reg_rst_ni`` only; the two halves of
-the crossing, however, are always reset together, because a half that kept its toggle state
-while the other was reset would see a false request or a false response: a core-side reset
-would otherwise replay the last request or return a stale response to the next reg-side access,
-and a reg-side reset would leave an answer for an access that no longer exists.
+``reg_rst_ni`` and ``core_rst_ni`` (already synchronized to their clocks) may be asserted together
+or separately, at any time and under traffic, within the limit below. The register file's registers
+are reset by ``core_rst_ni`` only and the subordinate's state by ``reg_rst_ni`` only; the two
+halves of the crossing, however, are always reset together, because a half that kept its toggle
+state while the other was reset would see a false request or a false response: a core-side reset
+would otherwise replay the last request or return a stale response to the next reg-side access, and
+a reg-side reset would leave an answer for an access that no longer exists.
 
 ``amp_csr_rst_hs`` runs a four-phase reset handshake in each direction. Each side has a reset
 request flop ``req`` and returns, as its acknowledge, its synchronized copy of the other side's
