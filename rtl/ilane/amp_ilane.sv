@@ -256,6 +256,7 @@ module amp_ilane
   logic        [   SBYTE_W-1:0]               rs_out_total;
   logic        [          31:0]               rs_crc;
   logic        [          31:0]               rs_adler;
+  logic                                       sv_due;
   logic                                       sv_start;
   logic                                       sv_done;
   logic                                       sv_err;
@@ -315,8 +316,12 @@ module amp_ilane
   assign post_abort = ~(rd_last_q | rd_last_fire | rd_aborted_q);
   assign rs_start = job_fire & ~job.desc.ctrl.flag_first;
   assign cb_start = (state_q == J_RUN) & out_fin & ~first_q & ~abort_q;
-  assign sv_start = (state_q == J_CHECK) & sts_seen_q & ~last_q & (res_d.status == ST_OK) &
-      ~abort_q;
+  // The save reads the code lengths through the store's one read port, which a build in
+  // progress (the fixed build after reset, or a build left by an aborted job) owns: CHECK holds
+  // a due save until the builder is idle. No build starts during the save (the decoder, the
+  // only requester, is held cleared outside PEEK and RUN).
+  assign sv_due = (state_q == J_CHECK) & sts_seen_q & ~last_q & (res_d.status == ST_OK) & ~abort_q;
+  assign sv_start = sv_due & bld_idle;
   // History load of a preset dictionary, in LOAD: raw, or zlib whose FLG (read in PEEK) has
   // FDICT set; zlib without FDICT, or a source that ended before FLG, skips it. The load starts
   // only while the source port is idle: a source burst held while the context port waits for a
@@ -414,8 +419,10 @@ module amp_ilane
         end
         J_CHECK: begin
           // The output stream's status decides the result before a save is made.
-          if (sts_seen_q) begin
-            state_q <= sv_start ? J_SAVE : post_abort ? J_ABORT : J_WAIT;
+          if (sv_start) begin
+            state_q <= J_SAVE;
+          end else if (sts_seen_q && !sv_due) begin
+            state_q <= post_abort ? J_ABORT : J_WAIT;
           end
         end
         J_SAVE: begin

@@ -11,7 +11,8 @@
 // one-bit code or an empty distance code. Build time: 15 + 2 + sum over symbols of max(1, fill)
 // cycles (fixed code 593).
 // Handshakes: req_* pulse while idle; done_o pulses at the end with fail_o and fail_err_o on a
-// code error (the tables are then not written). Length reads (len_re_i) return one cycle later.
+// code error (the tables are then not written). Length reads (len_re_i) return one cycle later;
+// the store's one read port serves them only while idle_o (a build's walk reads it otherwise).
 module amp_ilane_build
   import amp_pkg::*;
   import amp_ilane_pkg::*;
@@ -98,6 +99,8 @@ module amp_ilane_build
   logic         [ D_NLONG-1:0][L2_AW-1:0] d_rbase_q;
   logic         [   CNT_W-1:0]            ll_cnt_n;
   logic         [   CNT_W-1:0]            d_cnt_n;
+  logic         [   CNT_W-1:0]            fix_ll_cnt;
+  logic         [   CNT_W-1:0]            fix_d_cnt;
   logic signed  [        16:0]            ll_left_d;
   logic signed  [        16:0]            d_left_d;
   logic         [         9:0]            ll_total_q;
@@ -168,19 +171,14 @@ module amp_ilane_build
     end
   end
 
-  // Counts: the dynamic lengths as written, or the fixed code's counts when a fixed build
-  // starts (a fixed build never follows the lengths of a block in progress).
+  // Counts of the dynamic lengths as written. A fixed build takes the fixed code's counts as
+  // constants (fix_ll_cnt, fix_d_cnt) and no stored length: a build may still run when the next
+  // lengths arrive (the fixed build after reset, or a build of an aborted job while the next
+  // job's restore or dynamic header writes), and neither disturbs the other.
   always_ff @(posedge clk_i) begin
     if (!rst_ni || len_clr_i) begin
       ll_cnt_q <= '0;
       d_cnt_q  <= '0;
-    end else if (start_fix) begin
-      ll_cnt_q    <= '0;
-      d_cnt_q     <= '0;
-      ll_cnt_q[7] <= CNT_W'(24);
-      ll_cnt_q[8] <= CNT_W'(152);
-      ll_cnt_q[9] <= CNT_W'(112);
-      d_cnt_q[5]  <= CNT_W'(32);
     end else if (len_we_i && (len_i != '0)) begin
       if (9'(len_k_i) < hlit_i) begin
         ll_cnt_q[len_i] <= ll_cnt_q[len_i] + 1'b1;
@@ -193,8 +191,19 @@ module amp_ilane_build
   // -------------------------------------------------------------------------------------------
   // K: unused codes, first codes, long-code limits and ranks, prefetch offsets
   // -------------------------------------------------------------------------------------------
-  assign ll_cnt_n  = ll_cnt_q[n_q];
-  assign d_cnt_n   = d_cnt_q[n_q];
+  // Fixed code (RFC 1951, section 3.2.6): 24 codes of 7 bits, 152 of 8, 112 of 9; 32 of 5.
+  always_comb begin
+    case (n_q)
+      4'd7:    fix_ll_cnt = CNT_W'(24);
+      4'd8:    fix_ll_cnt = CNT_W'(152);
+      4'd9:    fix_ll_cnt = CNT_W'(112);
+      default: fix_ll_cnt = '0;
+    endcase
+    fix_d_cnt = (n_q == 4'd5) ? CNT_W'(32) : '0;
+  end
+
+  assign ll_cnt_n  = fixed_q ? fix_ll_cnt : ll_cnt_q[n_q];
+  assign d_cnt_n   = fixed_q ? fix_d_cnt : d_cnt_q[n_q];
   assign ll_left_d = (ll_left_q <<< 1) - 17'(ll_cnt_n);
   assign d_left_d  = (d_left_q <<< 1) - 17'(d_cnt_n);
 

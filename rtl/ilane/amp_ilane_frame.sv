@@ -7,7 +7,8 @@
 // runs 8 bits per cycle. cons_o is the consumption in bits in this cycle (registers only).
 // A field cut by the end of a source that is not the stream's last (last_i low) gives a
 // suspend record and keeps the state (state_o, flg_o, cnt_o, crc_o in the context record's
-// encoding); a restore (rs_valid_i) starts at the header or trailer field of a record.
+// encoding), unless the source ended with a read error (err_i): then, last or not, the cut is
+// the read error; a restore (rs_valid_i) starts at the header or trailer field of a record.
 // zlib FDICT: DICTID (32 bits) against the stream's preset dictionary on rs_i (dict_len,
 // dict_id, valid for every job: the lane loads the dictionary before the decoder starts).
 module amp_ilane_frame
@@ -151,9 +152,12 @@ module amp_ilane_frame
     fail_off = pos_i + POS_W'(bcnt_i);
     fin      = 1'b0;
     susp     = 1'b0;
-    if (starve && end_i && !last_i) begin
+    // A source that ended with a read error (err_i) is never a suspend point, last or not: the
+    // cut becomes the read error below (ISIZE: through the trailer's record, so that a CRC
+    // field read in this job is still compared; zlib header: whatever byte 0 holds).
+    if (starve && end_i && !last_i && !err_i) begin
       susp = 1'b1;
-    end else if (starve && end_i && (state_q != R_ZLIB) && (state_q != R_TISIZE)) begin
+    end else if (starve && end_i && ((state_q != R_ZLIB) || err_i) && (state_q != R_TISIZE)) begin
       fail = 1'b1;
     end else if (!wait_bits) begin
       case (state_q)
