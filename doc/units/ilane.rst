@@ -133,7 +133,10 @@ States: ``IDLE`` (``job.ready`` high), ``RESTORE``, ``PEEK``, ``LOAD``, ``RUN``,
 - ``COMB`` (not ``first``): the running checksums of the stream from those before the job and
   the job's own (``amp_ilane_ckcomb``, at most 134 cycles). A first job takes its own.
 - ``CHECK``: waits for the output stream's write status; the result is formed (priority below).
-  A job without ``last`` whose result is ``OK`` goes to ``SAVE``.
+  A job without ``last`` whose result is ``OK`` goes to ``SAVE`` once the table builder is idle
+  (the save reads the code-length store's one read port, which a build in progress owns:
+  section "Code-length store and table build"); with the builder idle this costs no cycle. A
+  job abort while the save waits for the builder ends the job without a save.
 - ``SAVE``: ``amp_ilane_ctx`` writes the record and takes its write status; a save error
   makes the result ``AXI_WR_ERR``.
 - Then ``ABORT`` (one cycle of ``rd.abort``) when the read's last beat has not been taken, else
@@ -273,7 +276,14 @@ Byte-serial parser under the decoder's control, one byte per cycle:
   values. The alignment to a byte (and the stored-block alignment in the decoder) consumes
   ``(0 - position) mod 8`` bits, formed in a 3-bit signal. A field cut off by the end of the
   source gives ``TRUNCATED``; for gzip a cut-off ISIZE still lets a CRC mismatch win, as the
-  semantics page orders the checks. The trailer start (the end of the final block, decided in
+  semantics page orders the checks.
+- A source that ended with a read error (the bit reader's error flag: the error beat is the
+  source's last chunk) is never a suspend point: a header or trailer field cut there, in any
+  state of the parser (the zlib header whatever its byte 0 holds, ``DICTID``, every gzip header
+  byte, ``HCRC``, the trailer fields) and in a job with or without ``last``, gives
+  ``AXI_RD_ERR`` with the beat's error (``AXI_SLVERR`` or ``AXI_DECERR``) at bit offset 0, so
+  no context record is saved. At ISIZE the CRC field read in the same job is still compared
+  (the lane's result priority puts a checksum mismatch before the decoder's verdict). The trailer start (the end of the final block, decided in
   the symbol loop or the stored-block copy) is registered in the decoder and reaches the
   parser one cycle later: the parser's state is never a function of the loop's step in the
   same cycle. The decoder waits in its trailer state for that cycle (the parser, idle,
@@ -375,6 +385,10 @@ job is formed by ``amp_ilane_dsav`` from the decoder's place and fields.
 Suspend. In a job without ``last``, every truncation (a field cut by the end of the source, in
 the block decoder, the framing parser or the dynamic header decoder) ends the decoding with a
 suspend record (status ``OK``) instead of ``TRUNCATED``; nothing of the cut field is consumed.
+A cut at the end of a source that ended with a read error is ``AXI_RD_ERR`` (bit offset 0) in
+every job instead, never a suspend: the decoder's truncation path (block header, stored
+``LEN``, stored payload, a symbol, the dynamic header decoder's truncation or suspend) tests
+the error flag before ``last``, and the framing parser does the same (section "Framing").
 The decoder's state at that point (``sav``: phase, flags, pending length, stored remainder,
 dynamic header counts, framing state, the window's first 32 bits and the bit count as the
 residue, fewer than 32 bits by construction) is registered for the save. The end of the stream
@@ -425,8 +439,8 @@ Code-length store and table build (``amp_ilane_build``)
 Code lengths arrive one per cycle (dynamic header decoder, or the context restore) into a
 320 x 4 ``amp_ram_1r1w`` with a valid bit per index in flops (cleared in one cycle) and, per
 table, a count per length (``bl_count``) incremented on each non-zero write. A build request
-(fixed: the counts and the lengths are those of RFC 1951, section 3.2.6; dynamic: the stored
-ones) runs:
+(fixed: the counts and the lengths of RFC 1951, section 3.2.6, as constants, so that a fixed
+build reads neither the store nor the counts; dynamic: the stored ones) runs:
 
 - ``K``, 15 cycles, both tables in parallel: ``left = 2 * left - bl_count[n]`` (oversubscribed
   when negative), the first code of each length (``next = (next + bl_count[n]) << 1``), for
@@ -459,6 +473,29 @@ which ends with the end-of-block symbol just before the new header, and there is
 The header decode and build of a typical zlib level-6 block (286 + 30 lengths, 100 to 200
 code-length symbols) took about 1,100 cycles with one cycle per code-length symbol; the take
 cycle of the dynamic header adds 100 to 200 to that; such a block carries 16,383 symbols.
+
+Builds in progress and the other users. A build can still run when the lane has other work:
+the fixed build that starts after reset (593 cycles, so within about 600 cycles of a reset a
+job may already be running), and a build requested by a job that was then aborted (the builder
+is not cleared with the decoder). Each port the builder shares serves one user at a time:
+
+- The store's read port: a build's walk reads it (one length ahead, held while a symbol's
+  entries are written); the context save's code-length reads are served at their own address
+  only while the builder is idle (``idle_o``: no build running and none pending after reset).
+  The lane starts a save only then (job control, ``CHECK``); no build starts during a save,
+  since the decoder, the only requester, is held cleared outside ``PEEK`` and ``RUN``.
+- The store's write port, the valid bits, the counts and their clear: written only by the
+  context restore and the dynamic header decoder. A fixed build reads none of them, so such
+  writes during a fixed build leave it intact. A dynamic build left by an aborted job may read
+  lengths of the next job; the tables it writes are never used: it cleared the fixed-code flag
+  when it started, so the next job's fixed block requests a fixed build, and a dynamic block
+  requests a build of its own, which starts once the builder is idle (the decoder takes the
+  done pulse only after its own request was acknowledged).
+- The table write ports belong to the builder; the decoder reads the tables only from the
+  cycle after a build it waited for (a fixed block waits for the fixed code and the builder
+  idle; a dynamic block for the done of its own build). The lookup RAMs' debug ports are tied
+  off: the lane's debug reads (target IHIST) read the history RAMs only, which the builder
+  never writes.
 
 Lookup tables (``amp_ilane_lut``)
 ---------------------------------
@@ -596,7 +633,8 @@ Here ``h = min(out_total + dict_len, 32768)``: the history holds D's bytes befor
 when the stream has a preset dictionary. The lane writes its ``dict_len`` in every record of
 the stream, and ``dict_id`` (the Adler-32 of D) while ``DICTID`` is still to be read.
 The job's result follows the save's write status. Save time: 32 (or 392) plus ``h / 16`` cycles
-plus the write latency.
+plus the write latency. The save starts only with the table builder idle, as its code-length
+reads share the store's read port with a build (job control, ``CHECK``).
 
 History load (``amp_ilane_ctx``, ``amp_ilane_adler``)
 ----------------------------------------------------
