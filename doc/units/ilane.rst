@@ -276,18 +276,18 @@ Byte-serial parser under the decoder's control, one byte per cycle:
   values. The alignment to a byte (and the stored-block alignment in the decoder) consumes
   ``(0 - position) mod 8`` bits, formed in a 3-bit signal. A field cut off by the end of the
   source gives ``TRUNCATED``; for gzip a cut-off ISIZE still lets a CRC mismatch win, as the
-  semantics page orders the checks.
+  semantics page orders the checks. The trailer start (the end of the final block, decided in
+  the symbol loop or the stored-block copy) is registered in the decoder and reaches the
+  parser one cycle later: the parser's state is never a function of the loop's step in the
+  same cycle. The decoder waits in its trailer state for that cycle (the parser, idle,
+  consumes nothing), one cycle per stream.
 - A source that ended with a read error (the bit reader's error flag: the error beat is the
   source's last chunk) is never a suspend point: a header or trailer field cut there, in any
   state of the parser (the zlib header whatever its byte 0 holds, ``DICTID``, every gzip header
   byte, ``HCRC``, the trailer fields) and in a job with or without ``last``, gives
   ``AXI_RD_ERR`` with the beat's error (``AXI_SLVERR`` or ``AXI_DECERR``) at bit offset 0, so
   no context record is saved. At ISIZE the CRC field read in the same job is still compared
-  (the lane's result priority puts a checksum mismatch before the decoder's verdict). The trailer start (the end of the final block, decided in
-  the symbol loop or the stored-block copy) is registered in the decoder and reaches the
-  parser one cycle later: the parser's state is never a function of the loop's step in the
-  same cycle. The decoder waits in its trailer state for that cycle (the parser, idle,
-  consumes nothing), one cycle per stream.
+  (the lane's result priority puts a checksum mismatch before the decoder's verdict).
 
 Block decoder (``amp_ilane_dec``)
 ---------------------------------
