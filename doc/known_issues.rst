@@ -80,9 +80,11 @@ Targets not met or not measured
     header's take cycle), every one from the window head ``u_bitrd/head_q`` through the
     symbol loop's table read, selection and consumption and the window's late shift (48 of them
     the head itself; the late shift's select buffer trees take about 650 ps), three decoder
-    flops (worst -79.2 ps) and the end flag (-2.6 ps). The next cut (window heads pre-shifted
-    for each candidate offset, one-hot selected) is on the inflate lane page; not built. The
-    LZ4 parser and the read-order change of this release were not in that run.
+    flops (worst -79.2 ps) and the end flag (-2.6 ps). Run again under the present port
+    constraints with this release's RTL (commit 0ceb6ea, LZ4 parser included): raw +19.1 ps,
+    buffered -138.8 ps on 48 end points, all the window head to itself. The next cut (window
+    heads pre-shifted for each candidate offset, one-hot selected) is on the inflate lane page;
+    not built.
   - under the present port constraints (minimum and maximum delays, driving cell, input slew
     and output load on every port; synthesis page, "Constraints") the register unit (+1,092.4
     ps), the read DMA (+301.6 / +135.8 ps), the write DMA (+875.4 / +772.9 ps), the segment unit with its prime buffer and slots
@@ -415,11 +417,6 @@ Weaknesses
   "Resets"): a reset within that window can make the register file perform an access twice or
   answer the wrong access (found by the crossing's proof with resets unrestricted). The limit is
   a restriction on the integrator, not a mend; no checker asserts that the tests keep to it.
-- Inflate lane, framing parser (found by reading, not tested): a source read error inside a
-  zlib or gzip header or trailer field of a stateful job without ``last`` may suspend the job
-  with ``OK`` and save a record instead of ending it with ``AXI_RD_ERR`` (the suspend at the end
-  of the source does not look at the error flag); the block and code-length decoders turn
-  such an end into the read error.
 - ``amp_ilane_ctx_chk`` accepts an ``ABORTED`` job with a context save open when the job's abort
   line was raised while it was in the lane; it does not check that the save began before the
   abort (the inflate lane page gives no cycle bound). ``tb_inflate_abort_save`` accepts ``OK`` as

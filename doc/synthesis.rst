@@ -213,39 +213,42 @@ unit        commit   ports     cells    macros  raw worst slack   raw       buff
 ``seg``     5baec54  present   329,073  644     +333.0 ps         0         +187.8 ps, 0
 ``dbg``     5baec54  present   107,853  4       +651.1 ps         0         +415.7 ps, 0
 ``htb``     5baec54  present   442,300  12      +524.2 ps         0         +455.4 ps, 0
-``ilane``   b033aa0  earlier   328,085  51      +52.6 ps          0         -138.6 ps, 52
+``ilane``   0ceb6ea  present   339,172  51      +19.1 ps          0         -138.8 ps, 48
 ==========  =======  ========  =======  ======  ================  ========  ===================
 
-Runs under the present constraints (2026-12-21): ``AMP_UNIT=<unit> NUM_CORES=2
-syn/run_synth.sh <build folder>`` under ``/usr/bin/time -v`` on a copy of the tree at commit
-5baec54 (the constraints of *Constraints*, the RTL of the units as at their rows above or later),
-two runs at a time beside other builds and simulations (load average 30 to 55 on 8 cores);
-the register unit ``AMP_UNIT=csr NUM_CORES=2 make synth`` on a copy of commit 2777ad3 (its
-crossing's reset mend). These runs time setup only, so of the new port constraints only the
-driving cell, the input slew and the output load change their figures (the minimum delays are
-checked by the layout's hold analysis, *Layout*). Cells are the unit's own, then the boundary
-registers of its top:
+Runs under the present constraints (2026-12-21): ``AMP_UNIT=<unit> NUM_CORES=2 syn/run_synth.sh
+<build folder>`` under ``/usr/bin/time -v`` on a copy of the tree at commit 5baec54 (the
+constraints of *Constraints*, the RTL of the units as at their rows above or later), two runs at a
+time beside other builds and simulations (load average 30 to 55 on 8 cores); the register unit
+``AMP_UNIT=csr NUM_CORES=2 make synth`` on a copy of commit 2777ad3 (its crossing's reset mend);
+the inflate lane on clones of commit 2774db5 and of commit 7888128 (the RTL of 0ceb6ea), one after
+the other, beside three top-level model builds and simulations (load average 2 to 11). These runs
+time setup only, so of the new port constraints only the driving cell, the input slew and the
+output load change their figures (the minimum delays are checked by the layout's hold analysis,
+*Layout*). Cells are the unit's own, then the boundary registers of its top:
 
-==========  ================  ======  ============================  ===================  =========
-unit        cells; boundary   macros  raw worst slack, failing       buffered             wall,
-                                                                     worst slack,         peak
-                                                                     failing              memory
-==========  ================  ======  ============================  ===================  =========
-``csr``     1,382; 1,187      0       ``core_clk`` +1,092.4 ps,      the same; crossings  57 s,
-                                      ``reg_clk`` +2,850.0 ps,       +1,357.0 ps          0.33 GB
+==========  ================  ======  ============================  =====================  =========
+unit        cells; boundary   macros  raw worst slack, failing       buffered               wall,
+                                                                     worst slack,           peak
+                                                                     failing                memory
+==========  ================  ======  ============================  =====================  =========
+``csr``     1,382; 1,187      0       ``core_clk`` +1,092.4 ps,      the same; crossings    57 s,
+                                      ``reg_clk`` +2,850.0 ps,       +1,357.0 ps            0.33 GB
                                       crossings +1,383.9 ps; 0
-``tokbuf``  137,588; 1,046    96      -1,251.5 ps, 672               +750.8 ps, 0         14 min,
-                                                                                          0.95 GB
-``wdma``    155,845; 5,075    60      +875.4 ps, 0                   +772.9 ps, 0         8 min,
-                                                                                          1.02 GB
-``seg``     329,073; 12,742   644     +333.0 ps, 0                   +187.8 ps, 0         28 min,
-                                                                                          1.93 GB
-``dbg``     107,853; 4,887    4       +651.1 ps, 0                   +415.7 ps, 0         12 min,
-                                                                                          0.83 GB
-``htb``     442,300; 914      12      +524.2 ps, 0                   +455.4 ps, 0         see below
-``rdma``    356,782; 6,047    16      +301.6 ps, 0                   +135.8 ps, 0         25 min,
-                                                                                          1.91 GB
-==========  ================  ======  ============================  ===================  =========
+``tokbuf``  137,588; 1,046    96      -1,251.5 ps, 672               +750.8 ps, 0           14 min,
+                                                                                            0.95 GB
+``wdma``    155,845; 5,075    60      +875.4 ps, 0                   +772.9 ps, 0           8 min,
+                                                                                            1.02 GB
+``seg``     329,073; 12,742   644     +333.0 ps, 0                   +187.8 ps, 0           28 min,
+                                                                                            1.93 GB
+``dbg``     107,853; 4,887    4       +651.1 ps, 0                   +415.7 ps, 0           12 min,
+                                                                                            0.83 GB
+``htb``     442,300; 914      12      +524.2 ps, 0                   +455.4 ps, 0           below
+``rdma``    356,782; 6,047    16      +301.6 ps, 0                   +135.8 ps, 0           25 min,
+                                                                                            1.91 GB
+``ilane``   339,172; 2,412    51      +19.1 ps, 0                    -138.8 ps, 48          27 min,
+                                                                                            1.81 GB
+==========  ================  ======  ============================  =====================  =========
 
 - Register unit: the worst ``core_clk`` paths are the boundary registers to the output ports
   (+1,092.4 ps against +1,102.0 ps before, the 4 fF load), then the input ports to the boundary
@@ -285,9 +288,19 @@ unit        cells; boundary   macros  raw worst slack, failing       buffered   
   (31 levels raw, 43 buffered), then to the splitters' ``cur_beat_q`` (+427.3 ps raw,
   +340.4 ps buffered). 356,782 cells against 378,426 at b64823f (the ports without gather walk,
   *Read DMA* below, among the changes since).
+- Inflate lane (commit 0ceb6ea: the framing parser's read-error cut, the context save held
+  until the table builder is idle, the fixed build's counts as constants): raw view +19.1 ps, no
+  failing end point, worst path the window head ``u_bitrd/head_q`` to itself (44 levels);
+  buffered view -138.8 ps, 48 failing end points, all the window head to itself (58 levels),
+  the symbol loop and the window's late shift as in the run of b033aa0 below; the next end
+  points (decoder flops, the count's flag) meet it by +8.5 ps and more. Yosys 20 min at
+  0.88 GB. The same command on commit 2774db5, before those changes: 339,106 cells, raw
+  +29.9 ps (0), buffered -102.0 ps on 55 end points (48 the window head, 7 decoder flops and the
+  count), 28 min 43 s, 1.81 GB. None of the changes is on these paths; the difference of the two
+  runs is not broken down here.
 - Not finished under the present constraints, so its row above is of the earlier ones: the
   match lane (stopped by the memory guard 13 min after its start, in synthesis; not started
-  again). The encoder, the queue manager and the inflate lane were not started.
+  again). The encoder and the queue manager were not started.
 
 Table builder (``AMP_UNIT=htb``, commit b64823f, the sorter array packed): Yosys was ended by
 signal 9 after 21 min, at a peak of 5.1 GB, in the optimisation after technology mapping,

@@ -126,10 +126,11 @@ States: ``IDLE`` (``job.ready`` high), ``RESTORE``, ``PEEK``, ``LOAD``, ``RUN``,
   ``RUN``: the start pulse loads the decoder, framing parser and dynamic header decoder from the
   record's state and the bit reader with the residue bits, at stream bit
   ``8 * in_total - residue_cnt``.
-- ``RUN``: the read command (``src_len`` bytes from ``src_addr``, gather flag and count passed
-  on) and the write open (``dst_addr``, ``dst_cap``) are presented until each is taken, once per
-  job (a zlib job with a dictionary has had its two-byte read of ``PEEK`` before). ``RUN`` ends when the output stage has its checksum result (``fin``); the decoder's end
-  record, state and the output counts are kept.
+- ``RUN``: the read command (``src_len`` bytes from ``src_addr``, gather flag and count passed on)
+  and the write open (``dst_addr``, ``dst_cap``) are presented until each is taken, once per job (a
+  zlib job with a dictionary has had its two-byte read of ``PEEK`` before). ``RUN`` ends when the
+  output stage has its checksum result (``fin``); the decoder's end record, state and the output
+  counts are kept.
 - ``COMB`` (not ``first``): the running checksums of the stream from those before the job and
   the job's own (``amp_ilane_ckcomb``, at most 134 cycles). A first job takes its own.
 - ``CHECK``: waits for the output stream's write status; the result is formed (priority below).
@@ -637,7 +638,7 @@ plus the write latency. The save starts only with the table builder idle, as its
 reads share the store's read port with a build (job control, ``CHECK``).
 
 History load (``amp_ilane_ctx``, ``amp_ilane_adler``)
-----------------------------------------------------
+-----------------------------------------------------
 
 One general operation: *load N bytes at address A into the history before the first symbol*.
 A preset dictionary is its user in this release (``N = dict_len``, ``A = dict_addr``, in
@@ -1002,8 +1003,8 @@ corner before placement, data pins only), 2026-12-19:
   in the same cycle as before. ``tb_ilane_rate_dynamic`` prints the same cycle counts (level 6
   text 65,536 bytes in 12,142 cycles, binary in 18,212 cycles; 4-bit literals 40,000 symbols
   in 19,993 cycles; matches 12,000 in 12,003 cycles), both configurations, and
-``tb_ilane_rate_fixed`` and ``tb_ilane_rate_stored`` theirs (fixed text 15,650 cycles first to
-last beat, 6.28 B/cycle; literals 2.00; runs 13.76; stored 8,201 cycles, 15.98 B/cycle).
+  ``tb_ilane_rate_fixed`` and ``tb_ilane_rate_stored`` theirs (fixed text 15,650 cycles first to
+  last beat, 6.28 B/cycle; literals 2.00; runs 13.76; stored 8,201 cycles, 15.98 B/cycle).
   Measured by unit synthesis (commit 24e92ab; synthesis page): 322,228 cells in the lane; raw
   worst slack -78.9 ps, 48 failing end points, all the window head to itself through the
   dynamic header decoder's code-length symbol match and consumption, then the late shift; the
@@ -1136,10 +1137,10 @@ Limits of this release
 - The history load's rate was stated from the construction, not yet measured.
 - The unit bench does not drive ``job_abort_i``, ``halt`` or ``dbg`` (its wrapper holds them
   idle); abort, halt and debug reads are exercised only by top-level tests.
-- Timing at 2,000 ps is met only in the raw view: the last unit synthesis (commit b033aa0,
-  before placement; above, "Pipeline and timing", and the synthesis page) gives +52.6 ps raw
-  and -138.6 ps on 52 end points buffered, all from the window head through the symbol loop
-  into the late shift and the decoder's next state.
+- Timing at 2,000 ps is met only in the raw view: the last unit synthesis (commit 0ceb6ea,
+  before placement, under the present port constraints; synthesis page) gives +19.1 ps raw
+  and -138.8 ps on 48 end points buffered, all the window head to itself through the symbol
+  loop and the late shift.
 - The 11 and 16 loop-table read ports cost about 126,000 cells (the lane grew from 195,311 to
   330,506 cells with the bit reader's registers).
 - For ``OUTPUT_OVERFLOW`` and AXI errors ``bytes_consumed`` is the decoder's position when the

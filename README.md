@@ -176,7 +176,7 @@ clock; fixed seeds), or by `make synth`.
 | throughput loss with every counter and both traces on: 512 KiB compress / inflate | 0.04 % / 0.08 % | - / 0.22 % | under 1 % | `tb_dbg_overhead` |
 | slow-corner worst slack before placement, unit by unit (core clock), raw / with pre-placement buffer trees, under the present port constraints (minimum and maximum delays, driving cell, input slew, output load): csr, rdma, tokbuf, wdma, seg, dbg, htb | +1,092.4 / +1,092.4, +301.6 / +135.8, -1,251.5 (672 end points, one unbuffered read-address net with 96 macro loads) / +750.8, +875.4 / +772.9, +333.0 / +187.8, +651.1 / +415.7, +524.2 / +455.4 ps | - | >= 0 at 500 MHz | `AMP_UNIT=<unit> make synth` |
 | the same, last runs under the earlier port constraints (one 40 % delay, no driving cell or load; not re-run): mlane (level best), enc, qm | +767.7 / +676.5, +436.2 / +523.8, +248.5 / +81.0 ps | - | >= 0 at 500 MHz | `AMP_UNIT=<unit> make synth` |
-| the same, ilane, earlier port constraints: raw passes, buffered fails (from the window head through the symbol loop and the late shift) | +52.6 / -138.6 ps (0 / 52 end points) | - | >= 0 | `AMP_UNIT=ilane make synth` |
+| the same, ilane, present port constraints: raw passes, buffered fails (the window head to itself through the symbol loop and the late shift) | +19.1 / -138.8 ps (0 / 48 end points) | - | >= 0 | `AMP_UNIT=ilane make synth` |
 | layout, bring-up, register unit, under the present port constraints | - | fails: after the clock tree 152 end points (the input ports' boundary registers) fail hold at -147.5 ps and the flow's repair stops at its buffer limit at -88.8 ps; routed with that repair off: WC +906.6 / -136.6 ps, BC +1,054.4 / -72.7 ps setup / hold, 0 DRC, 0 unrouted nets | >= 0, 0, 0 | `make pnr PNR_UNITS=csr` (repair off: `SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1`) |
 | the same under the earlier port constraints (no hold check at a port could fail): worst setup / hold slack at the slow and fast corners, DRC, unrouted nets | - | WC +904.9 / +64.9 ps, BC +1,054.2 / +30.7 ps, 0, 0 | >= 0, 0, 0 | `make pnr PNR_UNITS=csr` |
 | register clock, register unit alone, present port constraints | +2,850.0 ps | - | >= 0 at 200 MHz | `AMP_UNIT=csr make synth` |
