@@ -460,6 +460,18 @@ Decompression (rows of the requirements' verification plan)
      - the record byte for byte against the model, output against Python's zlib, lanes
        asserted on the dispatch ports
      - exists
+   * - Source read errors (SLVERR, DECERR) on one beat inside a zlib or gzip header or trailer
+       of a stateful job: ``AXI_RD_ERR`` with the beat's code at bit 0, no context record
+       written, the queue going on
+     - ``tb_inflate_hdr_rderr``
+     - failing beat inside FEXTRA, FNAME, FCOMMENT (source ending past the header, or cut
+       inside it after the beat), on the zlib header's two bytes, on DICTID after D is loaded,
+       on the Adler-32 or CRC-32/ISIZE trailer of a continuing job with and without ``last``;
+       layout, beat fields and cuts asserted on the model's parse; counts within the bytes
+       before the beat; no write into the context buffer, its content unchanged; the beat
+       read; fails: a header read error of a job without ``last`` ends OK with a record saved
+       (known issues)
+     - exists
    * - Queue abort during a stateful job's context save: the save runs to its end (the model's
        record, nothing around it), record ABORTED (or OK), no assertion, the queue goes on
      - ``tb_inflate_abort_save``; ``amp_ilane_ctx_chk`` in every top test
