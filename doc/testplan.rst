@@ -469,8 +469,7 @@ Decompression (rows of the requirements' verification plan)
        on the Adler-32 or CRC-32/ISIZE trailer of a continuing job with and without ``last``;
        layout, beat fields and cuts asserted on the model's parse; counts within the bytes
        before the beat; no write into the context buffer, its content unchanged; the beat
-       read; fails: a header read error of a job without ``last`` ends OK with a record saved
-       (known issues)
+       read
      - exists
    * - Queue abort during a stateful job's context save: the save runs to its end (the model's
        record, nothing around it), record ABORTED (or OK), no assertion, the queue goes on
