@@ -460,6 +460,17 @@ Decompression (rows of the requirements' verification plan)
      - the record byte for byte against the model, output against Python's zlib, lanes
        asserted on the dispatch ports
      - exists
+   * - A context save in phase ``DYN_LENS`` within the fixed code's build after a core reset
+       (593 cycles): a stateful stream's first job posted right after the release, the save's
+       code lengths read from the code-length store while the builder is idle; twice (zlib
+       and gzip, two cuts), each after a release of both resets
+     - ``tb_inflate_reset_dynlens``; ``amp_ilane_build_chk`` (``a_build_len_rd_idle``) in
+       every top test and the inflate lane's unit bench
+     - the save's first AW fewer than 593 core cycles after the release (asserted); phase
+       ``DYN_LENS`` with code lengths in the model's record (asserted); the record byte for
+       byte against the model, both records against the model, output against Python's zlib;
+       ``c_build_len_rd``
+     - exists
    * - Queue abort during a stateful job's context save: the save runs to its end (the model's
        record, nothing around it), record ABORTED (or OK), no assertion, the queue goes on
      - ``tb_inflate_abort_save``; ``amp_ilane_ctx_chk`` in every top test

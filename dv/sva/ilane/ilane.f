@@ -10,3 +10,5 @@ dv/sva/ilane/amp_ilane_cov.sv
 dv/sva/ilane/amp_ilane_cov_bind.sv
 dv/sva/ilane/amp_ilane_lz4_chk.sv
 dv/sva/ilane/amp_ilane_lz4_bind.sv
+dv/sva/ilane/amp_ilane_build_chk.sv
+dv/sva/ilane/amp_ilane_build_bind.sv
