@@ -6,8 +6,19 @@ the model's parse and checks, on the record the model saves for a first job endi
 the case is the one wanted: phase DYN_LENS of a dynamic block with code lengths read. The
 record it returns is the model's (``inflate_stream.inflate_job``), computed here apart from the
 scoreboard's prediction. ``first_write_ps`` gives the AW handshake of the first write burst into
-an address range after a time, from the host memory's log.
+an address range after a time, from the host memory's log. ``LaneEndWatch`` samples, per inflate
+lane, the write DMA's writer ports of amp_top that the lane uses (interface instances
+``wr[p]``, in amp_top's port order: records, MSI, one per compression lane, one per inflate
+lane for its output, one per inflate lane for its context save): the cycles of the output
+stream's status handshakes and of the context stream's opens. A lane forms a job's result when
+its output stream's status returns, and a job without ``flag_last`` whose result is OK goes on
+to its context save (inflate lane page, "Job control"): the status handshake is when the save
+is due.
 """
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.utils import get_sim_time
 
 from ampmodel.codes import Status
 from ampmodel.inflate_ctx import DYN_LENS, FLAG_DYNAMIC, PHASE_NAMES, record_fields
@@ -57,3 +68,41 @@ def first_write_ps(mem, lo: int, hi: int, since_ps: int):
     or None when there is none."""
     writes = mem.writes_in(lo, hi, since_ps)
     return min(b.t_addr for b in writes) if writes else None
+
+
+class LaneEndWatch:
+    """Per inflate lane: times (ps) of the output stream's status handshakes and of the context
+    stream's opens (time, address)."""
+
+    def __init__(self, dut, cfg):
+        out0 = 2 + cfg.num_clanes  # the first inflate lane's output port of amp_top
+        ctx0 = out0 + cfg.num_ilanes  # the first inflate lane's context-save port
+        try:
+            self.sig = [(dut.wr[out0 + l].sts_valid, dut.wr[out0 + l].sts_ready,
+                         dut.wr[ctx0 + l].open_valid, dut.wr[ctx0 + l].open_ready,
+                         dut.wr[ctx0 + l].open_addr) for l in range(cfg.num_ilanes)]
+        except (AttributeError, IndexError) as exc:
+            raise AssertionError(f"cannot reach the inflate lanes' wr[] ports at the top: {exc}")
+        self.clk = dut.core_clk_i
+        self.status = [[] for _ in self.sig]
+        self.opens = [[] for _ in self.sig]
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        while True:
+            await RisingEdge(self.clk)
+            await ReadOnly()
+            t = int(get_sim_time("ps"))
+            for lane, (sv, sr, ov, orr, oa) in enumerate(self.sig):
+                if int(sv.value) and int(sr.value):
+                    self.status[lane].append(t)
+                if int(ov.value) and int(orr.value):
+                    self.opens[lane].append((t, int(oa.value)))
+
+    def first_status(self, lane: int, since_ps: int):
+        """The lane's first output status handshake at or after ``since_ps`` (None: none)."""
+        return next((t for t in self.status[lane] if t >= since_ps), None)
+
+    def first_open(self, lane: int, addr: int, since_ps: int):
+        """The lane's first context stream open at ``addr`` at or after ``since_ps``."""
+        return next((t for t, a in self.opens[lane] if t >= since_ps and a == addr), None)
