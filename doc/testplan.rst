@@ -466,10 +466,10 @@ Decompression (rows of the requirements' verification plan)
        and gzip, two cuts), each after a release of both resets
      - ``tb_inflate_reset_dynlens``; ``amp_ilane_build_chk`` (``a_build_len_rd_idle``) in
        every top test and the inflate lane's unit bench
-     - the save's first AW fewer than 593 core cycles after the release (asserted); phase
-       ``DYN_LENS`` with code lengths in the model's record (asserted); the record byte for
-       byte against the model, both records against the model, output against Python's zlib;
-       ``c_build_len_rd``
+     - the save due (the job's output status back at its lane) fewer than 593 core cycles
+       after the release (asserted); phase ``DYN_LENS`` with code lengths in the model's record
+       (asserted); the record byte for byte against the model, both records against the model,
+       output against Python's zlib; ``c_build_len_rd``
      - exists
    * - Queue abort during a stateful job's context save: the save runs to its end (the model's
        record, nothing around it), record ABORTED (or OK), no assertion, the queue goes on
