@@ -1,10 +1,10 @@
 // amp_ilane_build_chk: checker of the code-length store's read port of the inflate lane's table
-// builder, bound into every amp_ilane_build (passive). The store has one read port, which the
-// build's walk uses while a build runs; a code-length read (the context save) is answered from
-// the address it asks only while the builder is idle, and the reply comes one cycle after the
-// read. A build request is taken while the builder is idle, and the build's walk may take the
-// port from the next cycle on, so a read in the cycle of a request is not served either.
-// Cover: a code-length read.
+// builder, bound into every amp_ilane_build (passive). The store has one read port, which a
+// build's walk reads while the build runs; a code-length read (the context save) is answered
+// from the index it asks, one cycle later, only while the builder is idle. So a read is
+// presented only while idle_o is high and no build request (req_fix_i, req_dyn_i, taken while
+// idle) is presented in the same cycle: the save has the port only while no build runs or
+// starts. Cover: a code-length read.
 module amp_ilane_build_chk (
   input logic clk_i,
   input logic rst_ni,
@@ -23,9 +23,9 @@ module amp_ilane_build_chk (
   assign chk_off = !rst_ni || ($realtime == 0.0);
   assign req_any = req_fix_i || req_dyn_i;
 
-  // Inflate lane page, "Code-length store and table build": the store is read by the context
-  // save only while the builder is idle and takes no build request, so the read is served at
-  // the index it asks (a read during a build is answered from the walk's index).
+  // Inflate lane page, "Code-length store and table build": the context save reads the store
+  // only while the builder is idle and takes no build request, so that the read is served at
+  // the index it asks (during a build the port serves the walk).
   a_build_len_rd_idle :
   assert property (@(posedge clk_i) disable iff (chk_off) len_re_i |-> idle_o && !req_any);
 
