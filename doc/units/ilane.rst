@@ -1203,6 +1203,12 @@ zlib load after the FLG peek, a raw load, a restore. The lane checker's one-read
 admits the peek: a zlib first job with a dictionary may take a second command after the first
 (at most two bytes) has returned its last beat.
 
+Checker ``amp_ilane_build_chk`` (``dv/sva/ilane/amp_ilane_build_chk.sv``, bound into every
+``amp_ilane_build`` by ``amp_ilane_build_bind.sv``, file list ``ilane.f``), the code-length
+store's read port: a code-length read (``len_re_i``, the context save) only while the builder is
+idle (``idle_o``) and no build request is presented in the same cycle, so the read is served at
+the index it asks. Cover point: a code-length read.
+
 Two rules of the checkers above predate the history load and reject it: the context-port
 checker's restore rules (a context read only for a job without ``flag_first``, inside its
 record) and the lane checker's ``a_cmd_hist_restore`` (history commands only in ``RESTORE``,
