@@ -77,9 +77,9 @@ each target's output is printed whole when it ends).
 - `make soak` (not part of CI): the random top-level soak `tb_soak` on more seeds and rounds;
   `make test` runs its one short seed.
 
-`.ci/run` of this tree on a clean clone (CI=true, empty HOME) took 47 minutes on an 8-core
-machine shared with layout and synthesis runs for its first 20 minutes: `make test` 746 passed
-and 10 expected failures in 47 minutes, `make formal` 15 of 15, lint and elab clean. The
+`.ci/run` of this tree on a clean clone (CI=true, empty HOME) took 46 minutes on an 8-core
+machine shared with two top-level simulations for its first minutes: `make test` 750 passed
+and 10 expected failures in 46 minutes, `make formal` 15 of 15, lint and elab clean. The
 target is under 30 minutes (`doc/known_issues.rst`).
 
 ## Features in this release
