@@ -118,8 +118,7 @@ Targets not met or not measured
   46 minutes (750 passed, 10 expected failures), ``make formal`` 15 of 15 (the register
   crossing's three proofs 419 to 839 s beside the tests), lint and elab clean.
   The top-level models are built at ``-O2`` (about twice the simulation speed of ``-Os``), but
-  the server model's build took 19 minutes (its build folder's times: Verilator, then a few
-  large generated files compiled one after the other) while the workers whose first tests are server tests waited
+  the server model's build took 19 minutes (from the times of its build folder) while the workers whose first tests are server tests waited
   for it; the unit benches, which come after the top-level tests, then built their models and
   ran for the last 15 minutes. The longest tests after the build: ``tb_compress_conveyor``,
   ``tb_queue_qos_wrr``, ``tb_compress_large``, ``tb_compress_best_mix`` and
