@@ -112,21 +112,21 @@ Targets not met or not measured
   output bytes, and the lane takes two commands (a literal run and a copy) per sequence through
   a command FIFO of one push per cycle into a copy engine of one command per cycle, so about
   5.9 B/cycle at best; meeting 6 needs a literal run and a short copy in one copy-engine beat.
-- ``.ci/run`` within half an hour on 8 cores (requirements, "Verification and sign-off"): not
-  met. A clean-clone run of this tree (CI=true, empty HOME) took 45 min 56 s on 8 cores, on a
-  machine that ran little else (two top-level simulations in its first minutes): ``make test``
-  46 minutes (750 passed, 10 expected failures), ``make formal`` 15 of 15 (the register
-  crossing's three proofs 419 to 839 s beside the tests), lint and elab clean.
-  The top-level models are built at ``-O2`` (about twice the simulation speed of ``-Os``), but
-  the server model's build took 19 minutes (from the times of its build folder) while the workers whose first tests are server tests waited
-  for it; the unit benches, which come after the top-level tests, then built their models and
-  ran for the last 15 minutes. The longest tests after the build: ``tb_compress_conveyor``,
+- ``.ci/run`` within half an hour on 8 cores (requirements, "Verification and sign-off"): not met.
+  A clean-clone run of this tree (CI=true, empty HOME) took 45 min 56 s on 8 cores, on a machine
+  that ran little else (two top-level simulations in its first minutes): ``make test`` 46 minutes
+  (750 passed, 10 expected failures), ``make formal`` 15 of 15 (the register crossing's three
+  proofs 419 to 839 s beside the tests), lint and elab clean. The top-level models are built at
+  ``-O2`` (about twice the simulation speed of ``-Os``), but the server model's build took 19
+  minutes (from the times of its build folder) while the workers whose first tests are server tests
+  waited for it; the unit benches, which come after the top-level tests, then built their models
+  and ran at the end. The longest tests after the build: ``tb_compress_conveyor``,
   ``tb_queue_qos_wrr``, ``tb_compress_large``, ``tb_compress_best_mix`` and
-  ``tb_queue_qos_dispatch`` on server (1,175 to 1,627 s each, the build wait included). Not
-  tried: splitting the generated functions (``--output-split-cfuncs``) so that the server
-  build compiles in parallel, and running unit benches while the server model builds. About
-  300 CPU-minutes of user time: a 2-core machine would need roughly 150 minutes, past the
-  120-minute limit (an estimate, not measured).
+  ``tb_queue_qos_dispatch`` on server (1,175 to 1,627 s each, the build wait included). Not tried:
+  splitting the generated functions (``--output-split-cfuncs``) so that the server build compiles
+  in parallel, and running unit benches while the server model builds. About 300 CPU-minutes of
+  user time: a 2-core machine would need roughly 150 minutes, past the 120-minute limit (an
+  estimate, not measured).
 
 Failing tests
 -------------
