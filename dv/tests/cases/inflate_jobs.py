@@ -4,11 +4,15 @@
 destination buffer, as the engine wrote it, so that a round trip needs no copy made by the
 testbench. ``snapshot`` and ``compare_runs`` compare what two runs of the same jobs produced
 (record fields other than the cycle stamps and job identity, and the destination bytes).
+``dynamic_cut`` picks a first job's end inside a dynamic block's code lengths or Huffman data
+from the model's parse, and checks the model's record for it.
 """
 
 from compress_jobs import JobCase
 from ampmodel import Descriptor
-from ampmodel.codes import Opcode
+from ampmodel.codes import Opcode, Status
+from ampmodel.inflate_ctx import DYN_LENS, FLAG_DYNAMIC, HUFF, PHASE_NAMES, record_fields
+from ampmodel.inflate_stream import inflate_job, parse
 
 
 def decompress_in_place(jobs, qs, comp: JobCase, dst_offset: int = 0, cap=None,
@@ -102,6 +106,34 @@ def wait_cycles(cases, per_byte: int = 4, base: int = 20_000) -> int:
 # Stateful streams (decompression semantics page, stateful jobs; formats page, context record)
 # ------------------------------------------------------------------------------------------------
 CTX_BYTES = 33280  # context record size software allocates
+CODE_LEN = (0x080, 316)  # offset and size of code_len in the context record (formats page)
+# The model's parse names of the fields of a dynamic block's phases
+PHASE_FIELDS = {DYN_LENS: ("cl_sym",), HUFF: ("literal", "length", "dist")}
+
+
+def dynamic_cut(stream: bytes, fmt, phase: int, frac: float, name: str):
+    """(cut, record): a byte cut just past the start of the field at fraction ``frac`` of the
+    fields of ``phase`` (DYN_LENS or HUFF) in the stream's one dynamic block, and the model's
+    record for a first job (``flag_first``, not ``flag_last``) that ends at the cut, checked to
+    be in that phase of a dynamic block with code lengths read (stimulus checks)."""
+    if not 0.0 < frac < 1.0:
+        raise ValueError(f"{name}: fraction {frac} is not inside the phase's fields")
+    f = parse(stream, fmt)
+    names = [n for n, _, _ in f]
+    assert names.count("block_header") == 1 and names.count("HLIT_HDIST_HCLEN") == 1, (
+        f"{name}: not one dynamic block")
+    spans = [a for n, a, _ in f if n in PHASE_FIELDS[phase]]
+    assert len(spans) >= 4, f"{name}: {len(spans)} fields of phase {PHASE_NAMES[phase]}"
+    cut = spans[int(len(spans) * frac)] // 8 + 1
+    r, rec = inflate_job(stream[:cut], fmt, first=True, last=False)
+    assert r.status == Status.OK and rec is not None, f"{name}: the model saves no record"
+    fl = record_fields(rec)
+    assert fl["phase"] == phase and fl["flags"] & FLAG_DYNAMIC, (
+        f"{name}: cut {cut} gives phase {PHASE_NAMES[fl['phase']]}, flags {fl['flags']:#x}, "
+        f"not {PHASE_NAMES[phase]} of a dynamic block")
+    assert any(rec[CODE_LEN[0]:CODE_LEN[0] + CODE_LEN[1]]), (
+        f"{name}: cut {cut}: the model's record holds no code length")
+    return cut, rec
 CTX_HEADER = 0x200
 
 

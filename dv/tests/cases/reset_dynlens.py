@@ -1,12 +1,9 @@
 """Stimulus and timing helpers of the top-level test of a context save in phase DYN_LENS soon
 after a core reset (dv/tests/top/tb_inflate_reset_dynlens.py).
 
-``dynlens_cut`` picks a byte cut inside the code lengths of a stream's one dynamic block from
-the model's parse and checks, on the record the model saves for a first job ending there, that
-the case is the one wanted: phase DYN_LENS of a dynamic block with code lengths read. The
-record it returns is the model's (``inflate_stream.inflate_job``), computed here apart from the
-scoreboard's prediction. ``first_write_ps`` gives the AW handshake of the first write burst into
-an address range after a time, from the host memory's log. ``LaneEndWatch`` samples, per inflate
+``code_len_diff`` lists the code lengths in which two context records differ.
+``first_write_ps`` gives the AW handshake of the first write burst into an address range after a
+time, from the host memory's log. ``LaneEndWatch`` samples, per inflate
 lane, the write DMA's writer ports of amp_top that the lane uses (interface instances
 ``wr[p]``, in amp_top's port order: records, MSI, one per compression lane, one per inflate
 lane for its output, one per inflate lane for its context save): the cycles of the output
@@ -20,37 +17,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 from cocotb.utils import get_sim_time
 
-from ampmodel.codes import Status
-from ampmodel.inflate_ctx import DYN_LENS, FLAG_DYNAMIC, PHASE_NAMES, record_fields
-from ampmodel.inflate_stream import inflate_job, parse
-
-CODE_LEN = (0x080, 316)  # offset and size of code_len in the context record (formats page)
-LENS_FIELD = "cl_sym"  # the model's parse names each code-length symbol so
-
-
-def dynlens_cut(stream: bytes, fmt, frac: float, name: str):
-    """(cut, record): a byte cut just past the start of the code-length symbol at fraction
-    ``frac`` of the block's code-length symbols, and the model's record for a first job
-    (``flag_first``, not ``flag_last``) that ends at the cut."""
-    if not 0.0 < frac < 1.0:
-        raise ValueError(f"{name}: fraction {frac} is not inside the code lengths")
-    f = parse(stream, fmt)
-    names = [n for n, _, _ in f]
-    assert names.count("block_header") == 1 and names.count("HLIT_HDIST_HCLEN") == 1, (
-        f"{name}: not one dynamic block")
-    spans = [a for n, a, _ in f if n == LENS_FIELD]
-    assert len(spans) >= 4, f"{name}: {len(spans)} code-length symbols"
-    a = spans[int(len(spans) * frac)]
-    cut = a // 8 + 1
-    r, rec = inflate_job(stream[:cut], fmt, first=True, last=False)
-    assert r.status == Status.OK and rec is not None, f"{name}: the model saves no record"
-    fl = record_fields(rec)
-    assert fl["phase"] == DYN_LENS and fl["flags"] & FLAG_DYNAMIC, (
-        f"{name}: cut {cut} gives phase {PHASE_NAMES[fl['phase']]}, flags {fl['flags']:#x}, "
-        "not DYN_LENS of a dynamic block")
-    lens = rec[CODE_LEN[0]:CODE_LEN[0] + CODE_LEN[1]]
-    assert any(lens), f"{name}: cut {cut}: the model's record holds no code length"
-    return cut, rec
+from inflate_jobs import CODE_LEN
 
 
 def code_len_diff(want: bytes, got: bytes) -> str:

@@ -34,43 +34,19 @@ from ampenv import AmpBaseTest, regs  # noqa: E402
 from ampmodel.codes import Err, Fmt, Status  # noqa: E402
 from ampmodel.inflate_ctx import (  # noqa: E402
     DYN_LENS,
-    FLAG_DYNAMIC,
     HEADER_BYTES,
     HUFF,
     PHASE_NAMES,
     record_fields,
 )
-from ampmodel.inflate_stream import inflate_job, parse  # noqa: E402
 from ampmodel.job import JobResult  # noqa: E402
 from compress_jobs import JobFactory  # noqa: E402
-from inflate_jobs import ContextMonitor, StatefulStream, wait_cycles  # noqa: E402
+from inflate_jobs import ContextMonitor, StatefulStream, dynamic_cut, wait_cycles  # noqa: E402
 from inflate_streams import check_valid, zlib_stream  # noqa: E402
 from lane_watch import LaneWatch, wait_records  # noqa: E402
 
 PLAIN_BYTES = 4000
 BLOCKER_BYTES = 12000  # a stateless job that holds a lane while another job is dispatched
-CODE_LEN = (0x080, 316)  # offset and size of code_len in the context record
-PHASE_FIELDS = {DYN_LENS: ("cl_sym",), HUFF: ("literal", "length", "dist")}
-
-
-def dynamic_cut(stream: bytes, phase: int, name: str) -> int:
-    """A byte cut inside the fields of ``phase`` (the middle one of the model's parse); the
-    model's record for a first job ending there is in that phase of a dynamic block and carries
-    code lengths (stimulus checks)."""
-    f = parse(stream, Fmt.ZLIB)
-    names = [n for n, _, _ in f]
-    assert names.count("block_header") == 1 and names.count("HLIT_HDIST_HCLEN") == 1, (
-        f"{name}: not one dynamic block")
-    spans = [(a, e) for n, a, e in f if n in PHASE_FIELDS[phase]]
-    a, _ = spans[len(spans) // 2]
-    cut = a // 8 + 1
-    r, rec = inflate_job(stream[:cut], Fmt.ZLIB, first=True, last=False)
-    assert r.status == Status.OK and rec is not None, f"{name}: the model saves no record"
-    fl = record_fields(rec)
-    assert fl["phase"] == phase and fl["flags"] & FLAG_DYNAMIC, (
-        f"{name}: cut {cut} gives phase {PHASE_NAMES[fl['phase']]}, flags {fl['flags']:#x}")
-    assert any(rec[CODE_LEN[0]:CODE_LEN[0] + CODE_LEN[1]]), f"{name}: no code length saved"
-    return cut
 
 
 @pyuvm.test()
@@ -142,7 +118,7 @@ class TbInflateCtxDyncut(AmpBaseTest):
             plain = casegen.text(4380 + i, PLAIN_BYTES)
             s = zlib_stream(plain, 6, zlib.Z_DEFAULT_STRATEGY, Fmt.ZLIB)
             check_valid(s, plain, Fmt.ZLIB, name)
-            cut = dynamic_cut(s, phase, name)
+            cut, _ = dynamic_cut(s, Fmt.ZLIB, phase, 0.5, name)
             st = StatefulStream(self.jobs, self.qa, s, Fmt.ZLIB, [cut], plain=plain, name=name,
                                 ctx_offset=(17 * i) % 64)
             await self.poison_lanes(name)

@@ -41,12 +41,18 @@ sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "cases"))
 import casegen  # noqa: E402
 from ampenv import AmpBaseTest  # noqa: E402
 from ampmodel.codes import Fmt, Status  # noqa: E402
-from ampmodel.inflate_ctx import record_diff  # noqa: E402
+from ampmodel.inflate_ctx import DYN_LENS, record_diff  # noqa: E402
 from compress_jobs import JobFactory  # noqa: E402
-from inflate_jobs import CTX_BYTES, ContextMonitor, StatefulStream, wait_cycles  # noqa: E402
+from inflate_jobs import (  # noqa: E402
+    CTX_BYTES,
+    ContextMonitor,
+    StatefulStream,
+    dynamic_cut,
+    wait_cycles,
+)
 from inflate_streams import WBITS, check_valid, zlib_stream  # noqa: E402
 from lane_watch import LaneWatch  # noqa: E402
-from reset_dynlens import LaneEndWatch, code_len_diff, dynlens_cut, first_write_ps  # noqa: E402
+from reset_dynlens import LaneEndWatch, code_len_diff, first_write_ps  # noqa: E402
 
 FIXED_BUILD_CYCLES = 593  # the fixed code's build after a reset (inflate lane page)
 # (name, format, text seed, plain bytes, fraction of the code-length symbols before the cut)
@@ -69,7 +75,7 @@ class TbInflateResetDynlens(AmpBaseTest):
         plain = casegen.text(seed, n)
         s = zlib_stream(plain, 6, zlib.Z_DEFAULT_STRATEGY, fmt)
         check_valid(s, plain, fmt, name)
-        cut, rec = dynlens_cut(s, fmt, frac, name)
+        cut, rec = dynamic_cut(s, fmt, DYN_LENS, frac, name)
         self.log.info("%s: core reset released at %d ps; first job cut at byte %d of %d",
                       name, t_rel, cut, len(s))
         # Nothing but the driver's set-up between the release and the doorbell.
