@@ -81,11 +81,13 @@ Clocks and resets
    * - ``core_clk_i``
      - core and AXI4 manager clock, 500 MHz
    * - ``core_rst_ni``
-     - core reset, active low, asynchronous assertion; released synchronously inside
+     - core reset, active low, asynchronous assertion, held low across at least two rising edges
+       of ``core_clk_i``; released synchronously inside
    * - ``reg_clk_i``
      - AXI4-Lite clock, 200 MHz, asynchronous to ``core_clk_i``
    * - ``reg_rst_ni``
-     - register-port reset, active low, asynchronous assertion; released synchronously inside
+     - register-port reset, active low, asynchronous assertion, held low across at least two
+       rising edges of ``reg_clk_i``; released synchronously inside
    * - ``test_en_i``
      - scan test enable, reserved for the clock gates' override; this release instances no
        clock gate, so it drives nothing; tie low in mission mode

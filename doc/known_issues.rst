@@ -75,28 +75,23 @@ Targets not met or not measured
   were stopped by a memory guard or the out-of-memory killer. Unit by unit (synthesis page,
   "Unit runs"), setup at the slow corner before placement, raw / buffered:
 
-  - the inflate lane fails in the buffered view, fourth attempt: raw +52.6 ps with no failing
-    end point, buffered -138.6 ps on 52 end points (-78.9 / -253.0 ps before the dynamic
-    header's take cycle), every one from the window head ``u_bitrd/head_q`` through the
-    symbol loop's table read, selection and consumption and the window's late shift (48 of them
-    the head itself; the late shift's select buffer trees take about 650 ps), three decoder
-    flops (worst -79.2 ps) and the end flag (-2.6 ps). Run again under the present port
-    constraints with this release's RTL (commit 0ceb6ea, LZ4 parser included): raw +19.1 ps,
-    buffered -138.8 ps on 48 end points, all the window head to itself. The next cut (window
-    heads pre-shifted for each candidate offset, one-hot selected) is on the inflate lane page;
-    not built.
-  - under the present port constraints (minimum and maximum delays, driving cell, input slew
-    and output load on every port; synthesis page, "Constraints") the register unit (+1,092.4
-    ps), the read DMA (+301.6 / +135.8 ps), the write DMA (+875.4 / +772.9 ps), the segment unit with its prime buffer and slots
-    (+333.0 / +187.8 ps), the debug unit (+651.1 / +415.7 ps) and the table builder with this
-    release's back end (+524.2 / +455.4 ps) meet it; the token buffer with its packed RAM meets
-    it in the buffered view (+750.8 ps) and fails the raw one on 672 end points (-1,251.5 ps),
-    all one unbuffered read-address net with 96 macro loads that placement buffers. The match
-    lane (its run stopped for memory), the encoder, the queue manager and the inflate lane were
-    not re-run; their figures are of the earlier port constraints: match lane +767.7 / +676.5
-    ps, encoder +436.2 / +523.8 ps, queue manager +248.5 / +81.0 ps. The encoder's and queue manager's
-    mends of this tree (the token-port gate, the QoS pointer at the grant's use and the fetch
-    cancel) and the inflate lane's LZ4 parser are not synthesized.
+  - the inflate lane fails in the buffered view (commit 0ceb6ea, LZ4 parser included): raw
+    +19.1 ps with no failing end point, buffered -138.8 ps on 48 end points, all the window head
+    ``u_bitrd/head_q`` to itself through the symbol loop's table read, selection and
+    consumption and the window's late shift. The next cut (window heads pre-shifted for each
+    candidate offset, one-hot selected) is on the inflate lane page; not built.
+  - under the present port constraints (minimum and maximum delays, driving cell, input slew and
+    output load on every port; synthesis page, "Constraints") the register unit (+1,092.4 ps), the
+    read DMA (+301.6 / +135.8 ps), the write DMA (+875.4 / +772.9 ps), the segment unit with its
+    prime buffer and slots (+333.0 / +187.8 ps), the debug unit (+651.1 / +415.7 ps) and the table
+    builder with this release's back end (+524.2 / +455.4 ps) meet it; the token buffer with its
+    packed RAM meets it in the buffered view (+750.8 ps) and fails the raw one on 672 end points
+    (-1,251.5 ps), all one unbuffered read-address net with 96 macro loads that placement buffers.
+    The match lane (its run stopped for memory), the encoder and the queue manager were not re-run;
+    their figures are of the earlier port constraints: match lane +767.7 / +676.5 ps, encoder
+    +436.2 / +523.8 ps, queue manager +248.5 / +81.0 ps. The encoder's and queue manager's mends of
+    this tree (the token-port gate, the QoS pointer at the grant's use and the fetch cancel) are
+    not synthesized.
 - Level best, output size on the 512 KiB mix (lanes 4, prime 8K, huff dynamic): 268,417 bytes,
   108.6 % of zlib level 6 (247,210), against at most 105 % of level 6 (``tb_compress_best_mix``,
   server, ``make test``). The model of the specified rule gives the same bytes, so the gap is
@@ -104,14 +99,15 @@ Targets not met or not measured
 - Level best on bring-up at the top level: 0.66 to 1.00 input B/cycle per segment
   (``tb_compress_best_mix``, bring-up, printed, before this release's split and taper), against
   1 B/cycle per lane; the lane alone runs at 1.000 (unit ``tb_mlane_best_rate``). Not analysed.
-- LZ4 decompression, at least 6 output bytes per cycle per inflate lane with both lanes busy
-  on the 512 KiB mix (architecture, "Performance budgets"): not measured, as that mix's lz4
-  block has matches past 32 KiB (far history is not built; ``tb_lz4_far`` fails). On 32 KiB
-  jobs ``tb_lz4_inflate`` prints the rate (server 5.65 output B/cycle per lane with both lanes
-  busy; bring-up 2.69, one lane, bound there by 8 reads outstanding). The construction's limit on this mix: its lz4 sequences average 11.8
-  output bytes, and the lane takes two commands (a literal run and a copy) per sequence through
-  a command FIFO of one push per cycle into a copy engine of one command per cycle, so about
-  5.9 B/cycle at best; meeting 6 needs a literal run and a short copy in one copy-engine beat.
+- LZ4 decompression, at least 6 output bytes per cycle per inflate lane with both lanes busy on the
+  512 KiB mix (architecture, "Performance budgets"): not measured, as that mix's lz4 block has
+  matches past 32 KiB (far history is not built; ``tb_lz4_far`` fails). On 32 KiB jobs
+  ``tb_lz4_inflate`` prints the rate (server 5.65 output B/cycle per lane with both lanes busy;
+  bring-up 2.69, one lane, bound there by 8 reads outstanding). The construction's limit on this
+  mix: its lz4 sequences average 11.8 output bytes, and the lane takes two commands (a literal run
+  and a copy) per sequence through a command FIFO of one push per cycle into a copy engine of one
+  command per cycle, so about 5.9 B/cycle at best; meeting 6 needs a literal run and a short copy in
+  one copy-engine beat.
 - ``.ci/run`` within half an hour on 8 cores (requirements, "Verification and sign-off"): not met.
   A clean-clone run of this tree (CI=true, empty HOME) took 45 min 56 s on 8 cores, on a machine
   that ran little else (two top-level simulations in its first minutes): ``make test`` 46 minutes
@@ -139,19 +135,18 @@ failure.
   request to the end of the result (full alphabets, ``huff = dynamic`` and ``auto``) and 512
   cycles per table sustained; this builder ends its result 757 (server) and 764 (bring-up)
   cycles after the request under ``huff = dynamic`` (above).
-- ``tb_compress_conveyor`` (both configurations): its forwarding round checks each split job's source
-  reads against ``N`` plus the prime parts that the specified rule does not forward (segment
-  unit page, *Prime forwarding*: every later segment's last 8 KiB of prime read once). The
-  design forwards a boundary only when the later segment starts its stream while the earlier
-  segment's tail is still undecided, and otherwise reads the tail twice; on bring-up (two
-  lanes) its four-segment ``lanes = 2`` job of 172,706 bytes reads 176,914 bytes, one
-  4,096-byte prime again. Its other rounds (thresholds, read error, abort, capacity, read
-  error and abort in a forwarded range, the lane limit) pass. On server the same round fails
-  on two jobs: an incompressible ``lanes = 2`` job of 180,949 bytes reads 370,666, because its
-  stored blocks re-read their source through the encoder (encoder page), which the specified
-  read count leaves out (the count is to be corrected on the segment unit page), and a
-  prime-32K text job of 230,248 bytes reads 312,520 against 303,976, one boundary's 8 KiB
-  read again as on bring-up.
+- ``tb_compress_conveyor`` (both configurations): its forwarding round checks each split job's
+  source reads against ``N`` plus the prime parts that the specified rule does not forward (segment
+  unit page, *Prime forwarding*: every later segment's last 8 KiB of prime read once). The design
+  forwards a boundary only when the later segment starts its stream while the earlier segment's tail
+  is still undecided, and otherwise reads the tail twice; on bring-up (two lanes) its four-segment
+  ``lanes = 2`` job of 172,706 bytes reads 176,914 bytes, one 4,096-byte prime again. Its other
+  rounds (thresholds, read error, abort, capacity, read error and abort in a forwarded range, the
+  lane limit) pass. On server the same round fails on two jobs: an incompressible ``lanes = 2`` job
+  of 180,949 bytes reads 370,666, because its stored blocks re-read their source through the encoder
+  (encoder page), which the specified read count leaves out (the count is to be corrected on the
+  segment unit page), and a prime-32K text job of 230,248 bytes reads 312,520 against 303,976, one
+  boundary's 8 KiB read again as on bring-up.
 - ``tb_compress_table_credit_hold`` (server): its server construction does not fit this
   release. Its tuned stop of segment 2 was measured on the former block cut (the model's block
   8 of that segment now ends at bit 1,035,372, outside the encoder's stop window 1,050,130 ..
@@ -209,24 +204,23 @@ other sign-off targets exist but have not passed, so CI does not call them:
   m18 was killed on its line's earlier text and not run on the line as the decoder now has it.
   The top-level schema build took about 37 minutes at that load; the aim of about 10 minutes
   for the table is not shown.
-- ``make pnr`` (synthesis page, "Layout"): under the present port constraints no unit is laid
-  out. The register unit (``make pnr PNR_UNITS=csr``, two attempts) fails hold after the clock
-  tree on 152 end points, the boundary registers of its input ports (worst -147.5 ps, total
-  -21,307.4 ps at the two corners): an input's minimum delay is 0 at the ideal edge of its
-  clock, while the register's clock comes through the clock tree. The flow's repair inserted
-  616 hold buffers and stopped at its buffer limit at -88.8 ps (RSZ-0060), which ends the flow;
-  the second attempt, with that repair off to see the figures further on, routed the unit
-  (2,761 cells, 0 DRC, 0 unrouted nets) with WC +906.6 / -136.6 ps and BC +1,054.4 / -72.7 ps
-  setup / hold, the same 152 input end points failing hold. Not mended: the hold
-  margin at an input wants delay cells the flow's limit does not allow, or a minimum input
-  delay that includes the sending flop's clock latency, which is not chosen here. Under the
-  earlier port constraints (one 40 % delay on every port, so that no hold check at a port
-  could fail) the register unit was routed with no DRC violation, no unrouted net and positive
-  setup and hold slack at both corners (2,736 cells, 44 % utilisation, WC +904.9 / +64.9 ps,
-  BC +1,054.2 / +30.7 ps setup / hold). The queue manager's run (61,866 cells) was stopped in detailed
-  placement for time and the other units were not started. The fast-corner library has about
-  28 timing arcs the slow-corner one lacks (OpenSTA warning STA-1111); their timing at the fast
-  corner was not examined.
+- ``make pnr`` (synthesis page, "Layout"): under the present port constraints no unit is laid out.
+  The register unit (``make pnr PNR_UNITS=csr``, two attempts) fails hold after the clock tree on
+  152 end points, the boundary registers of its input ports (worst -147.5 ps, total -21,307.4 ps at
+  the two corners): an input's minimum delay is 0 at the ideal edge of its clock, while the
+  register's clock comes through the clock tree. The flow's repair inserted 616 hold buffers and
+  stopped at its buffer limit at -88.8 ps (RSZ-0060), which ends the flow; the second attempt, with
+  that repair off to see the figures further on, routed the unit (2,761 cells, 0 DRC, 0 unrouted
+  nets) with WC +906.6 / -136.6 ps and BC +1,054.4 / -72.7 ps setup / hold, the same 152 input end
+  points failing hold. Not mended: the hold margin at an input wants delay cells the flow's limit
+  does not allow, or a minimum input delay that includes the sending flop's clock latency, which is
+  not chosen here. Under the earlier port constraints (one 40 % delay on every port, so that no hold
+  check at a port could fail) the register unit was routed with no DRC violation, no unrouted net
+  and positive setup and hold slack at both corners (2,736 cells, 44 % utilisation, WC +904.9 /
+  +64.9 ps, BC +1,054.2 / +30.7 ps setup / hold). The queue manager's run (61,866 cells) was stopped
+  in detailed placement for time and the other units were not started. The fast-corner library has
+  about 28 timing arcs the slow-corner one lacks (OpenSTA warning STA-1111); their timing at the
+  fast corner was not examined.
 - The netlist tests (the bring-up netlist through one top-level test, and leaving reset from X
   in Icarus) are not built: no whole bring-up synthesis has finished (the one started was stopped
   for memory, above). The simulation models of the
@@ -253,19 +247,19 @@ Weaknesses
   the page (halves plus pending requests, type-queue level plus pending requests, the
   token-port hold after an end-of-block beat) are bound (``amp_tokbuf_credit_chk``) and, with
   the encoder side, proved on small parameters.
-- Formal (``make formal``): the encoder's token-port hold, the queue manager's completion
-  ring order, the inflate lane's read order (``amp_ilane_rdord_chk``: it lives in the lane's job
-  control, which has no block small enough to prove alone) and the read DMA's rule that an idle
-  port holds no credit (``amp_rdma_idle_sva``: it spans the return control and the credit
-  counters) are not proved (SVA only); the encoder-credit proof assumes the hold and the
-  builder's result order; the handshake cell's own proof (``cdc_handshake``) takes ideal
-  synchronizers and one joint reset, and the register crossing's proof (``csr_xing``) replaces
-  the register file by a model of its crossing side written from the register unit page (its
-  conformance is checked by the SVA twins in simulation only), varies read data bit 0 only, and
-  excludes a new reset during the reset handshake (below); every proof uses small parameters (the server sizes are checked by the SVA twins in
-  simulation only); six harness invariants have no SVA twin; the new SVA twins have not been
-  shown to fail in simulation; the token buffer's request-gate fault is caught only with a base
-  case of 16 (its proof runs at depth 4).
+- Formal (``make formal``): the encoder's token-port hold, the queue manager's completion ring
+  order, the inflate lane's read order (``amp_ilane_rdord_chk``: it lives in the lane's job control,
+  which has no block small enough to prove alone) and the read DMA's rule that an idle port holds no
+  credit (``amp_rdma_idle_sva``: it spans the return control and the credit counters) are not proved
+  (SVA only); the encoder-credit proof assumes the hold and the builder's result order; the
+  handshake cell's own proof (``cdc_handshake``) takes ideal synchronizers and one joint reset, and
+  the register crossing's proof (``csr_xing``) replaces the register file by a model of its crossing
+  side written from the register unit page (its conformance is checked by the SVA twins in
+  simulation only), varies read data bit 0 only, and excludes a new reset during the reset handshake
+  (below); every proof uses small parameters (the server sizes are checked by the SVA twins in
+  simulation only); six harness invariants have no SVA twin; the new SVA twins have not been shown
+  to fail in simulation; the token buffer's request-gate fault is caught only with a base case of 16
+  (its proof runs at depth 4).
 - Segment conveyor: on empty lanes lane ``l`` runs segments ``l`` and ``l + NUM_CLANES`` of a
   job (the order the split makes them end in), even when another lane is idle by then; a stop of
   a lane's second segment takes effect when it becomes the lane's oldest; stops with two segments
