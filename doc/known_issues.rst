@@ -108,21 +108,20 @@ Targets not met or not measured
   and a copy) per sequence through a command FIFO of one push per cycle into a copy engine of one
   command per cycle, so about 5.9 B/cycle at best; meeting 6 needs a literal run and a short copy in
   one copy-engine beat.
-- ``.ci/run`` within half an hour on 8 cores (requirements, "Verification and sign-off"): not met.
-  A clean-clone run of this tree (CI=true, empty HOME) took 45 min 56 s on 8 cores, on a machine
-  that ran little else (two top-level simulations in its first minutes): ``make test`` 46 minutes
-  (750 passed, 10 expected failures), ``make formal`` 15 of 15 (the register crossing's three
-  proofs 419 to 839 s beside the tests), lint and elab clean. The top-level models are built at
-  ``-O2`` (about twice the simulation speed of ``-Os``), but the server model's build took 19
-  minutes (from the times of its build folder) while the workers whose first tests are server tests
-  waited for it; the unit benches, which come after the top-level tests, then built their models
-  and ran at the end. The longest tests after the build: ``tb_compress_conveyor``,
-  ``tb_queue_qos_wrr``, ``tb_compress_large``, ``tb_compress_best_mix`` and
-  ``tb_queue_qos_dispatch`` on server (1,175 to 1,627 s each, the build wait included). Not tried:
-  splitting the generated functions (``--output-split-cfuncs``) so that the server build compiles
-  in parallel, and running unit benches while the server model builds. About 300 CPU-minutes of
-  user time: a 2-core machine would need roughly 150 minutes, past the 120-minute limit (an
-  estimate, not measured).
+- ``.ci/run`` within half an hour with all six targets (requirements, "Verification and sign-off"):
+  not shown, as CI does not call ``make coverage`` or ``make mutants`` (below, "Sign-off checks not
+  run"). What it calls (lint, elab, test and formal side by side) took 21 min 49 s on a clean clone
+  of this tree (CI=true, empty HOME) on an 8-core machine that ran nothing else: ``make test`` 21
+  min 40 s (750 passed, 10 expected failures), of which the server model's build took 10 minutes
+  (from the times of its build folder) while the workers whose first tests are server tests waited;
+  ``make formal`` 15 of 15 (the register crossing's three proofs 236 to 360 s beside the tests);
+  lint and elab clean. The longest tests: ``tb_compress_conveyor``, ``tb_queue_qos_wrr``,
+  ``tb_compress_large``, ``tb_compress_best_mix`` and ``tb_queue_qos_dispatch`` on server (636 to
+  842 s each). 151 CPU-minutes of user time: a 2-core machine would need at least 76 minutes (an
+  estimate, not measured). The same tests took 46 minutes on an earlier 8-core machine (the server
+  build 19 minutes, about 300 CPU-minutes), so the margin to half an hour depends on the machine.
+  Not tried: splitting the generated functions (``--output-split-cfuncs``) so that the server build
+  compiles in parallel, and running unit benches while the server model builds.
 
 Failing tests
 -------------
@@ -175,9 +174,10 @@ failure.
 Sign-off checks not run
 -----------------------
 
-``make formal`` (SymbiYosys, ``dv/formal``; test plan, "Formal proofs") runs twelve proofs of
-small control blocks, each property with a concurrent twin in the bound checkers, in CI. The
-other sign-off targets exist but have not passed, so CI does not call them:
+``make formal`` (SymbiYosys, ``dv/formal``; test plan, "Formal proofs") runs fifteen proofs in CI:
+twelve of small control blocks, each property with a concurrent twin in the bound checkers, and
+three of the register crossing. The other sign-off targets exist but have not passed, so CI does
+not call them:
 
 - ``make coverage`` (test plan, "Coverage") has not run end to end. The server coverage model
   (134.8 MB of generated C++, against 38.8 MB for the plain bring-up model) had 30 of its 206
