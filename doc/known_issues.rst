@@ -110,18 +110,19 @@ Targets not met or not measured
   one copy-engine beat.
 - ``.ci/run`` within half an hour with all six targets (requirements, "Verification and sign-off"):
   not shown, as CI does not call ``make coverage`` or ``make mutants`` (below, "Sign-off checks not
-  run"). What it calls (lint, elab, test and formal side by side) took 21 min 49 s on a clean clone
-  of this tree (CI=true, empty HOME) on an 8-core machine that ran nothing else: ``make test`` 21
-  min 40 s (750 passed, 10 expected failures), of which the server model's build took 10 minutes
-  (from the times of its build folder) while the workers whose first tests are server tests waited;
-  ``make formal`` 15 of 15 (the register crossing's three proofs 236 to 360 s beside the tests);
-  lint and elab clean. The longest tests: ``tb_compress_conveyor``, ``tb_queue_qos_wrr``,
-  ``tb_compress_large``, ``tb_compress_best_mix`` and ``tb_queue_qos_dispatch`` on server (636 to
-  842 s each). 151 CPU-minutes of user time: a 2-core machine would need at least 76 minutes (an
-  estimate, not measured). The same tests took 46 minutes on an earlier 8-core machine (the server
-  build 19 minutes, about 300 CPU-minutes), so the margin to half an hour depends on the machine.
-  Not tried: splitting the generated functions (``--output-split-cfuncs``) so that the server build
-  compiles in parallel, and running unit benches while the server model builds.
+  run"). What it calls (lint, elab, test and formal side by side) took 19 min 9 s on a clean clone
+  of this tree (CI=true, empty HOME) on an 8-core machine that ran nothing else, and 21 min 49 s in
+  another run: ``make test`` 19 min 7 s (750 passed, 10 expected failures), of which the server
+  model's build took 8.5 minutes (from the times of its build folder) while the workers whose first
+  tests are server tests waited; ``make formal`` 15 of 15 (the register crossing's three proofs 184
+  to 286 s beside the tests); lint and elab clean. The longest tests: ``tb_compress_conveyor``,
+  ``tb_queue_qos_wrr``, ``tb_compress_large``, ``tb_compress_best_mix`` and
+  ``tb_queue_qos_dispatch`` on server (522 to 710 s each). 133 CPU-minutes of user time: a 2-core
+  machine would need at least 67 minutes (an estimate, not measured). The same tests took 46 minutes
+  on an earlier 8-core machine (the server build 19 minutes, about 300 CPU-minutes), so the margin
+  to half an hour depends on the machine. Not tried: splitting the generated functions
+  (``--output-split-cfuncs``) so that the server build compiles in parallel, and running unit
+  benches while the server model builds.
 
 Failing tests
 -------------

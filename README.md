@@ -77,11 +77,11 @@ each target's output is printed whole when it ends).
 - `make soak` (not part of CI): the random top-level soak `tb_soak` on more seeds and rounds;
   `make test` runs its one short seed.
 
-`.ci/run` of this tree on a clean clone (CI=true, empty HOME) took 21 min 49 s on an 8-core
-machine that ran nothing else: `make test` 750 passed and 10 expected failures (21 min 40 s, the
-server model's build 10 minutes of it), `make formal` 15 of 15 beside it, lint and elab clean.
-CI does not yet call `make coverage` or `make mutants`, so the half-hour aim for all six targets
-is not shown (`doc/known_issues.rst`).
+`.ci/run` of this tree on a clean clone (CI=true, empty HOME) took 19 min 9 s on an 8-core
+machine that ran nothing else (21 min 49 s in another run): `make test` 750 passed and 10
+expected failures (19 min 7 s, the server model's build 8.5 minutes of it), `make formal` 15 of
+15 beside it, lint and elab clean. CI does not yet call `make coverage` or `make mutants`, so
+the half-hour aim for all six targets is not shown (`doc/known_issues.rst`).
 
 ## Features in this release
 
