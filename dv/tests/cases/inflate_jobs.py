@@ -11,7 +11,15 @@ from the model's parse, and checks the model's record for it.
 from compress_jobs import JobCase
 from ampmodel import Descriptor
 from ampmodel.codes import Opcode, Status
-from ampmodel.inflate_ctx import DYN_LENS, FLAG_DYNAMIC, HUFF, PHASE_NAMES, record_fields
+from ampmodel.inflate_ctx import (
+    DYN_LENS,
+    FIELD_SPANS,
+    FLAG_DYNAMIC,
+    HEADER_BYTES,
+    HUFF,
+    PHASE_NAMES,
+    record_fields,
+)
 from ampmodel.inflate_stream import inflate_job, parse
 
 
@@ -106,7 +114,9 @@ def wait_cycles(cases, per_byte: int = 4, base: int = 20_000) -> int:
 # Stateful streams (decompression semantics page, stateful jobs; formats page, context record)
 # ------------------------------------------------------------------------------------------------
 CTX_BYTES = 33280  # context record size software allocates
-CODE_LEN = (0x080, 316)  # offset and size of code_len in the context record (formats page)
+CTX_HEADER = HEADER_BYTES  # the record's header; the history follows it
+# offset and size of code_len in the context record (formats page), from the model's layout
+CODE_LEN = next((off, n) for f, off, n in FIELD_SPANS if f == "code_len")
 # The model's parse names of the fields of a dynamic block's phases
 PHASE_FIELDS = {DYN_LENS: ("cl_sym",), HUFF: ("literal", "length", "dist")}
 
@@ -134,7 +144,6 @@ def dynamic_cut(stream: bytes, fmt, phase: int, frac: float, name: str):
     assert any(rec[CODE_LEN[0]:CODE_LEN[0] + CODE_LEN[1]]), (
         f"{name}: cut {cut}: the model's record holds no code length")
     return cut, rec
-CTX_HEADER = 0x200
 
 
 class StatefulStream:

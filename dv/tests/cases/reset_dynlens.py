@@ -3,11 +3,11 @@ after a core reset (dv/tests/top/tb_inflate_reset_dynlens.py).
 
 ``code_len_diff`` lists the code lengths in which two context records differ.
 ``first_write_ps`` gives the AW handshake of the first write burst into an address range after a
-time, from the host memory's log. ``LaneEndWatch`` samples, per inflate
-lane, the write DMA's writer ports of amp_top that the lane uses (interface instances
-``wr[p]``, in amp_top's port order: records, MSI, one per compression lane, one per inflate
-lane for its output, one per inflate lane for its context save): the cycles of the output
-stream's status handshakes and of the context stream's opens. A lane forms a job's result when
+time, from the host memory's log. ``LaneEndWatch`` samples, per inflate lane, the write DMA's
+writer ports of amp_top that the lane uses (interface instances ``wr[p]``, in amp_top's port
+order: records, MSI, one per compression lane, one per inflate lane for its output, one per
+inflate lane for its context save): the cycles of the output stream's status handshakes and of
+the context stream's opens. A lane forms a job's result when
 its output stream's status returns, and a job without ``flag_last`` whose result is OK goes on
 to its context save (inflate lane page, "Job control"): the status handshake is when the save
 is due.
